@@ -1,0 +1,214 @@
+Design
+======
+
+Lugano-RDMA is the transport engine of an integrated AI NIC. Each instance
+is a requester for its own send queues and a responder for its peers, so it
+carries data in one direction and acknowledgments in the other at the same
+time. It carries Write and Write with immediate over ``NumPlanes`` fabric
+planes of 100 Gb/s, sprays every packet over the paths of its QP, and
+recovers losses with SACKs, NACKs and timers. The delivery rules are given in
+the delivery protocol chapter and the wire format in the interface
+specification.
+
+.. code-block:: text
+
+               AXI4-Lite                     descriptor AXI4
+                   |                               |
+              +---------+  doorbells  +------------------------+
+              |  ctrl   |------------>|          work          |
+              +---------+             +------------------------+
+               |  config bus           | has-work  ^ msg done  ^ placed-through
+               v  to every unit        v           |           |
+          +---------+  commands   +---------+   +---------+  +-----------+
+          |  sched  |------------>|  path   |-->|  fetch  |->|  framer   |--> tx planes
+          +---------+             +---------+   +---------+  +-----------+
+            ^   ^   ^ gates           |   |   host reads         ^ control frames
+            |   |   +-----------------+   +--> tracker, cc       |
+            |   +-- tracker (edge, retransmits, credits)         |
+            +------ feedback, tracker, path (control requests) --+
+          rx planes --> rx --> deliver (placement writes) --> feedback (SACK, NACK)
+                          +--> tracker (SACK, NACK), feedback, path (endpoint)
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - module
+     - owns
+   * - control interface
+     - ``lug_ctrl``
+     - AXI4-Lite decode, registers, doorbells, the QP state machine, the
+       configuration bus, the controller event queue, the timestamp
+   * - work and completion engine
+     - ``lug_work``
+     - SQ and CQ contexts, WQE prefetch, the message table, requester and
+       responder CQE writes, flush on QP error
+   * - transmit scheduler
+     - ``lug_sched``
+     - the active ring, deficit counters, gates, next PSN, segmentation
+       cursor, control queue, retransmit priority, credit counters
+   * - payload fetch
+     - ``lug_fetch``
+     - payload reads, read tags, the payload buffer
+   * - framer
+     - ``lug_framer``
+     - header contexts, header stack, ICRC, plane steering, plane egress
+   * - path manager
+     - ``lug_path``
+     - path profiles, per-QP path states and scores, selection, EV probes,
+       port masks and port status updates
+   * - reliability tracker
+     - ``lug_tracker``
+     - requester bitmap pool, PSN slots, in-flight table, SACK and NACK
+       processing, retransmit queue, timer wheel, retry limits
+   * - congestion controller
+     - ``lug_cc``
+     - per-QP window, bytes in flight, pacer, RTT, per-path ECN reports
+   * - receive parser
+     - ``lug_rx``
+     - per-plane parsing, ICRC check, trim detection, receive buffers, QP
+       lookup, dispatch
+   * - delivery layer
+     - ``lug_deliver``
+     - responder bitmap pool, duplicate detection, MPR grant and shrink,
+       placement writes, WriteIMM records, NACK decisions
+   * - feedback engine
+     - ``lug_feedback``
+     - SACK coalescing, congestion telemetry, return-plane choice, probe and
+       endpoint replies
+
+Each unit owns the per-QP state it uses, in its own RAMs, and keeps it
+consistent with a forwarding or stall rule wherever a pipeline reads a QP's
+state and writes it back later. The unit chapters list these rules. The
+configuration bus reaches every unit; each serves it at low priority with
+guaranteed progress.
+
+Transmit path
+-------------
+
+A doorbell gives the work engine a QP's SQ producer index. The work engine
+fetches up to eight WQEs in one descriptor read, validates them and links
+them into the shared message table in SQ order. It alone opens and closes the
+QP's has-work gate: the scheduler reports each message it has fully committed,
+and the gate closes only if that message is still the last in the QP's list.
+
+The scheduler serves control requests first, then retransmits, then new data
+by deficit round robin over the QPs whose gates are all open, with one
+decision every two cycles. For new data its commit stage cuts the next packet
+at the MTU, assigns the next PSN, checks it against the edge and the WriteIMM
+limit, and takes an in-flight credit, the payload-buffer lines the packet
+needs and, at a new block, a block credit. The command it emits carries every
+field the later stages need, so nothing after the scheduler reads the
+message table.
+
+The path manager chooses the path (entropy value and plane) and forwards the
+command to the fetch unit, and a copy to the tracker and the congestion
+controller, which record the packet and its bytes in flight. A command that
+finds no selectable path is not sent; the tracker marks it pending with its
+attempt count unchanged.
+
+The fetch unit reads the payload in bursts split at 4 KB and stores raw beats
+by address in the payload buffer, a ring of ``DpW``-bit lines in two banks.
+The framer starts a packet as soon as its first line is present, builds the
+header stack, aligns the payload behind it with one byte rotator, computes
+the ICRC in one pass, and steers the frame to its plane's egress buffer,
+which holds a frame until it is whole and gives control frames priority
+between frames. Control frames are built in one wide word by a separate
+builder and do not use datapath beats.
+
+Receive path
+------------
+
+Each plane has its own parser, which extracts the header stack, checks the
+ICRC, detects trims, classifies the DSCP and writes the payload to the
+plane's receive buffer. A merge stage takes one header per cycle, looks up
+the QP and dispatches: data to the delivery layer, SACKs and NACKs to the
+tracker, probes and endpoint requests to the feedback engine, endpoint
+replies and port status updates to the path manager. Nothing is acted on
+before its ICRC result is known.
+
+The delivery layer classifies each data packet against the QP's bitmap and
+edge, places new packets in host memory, and reports arrivals to the
+feedback engine, which coalesces them into SACKs and turns NACK decisions
+into NACK frames. Placement responses move the placed-through PSN, which
+completes WriteIMM messages at the responder and, reported in SACKs,
+completes messages at the requester.
+
+Credits and ownership
+---------------------
+
+The scheduler holds the global credit counters. In-flight credits return from
+the tracker when entries are freed, block credits when blocks are freed, and
+payload-buffer line credits from the framer as lines are read. An idle QP
+releases its last requester block only through a request from the tracker
+that the scheduler confirms in its commit stage, so a send racing the release
+always finds a block.
+
+The window and pacer gates of the congestion controller are advisory: a
+packet already committed when a gate closes is still sent, so a QP may exceed
+its window by the packets in the scheduler's pipeline. The edge and WriteIMM
+rules are exact, because the scheduler checks them at commit against its own
+state.
+
+An in-flight entry carries a generation count that changes on every
+allocation. A late write-back to an entry, such as a retransmit's new path
+and attempt, is dropped when its generation no longer matches, and an
+entry's bytes count once, from its first commit until it is freed.
+
+Memories
+--------
+
+The platform's SRAM macros have one port and no write mask, and its register
+files have one read and one write port but are small. Every array sits behind
+the RAM wrappers, which map arrays over 4,096 bits onto tiles of these
+macros. A table that needs a read and a write in one cycle is banked,
+duplicated, or made twice as wide and accessed every other cycle. The unit
+chapters give each table's size and mapping.
+
+Budgets
+-------
+
+A data frame's header stack is 110 bytes including the ICRC, and the wire
+adds 24 bytes per frame for FCS, preamble and gap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - payload (bytes)
+     - frame (bytes)
+     - packets per second, 4 planes
+     - datapath beats per frame
+     - datapath load
+   * - 4,096
+     - 4,206
+     - 11.8 M
+     - 33
+     - 0.92
+   * - 1,024
+     - 1,134
+     - 43.2 M
+     - 9
+     - 0.91
+   * - 256
+     - 366
+     - 128.2 M
+     - 3
+     - 0.90
+
+The datapath has about 8% headroom, so the scheduler, fetch unit and framer
+must sustain back-to-back frames with no idle beat between them. With host
+memory at 1.2 microseconds (510 cycles), 256-byte packets need about 154 reads
+outstanding, and a packet's lines are freed as they are read, so the 512 lines
+of the payload buffer cover every packet size. Per-packet tables see about
+0.3 packets per cycle; a single-port table read and written per packet runs
+at about 0.6 accesses per cycle, and any table touched more often is split or
+banked. A SACK frame costs about 148 wire bytes, so coalescing sends one per
+set number of packets rather than one per packet.
+
+The NACK-to-retransmit latency is met because the NACKed packet's lines are
+usually still resident and no host read is needed. The approximate split is
+receive parser and ICRC 10 cycles, tracker 12, scheduler 4, path manager 3,
+buffer read 3, framer 8 and plane egress 10.

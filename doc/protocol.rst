@@ -1,0 +1,201 @@
+Delivery protocol
+=================
+
+The delivery protocol moves the packets of each QP's Writes from the
+requester to the responder over many paths and planes, and tells the
+requester what arrived and what reached memory. It is decoupled from RDMA
+semantics: every packet carries its own RETH and can be placed on arrival,
+while completions stay in PSN order. The mechanisms follow the reference
+paper on the Multipath Reliable Connection transport, sections II.A to II.E;
+the header layouts and the congestion law are this project's own.
+
+PSN arithmetic
+--------------
+
+PSNs are 24 bits wide and compared in serial arithmetic: ``a`` is below ``b``
+when bit 23 of ``a - b`` (modulo 2^24) is set. Windows never exceed 1,024
+PSNs, far below half the PSN space, so the comparison is always decided.
+Every QP starts at PSN 0 in both directions when it becomes ready. A window
+that crosses 2^24 is handled by the same arithmetic and needs no special case.
+
+Blocks and the edge
+-------------------
+
+Received state is kept in blocks of 64 PSNs aligned to multiples of 64. The
+maximum PSN range (MPR) is a number of blocks from 1 to 16, advertised by the
+responder. Both sides compute the edge the same way:
+
+``edge = max(previous edge, start of the cumulative ack's block + 64 * MPR)``
+
+with ``max`` in serial arithmetic. Starting from the block keeps every window
+inside 16 blocks, so the slot of a PSN in a QP's block map (PSN bits 9:6) is
+never shared by two live blocks. The edge never moves back, so lowering the
+MPR takes effect only as the cumulative ack advances, and no PSN sent under
+the old edge is ever beyond the new one.
+
+The requester sends a PSN, new or retransmitted, only while it is below the
+edge. The scheduler checks this at commit against its own copy of the edge,
+which the tracker updates as SACKs arrive. The initial edge is 64 times the QP
+context's maximum MPR from PSN 0; the responder starts with the same MPR
+advertised.
+
+Responder
+---------
+
+A QP's blocks always form one run that starts at its cumulative ack's block.
+An arrival in a block above the run allocates every missing block up to its
+own, or is answered with a resource NACK when the pool cannot supply them
+all. A QP that holds any block therefore always holds the one its cumulative
+ack needs, and the pool cannot deadlock. Blocks are freed as the cumulative
+ack passes them; a block holding any received bit is never freed before that.
+
+Each data packet is classified in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - outcome
+   * - trimmed (codepoint or short frame)
+     - NACK trimmed, nothing placed
+   * - its payload could not be buffered
+     - NACK resource
+   * - PSN below the cumulative ack, or its bit already set
+     - duplicate: not placed again, an immediate SACK is requested
+   * - PSN at or beyond the edge, or its block cannot be allocated
+     - NACK resource
+   * - RETH address range outside the QP's access window, or rkey mismatch
+     - NACK access
+   * - otherwise
+     - new: the bit is set, the cumulative ack advances over every received
+       PSN, and the payload is written to memory
+
+NACKs carry the packet's attempt count and entropy value.
+
+Placement writes use one AXI ID, so their responses return in order. Each
+write has a sequence number. When the cumulative ack moves, the pair (new
+cumulative ack, current write sequence number) enters a FIFO, and when the
+write-response count reaches that number the placed-through PSN becomes that
+cumulative ack. The placed-through PSN does not pass a Write with immediate
+until the work engine has accepted that message's completion record, so a
+record slot is never reused while its completion is waiting.
+
+A placement write that returns an error puts the responder QP in error and
+sends a NACK with reason remote error for its PSN. The placed-through PSN
+never passes that PSN.
+
+Dynamic MPR
+~~~~~~~~~~~
+
+The responder grants one more block to a QP when arrivals reach the top block
+of its window and the pool holds more free blocks than the reserve register
+gives, up to the QP context's maximum. It lowers the advertised MPR of a QP
+that has been idle for the MPR idle time, and an idle QP whose window is
+empty releases all its blocks, so many QPs can share a small pool. Every MPR
+change causes an immediate SACK.
+
+SACKs
+-----
+
+The responder sends a SACK for a QP after a set number of data packets or
+bytes since the last SACK, or the coalescing timeout after the first change
+not yet reported (an arrival or a move of the placed-through PSN), and at
+once on a duplicate, a reliability probe, a new hole or an MPR change. A SACK
+carries the cumulative ack, the placed-through PSN, a 64-bit bitmask with its
+base, the advertised MPR, the WriteIMM limit, a per-QP sequence number and
+the congestion state.
+
+The requester applies a SACK by these rules, which make stale and reordered
+SACKs harmless:
+
+- the cumulative ack and the placed-through PSN only move forward;
+- bitmask bits at or above the cumulative ack always apply, because received
+  state is monotone;
+- the MPR, the WriteIMM limit and the congestion fields apply only when the
+  SACK's sequence number is newer (16-bit serial) than the last applied one.
+
+Every newly acknowledged PSN frees its in-flight entry and returns its
+credits. A message completes at the requester only when the placed-through
+PSN passes its last PSN, so a successful CQE means that the data reached the
+responder's memory.
+
+NACKs
+-----
+
+A trimmed or resource NACK applies only when its attempt count equals the
+packet's current attempt, so a NACK for an older transmission does nothing.
+A trimmed NACK puts the packet straight into the retransmit queue. A resource
+NACK schedules the retransmit after the QP's backoff and counts against the
+resource retry limit, which is separate from the retry limit.
+
+An access NACK puts the requester QP in error. A remote-error NACK puts the
+requester QP in error whenever its PSN is below the QP's next PSN, even when
+the packet's in-flight entry was already freed by the cumulative ack, because
+the placement failed after the responder had acknowledged the packet.
+
+Loss, timers and retransmission
+-------------------------------
+
+Loss is found by trimmed NACK, resource NACK, the per-packet timer (enabled
+per QP) and the per-QP ACK timer. A lost PSN is marked pending, and the QP's
+pending PSNs are retransmitted lowest first. A retransmit uses a path other
+than the original where one is selectable, carries the rtx bit and the
+retransmit DSCP, and increments the attempt count. A packet reaching the
+QP's retry limit puts the QP in error instead.
+
+The ACK timer runs while the QP has a PSN not yet acknowledged or a placed-
+through PSN below its next PSN. Its timeout starts at the QP context's value,
+grows linearly for the set number of expiries, then doubles up to the cap,
+and returns to the start on progress (a move of the cumulative ack or the
+placed-through PSN). On expiry the requester sends a reliability probe, which
+the responder answers at once with a SACK, and retransmits the oldest
+unacknowledged PSN if there is one. Consecutive expiries without progress
+count toward the retry limit whether or not a retransmit could be sent, so a
+QP whose peer has gone reaches error within a bound.
+
+The ACK timer staying armed until the placed-through PSN reaches the next PSN
+covers the loss of the last SACK of a transfer. Without it, a requester
+whose every packet was acknowledged, but whose final placed-through move was
+lost, would never learn of it and would never complete the Write.
+
+Retransmitted payload
+~~~~~~~~~~~~~~~~~~~~~
+
+Sent payload stays resident in the payload buffer until the buffer needs the
+space again. Lines are not pinned while a retransmit waits in the queue. When
+the scheduler commits a retransmit, it checks whether the packet's lines are
+still resident; if so it pins them until the framer has read them, and
+otherwise it allocates new lines and the payload is read from host memory
+again. A retransmit that waits for a backoff or for a path therefore holds no
+buffer space.
+
+Error and flush
+---------------
+
+A QP enters error once. The control interface records the error and
+broadcasts it; the scheduler closes the QP and sends an error marker down the
+command path behind every packet already committed. The tracker, congestion
+controller and work engine release the QP's entries, blocks, credits and
+messages only when the marker reaches them, and from then on ignore SACKs,
+NACKs and timers for that QP. The work engine writes an error CQE for the
+oldest uncompleted WQE and flush CQEs for every later posted WQE, then posts
+a QP-flushed event. A later error request for a QP already in error does
+nothing.
+
+Paths and planes
+----------------
+
+A packet may be sent only on a GOOD path whose plane is up locally and in the
+peer's port mask. SKIP is entered when a path's score exceeds its threshold
+and is left after a number of rotations; a QP with no GOOD path on a usable
+plane but some SKIP paths there returns its lowest-scored SKIP path to GOOD
+at once, because rotations only pass when a path is selected. Losses found by
+timer make a path ASSUMED_BAD after a set count; EV probes return it to GOOD
+on a reply. DENIED is set and cleared only by software.
+
+On every local link change, up or down, the endpoint sends a port status
+update carrying its full current port mask and a sequence number to every
+known peer, on a surviving plane, and repeats it to each peer until that peer
+replies. A receiver applies a mask only when its sequence number is newer
+than the last one applied for that peer, so a lost or delayed update cannot
+leave a recovered plane masked.
