@@ -1,0 +1,24 @@
+`include "lug_assert.svh"
+
+module lug_rst_sync (
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
+);
+
+  logic [1:0] stage_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+    end else begin
+      stage_q <= {stage_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = stage_q[1];
+
+  `LUG_ASSERT_CLK(low_in_reset, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `LUG_ASSERT_CLK(release_after_two, rst_no |-> $past(rst_ni) && $past(rst_ni, 2), clk_i, 1'b1)
+
+endmodule
