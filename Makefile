@@ -1,0 +1,73 @@
+# Lint, tests and elaboration for both builds. The tool commands come from
+# tools/tools.mk, see tools/README.rst.
+
+include tools/tools.mk
+
+BUILDS ?= large small
+LINT_TOPS ?= lug_top
+ELAB_TOPS ?= $(LINT_TOPS)
+JOBS ?= $(shell nproc)
+TEST_LISTS ?= $(sort $(shell find dv -name tests.txt))
+TESTS ?=
+TEST_TIMEOUT ?= 600
+OUT ?= build
+
+MACROS := $(sort $(basename $(notdir $(wildcard rtl/macros/*.sv))))
+
+VERILATOR ?= verilator
+VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(wildcard rtl/lint.vlt)
+SLANG ?= slang
+SLANG_LINT = $(SLANG) -Werror --quiet
+
+.PHONY: all lint test elab model coverage formal mutants synth pnr versions clean
+
+all: lint test elab
+
+lint:
+	@mkdir -p $(OUT)/lint
+	@status=0; \
+	for build in $(BUILDS); do \
+	  for top in $(LINT_TOPS); do \
+	    log=$(OUT)/lint/$${build}_$${top}; \
+	    if $(VERILATOR_LINT) -f rtl/lug_$${build}.f --top-module $$top > $$log.verilator.log 2>&1; then \
+	      echo "lint PASS verilator $$build $$top"; \
+	    else \
+	      echo "lint FAIL verilator $$build $$top ($$log.verilator.log)"; sed -n '1,40p' $$log.verilator.log; status=1; \
+	    fi; \
+	    if $(SLANG_LINT) -f rtl/lug_$${build}.f --top $$top > $$log.slang.log 2>&1; then \
+	      echo "lint PASS slang $$build $$top"; \
+	    else \
+	      echo "lint FAIL slang $$build $$top ($$log.slang.log)"; sed -n '1,40p' $$log.slang.log; status=1; \
+	    fi; \
+	  done; \
+	done; \
+	exit $$status
+
+test:
+	@mkdir -p $(OUT)/test
+	$(TEST_RUNNER) --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(TESTS),--filter '$(TESTS)') $(TEST_LISTS)
+
+elab:
+	@mkdir -p $(OUT)/elab
+	@status=0; \
+	for build in $(BUILDS); do \
+	  for top in $(ELAB_TOPS); do \
+	    $(ELAB_CHECK) --log $(OUT)/elab/$${build}_$${top}.log -- \
+	      $(call ELAB_LINT,$$top,rtl/lug_$${build}.f) || status=1; \
+	  done; \
+	done; \
+	exit $$status
+
+model:
+	@if [ -f model/run.sh ]; then bash model/run.sh; \
+	else echo "model: model/run.sh is missing"; exit 1; fi
+
+coverage formal mutants synth pnr:
+	@echo "$@: not yet available"; exit 1
+
+versions:
+	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version
+
+clean:
+	rm -rf $(OUT)/lint $(OUT)/test $(OUT)/elab
