@@ -1,0 +1,534 @@
+Requester reliability tracker
+=============================
+
+The tracker (``lug_tracker``) keeps the requester's record of every packet in
+flight. It takes a copy of each committed command from the path manager, the
+SACKs and NACKs of the receive parser and the expiries of its own timer
+wheel, and it answers with retransmits, edge and WriteIMM limit updates,
+credit returns, completions of placed data, congestion reports, path reports,
+reliability probes and error requests.
+
+All per-QP work runs through one in-order engine pipeline that reads a QP's
+row, the block bits and PSN slot of the PSN concerned and the in-flight entry,
+and writes them back two cycles later. Work that spans many PSNs (a SACK, an
+error marker, a release) is handed to a block walk that feeds one operation
+per block and one per freed PSN back into the engine. The timer wheel has its
+own short pipeline, and the retransmit queue sits at the engine's output.
+
+.. list-table:: Module files
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lug_tracker``
+     - input registers, wiring
+   * - ``lug_tracker_engine``
+     - source arbitration, engine pipeline, QP table, output queues,
+       statistics
+   * - ``lug_tracker_exec``
+     - the engine's E2 stage: every operation's update of the state it read
+   * - ``lug_tracker_pool``
+     - block free list, block bits, PSN slots
+   * - ``lug_tracker_ift``
+     - entry free list, live bits, dynamic and static entry fields
+   * - ``lug_tracker_walk``
+     - SACK, error and release jobs, block sequencer, free generator
+   * - ``lug_tracker_retx``
+     - QP retransmit queue, offer search control, trimmed-NACK queue, output
+       register
+   * - ``lug_tracker_wheel``
+     - tick counter, timer nodes, wheel slots
+   * - ``lug_tracker_pkg``
+     - unit-internal types
+
+Normal operation
+----------------
+
+A data commit (``CmdData``) allocates an in-flight entry, and a block from
+the pool when ``new_block`` is set, records the entry's fields, writes the
+PSN's slot (entry index and length) and advances the QP's next PSN. It arms
+the entry's per-packet timer when the QP context enables it, and the QP's ACK
+timer when that is not armed. The scheduler's credits guarantee that an entry
+and a block are free; the engine holds the commit at issue if the free lists
+have not yet caught up.
+
+A SACK moves the cumulative ack and the placed-through PSN forward only, and
+applies MPR, WriteIMM limit and congestion fields only when its 16-bit
+sequence number is newer than the last applied one. The engine clears the
+window slots of blocks the cumulative ack has passed, sends ``edge_evt_o``
+when the edge or the WriteIMM limit changed and ``placed_evt_o`` when the
+placed-through PSN moved, and starts a SACK job. The walk visits every
+window block from the old cumulative ack's block. For each block it frees
+the PSNs newly covered by the cumulative ack or by bitmask bits at or above
+the new cumulative ack that were not yet SACKed, sets the SACKed bits of the
+bitmask, and returns the block to the pool when the cumulative ack has passed
+it. The last operation of the job sends ``ack_evt_o`` with the bytes of the
+freed entries, the path of the highest freed PSN and, for the newest SACK,
+RTT (now minus reflected timestamp minus service time), ECN and packet counts
+and the backpressure level. If the QP is then idle (cumulative ack equal to
+next PSN) and still holds its last block, the same operation sends
+``release_o``.
+
+The edge follows the shared rule, the larger of the previous edge and the
+start of the cumulative ack's block plus MPR times 64, so it never moves
+back. A QP starts at edge 64 times the context's maximum MPR (clamped to 1 to
+16) and WriteIMM limit 2 to the power of the context's record ring size, and
+the tracker sends both in an ``edge_evt_o`` when the QP becomes ready.
+
+Loss and retransmission
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A lost PSN sets its pending bit, the summary bit of its window slot and, once
+per QP, puts the QP on the retransmit queue. The offer search takes the QP at
+the queue head, picks the oldest pending window slot counting from the
+cumulative ack's slot, then the lowest pending and not SACKed PSN of that
+block, checks that the entry is live and still holds that QP and PSN, and
+offers it on ``retx_o`` with the entry's attempt plus one, its path as
+``orig_path``, and its line and lap. The pending bit is cleared when the offer
+is built, and the QP goes back to the queue tail if more PSNs are pending.
+One search runs at a time.
+
+.. list-table:: Loss sources
+   :header-rows: 1
+
+   * - source
+     - condition
+     - action
+   * - trimmed NACK
+     - attempt equals the entry's attempt, PSN live and not SACKed
+     - ``path_evt_o`` trim, entry offered at once through the trimmed-NACK
+       queue, which goes ahead of the search
+   * - resource NACK
+     - as above
+     - resource retry count plus one, or ``ErrRnrExc`` past the context's
+       resource retry limit; the entry's timer node is re-armed for a
+       quarter of the ACK timeout and its expiry marks the PSN pending
+   * - access NACK
+     - as above
+     - ``ErrRemAccess``
+   * - remote-error NACK
+     - PSN below the next PSN, entry state not needed
+     - ``ErrRemOp``
+   * - per-packet timer
+     - node's generation and attempt match the entry
+     - ``path_evt_o`` timeout, PSN pending
+   * - ACK timer
+     - QP has a PSN not acknowledged or not yet placed
+     - reliability probe and, if a PSN is unacknowledged, the cumulative ack
+       PSN pending
+
+A loss other than a resource NACK counts against the entry's loss count, and
+a loss that finds the count at the context's retry limit raises
+``ErrRetryExc`` instead of marking the PSN pending. Each ACK timeout without
+progress counts too, whether or not a retransmit follows, and an expiry that
+finds the count at the retry limit raises ``ErrRetryExc``. Progress (a move
+of the cumulative ack or of the placed-through PSN) clears the ACK timeout
+and resource retry counts and restarts the ACK timer at the context's value.
+The ACK timeout grows by the context's value for ``glb.ack_timeout_linear``
+expiries, then doubles up to ``glb.ack_timeout_cap`` (0 means 65,535 ticks).
+The ACK timer stays armed until the placed-through PSN reaches the next PSN.
+
+A probe is a ``CtrlRprobe`` request whose ``ext`` holds PETH (probe sequence,
+then ``now`` as timestamp) in its most significant bytes, sent on the plane
+and entropy value of the oldest unacknowledged entry, or of the last
+transmission when every PSN is acknowledged.
+
+A retransmit commit (``CmdRtx``) updates the entry's path, plane, entropy
+value, timestamp, attempt, line and lap only when its generation still
+matches, and re-arms the per-packet timer. With ``no_path`` set, a data or
+retransmit commit marks its PSN pending again with the attempt unchanged.
+
+Errors and release
+~~~~~~~~~~~~~~~~~~
+
+The tracker raises an error for a QP at most once and then stops offering
+retransmits and acting on timers for it. The error marker (``CmdErr``) closes
+the QP: the engine starts an error job that frees every unSACKed PSN from the
+cumulative ack to the next PSN and every block the QP holds, with credits
+returned as each is freed, and then sends ``placed_evt_o`` with ``flush`` set
+and the code the tracker raised (``ErrNone`` when another unit raised the
+error). SACKs, NACKs and timers of a closed QP are ignored until the QP is
+reset and made ready again. A release commit (``CmdRelease``) of an idle QP
+starts a job that returns its last block. Because every job runs behind the
+jobs before it, a block is never returned while a walk still reads its
+slots.
+
+Engine pipeline
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - E0
+     - arbitration, issue checks, entry and block allocation for a commit,
+       reads of the QP row, the block bits and the PSN slot
+   * - E1
+     - entry index from the operation or the slot, reads of the dynamic and
+       static entry fields
+   * - E2
+     - forwarding, the operation's update, writes of the QP row, block bits,
+       entry fields and slot, pushes to the output and work queues
+
+The sources are, in order of priority, recirculated operations, the free
+generator, and then in round robin the block sequencer, commits, headers,
+timer expiries, the offer search, QP events and configuration requests. An
+operation issues only if every queue it may write has room for it and for
+the operations already in E1 and E2, so E2 never stalls, and no queue that
+feeds the engine can block its own drain. Recirculated operations are the
+second pass of work that needs a value read in E2 to address a RAM in E0: a
+NACK's block from the QP row, a timer entry's QP and PSN, the offer search's
+block and PSN, and a pending mark from a command with no path.
+
+.. list-table:: Operations
+   :header-rows: 1
+
+   * - operation
+     - reads
+     - follow-up
+   * - commit data, retransmit, release, error marker
+     - row, entry
+     - pending mark, job
+   * - SACK
+     - row
+     - SACK job
+   * - NACK lookup, NACK apply
+     - row; row, bits, slot, entry
+     - NACK apply
+   * - timer entry, loss
+     - entry; row, bits, entry
+     - loss
+   * - ACK timer
+     - row
+     - loss for the probe
+   * - pending mark
+     - row, bits
+     -
+   * - offer QP, offer block, offer PSN
+     - row; row, bits; row, bits, slot, entry
+     - the next pass
+   * - block walk, free
+     - row, bits; row, slot, entry
+     - frees
+   * - QP init, QP reset, configuration
+     - row
+     -
+
+Read-modify-write hazards
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every table the engine reads in E0 or E1 and writes in E2 takes the newest
+value from a short write log, so back-to-back operations on one QP, block or
+entry never stall.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - read
+     - written
+     - rule
+   * - QP row
+     - E0
+     - E2
+     - forward the writes of the two previous cycles by QP
+   * - block bits
+     - E0
+     - E2
+     - forward the writes of the two previous cycles by block
+   * - entry dynamic fields
+     - E1
+     - E2
+     - forward the write of the previous cycle by entry
+   * - entry static fields, PSN slot
+     - E1, E0
+     - E2, commits only
+     - no forwarding: a PSN's slot and entry are read only by work created
+       after the commit's E2 saw its next PSN, so the write has landed; an
+       operation that would use the single port in the cycle a commit
+       writes it waits one cycle at issue
+   * - live bits, QP valid bits
+     - E2
+     - E2
+     - flops, always current
+   * - timer node
+     - W0
+     - W1
+     - forward the write of the previous cycle by node; a visit of a node
+       being armed sees the new deadline
+   * - block walk
+     -
+     -
+     - one block at a time: the next block operation issues only after the
+       previous block's frees have left the free generator, and a job
+       retires before the next starts
+
+The in-flight entry's generation (4 bits) changes on every allocation and
+tags the per-packet timer node together with the attempt, so a late
+retransmit write-back and a timer armed for an earlier life of the entry are
+both dropped. The ACK timer node carries an 8-bit generation from the QP row
+for the same purpose.
+
+Timer wheel
+-----------
+
+The wheel counts ticks of ``glb.tick_cycles`` cycles (0 is taken as 1) in a
+20-bit counter and has 128 slots, each a linked list of nodes. Node ``e``
+is the per-packet timer of entry ``e``, node ``IftEntries + q`` the ACK timer
+of QP ``q``. Arming a node writes its deadline and tag and links it into the
+slot of its deadline only if it is not linked already; a deadline the walk
+has passed goes to the next slot it visits. When the tick passes a slot, the
+wheel detaches the slot's list and visits one node every other cycle: a node
+that is no longer armed or whose entry is no longer live is dropped, a node
+whose deadline has come fires an expiry to the engine, and any other node is
+linked again into the slot of its deadline. Visits wait while the expiry
+queue is full, and arms never wait on expiries, so the engine always drains.
+A wheel that falls behind catches up slot by slot.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - table
+     - large build
+     - small build
+     - accesses per packet
+     - implementation
+   * - QP rows
+     - 4,096 x 584
+     - 256 x 552
+     - one read and one write per engine operation, two to three operations
+       per packet
+     - one-read-one-write register files, read and written every cycle
+   * - block bits (pending, SACKed)
+     - 512 x 128
+     - 128 x 128
+     - under 1
+     - one-read-one-write register files
+   * - PSN slots
+     - 2 x 16,384 x 25
+     - 2 x 4,096 x 23
+     - 1 write, 1 read, in two single-port banks on PSN bit 0
+     - single-port SRAM macros
+   * - entry dynamic fields
+     - 4,096 x 81
+     - 1,024 x 81
+     - about 2 read and 1 write
+     - one-read-one-write register files
+   * - entry static fields
+     - 4,096 x 145
+     - 1,024 x 137
+     - 1 write, reads only for retransmits, NACKs and timers
+     - single-port SRAM macros
+   * - timer nodes
+     - 8,192 x 44
+     - 1,280 x 42
+     - 1 arm and 1 visit
+     - one-read-one-write register files
+   * - free lists, QP queue
+     - 4,096 x 12, 512 x 9, 4,096 x 12
+     - 1,024 x 10, 128 x 7, 256 x 8
+     - at most 1 push and 1 pop
+     - FIFO wrapper
+
+The QP rows, entry dynamic fields and timer nodes are read and written in
+the same cycle, so they use register-file tiles (the wrapper's register-file
+limit is raised to their depth). Live bits (one per entry), node linked bits
+(one per node) and QP valid bits sit in flops, because they are read before
+anything has written the RAM behind them after reset.
+
+Configuration tables
+--------------------
+
+``TblQpc`` (index = QP) keeps these context fields; a read returns them in
+the ``qpc_t`` layout and zeros elsewhere.
+
+.. list-table::
+   :header-rows: 1
+
+   * - word
+     - bits
+     - field
+   * - 0
+     - 28
+     - per-packet timer enable
+   * - 1
+     - 31:28
+     - retry limit
+   * - 6
+     - 4:0
+     - maximum MPR in blocks (initial edge)
+   * - 6
+     - 11:8
+     - log2 of the WriteIMM record ring (initial WriteIMM limit)
+   * - 11
+     - 15:0
+     - per-packet timeout in ticks
+   * - 11
+     - 31:16
+     - ACK timeout in ticks
+   * - 12
+     - 7:0
+     - resource retry limit
+
+``TblStats`` is read-only; a write answers with ``err``. Rows 0 to NumQp-1
+hold one QP's counters, which restart when the QP becomes ready; 16-bit
+counters wrap.
+
+.. list-table:: Per-QP statistics row
+   :header-rows: 1
+
+   * - bits
+     - counter
+   * - 31:0
+     - packets acknowledged
+   * - 47:32
+     - retransmits committed
+   * - 63:48
+     - timeouts (per-packet and ACK)
+   * - 79:64
+     - trimmed NACKs
+   * - 95:80
+     - resource NACKs
+   * - 111:96
+     - access NACKs
+   * - 127:112
+     - remote-error NACKs
+
+Row 0x80000 holds the unit totals, 32-bit counters that wrap.
+
+.. list-table:: Unit statistics row
+   :header-rows: 1
+
+   * - bits
+     - counter
+   * - 15:0
+     - in-flight entries in use
+   * - 31:16
+     - blocks in use
+   * - 63:32
+     - retransmit write-backs dropped for a stale generation
+   * - 95:64
+     - errors raised
+   * - 127:96
+     - SACKs ignored or older than the last applied
+   * - 159:128
+     - SACKs received
+   * - 191:160
+     - trimmed NACKs
+   * - 223:192
+     - resource NACKs
+   * - 255:224
+     - access NACKs
+   * - 287:256
+     - remote-error NACKs
+   * - 319:288
+     - timeouts
+   * - 351:320
+     - retransmits committed
+   * - 383:352
+     - packets acknowledged
+
+Every other table or index answers with ``err``. Requests go through the
+engine in order with the rest of its work and are answered three to four
+cycles after issue.
+
+Assertions
+----------
+
+Each module carries its checks: handshake stability on every output channel,
+room in every queue an operation writes, no double allocation or free of an
+entry or block, occupancy within the table sizes, one access per cycle on
+each single-port bank, commits in PSN order on a block the QP holds, release
+only of an idle QP, frees only of live entries, and the wheel's expiry room
+and visit spacing.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/tracker``) models the scheduler (commits in PSN
+order below the edge from ``edge_evt_o``, in-flight and block credits,
+release confirmation, retransmit commits with a changed path and sometimes no
+path, error markers after ``err_o``) and the responder (per-QP received
+state, coalesced SACKs with bitmask, placed-through lag, duplicated and stale
+SACKs, drops and trims with delay and reordering, probe answers). It checks
+that no edge moves back, no retransmit is offered for an unsent PSN or past
+the edge, credits never exceed the table sizes and return to full at rest,
+acknowledged bytes equal committed bytes per QP, the placed-through PSN
+reaches the next PSN, each errored QP is flushed once with the raised code,
+and the context and statistics read back. Outputs see random backpressure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+   * - ``tracker_random``, ``tracker_random_large``, ``tracker_many_qps``
+     - random traffic, small and large builds
+   * - ``tracker_backpressure``
+     - 40% backpressure on every output
+   * - ``tracker_stale_sack``
+     - 30% duplicated and 30% stale SACKs, reordering up to 400 cycles
+   * - ``tracker_generation_race``
+     - per-packet timer shorter than the round trip; the unit statistics must
+       show dropped stale write-backs (DR-3)
+   * - ``tracker_mpr_shrink``
+     - MPR 16 shrunk to 1 with a full window in flight (DR-1, DR-5)
+   * - ``tracker_error_marker``
+     - retry limit reached by trims while commits are in flight (DR-7)
+   * - ``tracker_lost_last_sack``
+     - every SACK completing the transfer is lost until a probe
+   * - ``tracker_dead_peer``
+     - one QP's peer answers nothing; it must reach ``ErrRetryExc``
+   * - ``tracker_oldest_first``
+     - PSNs 7, 5 and 3 become pending in that order behind two held offers
+       and must be offered 3, 5, 7
+   * - ``tracker_nack_latency``
+     - trimmed NACK to retransmit offer on an idle unit, at most 12 cycles
+       (8 measured)
+   * - ``tracker_reset_midtraffic``
+     - reset under traffic, then bring-up and a full run
+   * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
+     - every QP starts 150 PSNs or less below 2^24 and its window crosses the
+       wrap; the testbench writes the QP's row through a back door into the
+       register-file tiles, because every QP otherwise starts at PSN 0
+
+All 15 tests pass in the simulator, and the 12 small-build tests also pass
+when built with Verilator (``--binary --timing --assert``). ``tracker_random``
+also passed by hand from two random initial states of the unit
+(``--two-state=random:N`` on ``lug_tracker``); that run is not in the test
+list. Verilator ``-Wall`` and
+slang are clean on the unit for both builds, apart from unused parameters of
+the shared packages. Synthesis, timing and formal proofs have not been run on
+the unit.
+
+Known limits
+------------
+
+- The PSN wrap tests depend on the QP table's tile layout (128 x 64
+  register files) through their back door.
+- The trimmed-NACK path offers its entry ahead of older pending PSNs of the
+  same QP, and a PSN whose offer waits at the output while a second loss is
+  found can be retransmitted twice.
+- Bitmask bits newly reported by a SACK are applied by the walk a few cycles
+  after the SACK's row update, so an offer built in between can retransmit a
+  packet that was just acknowledged.
+- A QP reset without an error marker (a QP made ready again while it still
+  holds entries) leaks its entries and blocks.
+- A retransmit offered before an error marker reaches the tracker is still
+  offered; the scheduler must drop retransmits of a QP it has closed.
+- The ACK timer generation restarts at 0 when a QP becomes ready, so a stale
+  expiry from the QP's previous life that happens to carry the same
+  generation is taken for a real one.
+- Any output queue that stays full holds the whole engine, including
+  configuration requests, so the 64-cycle response bound assumes the other
+  units drain the tracker's outputs.
+- The E2 stage and the block sequencer's mask computation are long
+  combinational paths that have not been timed. ``lug_tracker_exec`` and
+  ``lug_tracker_engine`` are longer than the 600-line guide.
+- The QP table (2.4 Mbit in the large build) uses register files, which cost
+  more area than single-port SRAM; a two-bank or double-width single-port
+  table was not tried.

@@ -1,0 +1,298 @@
+package lug_tracker_pkg;
+
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+
+  // timer wheel
+  localparam int unsigned TickW = 20;
+  localparam int unsigned WheelSlots = 128;
+  localparam int unsigned WheelSlotW = $clog2(WheelSlots);
+  localparam int unsigned NumNodes = IftEntries + NumQp;
+  localparam int unsigned NodeW = $clog2(NumNodes);
+  localparam int unsigned TimerTagW = 8;
+
+  // window slots and block positions
+  localparam int unsigned SlotAddrW = BlkW + BlockPsnW;
+
+  // unit statistics row of TblStats
+  localparam logic [CfgIndexW-1:0] StatsUnitRow = 20'h80000;
+
+  typedef enum logic [4:0] {
+    ActNone,
+    ActCmdData,
+    ActCmdRtx,
+    ActCmdRelease,
+    ActCmdErr,
+    ActSack,
+    ActNackLookup,
+    ActNackApply,
+    ActTimerEntry,
+    ActAckTimer,
+    ActLoss,
+    ActPend,
+    ActOfferQp,
+    ActOfferBlk,
+    ActOfferPsn,
+    ActWalkBlk,
+    ActFree,
+    ActQpInit,
+    ActQpReset,
+    ActCfg
+  } op_kind_e;
+
+  typedef enum logic [1:0] {
+    LossTimeout = 2'd0,
+    LossBackoff = 2'd1,
+    LossProbe   = 2'd2
+  } loss_kind_e;
+
+  typedef enum logic [1:0] {
+    JobSack    = 2'd0,
+    JobErr     = 2'd1,
+    JobRelease = 2'd2
+  } job_kind_e;
+
+  // fields of one in-flight entry that change with every transmission
+  typedef struct packed {
+    logic [IftGenW-1:0]   gen;
+    logic [AttemptW-1:0]  attempt;
+    logic [AttemptW-1:0]  losses;
+    logic [PathW-1:0]     path;
+    logic [PlaneIdxW-1:0] plane;
+    logic [EvW-1:0]       ev;
+    logic [TsW-1:0]       ts;
+    logic [LineW-1:0]     line;
+    logic [LapW-1:0]      lap;
+  } ift_dyn_t;
+
+  // fields fixed at allocation
+  typedef struct packed {
+    logic [QpW-1:0]     qp;
+    logic [BlkW-1:0]    blk;
+    logic [PsnW-1:0]    psn;
+    logic [PsnW-1:0]    last_psn;
+    logic               first;
+    logic               last;
+    logic [MsgW-1:0]    msg;
+    logic [MsgLenW-1:0] offset;
+    logic [PktLenW-1:0] len;
+    logic [ImmMsnW-1:0] imm_msn;
+  } ift_static_t;
+
+  typedef struct packed {
+    logic [IftW-1:0]    ift;
+    logic [PktLenW-1:0] len;
+  } slot_t;
+
+  typedef struct packed {
+    logic [BlockPsns-1:0] pending;
+    logic [BlockPsns-1:0] sacked;
+  } blk_bits_t;
+
+  // per-QP state, one row of the QP table
+  typedef struct packed {
+    // context fields
+    logic                              pkt_timer_en;
+    logic [15:0]                       pkt_timeout;
+    logic [15:0]                       ack_timeout;
+    logic [3:0]                        retry_limit;
+    logic [7:0]                        rnr_limit;
+    logic [4:0]                        mpr_max;
+    logic [3:0]                        imm_ring_log2;
+    // window
+    logic [PsnW-1:0]                   next_psn;
+    logic [PsnW-1:0]                   cum_ack;
+    logic [PsnW-1:0]                   placed;
+    logic [PsnW-1:0]                   edge_psn;
+    logic [MprBlkW-1:0]                mpr;
+    logic [15:0]                       imm_limit;
+    logic [SackSeqW-1:0]               sack_seq;
+    logic                              seq_valid;
+    logic [7:0]                        bp_level;
+    // blocks and retransmit state
+    logic [MaxMprBlocks-1:0]           blk_valid;
+    logic [MaxMprBlocks-1:0][BlkW-1:0] blk_map;
+    logic [MaxMprBlocks-1:0]           pend_sum;
+    logic                              queued;
+    logic                              release_sent;
+    // ack timer and retries
+    logic                              ack_armed;
+    logic [TimerTagW-1:0]              ack_gen;
+    logic [7:0]                        expiries;
+    logic [15:0]                       ack_interval;
+    logic [7:0]                        rnr_count;
+    logic [15:0]                       probe_seq;
+    logic [PlaneIdxW-1:0]              last_plane;
+    logic [EvW-1:0]                    last_ev;
+    // error
+    logic                              err_raised;
+    err_code_e                         err_code;
+    logic                              closed;
+    // statistics
+    logic [31:0]                       st_acked;
+    logic [15:0]                       st_rtx;
+    logic [15:0]                       st_timeouts;
+    logic [3:0][15:0]                  st_nack;
+  } qp_row_t;
+
+  // one engine operation, whose data is read through the kind's own struct
+  localparam int unsigned OpDataW = ExtHdrW;
+
+  typedef struct packed {
+    op_kind_e             kind;
+    logic [QpW-1:0]       qp;
+    logic [PsnW-1:0]      psn;
+    logic                 blk_valid;
+    logic [BlkW-1:0]      blk;
+    logic                 ift_valid;
+    logic [IftW-1:0]      ift;
+    logic [TimerTagW-1:0] tag;
+    logic [1:0]           sub;
+    logic [OpDataW-1:0]   data;
+  } op_t;
+
+  // data of a commit copy
+  typedef struct packed {
+    logic [PsnW-1:0]      last_psn;
+    logic                 first;
+    logic                 last;
+    logic [ImmMsnW-1:0]   imm_msn;
+    logic [MsgW-1:0]      msg;
+    logic [MsgLenW-1:0]   offset;
+    logic [PktLenW-1:0]   len;
+    logic [AttemptW-1:0]  attempt;
+    logic [IftGenW-1:0]   gen;
+    logic                 new_block;
+    logic [LineW-1:0]     line;
+    logic [LapW-1:0]      lap;
+    logic [TsW-1:0]       ts;
+    logic                 no_path;
+    logic [PathW-1:0]     path;
+    logic [EvW-1:0]       ev;
+    logic [PlaneIdxW-1:0] plane;
+  } cmd_data_t;
+
+  // data of a NACK
+  typedef struct packed {
+    nack_reason_e        reason;
+    logic [AttemptW-1:0] attempt;
+  } nack_data_t;
+
+  // data of a block walk and of the frees it produces
+  typedef struct packed {
+    logic                 done;
+    logic                 release_blk;
+    logic [PsnW-1:0]      start;
+    logic [BlockPsns-1:0] cum_mask;
+    logic [BlockPsns-1:0] sack_mask;
+  } walk_data_t;
+
+  typedef struct packed {
+    logic done;
+    logic release_blk;
+    logic has_entry;
+  } free_data_t;
+
+  // data of a configuration request, with the context fields the tracker keeps
+  typedef struct packed {
+    logic                 write;
+    logic [CfgTableW-1:0] table_id;
+    logic [CfgIndexW-1:0] index;
+    logic                 pkt_timer_en;
+    logic [15:0]          pkt_timeout;
+    logic [15:0]          ack_timeout;
+    logic [3:0]           retry_limit;
+    logic [7:0]           rnr_limit;
+    logic [4:0]           mpr_max;
+    logic [3:0]           imm_ring_log2;
+  } cfg_data_t;
+
+  // SACK job handed to the block walk
+  typedef struct packed {
+    job_kind_e                         kind;
+    logic [QpW-1:0]                    qp;
+    logic [PsnW-1:0]                   old_cum;
+    logic [PsnW-1:0]                   new_cum;
+    logic [PsnW-1:0]                   next_psn;
+    logic [PsnW-1:0]                   base;
+    logic [63:0]                       mask;
+    logic [MaxMprBlocks-1:0]           blk_valid;
+    logic [MaxMprBlocks-1:0][BlkW-1:0] blk_map;
+    logic                              newest;
+    logic [TsW-1:0]                    rtt;
+    logic [15:0]                       ecn_count;
+    logic [15:0]                       pkt_count;
+    logic [7:0]                        bp_level;
+    err_code_e                         code;
+  } walk_job_t;
+
+  // timer wheel request
+  typedef struct packed {
+    logic [NodeW-1:0]     node;
+    logic [TickW-1:0]     deadline;
+    logic [TimerTagW-1:0] tag;
+    logic                 backoff;
+  } arm_req_t;
+
+  typedef struct packed {
+    logic [NodeW-1:0]     node;
+    logic [TimerTagW-1:0] tag;
+    logic                 backoff;
+  } expiry_t;
+
+  // bytes and newest path of the SACK being walked
+  typedef struct packed {
+    logic [31:0]      bytes;
+    logic             path_valid;
+    logic [PathW-1:0] path;
+  } acc_t;
+
+  // unit totals
+  typedef struct packed {
+    logic [31:0]      acked;
+    logic [31:0]      rtx;
+    logic [31:0]      timeouts;
+    logic [3:0][31:0] nacks;
+    logic [31:0]      sacks;
+    logic [31:0]      stale_sacks;
+    logic [31:0]      errors;
+    logic [31:0]      stale_writebacks;
+    logic [15:0]      blocks_used;
+    logic [15:0]      entries_used;
+  } unit_stats_t;
+
+  // 16-bit serial order of SACK sequence numbers
+  function automatic logic seq_newer(input logic [SackSeqW-1:0] old_seq,
+                                     input logic [SackSeqW-1:0] new_seq);
+    logic [SackSeqW-1:0] diff;
+    diff = new_seq - old_seq;
+    return diff != '0 && !diff[SackSeqW-1];
+  endfunction
+
+  // bits [lo, hi) of one block, each bound already clipped to 0..64
+  function automatic logic [BlockPsns-1:0] range_mask(input logic [BlockPsnW:0] lo,
+                                                      input logic [BlockPsnW:0] hi);
+    logic [BlockPsns:0] upper;
+    logic [BlockPsns:0] lower;
+    upper = (BlockPsns + 1)'(1) << hi;
+    lower = (BlockPsns + 1)'(1) << lo;
+    return BlockPsns'((upper - 1'b1) & ~(lower - 1'b1));
+  endfunction
+
+  // distance of a PSN from a block start, clipped to 0..64
+  function automatic logic [BlockPsnW:0] block_offset(input logic [PsnW-1:0] psn,
+                                                      input logic [PsnW-1:0] start);
+    logic [PsnW-1:0] diff;
+    diff = psn - start;
+    if (diff[PsnW-1]) return '0;
+    if (diff >= PsnW'(BlockPsns)) return (BlockPsnW + 1)'(BlockPsns);
+    return (BlockPsnW + 1)'(diff);
+  endfunction
+
+  function automatic logic [MprBlkW-1:0] clamp_mpr(input logic [7:0] blocks);
+    if (blocks == '0) return MprBlkW'(1);
+    if (blocks > 8'(MaxMprBlocks)) return MprBlkW'(MaxMprBlocks);
+    return MprBlkW'(blocks);
+  endfunction
+
+endpackage

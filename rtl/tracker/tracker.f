@@ -1,0 +1,8 @@
+rtl/tracker/lug_tracker_pool.sv
+rtl/tracker/lug_tracker_ift.sv
+rtl/tracker/lug_tracker_wheel.sv
+rtl/tracker/lug_tracker_walk.sv
+rtl/tracker/lug_tracker_retx.sv
+rtl/tracker/lug_tracker_exec.sv
+rtl/tracker/lug_tracker_engine.sv
+rtl/tracker/lug_tracker.sv
