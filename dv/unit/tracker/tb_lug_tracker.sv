@@ -1,0 +1,950 @@
+module tb_lug_tracker;
+
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_tracker_pkg::*;
+  import lug_tb_pkg::*;
+
+  localparam int MaxQps = 8;
+  localparam int PsnMask = 24'hFFFFFF;
+
+  // clock, reset and time
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [TsW-1:0] now;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  assign now = TsW'(cycle);
+
+  // test knobs
+  string test_name;
+  int qps;
+  int budget;
+  int drop_ppm;
+  int trim_ppm;
+  int nopath_ppm;
+  int dup_ppm;
+  int stale_ppm;
+  int bp_ppm;
+  int delay_min;
+  int delay_max;
+  int pkt_timer;
+  int pkt_timeout;
+  int ack_timeout;
+  int tick_cycles;
+  int retry_limit;
+  int rnr_limit;
+  int mpr_max;
+  int shrink_at;
+  int reset_at;
+  int dead_qp;
+  int lose_final;
+  int run_limit;
+  int expect_race;
+  int wrap_at;
+  lug_tb_rng rng;
+
+  // DUT
+  glb_cfg_t glb;
+  logic cfg_req_valid;
+  logic cfg_req_ready;
+  cfg_req_t cfg_req;
+  logic cfg_rsp_valid;
+  cfg_rsp_t cfg_rsp;
+  logic qp_evt_valid;
+  logic qp_evt_ready;
+  qp_state_evt_t qp_evt;
+  logic cmd_valid;
+  logic cmd_ready;
+  tx_cmd_t cmd;
+  logic hdr_valid;
+  logic hdr_ready;
+  rx_hdr_t hdr;
+  logic retx_valid;
+  logic retx_ready;
+  retx_t retx;
+  logic edge_valid;
+  logic edge_ready;
+  edge_evt_t edge_evt;
+  logic release_valid;
+  logic release_ready;
+  release_req_t release_req;
+  logic [1:0] ift_ret;
+  logic [1:0] blk_ret;
+  logic ctrl_valid;
+  logic ctrl_ready;
+  ctrl_req_t ctrl;
+  logic placed_valid;
+  logic placed_ready;
+  placed_evt_t placed;
+  logic ack_valid;
+  logic ack_ready;
+  ack_evt_t ack;
+  logic path_valid;
+  logic path_ready;
+  path_evt_t path_evt;
+  logic err_valid;
+  logic err_ready;
+  err_req_t err;
+
+  lug_tracker dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .now_i             (now),
+      .glb_i             (glb),
+      .cfg_req_valid_i   (cfg_req_valid),
+      .cfg_req_ready_o   (cfg_req_ready),
+      .cfg_req_i         (cfg_req),
+      .cfg_rsp_valid_o   (cfg_rsp_valid),
+      .cfg_rsp_o         (cfg_rsp),
+      .qp_evt_valid_i    (qp_evt_valid),
+      .qp_evt_ready_o    (qp_evt_ready),
+      .qp_evt_i          (qp_evt),
+      .cmd_valid_i       (cmd_valid),
+      .cmd_ready_o       (cmd_ready),
+      .cmd_i             (cmd),
+      .hdr_valid_i       (hdr_valid),
+      .hdr_ready_o       (hdr_ready),
+      .hdr_i             (hdr),
+      .retx_valid_o      (retx_valid),
+      .retx_ready_i      (retx_ready),
+      .retx_o            (retx),
+      .edge_evt_valid_o  (edge_valid),
+      .edge_evt_ready_i  (edge_ready),
+      .edge_evt_o        (edge_evt),
+      .release_valid_o   (release_valid),
+      .release_ready_i   (release_ready),
+      .release_o         (release_req),
+      .ift_ret_o         (ift_ret),
+      .blk_ret_o         (blk_ret),
+      .ctrl_valid_o      (ctrl_valid),
+      .ctrl_ready_i      (ctrl_ready),
+      .ctrl_o            (ctrl),
+      .placed_evt_valid_o(placed_valid),
+      .placed_evt_ready_i(placed_ready),
+      .placed_evt_o      (placed),
+      .ack_evt_valid_o   (ack_valid),
+      .ack_evt_ready_i   (ack_ready),
+      .ack_evt_o         (ack),
+      .path_evt_valid_o  (path_valid),
+      .path_evt_ready_i  (path_ready),
+      .path_evt_o        (path_evt),
+      .err_valid_o       (err_valid),
+      .err_ready_i       (err_ready),
+      .err_o             (err)
+  );
+
+  lug_tb_watchdog #(.DefaultCycles(400_000)) u_watchdog (.clk_i(clk));
+
+  // serial PSN helpers on ints
+  function automatic int step(int psn, int n);
+    return (psn + n) & PsnMask;
+  endfunction
+
+  function automatic bit psn_before(int a, int b);
+    return psn_lt(PsnW'(a), PsnW'(b));
+  endfunction
+
+  // requester side: the scheduler's view of each QP
+  int s_next[MaxQps];
+  int s_edge[MaxQps];
+  int s_left[MaxQps];
+  bit s_holds[MaxQps];
+  bit s_closed[MaxQps];
+  bit s_ready[MaxQps];
+  err_code_e s_code[MaxQps];
+  int s_flushes[MaxQps];
+  int s_placed[MaxQps];
+  longint s_bytes[MaxQps];
+  longint s_acked[MaxQps];
+  int s_commits[MaxQps];
+  int ift_credit;
+  int blk_credit;
+  tx_cmd_t cmd_q[$];
+  retx_t rtx_q[$];
+  longint rtx_due[$];
+  int retx_log_qp[$];
+  int retx_log_psn[$];
+
+  // responder side
+  bit r_rx[MaxQps][int];
+  int r_cum[MaxQps];
+  int r_placed[MaxQps];
+  int r_seq[MaxQps];
+  int r_mpr[MaxQps];
+  bit r_dirty[MaxQps];
+  int r_unreported[MaxQps];
+  longint r_first_change[MaxQps];
+  longint r_last_sack[MaxQps];
+  rx_hdr_t r_saved[MaxQps][$];
+
+  typedef struct {
+    longint due;
+    int qp;
+    int psn;
+    int attempt;
+  } pkt_t;
+
+  pkt_t data_q[$];
+  rx_hdr_t ack_q[$];
+  longint ack_due[$];
+  rx_hdr_t inject_q[$];
+
+  // observations
+  bit verbose;
+  bit hold_retx = 1'b0;
+  int probes;
+  int timeouts_seen;
+  int trims_seen;
+  int errors_seen;
+  longint nack_taken_cycle;
+  longint nack_latency;
+  bit measure_nack;
+
+  // model resets with the DUT
+  task automatic model_reset();
+    for (int q = 0; q < MaxQps; q++) begin
+      s_next[q] = 0;
+      s_edge[q] = 0;
+      s_left[q] = 0;
+      s_holds[q] = 0;
+      s_closed[q] = 0;
+      s_ready[q] = 0;
+      s_code[q] = ErrNone;
+      s_flushes[q] = 0;
+      s_placed[q] = 0;
+      s_bytes[q] = 0;
+      s_acked[q] = 0;
+      s_commits[q] = 0;
+      r_rx[q].delete();
+      r_cum[q] = 0;
+      r_placed[q] = 0;
+      r_seq[q] = 0;
+      r_mpr[q] = mpr_max;
+      r_dirty[q] = 0;
+      r_unreported[q] = 0;
+      r_first_change[q] = 0;
+      r_last_sack[q] = 0;
+      r_saved[q].delete();
+    end
+    ift_credit = IftEntries;
+    blk_credit = NumBlocks;
+    cmd_q.delete();
+    rtx_q.delete();
+    rtx_due.delete();
+    data_q.delete();
+    ack_q.delete();
+    ack_due.delete();
+    inject_q.delete();
+  endtask
+
+  // Back door into the QP table's register-file tiles, for starting a QP near
+  // the end of the PSN space. The row is built from the values a QP holds
+  // after it becomes ready.
+  localparam int RowBits = $bits(qp_row_t);
+  localparam int TileCols = (RowBits + 63) / 64;
+  localparam int TileRows = (NumQp + 127) / 128;
+
+  logic [TileCols*64-1:0] door_row;
+  int door_qp;
+  event door_write;
+
+  for (genvar r = 0; r < TileRows; r++) begin : g_door_row
+    for (genvar c = 0; c < TileCols; c++) begin : g_door_col
+      always @(door_write) begin
+        if (door_qp / 128 == r) begin
+          dut.u_engine.u_rows.g_macro.g_row[r].g_col[c].u_tile.g_128x64.u_macro.mem[door_qp % 128]
+              = door_row[c*64+:64];
+        end
+      end
+    end
+  end
+
+  task automatic start_near_wrap(int q, int psn);
+    qp_row_t row;
+    row = '0;
+    row.pkt_timer_en = 1'(pkt_timer);
+    row.pkt_timeout = 16'(pkt_timeout);
+    row.ack_timeout = 16'(ack_timeout);
+    row.retry_limit = 4'(retry_limit);
+    row.rnr_limit = 8'(rnr_limit);
+    row.mpr_max = 5'(mpr_max);
+    row.imm_ring_log2 = 4'd6;
+    row.mpr = clamp_mpr(8'(mpr_max));
+    row.imm_limit = 16'd64;
+    row.ack_interval = 16'(ack_timeout);
+    row.next_psn = PsnW'(psn);
+    row.cum_ack = PsnW'(psn);
+    row.placed = PsnW'(psn);
+    row.edge_psn = psn_edge(PsnW'(psn), PsnW'(psn), row.mpr);
+    door_row = (TileCols * 64)'(row);
+    door_qp = q;
+    ->door_write;
+    #1;
+    s_next[q] = psn;
+    s_placed[q] = psn;
+    s_edge[q] = int'(row.edge_psn);
+    r_cum[q] = psn;
+    r_placed[q] = psn;
+  endtask
+
+  // headers from the responder
+  function automatic rx_hdr_t make_sack(int q);
+    rx_hdr_t h;
+    seth_t seth;
+    cc_state_t cc;
+    h = '0;
+    h.qp_valid = 1'b1;
+    h.qp = QpW'(q);
+    h.opcode = OpSack;
+    seth = '0;
+    seth.cum_ack = PsnW'(r_cum[q]);
+    seth.mpr_blocks = 8'(r_mpr[q]);
+    seth.placed_psn = PsnW'(r_placed[q]);
+    seth.bitmap_base = PsnW'(r_cum[q]);
+    for (int i = 0; i < 64; i++) begin
+      int p = step(r_cum[q], i);
+      seth.bitmap[i] = r_rx[q].exists(p) ? r_rx[q][p] : 1'b0;
+    end
+    seth.imm_limit = 16'd64;
+    seth.sack_seq  = 16'(r_seq[q]);
+    r_seq[q]++;
+    cc = '0;
+    cc.pkt_count = 16'd1;
+    cc.ts = now - 32'd40;
+    cc.service_time = 32'd8;
+    h.ext = {seth, cc};
+    return h;
+  endfunction
+
+  function automatic rx_hdr_t make_nack(int q, int psn, nack_reason_e reason, int attempt);
+    rx_hdr_t h;
+    neth_t   neth;
+    h = '0;
+    h.qp_valid = 1'b1;
+    h.qp = QpW'(q);
+    h.opcode = OpNack;
+    neth = '0;
+    neth.psn = PsnW'(psn);
+    neth.reason = reason;
+    neth.attempt = AttemptW'(attempt);
+    h.ext = {neth, (ExtHdrW - $bits(neth_t))'(0)};
+    return h;
+  endfunction
+
+  task automatic send_ack(rx_hdr_t h, int extra);
+    ack_q.push_back(h);
+    ack_due.push_back(cycle + longint'(rng.between(delay_min, delay_max + extra)));
+  endtask
+
+  task automatic responder_sack(int q, bit forced);
+    rx_hdr_t h;
+    if (dead_qp == q) return;
+    if (r_placed[q] != r_cum[q] && (forced || rng.chance(500_000))) begin
+      r_placed[q] = r_cum[q];
+    end
+    h = make_sack(q);
+    r_dirty[q] = r_placed[q] != r_cum[q];
+    r_unreported[q] = 0;
+    r_first_change[q] = cycle;
+    r_last_sack[q] = cycle;
+    if (lose_final && !forced && r_placed[q] == budget) begin
+      return;
+    end
+    send_ack(h, 0);
+    if (rng.chance(dup_ppm)) send_ack(h, 20);
+    if (r_saved[q].size() > 0 && rng.chance(stale_ppm)) begin
+      send_ack(r_saved[q][rng.below(r_saved[q].size())], 100);
+    end
+    r_saved[q].push_back(h);
+    if (r_saved[q].size() > 8) void'(r_saved[q].pop_front());
+  endtask
+
+  // configuration
+  task automatic cfg_write_qp(int q);
+    qpc_t qpc;
+    cfg_req_t req;
+    qpc = '0;
+    qpc.pkt_timer_en = 1'(pkt_timer);
+    qpc.pkt_timeout = 16'(pkt_timeout);
+    qpc.ack_timeout = 16'(ack_timeout);
+    qpc.retry_limit = 4'(retry_limit);
+    qpc.resource_retry_limit = 8'(rnr_limit);
+    qpc.mpr_max_blocks = 5'(mpr_max);
+    qpc.imm_ring_log2 = 4'd6;
+    req.unit = UnitAll;
+    req.write = 1'b1;
+    req.table_id = TblQpc;
+    req.index = CfgIndexW'(q);
+    req.wdata = CfgRowW'(qpc);
+    @(posedge clk);
+    cfg_req <= req;
+    cfg_req_valid <= 1'b1;
+    do @(negedge clk); while (!cfg_req_ready);
+    @(posedge clk);
+    cfg_req_valid <= 1'b0;
+    do @(negedge clk); while (!cfg_rsp_valid);
+    if (cfg_rsp.err) fail($sformatf("qp %0d context write answered with an error", q));
+  endtask
+
+  task automatic cfg_read(logic [CfgTableW-1:0] table_id, int index, output cfg_rsp_t rsp);
+    cfg_req_t req;
+    req.unit = UnitTracker;
+    req.write = 1'b0;
+    req.table_id = table_id;
+    req.index = CfgIndexW'(index);
+    req.wdata = '0;
+    @(posedge clk);
+    cfg_req <= req;
+    cfg_req_valid <= 1'b1;
+    do @(negedge clk); while (!cfg_req_ready);
+    @(posedge clk);
+    cfg_req_valid <= 1'b0;
+    do @(negedge clk); while (!cfg_rsp_valid);
+    rsp = cfg_rsp;
+  endtask
+
+  task automatic qp_ready(int q);
+    qp_state_evt_t evt;
+    evt.qp = QpW'(q);
+    evt.state = QpReady;
+    @(posedge clk);
+    qp_evt <= evt;
+    qp_evt_valid <= 1'b1;
+    do @(negedge clk); while (!qp_evt_ready);
+    @(posedge clk);
+    qp_evt_valid <= 1'b0;
+    s_ready[q] = 1'b1;
+    s_edge[q]  = 0;
+    s_left[q]  = budget;
+  endtask
+
+  // commands from the scheduler model
+  function automatic tx_cmd_t new_data(int q);
+    tx_cmd_t c;
+    c = '0;
+    c.kind = CmdData;
+    c.qp = QpW'(q);
+    c.psn = PsnW'(s_next[q]);
+    c.last_psn = PsnW'(s_next[q]);
+    c.first = 1'b1;
+    c.last = 1'b1;
+    c.msg = MsgW'(s_next[q]);
+    c.len = PktLenW'(rng.between(64, 4096));
+    c.attempt = '0;
+    c.new_block = (s_next[q] % 64 == 0) || !s_holds[q];
+    c.line = LineW'(rng.below(1 << LineW));
+    c.ts = now;
+    c.no_path = rng.chance(nopath_ppm);
+    c.path = PathW'(rng.below(64));
+    c.ev = EvW'(rng.below(65536));
+    c.plane = PlaneIdxW'(rng.below(NumPlanes));
+    return c;
+  endfunction
+
+  task automatic send_data(int q, int psn, int attempt);
+    pkt_t p;
+    p.due = cycle + longint'(rng.between(delay_min, delay_max));
+    p.qp = q;
+    p.psn = psn;
+    p.attempt = attempt;
+    data_q.push_back(p);
+  endtask
+
+  // one scheduler decision per cycle
+  task automatic scheduler_step();
+    int q;
+    if (cmd_q.size() >= 4) return;
+    if (rtx_q.size() > 0 && rtx_due[0] <= cycle) begin
+      retx_t   r;
+      tx_cmd_t c;
+      r = rtx_q.pop_front();
+      void'(rtx_due.pop_front());
+      q = int'(r.qp);
+      if (s_closed[q] || !s_ready[q]) return;
+      c = '0;
+      c.kind = CmdRtx;
+      c.qp = r.qp;
+      c.psn = r.psn;
+      c.ift = r.ift;
+      c.gen = r.gen;
+      c.attempt = r.attempt;
+      c.len = r.len;
+      c.ts = now;
+      c.no_path = rng.chance(nopath_ppm);
+      c.path = PathW'(r.orig_path + 1'b1);
+      c.plane = PlaneIdxW'(rng.below(NumPlanes));
+      c.line = r.line;
+      c.lap = r.lap;
+      cmd_q.push_back(c);
+      if (!c.no_path) send_data(q, int'(r.psn), int'(r.attempt));
+      return;
+    end
+    q = rng.below(qps);
+    if (!s_ready[q] || s_closed[q] || s_left[q] == 0 || !psn_before(s_next[q], s_edge[q])) return;
+    if (rng.chance(300_000)) return;
+    begin
+      tx_cmd_t c;
+      c = new_data(q);
+      if (ift_credit == 0 || (c.new_block && blk_credit == 0)) return;
+      ift_credit--;
+      if (c.new_block) blk_credit--;
+      s_holds[q] = 1'b1;
+      s_bytes[q] += longint'(c.len);
+      s_commits[q]++;
+      cmd_q.push_back(c);
+      if (!c.no_path) send_data(q, s_next[q], 0);
+      s_next[q] = step(s_next[q], 1);
+      s_left[q]--;
+    end
+  endtask
+
+  // the responder receives data and answers
+  task automatic responder_step();
+    for (int i = 0; i < data_q.size(); i++) begin
+      if (data_q[i].due <= cycle) begin
+        pkt_t p;
+        p = data_q[i];
+        data_q.delete(i);
+        i--;
+        if (dead_qp == p.qp || rng.chance(drop_ppm)) continue;
+        if (rng.chance(trim_ppm)) begin
+          send_ack(make_nack(p.qp, p.psn, NackTrimmed, p.attempt), 0);
+          continue;
+        end
+        r_rx[p.qp][p.psn] = 1'b1;
+        while (r_rx[p.qp].exists(
+            r_cum[p.qp]
+        ) && r_rx[p.qp][r_cum[p.qp]]) begin
+          r_rx[p.qp].delete(r_cum[p.qp]);
+          r_cum[p.qp] = step(r_cum[p.qp], 1);
+        end
+        if (!r_dirty[p.qp]) r_first_change[p.qp] = cycle;
+        r_dirty[p.qp] = 1'b1;
+        r_unreported[p.qp]++;
+      end
+    end
+    // coalescing: a SACK per 16 arrivals or 100 cycles after the first change
+    for (int q = 0; q < qps; q++) begin
+      if (r_dirty[q] && (r_unreported[q] >= 16 || cycle - r_first_change[q] > 100)) begin
+        responder_sack(q, 1'b0);
+      end
+    end
+    if (shrink_at > 0 && cycle == shrink_at) begin
+      for (int q = 0; q < qps; q++) begin
+        r_mpr[q]   = 1;
+        r_dirty[q] = 1'b1;
+      end
+    end
+  endtask
+
+  // observation of every DUT output, with the checks that need no waiting
+  task automatic observe();
+    ift_credit += int'(ift_ret);
+    blk_credit += int'(blk_ret);
+    if (ift_credit > IftEntries) fail("in-flight credits above the table size");
+    if (blk_credit > NumBlocks) fail("block credits above the pool size");
+
+    if (edge_valid && edge_ready) begin
+      int q = int'(edge_evt.qp);
+      if (s_edge[q] != 0 && psn_before(int'(edge_evt.edge_psn), s_edge[q])) begin
+        fail($sformatf("qp %0d edge moved back from %0d to %0d", q, s_edge[q], edge_evt.edge_psn));
+      end
+      s_edge[q] = int'(edge_evt.edge_psn);
+      if (verbose) $display("%0d edge qp %0d psn %0d", cycle, q, edge_evt.edge_psn);
+    end
+
+    if (retx_valid && retx_ready) begin
+      int q = int'(retx.qp);
+      if (!psn_before(int'(retx.psn), s_next[q])) begin
+        fail($sformatf("qp %0d retransmit of psn %0d never sent", q, retx.psn));
+      end
+      if (!psn_before(int'(retx.psn), s_edge[q])) begin
+        fail($sformatf("qp %0d retransmit of psn %0d at or beyond the edge", q, retx.psn));
+      end
+      retx_log_qp.push_back(q);
+      retx_log_psn.push_back(int'(retx.psn));
+      if (measure_nack) begin
+        nack_latency = cycle - nack_taken_cycle;
+        measure_nack = 1'b0;
+      end
+      rtx_q.push_back(retx);
+      rtx_due.push_back(cycle + longint'(rng.between(2, 12)));
+    end
+
+    if (release_valid && release_ready) begin
+      int q = int'(release_req.qp);
+      if (int'(release_req.next_psn) == s_next[q] && !s_closed[q]) begin
+        tx_cmd_t c;
+        c = '0;
+        c.kind = CmdRelease;
+        c.qp = release_req.qp;
+        c.psn = release_req.next_psn;
+        cmd_q.push_back(c);
+        s_holds[q] = 1'b0;
+      end
+    end
+
+    if (ctrl_valid && ctrl_ready) begin
+      int q = int'(ctrl.qp);
+      if (ctrl.kind != CtrlRprobe) fail("control request other than a reliability probe");
+      probes++;
+      if (dead_qp != q) begin
+        r_placed[q] = r_cum[q];
+        responder_sack(q, 1'b1);
+      end
+    end
+
+    if (placed_valid && placed_ready) begin
+      int q = int'(placed.qp);
+      if (placed.flush) begin
+        s_flushes[q]++;
+        if (!s_closed[q]) fail($sformatf("qp %0d flushed without an error marker", q));
+        if (placed.code != s_code[q]) begin
+          fail($sformatf("qp %0d flush code %0d, expected %0d", q, placed.code, s_code[q]));
+        end
+      end else begin
+        if (psn_before(int'(placed.placed_psn), s_placed[q])) fail("placed-through moved back");
+        if (psn_before(s_next[q], int'(placed.placed_psn))) fail("placed-through beyond next psn");
+        s_placed[q] = int'(placed.placed_psn);
+      end
+    end
+
+    if (ack_valid && ack_ready) begin
+      s_acked[int'(ack.qp)] += longint'(ack.acked_bytes);
+    end
+
+    if (path_valid && path_ready) begin
+      if (path_evt.kind == PathEvtTimeout) timeouts_seen++;
+      if (path_evt.kind == PathEvtTrim) trims_seen++;
+    end
+
+    if (err_valid && err_ready) begin
+      int q = int'(err.qp);
+      tx_cmd_t c;
+      errors_seen++;
+      if (s_closed[q]) fail($sformatf("qp %0d error raised twice", q));
+      s_closed[q] = 1'b1;
+      s_code[q] = err.code;
+      c = '0;
+      c.kind = CmdErr;
+      c.qp = err.qp;
+      cmd_q.push_back(c);
+    end
+
+    if (verbose && qp_evt_valid && qp_evt_ready) $display("%0d qp_evt %0d", cycle, qp_evt.qp);
+    if (verbose && cfg_req_valid && cfg_req_ready) $display("%0d cfg %0d", cycle, cfg_req.index);
+    if (verbose && cfg_rsp_valid) $display("%0d cfg rsp", cycle);
+    if (hdr_valid && hdr_ready && hdr.opcode == OpNack) begin
+      nack_taken_cycle = cycle;
+    end
+  endtask
+
+  // drivers
+  task automatic drive();
+    if (cmd_valid && cmd_ready) cmd_valid <= 1'b0;
+    if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && !rng.chance(bp_ppm)) begin
+      cmd <= cmd_q.pop_front();
+      cmd_valid <= 1'b1;
+    end
+
+    if (hdr_valid && hdr_ready) hdr_valid <= 1'b0;
+    if (!hdr_valid || hdr_ready) begin
+      if (inject_q.size() > 0) begin
+        hdr <= inject_q.pop_front();
+        hdr_valid <= 1'b1;
+      end else begin
+        for (int i = 0; i < ack_q.size(); i++) begin
+          if (ack_due[i] <= cycle && !rng.chance(bp_ppm)) begin
+            hdr <= ack_q[i];
+            hdr_valid <= 1'b1;
+            ack_q.delete(i);
+            ack_due.delete(i);
+            break;
+          end
+        end
+      end
+    end
+
+    retx_ready <= !hold_retx && !rng.chance(bp_ppm);
+    edge_ready <= !rng.chance(bp_ppm);
+    release_ready <= !rng.chance(bp_ppm);
+    ctrl_ready <= !rng.chance(bp_ppm);
+    placed_ready <= !rng.chance(bp_ppm);
+    ack_ready <= !rng.chance(bp_ppm);
+    path_ready <= !rng.chance(bp_ppm);
+    err_ready <= !rng.chance(bp_ppm);
+  endtask
+
+  bit traffic_on = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_valid <= 1'b0;
+      hdr_valid <= 1'b0;
+    end else if (traffic_on) begin
+      observe();
+      scheduler_step();
+      responder_step();
+      drive();
+    end else begin
+      observe();
+    end
+  end
+
+  // quiescence: every budget sent and every QP either complete or flushed
+  function automatic bit quiet();
+    if (cmd_q.size() != 0 || rtx_q.size() != 0 || data_q.size() != 0) return 1'b0;
+    for (int q = 0; q < qps; q++) begin
+      if (!s_ready[q]) continue;
+      if (s_closed[q]) begin
+        if (s_flushes[q] == 0) return 1'b0;
+      end else if (s_left[q] != 0 || s_placed[q] != s_next[q] || s_holds[q] &&
+                   s_next[q] % 64 != 0) begin
+        return 1'b0;
+      end
+    end
+    return ift_credit == IftEntries && blk_credit == NumBlocks;
+  endfunction
+
+  task automatic final_checks();
+    cfg_rsp_t rsp;
+    for (int q = 0; q < qps; q++) begin
+      if (!s_ready[q]) continue;
+      if (s_closed[q]) begin
+        if (s_flushes[q] != 1) fail($sformatf("qp %0d flushed %0d times", q, s_flushes[q]));
+        continue;
+      end
+      if (s_acked[q] != s_bytes[q]) begin
+        fail($sformatf("qp %0d acknowledged %0d bytes of %0d sent", q, s_acked[q], s_bytes[q]));
+      end
+      if (s_placed[q] != s_next[q]) begin
+        fail($sformatf("qp %0d placed-through %0d, next psn %0d", q, s_placed[q], s_next[q]));
+      end
+      if (wrap_at > 0 && s_next[q] >= (1 << 23)) begin
+        fail($sformatf("qp %0d ended at psn %0d without wrapping", q, s_next[q]));
+      end
+    end
+    if (ift_credit != IftEntries) fail($sformatf("in-flight credits %0d at rest", ift_credit));
+    if (blk_credit != NumBlocks) fail($sformatf("block credits %0d at rest", blk_credit));
+
+    // read-back of the context fields and the statistics of QP 0
+    cfg_read(TblQpc, 0, rsp);
+    begin
+      qpc_t qpc;
+      qpc = qpc_t'(rsp.rdata[$bits(qpc_t)-1:0]);
+      if (rsp.err || qpc.pkt_timeout != 16'(pkt_timeout) || qpc.ack_timeout != 16'(ack_timeout)
+          || qpc.retry_limit != 4'(retry_limit) || qpc.dest_qpn != '0) begin
+        fail("context read-back differs from the write");
+      end
+    end
+    cfg_read(TblStats, 0, rsp);
+    if (rsp.err) fail("statistics row of qp 0 answered with an error");
+    if (!s_closed[0] && rsp.rdata[31:0] != 32'(s_commits[0])) begin
+      fail($sformatf("qp 0 acknowledged %0d packets, %0d committed", rsp.rdata[31:0], s_commits[0]
+           ));
+    end
+    cfg_read(TblStats, int'(StatsUnitRow), rsp);
+    if (rsp.err) fail("unit statistics row answered with an error");
+    begin
+      unit_stats_t unit;
+      unit = unit_stats_t'(rsp.rdata[$bits(unit_stats_t)-1:0]);
+      $display("unit rows: acked %0d rtx %0d stale write-backs %0d sacks %0d stale %0d",
+               unit.acked, unit.rtx, unit.stale_writebacks, unit.sacks, unit.stale_sacks);
+      if (unit.entries_used != 0 || unit.blocks_used != 0) fail("occupancy not zero at rest");
+      if (expect_race && unit.stale_writebacks == 0) begin
+        fail("no retransmit write-back met a reallocated entry");
+      end
+    end
+    cfg_read(8'h77, 0, rsp);
+    if (!rsp.err) fail("unknown table answered without an error");
+  endtask
+
+  task automatic do_reset(int cycles);
+    traffic_on = 1'b0;
+    rst_n <= 1'b0;
+    cfg_req_valid <= 1'b0;
+    qp_evt_valid <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    if (cmd_ready || hdr_ready || cfg_req_ready || qp_evt_ready) fail("ready high in reset");
+    if (retx_valid || edge_valid || release_valid || ctrl_valid || placed_valid || ack_valid ||
+        path_valid || err_valid || cfg_rsp_valid) begin
+      fail("valid high in reset");
+    end
+    model_reset();
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic bring_up();
+    // a request waits in the first cycle after reset
+    for (int q = 0; q < qps; q++) cfg_write_qp(q);
+    for (int q = 0; q < qps; q++) qp_ready(q);
+  endtask
+
+  task automatic run_traffic(longint limit);
+    longint stop;
+    stop = cycle + limit;
+    traffic_on = 1'b1;
+    while (cycle < stop && !quiet()) @(posedge clk);
+    repeat (20) @(posedge clk);
+    traffic_on = 1'b0;
+    repeat (4) @(posedge clk);
+  endtask
+
+  initial begin
+    test_name = plusarg_string("test", "random");
+    verbose = plusarg_int("verbose", 0) != 0;
+    rng = new(64'(plusarg_int("seed", longint'($urandom))));
+    qps = plusarg_int("qps", 4);
+    budget = plusarg_int("budget", 300);
+    drop_ppm = plusarg_int("drop_ppm", 10_000);
+    trim_ppm = plusarg_int("trim_ppm", 50_000);
+    nopath_ppm = plusarg_int("nopath_ppm", 5_000);
+    dup_ppm = plusarg_int("dup_ppm", 20_000);
+    stale_ppm = plusarg_int("stale_ppm", 20_000);
+    bp_ppm = plusarg_int("bp_ppm", 100_000);
+    delay_min = plusarg_int("delay_min", 20);
+    delay_max = plusarg_int("delay_max", 200);
+    pkt_timer = plusarg_int("pkt_timer", 0);
+    pkt_timeout = plusarg_int("pkt_timeout", 40);
+    ack_timeout = plusarg_int("ack_timeout", 60);
+    tick_cycles = plusarg_int("tick_cycles", 16);
+    retry_limit = plusarg_int("retry_limit", 7);
+    rnr_limit = plusarg_int("rnr_limit", 8);
+    mpr_max = plusarg_int("mpr_max", 4);
+    shrink_at = plusarg_int("shrink_at", 0);
+    reset_at = plusarg_int("reset_at", 0);
+    dead_qp = plusarg_int("dead_qp", -1);
+    lose_final = plusarg_int("lose_final", 0);
+    run_limit = plusarg_int("run_limit", 150_000);
+    expect_race = plusarg_int("expect_race", 0);
+    wrap_at = plusarg_int("wrap_at", 0);
+    if (qps > MaxQps) qps = MaxQps;
+
+    glb = '0;
+    glb.tick_cycles = 16'(tick_cycles);
+    glb.ack_timeout_linear = 8'd2;
+    glb.ack_timeout_cap = 16'(ack_timeout * 8);
+    cfg_req = '0;
+    cfg_req_valid = 1'b0;
+    qp_evt = '0;
+    qp_evt_valid = 1'b0;
+    cmd = '0;
+    hdr = '0;
+    {retx_ready, edge_ready, release_ready, ctrl_ready} = '1;
+    {placed_ready, ack_ready, path_ready, err_ready} = '1;
+    measure_nack = 1'b0;
+    nack_latency = -1;
+
+    do_reset(5);
+    bring_up();
+    if (wrap_at > 0) begin
+      repeat (10) @(posedge clk);
+      for (int q = 0; q < qps; q++) start_near_wrap(q, (1 << 24) - wrap_at - 7 * q);
+    end
+
+    if (test_name == "nack_latency") begin
+      // one packet, then a trimmed NACK on an idle unit
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 1;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 1 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      measure_nack = 1'b1;
+      inject_q.push_back(make_nack(0, 0, NackTrimmed, 0));
+      repeat (60) @(posedge clk);
+      if (nack_latency < 0) fail("no retransmit after a trimmed NACK");
+      else if (nack_latency > 12)
+        fail($sformatf("NACK to retransmit took %0d cycles", nack_latency));
+      $display("trimmed NACK to retransmit offer: %0d cycles", nack_latency);
+      dead_qp = -1;
+      run_traffic(run_limit);
+    end else if (test_name == "oldest_first") begin
+      // 3, 5 and 7 become pending newest first while 9 and 8 hold the offer path
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      dup_ppm = 0;
+      stale_ppm = 0;
+      s_left[0] = 10;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 10 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      retx_log_psn.delete();
+      hold_retx = 1'b1;
+      inject_q.push_back(make_nack(0, 9, NackResource, 0));
+      repeat (3 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_nack(0, 8, NackResource, 0));
+      repeat (ack_timeout * tick_cycles / 4 + 10 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_nack(0, 7, NackResource, 0));
+      repeat (3 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_nack(0, 5, NackResource, 0));
+      repeat (3 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_nack(0, 3, NackResource, 0));
+      repeat (ack_timeout * tick_cycles / 4 + 10 * tick_cycles) @(posedge clk);
+      hold_retx = 1'b0;
+      dead_qp   = -1;
+      repeat (200) @(posedge clk);
+      begin
+        automatic int expected[5] = '{9, 8, 3, 5, 7};
+        if (retx_log_psn.size() < 5) begin
+          fail($sformatf("%0d retransmits seen, 5 expected", retx_log_psn.size()));
+        end else begin
+          for (int i = 0; i < 5; i++) begin
+            if (retx_log_psn[i] != expected[i]) begin
+              fail($sformatf(
+                   "retransmit %0d was psn %0d, expected %0d", i, retx_log_psn[i], expected[i]));
+            end
+          end
+        end
+      end
+      run_traffic(run_limit);
+    end else begin
+      if (reset_at > 0) begin
+        traffic_on = 1'b1;
+        repeat (reset_at) @(posedge clk);
+        do_reset(3);
+        bring_up();
+      end
+      run_traffic(run_limit);
+    end
+
+    if (!quiet()) begin
+      fail($sformatf(
+           "not at rest after %0d cycles: credits %0d/%0d blocks %0d/%0d",
+           run_limit,
+           ift_credit,
+           IftEntries,
+           blk_credit,
+           NumBlocks
+           ));
+      for (int q = 0; q < qps; q++) begin
+        $display("qp %0d next %0d placed %0d left %0d closed %0d flushes %0d rcum %0d", q,
+                 s_next[q], s_placed[q], s_left[q], s_closed[q], s_flushes[q], r_cum[q]);
+      end
+    end
+    final_checks();
+    if (dead_qp >= 0 && !(s_closed[dead_qp] && s_code[dead_qp] == ErrRetryExc)) begin
+      fail($sformatf("dead peer on qp %0d did not reach the retry limit", dead_qp));
+    end
+    if (lose_final && probes == 0) fail("no reliability probe with the final SACK lost");
+    $display("cycles %0d probes %0d timeouts %0d trims %0d errors %0d retransmits %0d", cycle,
+             probes, timeouts_seen, trims_seen, errors_seen, retx_log_psn.size());
+    finish_test();
+  end
+
+endmodule
