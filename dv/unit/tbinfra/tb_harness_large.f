@@ -1,0 +1,2 @@
+-f dv/tb/tb_top_large.f
+dv/unit/tbinfra/tb_harness.sv

@@ -1,0 +1,2 @@
+-f dv/tb/tb_top_small.f
+dv/unit/tbinfra/tb_harness.sv
