@@ -56,7 +56,7 @@ package lug_cfg_pkg;
   localparam int unsigned MsgW = $clog2(MsgEntries);
   localparam int unsigned ImmRecW = $clog2(ImmRecords);
   localparam int unsigned LineW = $clog2(PbufLines);
-  localparam int unsigned LapW = 4;
+  localparam int unsigned LapW = 12;
   localparam int unsigned TagW = $clog2(ReadTags);
   localparam int unsigned CqW = $clog2(NumCq);
   localparam int unsigned PeerW = $clog2(NumPeers);
