@@ -1,0 +1,751 @@
+`include "lug_assert.svh"
+
+module lug_sched
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_sched_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic     [TsW-1:0] now_i,
+    input glb_cfg_t           glb_i,
+
+    input  logic     cfg_req_valid_i,
+    output logic     cfg_req_ready_o,
+    input  cfg_req_t cfg_req_i,
+    output logic     cfg_rsp_valid_o,
+    output cfg_rsp_t cfg_rsp_o,
+
+    input  logic          qp_evt_valid_i,
+    output logic          qp_evt_ready_o,
+    input  qp_state_evt_t qp_evt_i,
+
+    input  logic      work_evt_valid_i,
+    output logic      work_evt_ready_o,
+    input  work_evt_t work_evt_i,
+
+    output logic        msg_req_valid_o,
+    input  logic        msg_req_ready_i,
+    output msg_rd_req_t msg_req_o,
+    input  logic        msg_rsp_valid_i,
+    input  msg_t        msg_rsp_i,
+
+    output logic      msg_done_valid_o,
+    input  logic      msg_done_ready_i,
+    output msg_done_t msg_done_o,
+
+    input  logic           imm_cpl_valid_i,
+    output logic           imm_cpl_ready_o,
+    input  logic [QpW-1:0] imm_cpl_qp_i,
+
+    input  logic      cc_gate_valid_i,
+    output logic      cc_gate_ready_o,
+    input  gate_evt_t cc_gate_i,
+
+    input  logic      path_gate_valid_i,
+    output logic      path_gate_ready_o,
+    input  gate_evt_t path_gate_i,
+
+    input  logic  retx_valid_i,
+    output logic  retx_ready_o,
+    input  retx_t retx_i,
+
+    input  logic      edge_evt_valid_i,
+    output logic      edge_evt_ready_o,
+    input  edge_evt_t edge_evt_i,
+
+    input  logic         release_valid_i,
+    output logic         release_ready_o,
+    input  release_req_t release_i,
+
+    input logic [1:0] ift_ret_i,
+    input logic [1:0] blk_ret_i,
+    input logic [1:0] line_ret_i,
+    input logic       pin_release_i,
+
+    input  logic      fb_ctrl_valid_i,
+    output logic      fb_ctrl_ready_o,
+    input  ctrl_req_t fb_ctrl_i,
+    input  logic      trk_ctrl_valid_i,
+    output logic      trk_ctrl_ready_o,
+    input  ctrl_req_t trk_ctrl_i,
+    input  logic      path_ctrl_valid_i,
+    output logic      path_ctrl_ready_o,
+    input  ctrl_req_t path_ctrl_i,
+
+    output logic      ctrl_valid_o,
+    input  logic      ctrl_ready_i,
+    output ctrl_req_t ctrl_o,
+
+    output logic    cmd_valid_o,
+    input  logic    cmd_ready_i,
+    output tx_cmd_t cmd_o
+);
+
+  localparam int unsigned TqW = $clog2(TurnQueueDepth);
+  localparam int unsigned CtrlSrcs = 3;
+  localparam int unsigned CfgAgeLimit = 8;
+  localparam int unsigned MsgRspDepth = 8;
+
+  typedef enum logic [3:0] {
+    SelNone,
+    SelGateOp,
+    SelCfgAged,
+    SelRetx,
+    SelEdge,
+    SelImm,
+    SelRelease,
+    SelCfg,
+    SelTurn
+  } sel_e;
+
+  // slot phase: even cycles admit and read, odd cycles commit and write
+  logic odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      odd_q <= 1'b0;
+    end else begin
+      odd_q <= !odd_q;
+    end
+  end
+
+  // gate stage
+  logic close_valid;
+  logic [QpW-1:0] close_qp;
+  logic gate_op_valid;
+  logic gate_op_ready;
+  sched_gate_op_t gate_op;
+  logic turn_valid;
+  logic turn_ready;
+  logic [QpW-1:0] turn_qp;
+  logic turn_stop;
+  logic fb_valid;
+  logic fb_ready;
+  sched_fb_t fb;
+  logic push_valid;
+  logic push_ready;
+  logic [QpW-1:0] push_qp;
+  logic [QpW:0] ring_count;
+
+  lug_sched_gate u_gate (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .qp_evt_valid_i   (qp_evt_valid_i),
+      .qp_evt_ready_o   (qp_evt_ready_o),
+      .qp_evt_i         (qp_evt_i),
+      .work_evt_valid_i (work_evt_valid_i),
+      .work_evt_ready_o (work_evt_ready_o),
+      .work_evt_i       (work_evt_i),
+      .cc_gate_valid_i  (cc_gate_valid_i),
+      .cc_gate_ready_o  (cc_gate_ready_o),
+      .cc_gate_i        (cc_gate_i),
+      .path_gate_valid_i(path_gate_valid_i),
+      .path_gate_ready_o(path_gate_ready_o),
+      .path_gate_i      (path_gate_i),
+      .fb_valid_i       (fb_valid),
+      .fb_ready_o       (fb_ready),
+      .fb_i             (fb),
+      .push_valid_i     (push_valid),
+      .push_ready_o     (push_ready),
+      .push_qp_i        (push_qp),
+      .op_valid_o       (gate_op_valid),
+      .op_ready_i       (gate_op_ready),
+      .op_o             (gate_op),
+      .turn_valid_o     (turn_valid),
+      .turn_ready_i     (turn_ready),
+      .turn_qp_o        (turn_qp),
+      .turn_stop_o      (turn_stop),
+      .close_valid_o    (close_valid),
+      .close_qp_o       (close_qp),
+      .ring_count_o     (ring_count)
+  );
+
+  // configuration requests, one at a time
+  logic cfg_busy_q;
+  typedef struct packed {
+    logic                 write;
+    logic [CfgTableW-1:0] table_id;
+    logic [CfgIndexW-1:0] index;
+    sched_qpc_t           qpc;
+  } cfg_hold_t;
+
+  cfg_hold_t cfg_q;
+  // the QP context carries fields of other units
+  /* verilator lint_off UNUSEDSIGNAL */
+  qpc_t cfg_req_qpc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cfg_op_pending_q;
+  logic [3:0] cfg_age_q;
+  logic cfg_accept;
+  logic cfg_row_table;
+  logic cfg_direct;
+  logic cfg_direct_q;
+  logic cfg_rsp_valid_q;
+  cfg_rsp_t cfg_rsp_q;
+  logic cfg_done;
+  logic [CfgRowW-1:0] cfg_done_rdata;
+  sched_stats_t stats;
+  sched_credits_t credits;
+  logic [CfgRowW-1:0] unit_row;
+
+  assign cfg_req_qpc = cfg_req_i.wdata[$bits(qpc_t)-1:0];
+  assign cfg_req_ready_o = !cfg_busy_q;
+  assign cfg_accept = cfg_req_valid_i && !cfg_busy_q;
+  assign cfg_row_table = (cfg_req_i.table_id == TblQpc || cfg_req_i.table_id == TblStats) &&
+      32'(cfg_req_i.index) < NumQp;
+
+  // admission
+  logic admit_ok;
+  logic tq_room;
+  logic msg_req_push_ready;
+  logic [InFlightSlots-1:0] busy_valid;
+  logic [InFlightSlots-1:0][QpW-1:0] busy_qp;
+  logic gate_op_ok;
+  logic cfg_ok;
+  logic cfg_aged_ok;
+  logic retx_ok;
+  logic edge_ok;
+  logic imm_ok;
+  logic release_ok;
+  logic turn_ok;
+  logic nondata_valid;
+  logic nondata_ok;
+  sel_e sel;
+  sched_op_t admit_op;
+  logic admit;
+
+  function automatic logic is_busy(input logic [QpW-1:0] qp, input logic [InFlightSlots-1:0] valid,
+                                   input logic [InFlightSlots-1:0][QpW-1:0] qps);
+    logic hit;
+    hit = 1'b0;
+    for (int i = 0; i < InFlightSlots; i++) begin
+      hit |= valid[i] && qps[i] == qp;
+    end
+    return hit;
+  endfunction
+
+  assign gate_op_ok = gate_op_valid && !is_busy(gate_op.qp, busy_valid, busy_qp);
+  assign cfg_ok = cfg_op_pending_q && !is_busy(QpW'(cfg_q.index), busy_valid, busy_qp);
+  assign cfg_aged_ok = cfg_ok && 32'(cfg_age_q) >= CfgAgeLimit;
+  assign retx_ok = retx_valid_i && !is_busy(retx_i.qp, busy_valid, busy_qp);
+  assign edge_ok = edge_evt_valid_i && !is_busy(edge_evt_i.qp, busy_valid, busy_qp);
+  assign imm_ok = imm_cpl_valid_i && !is_busy(imm_cpl_qp_i, busy_valid, busy_qp);
+  assign release_ok = release_valid_i && !is_busy(release_i.qp, busy_valid, busy_qp);
+  assign nondata_valid = gate_op_valid || cfg_op_pending_q || retx_valid_i || edge_evt_valid_i ||
+      imm_cpl_valid_i || release_valid_i;
+  // data waits for any other operation that can go now; one held back by a busy QP does not
+  // block turns of other QPs
+  assign nondata_ok = gate_op_ok || cfg_ok || retx_ok || edge_ok || imm_ok || release_ok;
+  assign turn_ok = turn_valid && !nondata_ok && !is_busy(turn_qp, busy_valid, busy_qp);
+  assign admit_ok = !odd_q && tq_room && msg_req_push_ready;
+
+  always_comb begin
+    if (gate_op_ok) begin
+      sel = SelGateOp;
+    end else if (cfg_aged_ok) begin
+      sel = SelCfgAged;
+    end else if (retx_ok) begin
+      sel = SelRetx;
+    end else if (edge_ok) begin
+      sel = SelEdge;
+    end else if (imm_ok) begin
+      sel = SelImm;
+    end else if (release_ok) begin
+      sel = SelRelease;
+    end else if (cfg_ok) begin
+      sel = SelCfg;
+    end else if (turn_ok) begin
+      sel = SelTurn;
+    end else begin
+      sel = SelNone;
+    end
+  end
+
+  assign admit = admit_ok && sel != SelNone;
+
+  // readies look at the other channels only
+  assign gate_op_ready = admit_ok && sel == SelGateOp;
+  assign retx_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !is_busy(
+      retx_i.qp, busy_valid, busy_qp
+  );
+  assign edge_evt_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !retx_ok && !is_busy(
+      edge_evt_i.qp, busy_valid, busy_qp
+  );
+  assign imm_cpl_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !retx_ok && !edge_ok &&
+      !is_busy(
+      imm_cpl_qp_i, busy_valid, busy_qp
+  );
+  assign release_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !retx_ok && !edge_ok &&
+      !imm_ok && !is_busy(
+      release_i.qp, busy_valid, busy_qp
+  );
+  assign turn_ready = admit_ok && sel == SelTurn;
+
+  always_comb begin
+    admit_op = '0;
+    admit_op.kind = OpTurn;
+    admit_op.qp = turn_qp;
+    admit_op.retx = retx_i;
+    admit_op.psn = edge_evt_i.edge_psn;
+    admit_op.imm_limit = edge_evt_i.imm_limit;
+    admit_op.head = gate_op.head;
+    admit_op.cfg_write = cfg_q.write;
+    admit_op.cfg_stats = cfg_q.table_id == TblStats;
+    admit_op.cfg_qpc = cfg_q.qpc;
+    case (sel)
+      SelGateOp: begin
+        admit_op.kind = gate_op.kind;
+        admit_op.qp   = gate_op.qp;
+      end
+      SelCfgAged, SelCfg: begin
+        admit_op.kind = OpCfg;
+        admit_op.qp   = QpW'(cfg_q.index);
+      end
+      SelRetx: begin
+        admit_op.kind = OpRetx;
+        admit_op.qp   = retx_i.qp;
+      end
+      SelEdge: begin
+        admit_op.kind = OpEdge;
+        admit_op.qp   = edge_evt_i.qp;
+      end
+      SelImm: begin
+        admit_op.kind = OpImmCpl;
+        admit_op.qp   = imm_cpl_qp_i;
+      end
+      SelRelease: begin
+        admit_op.kind = OpRelease;
+        admit_op.qp   = release_i.qp;
+        admit_op.psn  = release_i.next_psn;
+      end
+      default: ;
+    endcase
+  end
+
+  // cursor table, single port: reads on even cycles, write-backs on odd cycles
+  logic row_we;
+  logic [QpW-1:0] row_write_qp;
+  sched_row_t row_write;
+  logic [RowW-1:0] row_rdata;
+  logic [NumQp-1:0] row_valid_q;
+
+  lug_ram_sp #(
+      .Depth(NumQp),
+      .Width(RowW)
+  ) u_rows (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (admit || row_we),
+      .we_i   (row_we),
+      .addr_i (row_we ? row_write_qp : admit_op.qp),
+      .wdata_i(row_write),
+      .rdata_o(row_rdata)
+  );
+
+  // a row reads as the reset default until its first write
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+    end else if (row_we) begin
+      row_valid_q[row_write_qp] <= 1'b1;
+    end
+  end
+
+  // read stage
+  logic r_valid_q;
+  sched_op_t r_op_q;
+  logic r_stop_q;
+  logic r_row_valid_q;
+  sched_entry_t r_entry;
+  logic msg_req_push;
+  logic [1:0] msg_req_count;
+  msg_rd_req_t msg_req_push_data;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_valid_q <= 1'b0;
+    end else begin
+      r_valid_q <= admit;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (admit) begin
+      r_op_q <= admit_op;
+      r_stop_q <= (sel == SelTurn && turn_stop) || (close_valid && close_qp == admit_op.qp);
+      r_row_valid_q <= row_valid_q[admit_op.qp];
+    end
+  end
+
+  always_comb begin
+    r_entry.op   = r_op_q;
+    r_entry.row  = r_row_valid_q ? sched_row_t'(row_rdata) : '0;
+    r_entry.stop = r_stop_q || (close_valid && close_qp == r_op_q.qp);
+    // messages of a QP that is not ready may already be freed
+    case (r_op_q.kind)
+      OpRetx: r_entry.need_msg = r_entry.row.state == QpReady;
+      OpTurn, OpPoll: r_entry.need_msg = r_entry.row.state == QpReady && r_entry.row.msg_valid;
+      default: r_entry.need_msg = 1'b0;
+    endcase
+  end
+
+  assign msg_req_push = r_valid_q && r_entry.need_msg;
+  assign msg_req_push_data = '{
+          qp: r_op_q.qp,
+          msg: (r_op_q.kind == OpRetx) ? r_op_q.retx.msg : r_entry.row.msg
+      };
+
+  lug_fifo #(
+      .Depth(2),
+      .Width($bits(msg_rd_req_t))
+  ) u_msg_req (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(msg_req_push),
+      .push_ready_o(msg_req_push_ready),
+      .push_data_i (msg_req_push_data),
+      .pop_valid_o (msg_req_valid_o),
+      .pop_ready_i (msg_req_ready_i),
+      .pop_data_o  (msg_req_o),
+      .count_o     (msg_req_count)
+  );
+
+  // message responses arrive in request order and are never refused
+  logic msg_rsp_push_ready;
+  logic msg_rsp_valid;
+  logic msg_rsp_ready;
+  msg_t msg_rsp;
+  logic [$clog2(MsgRspDepth+1)-1:0] msg_rsp_count;
+
+  lug_fifo #(
+      .Depth(MsgRspDepth),
+      .Width($bits(msg_t))
+  ) u_msg_rsp (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(msg_rsp_valid_i),
+      .push_ready_o(msg_rsp_push_ready),
+      .push_data_i (msg_rsp_i),
+      .pop_valid_o (msg_rsp_valid),
+      .pop_ready_i (msg_rsp_ready),
+      .pop_data_o  (msg_rsp),
+      .count_o     (msg_rsp_count)
+  );
+
+  // turn queue
+  sched_entry_t [TurnQueueDepth-1:0] tq_q;
+  logic [TurnQueueDepth-1:0] tq_valid_q;
+  logic [TqW-1:0] tq_head_q;
+  logic [TqW-1:0] tq_tail_q;
+  logic tq_push;
+  logic tq_pop;
+  logic tq_nonturn;
+  logic tq_head_valid;
+  sched_entry_t tq_head;
+
+  assign tq_push = r_valid_q;
+
+  // explicit selects, since the pointers never reach the unused codes
+  always_comb begin
+    tq_room = 1'b0;
+    tq_head_valid = 1'b0;
+    tq_head = tq_q[0];
+    for (int i = 0; i < TurnQueueDepth; i++) begin
+      if (tq_tail_q == TqW'(i)) begin
+        tq_room = !tq_valid_q[i];
+      end
+      if (tq_head_q == TqW'(i)) begin
+        tq_head_valid = tq_valid_q[i];
+        tq_head = tq_q[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tq_valid_q <= '0;
+      tq_head_q  <= '0;
+      tq_tail_q  <= '0;
+    end else begin
+      for (int i = 0; i < TurnQueueDepth; i++) begin
+        if (tq_push && tq_tail_q == TqW'(i)) begin
+          tq_valid_q[i] <= 1'b1;
+        end else if (tq_pop && tq_head_q == TqW'(i)) begin
+          tq_valid_q[i] <= 1'b0;
+        end
+      end
+      if (tq_push) begin
+        tq_tail_q <= (tq_tail_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_tail_q + 1'b1;
+      end
+      if (tq_pop) begin
+        tq_head_q <= (tq_head_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_head_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < TurnQueueDepth; i++) begin
+      if (tq_push && tq_tail_q == TqW'(i)) begin
+        tq_q[i] <= r_entry;
+      end else if (tq_valid_q[i] && close_valid && close_qp == tq_q[i].op.qp) begin
+        tq_q[i].stop <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    tq_nonturn = r_valid_q && r_op_q.kind != OpTurn;
+    for (int i = 0; i < TurnQueueDepth; i++) begin
+      tq_nonturn |= tq_valid_q[i] && tq_q[i].op.kind != OpTurn;
+    end
+  end
+
+  // commit stage
+  logic [1:0] commit_busy_valid;
+  logic [1:0][QpW-1:0] commit_busy_qp;
+  logic slot_taken;
+  logic yield;
+
+  assign yield = nondata_valid || tq_nonturn;
+
+  lug_sched_commit u_commit (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .now_i        (now_i),
+      .odd_i        (odd_q),
+      .entry_valid_i(tq_head_valid),
+      .entry_ready_o(tq_pop),
+      .entry_i      (tq_head),
+      .msg_valid_i  (msg_rsp_valid),
+      .msg_ready_o  (msg_rsp_ready),
+      .msg_i        (msg_rsp),
+      .close_valid_i(close_valid),
+      .close_qp_i   (close_qp),
+      .yield_i      (yield),
+      .slot_taken_i (slot_taken),
+      .row_we_o     (row_we),
+      .row_qp_o     (row_write_qp),
+      .row_o        (row_write),
+      .busy_valid_o (commit_busy_valid),
+      .busy_qp_o    (commit_busy_qp),
+      .fb_valid_o   (fb_valid),
+      .fb_ready_i   (fb_ready),
+      .fb_o         (fb),
+      .push_valid_o (push_valid),
+      .push_ready_i (push_ready),
+      .push_qp_o    (push_qp),
+      .cmd_valid_o  (cmd_valid_o),
+      .cmd_ready_i  (cmd_ready_i),
+      .cmd_o        (cmd_o),
+      .done_valid_o (msg_done_valid_o),
+      .done_ready_i (msg_done_ready_i),
+      .done_o       (msg_done_o),
+      .ift_ret_i    (ift_ret_i),
+      .blk_ret_i    (blk_ret_i),
+      .line_ret_i   (line_ret_i),
+      .pin_release_i(pin_release_i),
+      .cfg_done_o   (cfg_done),
+      .cfg_rdata_o  (cfg_done_rdata),
+      .stats_o      (stats),
+      .credits_o    (credits)
+  );
+
+  // in-flight QPs: read stage, turn queue, prepare and commit
+  always_comb begin
+    busy_valid = '0;
+    busy_qp = '0;
+    busy_valid[0] = r_valid_q;
+    busy_qp[0] = r_op_q.qp;
+    for (int i = 0; i < TurnQueueDepth; i++) begin
+      busy_valid[1+i] = tq_valid_q[i];
+      busy_qp[1+i] = tq_q[i].op.qp;
+    end
+    busy_valid[TurnQueueDepth+1] = commit_busy_valid[0];
+    busy_qp[TurnQueueDepth+1] = commit_busy_qp[0];
+    busy_valid[TurnQueueDepth+2] = commit_busy_valid[1];
+    busy_qp[TurnQueueDepth+2] = commit_busy_qp[1];
+  end
+
+  // control requests take a whole decision slot ahead of any commit
+  logic [CtrlSrcs-1:0] ctrl_valid;
+  logic [CtrlSrcs-1:0] ctrl_ready;
+  ctrl_req_t [CtrlSrcs-1:0] ctrl_in;
+  logic [1:0] ctrl_last_q;
+  logic ctrl_push_ready;
+  logic ctrl_push;
+  ctrl_req_t ctrl_push_data;
+  logic [1:0] ctrl_count;
+
+  assign ctrl_valid = {path_ctrl_valid_i, trk_ctrl_valid_i, fb_ctrl_valid_i};
+  assign ctrl_in = {path_ctrl_i, trk_ctrl_i, fb_ctrl_i};
+
+  // round robin from the source after the last winner
+  always_comb begin
+    for (int i = 0; i < CtrlSrcs; i++) begin
+      logic ahead;
+      ahead = 1'b0;
+      for (int d = 1; d < CtrlSrcs; d++) begin
+        int j;
+        j = (i + CtrlSrcs - d) % CtrlSrcs;
+        // j comes before i when it lies between the last winner and i
+        if (((j + CtrlSrcs - int'(ctrl_last_q) - 1) % CtrlSrcs) <
+            ((i + CtrlSrcs - int'(ctrl_last_q) - 1) % CtrlSrcs)) begin
+          ahead |= ctrl_valid[j];
+        end
+      end
+      ctrl_ready[i] = odd_q && ctrl_push_ready && !ahead;
+    end
+  end
+
+  assign {path_ctrl_ready_o, trk_ctrl_ready_o, fb_ctrl_ready_o} = ctrl_ready;
+  assign ctrl_push = |(ctrl_valid & ctrl_ready);
+  assign slot_taken = ctrl_push;
+
+  always_comb begin
+    ctrl_push_data = ctrl_in[0];
+    for (int i = 0; i < CtrlSrcs; i++) begin
+      if (ctrl_valid[i] && ctrl_ready[i]) begin
+        ctrl_push_data = ctrl_in[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_last_q <= 2'(CtrlSrcs - 1);
+    end else begin
+      for (int i = 0; i < CtrlSrcs; i++) begin
+        if (ctrl_valid[i] && ctrl_ready[i]) begin
+          ctrl_last_q <= 2'(i);
+        end
+      end
+    end
+  end
+
+  lug_fifo #(
+      .Depth(2),
+      .Width($bits(ctrl_req_t))
+  ) u_ctrl_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(ctrl_push),
+      .push_ready_o(ctrl_push_ready),
+      .push_data_i (ctrl_push_data),
+      .pop_valid_o (ctrl_valid_o),
+      .pop_ready_i (ctrl_ready_i),
+      .pop_data_o  (ctrl_o),
+      .count_o     (ctrl_count)
+  );
+
+  // configuration bus
+  always_comb begin
+    unit_row = '0;
+    if (cfg_q.index == StatsUnitRow) begin
+      unit_row[31:0] = stats.data_pkts;
+      unit_row[95:32] = 64'(stats.data_bytes);
+      unit_row[127:96] = stats.retx_pkts;
+      unit_row[159:128] = stats.ctrl_frames;
+      unit_row[191:160] = stats.releases;
+      unit_row[223:192] = stats.releases_dropped;
+      unit_row[255:224] = stats.err_markers;
+      unit_row[287:256] = stats.retx_dropped;
+      unit_row[319:288] = stats.resident_retx;
+    end else begin
+      unit_row[15:0]  = 16'(credits.ift_free);
+      unit_row[31:16] = 16'(credits.line_free);
+      unit_row[47:32] = 16'(credits.blk_free);
+      unit_row[63:48] = 16'(credits.pins);
+      unit_row[79:64] = 16'(ring_count);
+    end
+  end
+
+  assign cfg_direct = cfg_direct_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_busy_q <= 1'b0;
+      cfg_op_pending_q <= 1'b0;
+      cfg_age_q <= '0;
+      cfg_rsp_valid_q <= 1'b0;
+      cfg_rsp_q <= '0;
+      cfg_direct_q <= 1'b0;
+    end else begin
+      cfg_rsp_valid_q <= 1'b0;
+      if (cfg_accept) begin
+        cfg_busy_q <= 1'b1;
+        cfg_op_pending_q <= cfg_row_table;
+        cfg_direct_q <= !cfg_row_table;
+        cfg_age_q <= '0;
+      end
+      if (cfg_op_pending_q && !odd_q && cfg_age_q != '1) begin
+        cfg_age_q <= cfg_age_q + 1'b1;
+      end
+      if (admit && (sel == SelCfg || sel == SelCfgAged)) begin
+        cfg_op_pending_q <= 1'b0;
+      end
+      if (cfg_direct) begin
+        cfg_busy_q <= 1'b0;
+        cfg_direct_q <= 1'b0;
+        cfg_rsp_valid_q <= 1'b1;
+        cfg_rsp_q.err <= !(cfg_q.table_id == TblStats && !cfg_q.write &&
+                           (cfg_q.index == StatsUnitRow || cfg_q.index == StatsCreditRow));
+        cfg_rsp_q.rdata <= cfg_q.write ? '0 : unit_row;
+      end else if (cfg_done) begin
+        cfg_busy_q <= 1'b0;
+        cfg_rsp_valid_q <= 1'b1;
+        cfg_rsp_q.err <= 1'b0;
+        cfg_rsp_q.rdata <= cfg_done_rdata;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_accept) begin
+      cfg_q <= '{
+          write: cfg_req_i.write,
+          table_id: cfg_req_i.table_id,
+          index: cfg_req_i.index,
+          qpc: '{
+              mtu: cfg_req_qpc.mtu,
+              quantum: cfg_req_qpc.quantum,
+              mpr_max_blocks: cfg_req_qpc.mpr_max_blocks,
+              imm_ring_log2: cfg_req_qpc.imm_ring_log2
+          }
+      };
+    end
+  end
+
+  assign cfg_rsp_valid_o = cfg_rsp_valid_q;
+  assign cfg_rsp_o = cfg_rsp_q;
+
+  // the global settings and the bus unit field carry nothing for this unit
+  logic unused_inputs;
+  assign unused_inputs = ^{glb_i, cfg_req_i.unit};
+
+  // checks
+  `LUG_ASSERT(msg_req_count_in_range, 32'(msg_req_count) <= 2)
+  `LUG_ASSERT(msg_rsp_count_in_range, 32'(msg_rsp_count) <= MsgRspDepth)
+  `LUG_ASSERT(ctrl_count_in_range, 32'(ctrl_count) <= 2)
+  `LUG_ASSERT(msg_rsp_never_refused, !msg_rsp_valid_i || msg_rsp_push_ready)
+  `LUG_ASSERT(msg_req_taken, !msg_req_push || msg_req_push_ready)
+  `LUG_ASSERT(tq_push_taken, !tq_push || tq_room)
+  `LUG_ASSERT(tq_pointers_in_range,
+              32'(tq_head_q) < TurnQueueDepth && 32'(tq_tail_q) < TurnQueueDepth)
+  `LUG_ASSERT(row_port_shared, !(admit && row_we))
+  `LUG_ASSERT(admit_on_even, !admit || !odd_q)
+  `LUG_ASSERT(one_qp_in_flight, !admit || !is_busy(admit_op.qp, busy_valid, busy_qp))
+  `LUG_ASSERT(cfg_done_expected, !cfg_done || (cfg_busy_q && !cfg_op_pending_q))
+  `LUG_ASSERT_ONEHOT0(one_ctrl_grant, ctrl_valid & ctrl_ready)
+  `LUG_ASSERT_HANDSHAKE(cmd_hold, cmd_valid_o, cmd_ready_i, cmd_o)
+  `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
+  `LUG_ASSERT_HANDSHAKE(msg_req_hold, msg_req_valid_o, msg_req_ready_i, msg_req_o)
+  `LUG_ASSERT_HANDSHAKE(msg_done_hold, msg_done_valid_o, msg_done_ready_i, msg_done_o)
+  `LUG_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
+  `LUG_ASSERT_KNOWN(ctrl_valid_known, ctrl_valid_o)
+  `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ready_o && admit_ok)
+
+endmodule

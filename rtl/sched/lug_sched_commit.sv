@@ -1,0 +1,793 @@
+`include "lug_assert.svh"
+
+module lug_sched_commit
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_sched_pkg::*;
+(
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic [TsW-1:0] now_i,
+    input logic           odd_i,
+
+    input  logic         entry_valid_i,
+    output logic         entry_ready_o,
+    input  sched_entry_t entry_i,
+
+    input  logic msg_valid_i,
+    output logic msg_ready_o,
+    input  msg_t msg_i,
+
+    input logic           close_valid_i,
+    input logic [QpW-1:0] close_qp_i,
+    input logic           yield_i,
+    input logic           slot_taken_i,
+
+    output logic                          row_we_o,
+    output logic       [QpW-1:0]          row_qp_o,
+    output sched_row_t                    row_o,
+    output logic       [    1:0]          busy_valid_o,
+    output logic       [    1:0][QpW-1:0] busy_qp_o,
+
+    output logic      fb_valid_o,
+    input  logic      fb_ready_i,
+    output sched_fb_t fb_o,
+
+    output logic           push_valid_o,
+    input  logic           push_ready_i,
+    output logic [QpW-1:0] push_qp_o,
+
+    output logic    cmd_valid_o,
+    input  logic    cmd_ready_i,
+    output tx_cmd_t cmd_o,
+
+    output logic      done_valid_o,
+    input  logic      done_ready_i,
+    output msg_done_t done_o,
+
+    input logic [1:0] ift_ret_i,
+    input logic [1:0] blk_ret_i,
+    input logic [1:0] line_ret_i,
+    input logic       pin_release_i,
+
+    output logic               cfg_done_o,
+    output logic [CfgRowW-1:0] cfg_rdata_o,
+
+    output sched_stats_t   stats_o,
+    output sched_credits_t credits_o
+);
+
+  localparam int unsigned CmdQueueDepth = 2;
+  localparam int unsigned DoneQueueDepth = 4;
+  localparam int unsigned PinW = $clog2(PinSlots);
+  localparam logic [PosW-1:0] PbufSpan = PosW'(PbufLines);
+
+  typedef struct packed {
+    logic [31:0]        rkey;
+    logic [MsgLenW-1:0] len;
+    logic               imm;
+    logic [31:0]        imm_data;
+    logic               next_valid;
+    logic [MsgW-1:0]    next;
+  } msg_info_t;
+
+  // prepare stage
+  logic                                  p_valid_q;
+  sched_entry_t                          p_entry_q;
+  msg_info_t                             p_msg_q;
+  logic         [AxiAddrW-1:0]           p_local_q;
+  logic         [        63:0]           p_remote_q;
+  logic         [ MsgLenW-1:0]           p_remaining_q;
+  logic         [    PsnW-1:0]           p_span_q;
+  logic         [ PktLenW-1:0]           p_mtu_q;
+  logic signed  [DeficitW-1:0]           p_deficit_q;
+  logic                                  p_load;
+  logic                                  c_load;
+  logic         [ MsgLenW-1:0]           entry_offset;
+  logic         [ MsgLenW-1:0]           entry_len_m1;
+  logic         [DeficitW-1:0]           entry_quantum;
+  logic         [ PktLenW-1:0]           entry_mtu;
+
+  // commit stage
+  logic                                  c_valid_q;
+  sched_op_t                             c_op_q;
+  sched_row_t                            c_row_q;
+  msg_info_t                             c_msg_q;
+  logic                                  c_has_msg_q;
+  logic                                  c_stop_q;
+  logic         [AxiAddrW-1:0]           c_local_q;
+  logic         [        63:0]           c_remote_q;
+  logic         [ MsgLenW-1:0]           c_remaining_q;
+  logic         [    PsnW-1:0]           c_span_q;
+  logic         [ PktLenW-1:0]           c_mtu_q;
+  logic         [         7:0]           c_sent_q;
+
+  // first half of a slot
+  logic                                  h_valid_q;
+  logic         [ PktLenW-1:0]           h_len_q;
+  logic         [     LineW:0]           h_lines_q;
+  logic                                  h_first_q;
+  logic                                  h_last_q;
+  logic                                  h_new_block_q;
+  logic                                  h_edge_ok_q;
+  logic                                  h_imm_ok_q;
+  logic                                  h_room_ok_q;
+  logic                                  h_resident_q;
+  logic         [    PsnW-1:0]           h_last_psn_q;
+  logic         [ PktLenW-1:0]           h_len;
+  logic         [     LineW:0]           h_lines;
+  logic                                  h_first;
+  logic         [    PosW-1:0]           retx_pos;
+  logic         [    PosW-1:0]           retx_age;
+  logic         [PinSlots-1:0]           pin_room;
+  logic         [ ImmMsnW-1:0]           imm_in_flight;
+
+  // credits and pins
+  logic         [      IftW:0]           ift_free_q;
+  logic         [      BlkW:0]           blk_free_q;
+  logic         [     LineW:0]           line_free_q;
+  logic         [    PosW-1:0]           alloc_pos_q;
+  logic         [PinSlots-1:0][PosW-1:0] pin_pos_q;
+  logic         [    PinW-1:0]           pin_head_q;
+  logic         [      PinW:0]           pin_count_q;
+
+  // second half decisions
+  logic                                  finish;
+  logic                                  write_back;
+  sched_row_t                            row_next;
+  logic                                  emit;
+  tx_cmd_t                               cmd;
+  logic                                  done_push;
+  msg_done_t                             done;
+  logic                                  fb_push;
+  sched_fb_t                             fb;
+  logic                                  push;
+  logic                                  take_ift;
+  logic                                  take_blk;
+  logic                                  take_lines;
+  logic                                  take_pin;
+  logic                                  data_ok;
+  logic                                  slot_ok;
+  logic                                  queues_ok;
+  logic                                  lines_ok;
+  logic                                  step;
+  logic                                  yield_eff;
+  qpc_t                                  qpc_read;
+  logic                                  cmd_push_ready;
+  logic         [         1:0]           cmd_count;
+  logic         [         2:0]           done_count;
+  logic                                  done_push_ready;
+  logic                                  cfg_done;
+  logic         [ CfgRowW-1:0]           cfg_rdata;
+  logic                                  count_release;
+  logic                                  count_release_drop;
+  logic                                  count_err;
+  logic                                  count_retx_drop;
+  sched_stats_t                          stats_q;
+  logic         [    PsnW-1:0]           first_psn;
+  logic         [ ImmMsnW-1:0]           msg_imm_msn;
+
+  // prepare
+  assign entry_offset = (entry_i.op.kind == OpRetx) ? entry_i.op.retx.offset : entry_i.row.offset;
+  assign entry_len_m1 = msg_i.len - 1'b1;
+  assign entry_mtu = mtu_bytes(entry_i.row.mtu);
+  assign entry_quantum = (entry_i.row.quantum == '0) ? DeficitW'(entry_mtu) :
+      DeficitW'({entry_i.row.quantum, 6'b0});
+
+  assign c_load = odd_i && p_valid_q && (!c_valid_q || finish);
+  assign p_load = entry_valid_i && (!entry_i.need_msg || msg_valid_i) && (!p_valid_q || c_load);
+  assign entry_ready_o = p_load;
+  assign msg_ready_o = p_load && entry_i.need_msg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      p_valid_q <= 1'b0;
+    end else if (p_load) begin
+      p_valid_q <= 1'b1;
+    end else if (c_load) begin
+      p_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p_load) begin
+      p_entry_q <= entry_i;
+      p_entry_q.stop <= entry_i.stop || (close_valid_i && close_qp_i == entry_i.op.qp);
+      p_msg_q <= entry_i.need_msg ?
+      '{
+          rkey: msg_i.rkey,
+          len: msg_i.len,
+          imm: msg_i.imm,
+          imm_data: msg_i.imm_data,
+          next_valid: msg_i.next_valid,
+          next: msg_i.next
+      }
+      : '0;
+      p_local_q <= msg_i.local_addr + AxiAddrW'(entry_offset);
+      p_remote_q <= msg_i.remote_va + 64'(entry_offset);
+      p_remaining_q <= msg_i.len - entry_offset;
+      p_span_q <= (msg_i.len == '0) ? '0 : PsnW'(entry_len_m1 >> mtu_log2(entry_i.row.mtu));
+      p_mtu_q <= entry_mtu;
+      p_deficit_q <= (entry_i.row.deficit <= 0) ? entry_i.row.deficit + $signed(
+          entry_quantum
+      ) : entry_i.row.deficit;
+    end else if (p_valid_q && close_valid_i && close_qp_i == p_entry_q.op.qp) begin
+      p_entry_q.stop <= 1'b1;
+    end
+  end
+
+  // commit registers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q <= 1'b0;
+    end else if (c_load) begin
+      c_valid_q <= 1'b1;
+    end else if (finish) begin
+      c_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_load) begin
+      c_op_q <= p_entry_q.op;
+      c_row_q <= p_entry_q.row;
+      c_row_q.deficit <= p_deficit_q;
+      c_msg_q <= p_msg_q;
+      c_has_msg_q <= p_entry_q.need_msg;
+      c_stop_q <= p_entry_q.stop || (close_valid_i && close_qp_i == p_entry_q.op.qp);
+      c_local_q <= p_local_q;
+      c_remote_q <= p_remote_q;
+      c_remaining_q <= p_remaining_q;
+      c_span_q <= p_span_q;
+      c_mtu_q <= p_mtu_q;
+      c_sent_q <= '0;
+    end else if (c_valid_q) begin
+      if (step) begin
+        c_row_q <= row_next;
+        c_local_q <= c_local_q + AxiAddrW'(h_len_q);
+        c_remote_q <= c_remote_q + 64'(h_len_q);
+        c_remaining_q <= c_remaining_q - MsgLenW'(h_len_q);
+        c_sent_q <= c_sent_q + 1'b1;
+      end
+      if (close_valid_i && close_qp_i == c_op_q.qp) begin
+        c_stop_q <= 1'b1;
+      end
+    end
+  end
+
+  assign busy_valid_o = {c_valid_q, p_valid_q};
+  assign busy_qp_o = {c_op_q.qp, p_entry_q.op.qp};
+
+  // work other than data waits behind this turn
+  assign yield_eff = yield_i || (p_valid_q && p_entry_q.op.kind != OpTurn);
+
+  // first half, on even cycles
+  assign h_first = c_row_q.offset == '0;
+  assign imm_in_flight = c_row_q.imm_msn - c_row_q.imm_done;
+  assign retx_pos = {c_op_q.retx.lap, c_op_q.retx.line};
+  assign retx_age = alloc_pos_q - retx_pos;
+
+  always_comb begin
+    if (c_op_q.kind == OpRetx) begin
+      h_len = c_op_q.retx.len;
+    end else if (c_remaining_q > MsgLenW'(c_mtu_q)) begin
+      h_len = c_mtu_q;
+    end else begin
+      h_len = PktLenW'(c_remaining_q);
+    end
+  end
+
+  assign h_lines = host_lines(c_local_q[DpByteW-1:0], h_len);
+
+  // pinned lines bound how far allocation may run ahead
+  for (genvar i = 0; i < PinSlots; i++) begin : g_pin_room
+    logic [PinW-1:0] index;
+    logic [PosW-1:0] headroom;
+    assign index = pin_head_q + PinW'(i);
+    assign headroom = pin_pos_q[index] + PbufSpan - alloc_pos_q;
+    assign pin_room[i] = (PinW + 1)'(i) >= pin_count_q || headroom >= PosW'(h_lines);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      h_valid_q <= 1'b0;
+    end else begin
+      h_valid_q <= !odd_i && c_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    h_len_q <= h_len;
+    h_lines_q <= h_lines;
+    h_first_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.first : h_first;
+    h_last_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.last : c_remaining_q <= MsgLenW'(c_mtu_q);
+    h_new_block_q <= c_row_q.next_psn[BlockPsnW-1:0] == '0 || c_row_q.need_block;
+    h_edge_ok_q <= psn_lt(
+        (c_op_q.kind == OpRetx) ? c_op_q.retx.psn : c_row_q.next_psn, c_row_q.edge_psn
+    );
+    h_imm_ok_q <= !(c_msg_q.imm && h_first) || imm_in_flight < c_row_q.imm_limit;
+    h_room_ok_q <= &pin_room;
+    h_resident_q <= h_lines != '0 && retx_age <= PbufSpan && 32'(pin_count_q) < PinSlots;
+    h_last_psn_q <= (h_first ? c_row_q.next_psn : c_row_q.msg_first_psn) + c_span_q;
+  end
+
+  // fields this unit keeps from the QP context
+  always_comb begin
+    qpc_read = '0;
+    qpc_read.mtu = c_row_q.mtu;
+    qpc_read.quantum = c_row_q.quantum;
+    qpc_read.mpr_max_blocks = c_row_q.mpr_max_blocks;
+    qpc_read.imm_ring_log2 = c_row_q.imm_ring_log2;
+  end
+
+  // second half, on odd cycles
+  assign slot_ok = !slot_taken_i && cmd_push_ready;
+  assign queues_ok = push_ready_i && fb_ready_i && done_push_ready;
+  assign lines_ok = line_free_q >= h_lines_q && h_room_ok_q;
+  assign data_ok = ift_free_q != '0 && (blk_free_q != '0 || !h_new_block_q) && lines_ok;
+  assign first_psn = h_first_q ? c_row_q.next_psn : c_row_q.msg_first_psn;
+  assign msg_imm_msn = (c_msg_q.imm && !h_first_q) ? c_row_q.imm_msn - 1'b1 : c_row_q.imm_msn;
+
+  always_comb begin
+    finish = 1'b0;
+    write_back = 1'b0;
+    row_next = c_row_q;
+    emit = 1'b0;
+    cmd = '0;
+    cmd.qp = c_op_q.qp;
+    cmd.ts = now_i;
+    done_push = 1'b0;
+    done = '0;
+    fb_push = 1'b0;
+    fb = '{kind: FbTurnEnd, qp: c_op_q.qp, hold: 1'b0, turn_end: 1'b0};
+    push = 1'b0;
+    take_ift = 1'b0;
+    take_blk = 1'b0;
+    take_lines = 1'b0;
+    take_pin = 1'b0;
+    step = 1'b0;
+    cfg_done = 1'b0;
+    cfg_rdata = '0;
+    count_release = 1'b0;
+    count_release_drop = 1'b0;
+    count_err = 1'b0;
+    count_retx_drop = 1'b0;
+
+    if (c_valid_q && odd_i && h_valid_q) begin
+      case (c_op_q.kind)
+        OpTurn: begin
+          if (!queues_ok) begin
+            finish = 1'b0;
+          end else if (c_stop_q || c_row_q.state != QpReady) begin
+            finish  = 1'b1;
+            fb_push = 1'b1;
+          end else if (!c_has_msg_q) begin
+            finish = 1'b1;
+            push   = 1'b1;
+          end else if (c_row_q.msg_done) begin
+            // the list was empty last time; take the link if it has been filled
+            finish = 1'b1;
+            if (c_msg_q.next_valid) begin
+              row_next.msg = c_msg_q.next;
+              row_next.msg_done = 1'b0;
+              row_next.offset = '0;
+              row_next.link_wait = 1'b0;
+              push = 1'b1;
+            end else begin
+              row_next.link_wait = 1'b1;
+              fb_push = 1'b1;
+              fb.kind = FbPoll;
+              fb.turn_end = 1'b1;
+            end
+          end else if (!h_edge_ok_q) begin
+            row_next.edge_wait = 1'b1;
+            finish = 1'b1;
+            fb_push = 1'b1;
+            fb.hold = 1'b1;
+          end else if (!h_imm_ok_q) begin
+            row_next.imm_wait = 1'b1;
+            finish = 1'b1;
+            fb_push = 1'b1;
+            fb.hold = 1'b1;
+          end else if (yield_eff && (c_sent_q != '0 || !(slot_ok && data_ok))) begin
+            finish = 1'b1;
+            push   = 1'b1;
+          end else if (slot_ok && data_ok) begin
+            emit = 1'b1;
+            step = 1'b1;
+            take_ift = 1'b1;
+            take_blk = h_new_block_q;
+            take_lines = 1'b1;
+            cmd.kind = CmdData;
+            cmd.psn = c_row_q.next_psn;
+            cmd.last_psn = h_last_psn_q;
+            cmd.first = h_first_q;
+            cmd.last = h_last_q;
+            cmd.imm = c_msg_q.imm;
+            cmd.imm_data = c_msg_q.imm_data;
+            cmd.imm_msn = msg_imm_msn;
+            cmd.msg = c_row_q.msg;
+            cmd.offset = c_row_q.offset;
+            cmd.local_addr = c_local_q;
+            cmd.remote_va = c_remote_q;
+            cmd.rkey = c_msg_q.rkey;
+            cmd.msg_len = c_msg_q.len;
+            cmd.len = h_len_q;
+            cmd.new_block = h_new_block_q;
+            cmd.line = alloc_pos_q[LineW-1:0];
+            cmd.lap = alloc_pos_q[PosW-1:LineW];
+            cmd.lines = h_lines_q;
+
+            row_next.next_psn = c_row_q.next_psn + 1'b1;
+            row_next.offset = c_row_q.offset + MsgLenW'(h_len_q);
+            row_next.deficit = c_row_q.deficit - DeficitW'(h_len_q);
+            row_next.need_block = 1'b0;
+            row_next.stat_pkts = c_row_q.stat_pkts + 1'b1;
+            row_next.stat_bytes = c_row_q.stat_bytes + 48'(h_len_q);
+            if (h_first_q) begin
+              row_next.msg_first_psn = c_row_q.next_psn;
+              if (c_msg_q.imm) begin
+                row_next.imm_msn = c_row_q.imm_msn + 1'b1;
+              end
+            end
+
+            if (h_last_q) begin
+              done_push = 1'b1;
+              done = '{
+                  qp: c_op_q.qp,
+                  msg: c_row_q.msg,
+                  first_psn: first_psn,
+                  last_psn: h_last_psn_q,
+                  imm: c_msg_q.imm,
+                  imm_msn: msg_imm_msn
+              };
+              finish = 1'b1;
+              if (c_msg_q.next_valid) begin
+                row_next.msg = c_msg_q.next;
+                row_next.offset = '0;
+                push = 1'b1;
+              end else begin
+                row_next.msg_done = 1'b1;
+                row_next.link_wait = 1'b1;
+                fb_push = 1'b1;
+                fb.kind = FbPoll;
+                fb.turn_end = 1'b1;
+              end
+            end else if ($signed(row_next.deficit) <= 0) begin
+              finish = 1'b1;
+              push   = 1'b1;
+            end
+          end
+          write_back = finish;
+        end
+
+        OpRetx: begin
+          if (c_row_q.state != QpReady || !h_edge_ok_q) begin
+            finish = 1'b1;
+            count_retx_drop = 1'b1;
+          end else if (slot_ok && (h_resident_q || lines_ok)) begin
+            emit = 1'b1;
+            finish = 1'b1;
+            write_back = 1'b1;
+            take_lines = !h_resident_q;
+            take_pin = h_resident_q;
+            cmd.kind = CmdRtx;
+            cmd.psn = c_op_q.retx.psn;
+            cmd.last_psn = c_op_q.retx.last_psn;
+            cmd.first = c_op_q.retx.first;
+            cmd.last = c_op_q.retx.last;
+            cmd.imm = c_msg_q.imm;
+            cmd.imm_data = c_msg_q.imm_data;
+            cmd.imm_msn = c_op_q.retx.imm_msn;
+            cmd.msg = c_op_q.retx.msg;
+            cmd.offset = c_op_q.retx.offset;
+            cmd.local_addr = c_local_q;
+            cmd.remote_va = c_remote_q;
+            cmd.rkey = c_msg_q.rkey;
+            cmd.msg_len = c_msg_q.len;
+            cmd.len = c_op_q.retx.len;
+            cmd.attempt = c_op_q.retx.attempt;
+            cmd.ift = c_op_q.retx.ift;
+            cmd.gen = c_op_q.retx.gen;
+            cmd.resident = h_resident_q;
+            cmd.line = h_resident_q ? c_op_q.retx.line : alloc_pos_q[LineW-1:0];
+            cmd.lap = h_resident_q ? c_op_q.retx.lap : alloc_pos_q[PosW-1:LineW];
+            cmd.lines = h_lines_q;
+            cmd.avoid_valid = 1'b1;
+            cmd.avoid_path = c_op_q.retx.orig_path;
+            row_next.stat_retx = c_row_q.stat_retx + 1'b1;
+          end
+        end
+
+        OpRelease: begin
+          // confirm only if nothing was committed since the tracker asked
+          if (c_row_q.state != QpReady || c_row_q.need_block || c_row_q.next_psn != c_op_q.psn)
+          begin
+            finish = 1'b1;
+            count_release_drop = 1'b1;
+          end else if (slot_ok) begin
+            emit = 1'b1;
+            finish = 1'b1;
+            write_back = 1'b1;
+            cmd.kind = CmdRelease;
+            cmd.psn = c_row_q.next_psn;
+            row_next.need_block = 1'b1;
+            count_release = 1'b1;
+          end
+        end
+
+        OpEdge, OpImmCpl: begin
+          if (c_op_q.kind == OpEdge) begin
+            row_next.edge_psn  = c_op_q.psn;
+            row_next.imm_limit = c_op_q.imm_limit;
+          end else begin
+            row_next.imm_done = c_row_q.imm_done + 1'b1;
+          end
+          row_next.edge_wait = c_row_q.edge_wait && !psn_lt(c_row_q.next_psn, row_next.edge_psn);
+          row_next.imm_wait = c_row_q.imm_wait &&
+              !(c_row_q.imm_msn - row_next.imm_done < row_next.imm_limit);
+          fb.kind = FbUnhold;
+          fb_push = (c_row_q.edge_wait || c_row_q.imm_wait) && !row_next.edge_wait &&
+              !row_next.imm_wait && !c_row_q.link_wait;
+          if (fb_ready_i || !fb_push) begin
+            finish = 1'b1;
+            write_back = 1'b1;
+          end else begin
+            fb_push = 1'b0;
+          end
+        end
+
+        OpHead: begin
+          row_next.msg_valid = 1'b1;
+          row_next.msg_done = 1'b0;
+          row_next.msg = c_op_q.head;
+          row_next.offset = '0;
+          row_next.link_wait = 1'b0;
+          fb.kind = FbUnhold;
+          fb_push = c_row_q.link_wait && !c_row_q.edge_wait && !c_row_q.imm_wait;
+          if (fb_ready_i || !fb_push) begin
+            finish = 1'b1;
+            write_back = 1'b1;
+          end else begin
+            fb_push = 1'b0;
+          end
+        end
+
+        OpInit: begin
+          row_next.state = QpReady;
+          row_next.next_psn = '0;
+          row_next.msg_first_psn = '0;
+          row_next.imm_msn = '0;
+          row_next.imm_done = '0;
+          row_next.imm_limit = 16'(32'd1 << c_row_q.imm_ring_log2);
+          if (c_row_q.mpr_max_blocks == '0) begin
+            row_next.edge_psn = PsnW'(BlockPsns);
+          end else if (32'(c_row_q.mpr_max_blocks) > MaxMprBlocks) begin
+            row_next.edge_psn = PsnW'(MaxMprBlocks * BlockPsns);
+          end else begin
+            row_next.edge_psn = PsnW'(c_row_q.mpr_max_blocks) << BlockPsnW;
+          end
+          row_next.deficit = '0;
+          row_next.need_block = 1'b1;
+          row_next.edge_wait = 1'b0;
+          row_next.imm_wait = 1'b0;
+          row_next.link_wait = 1'b0;
+          row_next.stat_pkts = '0;
+          row_next.stat_bytes = '0;
+          row_next.stat_retx = '0;
+          finish = 1'b1;
+          write_back = 1'b1;
+        end
+
+        OpError: begin
+          if (c_row_q.state == QpError) begin
+            finish = 1'b1;
+          end else if (slot_ok) begin
+            emit = 1'b1;
+            finish = 1'b1;
+            write_back = 1'b1;
+            cmd.kind = CmdErr;
+            row_next.state = QpError;
+            count_err = 1'b1;
+          end
+        end
+
+        OpReset: begin
+          row_next.state = QpReset;
+          row_next.msg_valid = 1'b0;
+          row_next.msg_done = 1'b0;
+          row_next.edge_wait = 1'b0;
+          row_next.imm_wait = 1'b0;
+          row_next.link_wait = 1'b0;
+          finish = 1'b1;
+          write_back = 1'b1;
+        end
+
+        OpPoll: begin
+          if (c_has_msg_q && c_row_q.msg_done && c_msg_q.next_valid) begin
+            row_next.msg = c_msg_q.next;
+            row_next.msg_done = 1'b0;
+            row_next.offset = '0;
+          end
+          row_next.link_wait = c_has_msg_q && c_row_q.link_wait && row_next.msg_done;
+          if (row_next.link_wait) begin
+            fb_push = 1'b1;
+            fb.kind = FbPoll;
+          end else if (c_row_q.link_wait && !c_row_q.edge_wait && !c_row_q.imm_wait) begin
+            fb_push = 1'b1;
+            fb.kind = FbUnhold;
+          end
+          if (fb_ready_i || !fb_push) begin
+            finish = 1'b1;
+            write_back = 1'b1;
+          end else begin
+            fb_push = 1'b0;
+          end
+        end
+
+        default: begin
+          finish   = 1'b1;
+          cfg_done = 1'b1;
+          if (c_op_q.cfg_stats) begin
+            cfg_rdata[31:0]   = c_row_q.stat_pkts;
+            cfg_rdata[95:32]  = 64'(c_row_q.stat_bytes);
+            cfg_rdata[127:96] = c_row_q.stat_retx;
+          end else if (c_op_q.cfg_write) begin
+            row_next.mtu = c_op_q.cfg_qpc.mtu;
+            row_next.quantum = c_op_q.cfg_qpc.quantum;
+            row_next.mpr_max_blocks = c_op_q.cfg_qpc.mpr_max_blocks;
+            row_next.imm_ring_log2 = c_op_q.cfg_qpc.imm_ring_log2;
+            write_back = 1'b1;
+          end else begin
+            cfg_rdata[$bits(qpc_t)-1:0] = qpc_read;
+          end
+        end
+      endcase
+    end
+  end
+
+  assign row_we_o = write_back;
+  assign row_qp_o = c_op_q.qp;
+  assign row_o = row_next;
+  assign cfg_done_o = cfg_done;
+  assign cfg_rdata_o = cfg_rdata;
+
+  assign fb_valid_o = fb_push;
+  assign fb_o = fb;
+  assign push_valid_o = push;
+  assign push_qp_o = c_op_q.qp;
+
+  // credits
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ift_free_q  <= (IftW + 1)'(IftEntries);
+      blk_free_q  <= (BlkW + 1)'(NumBlocks);
+      line_free_q <= (LineW + 1)'(PbufLines);
+      alloc_pos_q <= '0;
+    end else begin
+      ift_free_q  <= ift_free_q - (IftW + 1)'(take_ift) + (IftW + 1)'(ift_ret_i);
+      blk_free_q  <= blk_free_q - (BlkW + 1)'(take_blk) + (BlkW + 1)'(blk_ret_i);
+      line_free_q <= line_free_q - (take_lines ? h_lines_q : '0) + (LineW + 1)'(line_ret_i);
+      if (take_lines) begin
+        alloc_pos_q <= alloc_pos_q + PosW'(h_lines_q);
+      end
+    end
+  end
+
+  // pins, released in commit order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_head_q  <= '0;
+      pin_count_q <= '0;
+    end else begin
+      if (pin_release_i) begin
+        pin_head_q <= pin_head_q + 1'b1;
+      end
+      pin_count_q <= pin_count_q + (PinW + 1)'(take_pin) - (PinW + 1)'(pin_release_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (take_pin) begin
+      pin_pos_q[pin_head_q+PinW'(pin_count_q)] <= retx_pos;
+    end
+  end
+
+  // unit counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_q <= '0;
+    end else begin
+      if (emit && cmd.kind == CmdData) begin
+        stats_q.data_pkts  <= stats_q.data_pkts + 1'b1;
+        stats_q.data_bytes <= stats_q.data_bytes + 48'(h_len_q);
+      end
+      if (emit && cmd.kind == CmdRtx) begin
+        stats_q.retx_pkts <= stats_q.retx_pkts + 1'b1;
+      end
+      if (take_pin) begin
+        stats_q.resident_retx <= stats_q.resident_retx + 1'b1;
+      end
+      if (slot_taken_i) begin
+        stats_q.ctrl_frames <= stats_q.ctrl_frames + 1'b1;
+      end
+      if (count_release) begin
+        stats_q.releases <= stats_q.releases + 1'b1;
+      end
+      if (count_release_drop) begin
+        stats_q.releases_dropped <= stats_q.releases_dropped + 1'b1;
+      end
+      if (count_err) begin
+        stats_q.err_markers <= stats_q.err_markers + 1'b1;
+      end
+      if (count_retx_drop) begin
+        stats_q.retx_dropped <= stats_q.retx_dropped + 1'b1;
+      end
+    end
+  end
+
+  assign stats_o = stats_q;
+  assign credits_o = '{
+          ift_free: ift_free_q,
+          line_free: line_free_q,
+          blk_free: blk_free_q,
+          pins: 4'(pin_count_q)
+      };
+
+  // outputs
+  lug_fifo #(
+      .Depth(CmdQueueDepth),
+      .Width($bits(tx_cmd_t))
+  ) u_cmd_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(emit),
+      .push_ready_o(cmd_push_ready),
+      .push_data_i (cmd),
+      .pop_valid_o (cmd_valid_o),
+      .pop_ready_i (cmd_ready_i),
+      .pop_data_o  (cmd_o),
+      .count_o     (cmd_count)
+  );
+
+  lug_fifo #(
+      .Depth(DoneQueueDepth),
+      .Width($bits(msg_done_t))
+  ) u_done_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(done_push),
+      .push_ready_o(done_push_ready),
+      .push_data_i (done),
+      .pop_valid_o (done_valid_o),
+      .pop_ready_i (done_ready_i),
+      .pop_data_o  (done_o),
+      .count_o     (done_count)
+  );
+
+  // invariants
+  `LUG_ASSERT(ift_in_range, 32'(ift_free_q) <= IftEntries)
+  `LUG_ASSERT(blk_in_range, 32'(blk_free_q) <= NumBlocks)
+  `LUG_ASSERT(lines_in_range, 32'(line_free_q) <= PbufLines)
+  `LUG_ASSERT(pins_in_range, 32'(pin_count_q) <= PinSlots)
+  `LUG_ASSERT(pin_release_expected, !pin_release_i || pin_count_q != '0)
+  `LUG_ASSERT(emit_has_room, !emit || cmd_push_ready)
+  `LUG_ASSERT(done_has_room, !done_push || done_push_ready)
+  `LUG_ASSERT(fb_has_room, !fb_push || fb_ready_i)
+  `LUG_ASSERT(push_has_room, !push || push_ready_i)
+  `LUG_ASSERT(data_below_edge, !(emit && cmd.kind == CmdData) || psn_lt(cmd.psn, c_row_q.edge_psn))
+  `LUG_ASSERT(retx_below_edge, !(emit && cmd.kind == CmdRtx) || psn_lt(cmd.psn, c_row_q.edge_psn))
+  `LUG_ASSERT(
+      imm_limit_kept,
+      !(emit && cmd.kind == CmdData && cmd.first && cmd.imm) || imm_in_flight < c_row_q.imm_limit)
+  `LUG_ASSERT(commit_on_odd, !(emit || write_back) || odd_i)
+  `LUG_ASSERT(no_commit_on_control_slot, !(emit && slot_taken_i))
+  `LUG_ASSERT(cmd_count_in_range, 32'(cmd_count) <= CmdQueueDepth)
+  `LUG_ASSERT(done_count_in_range, 32'(done_count) <= DoneQueueDepth)
+  `LUG_COVER(resident_retx, take_pin)
+  `LUG_COVER(turn_yields, c_valid_q && c_op_q.kind == OpTurn && yield_eff && finish && push)
+  `LUG_COVER(edge_hold, fb_push && fb.hold)
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/sched/lug_sched_gate.sv
+rtl/sched/lug_sched_commit.sv
+rtl/sched/lug_sched.sv
