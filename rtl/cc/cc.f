@@ -1,0 +1,4 @@
+rtl/cc/lug_cc_recip.sv
+rtl/cc/lug_cc_wheel.sv
+rtl/cc/lug_cc_cfg.sv
+rtl/cc/lug_cc.sv

@@ -1,0 +1,825 @@
+`include "lug_assert.svh"
+
+module lug_cc
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_cc_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic     [TsW-1:0] now_i,
+    input glb_cfg_t           glb_i,
+
+    input  logic     cfg_req_valid_i,
+    output logic     cfg_req_ready_o,
+    input  cfg_req_t cfg_req_i,
+    output logic     cfg_rsp_valid_o,
+    output cfg_rsp_t cfg_rsp_o,
+
+    input  logic          qp_evt_valid_i,
+    output logic          qp_evt_ready_o,
+    input  qp_state_evt_t qp_evt_i,
+
+    input  logic    cmd_valid_i,
+    output logic    cmd_ready_o,
+    // only the kind, QP and length of a commit copy matter here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  tx_cmd_t cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic     ack_evt_valid_i,
+    output logic     ack_evt_ready_o,
+    input  ack_evt_t ack_evt_i,
+
+    output logic      gate_valid_o,
+    input  logic      gate_ready_i,
+    output gate_evt_t gate_o,
+
+    output logic      path_evt_valid_o,
+    input  logic      path_evt_ready_i,
+    output path_evt_t path_evt_o
+);
+
+  localparam int unsigned Stages = 5;
+  localparam int unsigned GateDepth = 8;
+  localparam int unsigned PathDepth = 4;
+  localparam logic [WindowW-1:0] AccumMax = WindowW'(1 << 24);
+  localparam logic [19:0] PaceBytesMax = '1;
+
+  typedef enum logic [2:0] {
+    SelNone,
+    SelCfgAged,
+    SelQp,
+    SelWheel,
+    SelCmd,
+    SelAck,
+    SelCfg
+  } sel_e;
+
+  // slot phase: even cycles admit and read, odd cycles write
+  logic odd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      odd_q <= 1'b0;
+    end else begin
+      odd_q <= !odd_q;
+    end
+  end
+
+  // pipeline registers; every stage keeps the whole operation and synthesis drops the fields
+  // a stage does not read
+  logic [Stages:1] s_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cc_op_t [Stages:1] s_op_q;
+  cc_op_t acc_q;
+  cc_op_t op5;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // congestion profiles
+  cc_profile_t [NumCcProfiles-1:0] profiles;
+
+  // commit copies, consecutive data commands of one QP merged
+  logic acc_valid_q;
+  logic acc_admit;
+  logic acc_free;
+  logic cmd_merge;
+  logic cmd_load;
+
+  assign acc_free = !acc_valid_q || acc_admit;
+  assign cmd_merge = acc_valid_q && !acc_admit && acc_q.kind == CcOpCmd &&
+      cmd_i.kind == CmdData && cmd_i.qp == acc_q.qp && acc_q.bytes < AccumMax;
+  assign cmd_load = acc_free && (cmd_i.kind == CmdData || cmd_i.kind == CmdErr);
+  assign cmd_ready_o = cmd_i.kind == CmdRtx || cmd_i.kind == CmdRelease || cmd_merge || cmd_load;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_valid_q <= 1'b0;
+    end else if (cmd_valid_i && cmd_load) begin
+      acc_valid_q <= 1'b1;
+    end else if (acc_admit) begin
+      acc_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cmd_valid_i && cmd_load) begin
+      acc_q <= '0;
+      acc_q.kind <= (cmd_i.kind == CmdErr) ? CcOpErr : CcOpCmd;
+      acc_q.qp <= cmd_i.qp;
+      acc_q.bytes <= WindowW'(cmd_i.len);
+    end else if (cmd_valid_i && cmd_merge) begin
+      acc_q.bytes <= acc_q.bytes + WindowW'(cmd_i.len);
+    end
+  end
+
+  // configuration operations
+  logic cfg_op_pending;
+  logic cfg_op_aged;
+  logic [QpW-1:0] cfg_op_index;
+  logic cfg_op_write;
+  logic cfg_op_stats;
+  logic [3:0] cfg_op_profile;
+  logic [15:0] cfg_op_init_kb;
+  logic cfg_done;
+  logic [CfgRowW-1:0] cfg_done_rdata;
+  qpc_t qpc_read;
+
+  // admission
+  logic admit_ok;
+  logic gate_room;
+  logic path_room;
+  logic [3:0] gate_count;
+  logic [2:0] path_count;
+  logic [2:0] ops_in_flight;
+  logic wheel_valid;
+  logic wheel_ready;
+  logic [QpW-1:0] wheel_qp;
+  logic ack_first_q;
+  logic qp_op;
+  logic qp_ok;
+  logic wheel_ok;
+  logic acc_ok;
+  logic ack_ok;
+  logic cfg_ok;
+  logic cfg_aged_ok;
+  sel_e sel;
+  logic admit;
+  cc_op_t admit_op;
+
+  function automatic logic in_flight(input logic [QpW-1:0] qp, input logic [Stages:1] valid,
+                                     input cc_op_t [Stages:1] ops);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 1; s <= Stages; s++) begin
+      hit |= valid[s] && ops[s].qp == qp;
+    end
+    return hit;
+  endfunction
+
+  always_comb begin
+    ops_in_flight = '0;
+    for (int s = 1; s <= Stages; s++) begin
+      ops_in_flight += 3'(s_valid_q[s]);
+    end
+  end
+
+  // every operation may raise two gate events and one path event
+  assign gate_room = 32'(gate_count) + 2 * 32'(ops_in_flight) + 2 <= GateDepth;
+  assign path_room = 32'(path_count) + 32'(ops_in_flight) + 1 <= PathDepth;
+  assign admit_ok = !odd_q && gate_room && path_room;
+
+  assign qp_op = qp_evt_i.state != QpError;
+  assign qp_ok = qp_evt_valid_i && qp_op && !in_flight(qp_evt_i.qp, s_valid_q, s_op_q);
+  assign wheel_ok = wheel_valid && !in_flight(wheel_qp, s_valid_q, s_op_q);
+  assign acc_ok = acc_valid_q && !in_flight(acc_q.qp, s_valid_q, s_op_q);
+  // a commit copy taken before an acknowledgment of the same QP is applied first
+  assign ack_ok = ack_evt_valid_i && !in_flight(
+      ack_evt_i.qp, s_valid_q, s_op_q
+  ) && !(acc_valid_q && acc_q.qp == ack_evt_i.qp);
+  assign cfg_ok = cfg_op_pending && !in_flight(cfg_op_index, s_valid_q, s_op_q);
+  assign cfg_aged_ok = cfg_ok && cfg_op_aged;
+
+  always_comb begin
+    if (cfg_aged_ok) begin
+      sel = SelCfgAged;
+    end else if (qp_ok) begin
+      sel = SelQp;
+    end else if (wheel_ok) begin
+      sel = SelWheel;
+    end else if (acc_ok && (!ack_first_q || !ack_ok)) begin
+      sel = SelCmd;
+    end else if (ack_ok) begin
+      sel = SelAck;
+    end else if (cfg_ok) begin
+      sel = SelCfg;
+    end else begin
+      sel = SelNone;
+    end
+  end
+
+  assign admit = admit_ok && sel != SelNone;
+  assign acc_admit = admit && sel == SelCmd;
+  assign wheel_ready = admit && sel == SelWheel;
+
+  // errors wait for the marker on the command copy; the event itself changes nothing
+  assign qp_evt_ready_o = !qp_op || (admit_ok && !cfg_aged_ok && !in_flight(
+      qp_evt_i.qp, s_valid_q, s_op_q
+  ));
+  assign ack_evt_ready_o = admit_ok && !cfg_aged_ok && !qp_ok && !wheel_ok &&
+      !(acc_ok && !ack_first_q) && !in_flight(
+      ack_evt_i.qp, s_valid_q, s_op_q
+  ) && !(acc_valid_q && acc_q.qp == ack_evt_i.qp);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_first_q <= 1'b0;
+    end else if (admit && sel == SelCmd) begin
+      ack_first_q <= 1'b1;
+    end else if (admit && sel == SelAck) begin
+      ack_first_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    admit_op = '0;
+    admit_op.kind = CcOpAck;
+    admit_op.qp = ack_evt_i.qp;
+    admit_op.now = now_i;
+    admit_op.ack = ack_evt_i;
+    admit_op.cfg_write = cfg_op_write;
+    admit_op.cfg_stats = cfg_op_stats;
+    admit_op.cfg_profile = cfg_op_profile;
+    admit_op.cfg_init_window_kb = cfg_op_init_kb;
+    case (sel)
+      SelQp: begin
+        admit_op.kind = (qp_evt_i.state == QpReady) ? CcOpReady : CcOpReset;
+        admit_op.qp   = qp_evt_i.qp;
+      end
+      SelWheel: begin
+        admit_op.kind = CcOpWheel;
+        admit_op.qp   = wheel_qp;
+      end
+      SelCmd: begin
+        admit_op.kind = acc_q.kind;
+        admit_op.qp = acc_q.qp;
+        admit_op.bytes = acc_q.bytes;
+      end
+      SelCfg, SelCfgAged: begin
+        admit_op.kind = CcOpCfg;
+        admit_op.qp   = cfg_op_index;
+      end
+      default: ;
+    endcase
+  end
+
+  // per-QP rows, single port: reads on even cycles, write-backs on odd cycles
+  logic row_we;
+  cc_row_t row_write;
+  logic [CcRowW-1:0] row_rdata;
+  logic [NumQp-1:0] row_valid_q;
+  logic s1_row_valid_q;
+
+  lug_ram_sp #(
+      .Depth(NumQp),
+      .Width(CcRowW)
+  ) u_rows (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (admit || row_we),
+      .we_i   (row_we),
+      .addr_i (row_we ? s_op_q[Stages].qp : admit_op.qp),
+      .wdata_i(row_write),
+      .rdata_o(row_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+      s1_row_valid_q <= 1'b0;
+    end else begin
+      if (row_we) begin
+        row_valid_q[s_op_q[Stages].qp] <= 1'b1;
+      end
+      if (admit) begin
+        s1_row_valid_q <= row_valid_q[admit_op.qp];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s_valid_q <= '0;
+    end else begin
+      s_valid_q <= {s_valid_q[Stages-1:1], admit};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s_op_q <= {s_op_q[Stages-1:1], admit_op};
+  end
+
+  // stage 1: state update and normalization; the profile rides along the stages and synthesis
+  // drops the fields a stage does not read
+  cc_row_t row1;
+  cc_profile_t prof1;
+  logic [RttW-1:0] rtt1;
+  cc_row_t s2_row_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cc_profile_t s2_prof_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WindowW-1:0] s2_in_flight_q;
+  logic [RttW-1:0] s2_srtt_q;
+  logic [RttW-1:0] s2_min_rtt_q;
+  cc_norm_t s2_pkt_norm_q;
+  cc_norm_t s2_target_norm_q;
+  cc_norm_t s2_window_norm_q;
+  logic [FracW-1:0] s2_bp_frac_q;
+  logic [15:0] target1;
+  logic [15:0] bp_product1;
+
+  assign row1 = s1_row_valid_q ? cc_row_t'(row_rdata) : '0;
+  assign prof1 = profiles[row1.profile];
+  assign rtt1 = (s_op_q[1].ack.rtt >= TsW'(1 << RttW)) ? '1 : RttW'(s_op_q[1].ack.rtt);
+  assign target1 = (prof1.target_delay == '0) ? 16'd1 : prof1.target_delay;
+  assign bp_product1 = prof1.bp_penalty * s_op_q[1].ack.bp_level;
+
+  always_ff @(posedge clk_i) begin
+    s2_row_q <= row1;
+    s2_prof_q <= prof1;
+    s2_prof_q.target_delay <= target1;
+    case (s_op_q[1].kind)
+      CcOpAck: begin
+        s2_in_flight_q <= row1.in_flight - ((s_op_q[1].ack.acked_bytes > row1.in_flight) ?
+                                             row1.in_flight : s_op_q[1].ack.acked_bytes);
+      end
+      CcOpCmd: begin
+        s2_in_flight_q <= (row1.in_flight + s_op_q[1].bytes < row1.in_flight) ? '1 :
+            row1.in_flight + s_op_q[1].bytes;
+      end
+      default: s2_in_flight_q <= row1.in_flight;
+    endcase
+    if (s_op_q[1].kind == CcOpAck && s_op_q[1].ack.rtt_valid) begin
+      s2_min_rtt_q <= (row1.min_rtt == '0 || rtt1 < row1.min_rtt) ? rtt1 : row1.min_rtt;
+      s2_srtt_q <= (row1.srtt == '0) ? rtt1 : RttW'($signed(
+          {1'b0, row1.srtt}
+      ) + ($signed(
+          {1'b0, rtt1} - {1'b0, row1.srtt}
+      ) >>> 3));
+    end else begin
+      s2_min_rtt_q <= row1.min_rtt;
+      s2_srtt_q <= row1.srtt;
+    end
+    s2_pkt_norm_q <= cc_normalize(32'(s_op_q[1].ack.pkt_count));
+    s2_target_norm_q <= cc_normalize(32'(target1));
+    s2_window_norm_q <= cc_normalize((row1.window == '0) ? 32'd1 : row1.window);
+    s2_bp_frac_q <= (bp_product1 > 16'd256) ? FracW'(256) : FracW'(bp_product1);
+  end
+
+  // stage 2: reciprocals and first products
+  logic [RecipW-1:0] pkt_recip;
+  logic [RecipW-1:0] target_recip;
+  logic [RecipW-1:0] window_recip;
+  logic [RttW-1:0] queue_delay2;
+  cc_row_t s3_row_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cc_profile_t s3_prof_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WindowW-1:0] s3_in_flight_q;
+  logic [RttW-1:0] s3_srtt_q;
+  logic [RttW-1:0] s3_min_rtt_q;
+  logic [RttW-1:0] s3_queue_delay_q;
+  logic [RttW-1:0] s3_excess_q;
+  logic [47:0] s3_ai_product_q;
+  logic [43:0] s3_pace_product_q;
+  logic [39:0] s3_window_md_q;
+  logic [RecipW-1:0] s3_pkt_recip_q;
+  logic [RecipW-1:0] s3_target_recip_q;
+  logic [RecipW-1:0] s3_window_recip_q;
+  logic [ExpW-1:0] s3_pkt_exp_q;
+  logic [ExpW-1:0] s3_target_exp_q;
+  logic [ExpW-1:0] s3_window_exp_q;
+  logic [FracW-1:0] s3_bp_frac_q;
+  logic s3_can_decrease_q;
+
+  lug_cc_recip u_pkt_recip (
+      .index_i(s2_pkt_norm_q.index),
+      .recip_o(pkt_recip)
+  );
+
+  lug_cc_recip u_target_recip (
+      .index_i(s2_target_norm_q.index),
+      .recip_o(target_recip)
+  );
+
+  lug_cc_recip u_window_recip (
+      .index_i(s2_window_norm_q.index),
+      .recip_o(window_recip)
+  );
+
+  assign queue_delay2 = (s2_srtt_q > s2_min_rtt_q) ? s2_srtt_q - s2_min_rtt_q : '0;
+
+  always_ff @(posedge clk_i) begin
+    s3_row_q <= s2_row_q;
+    s3_prof_q <= s2_prof_q;
+    s3_in_flight_q <= s2_in_flight_q;
+    s3_srtt_q <= s2_srtt_q;
+    s3_min_rtt_q <= s2_min_rtt_q;
+    s3_queue_delay_q <= queue_delay2;
+    s3_excess_q <= (queue_delay2 > RttW'(s2_prof_q.target_delay)) ?
+        queue_delay2 - RttW'(s2_prof_q.target_delay) : '0;
+    s3_ai_product_q <= s2_prof_q.ai_step * s_op_q[2].ack.acked_bytes;
+    s3_pace_product_q <= 44'((s_op_q[2].bytes > WindowW'(PaceBytesMax)) ? PaceBytesMax :
+                             20'(s_op_q[2].bytes)) * 44'(s2_srtt_q);
+    s3_window_md_q <= s2_row_q.window * s2_prof_q.md_factor;
+    s3_pkt_recip_q <= pkt_recip;
+    s3_target_recip_q <= target_recip;
+    s3_window_recip_q <= window_recip;
+    s3_pkt_exp_q <= s2_pkt_norm_q.exponent;
+    s3_target_exp_q <= s2_target_norm_q.exponent;
+    s3_window_exp_q <= s2_window_norm_q.exponent;
+    s3_bp_frac_q <= s2_bp_frac_q;
+    s3_can_decrease_q <= s_op_q[2].now - s2_row_q.last_decrease >= TsW'(s2_srtt_q);
+  end
+
+  // stage 3: fractions and increments
+  logic [26:0] ecn_product3;
+  logic [34:0] excess_product3;
+  logic [FracW-1:0] ecn_frac3;
+  logic [FracW-1:0] delay_frac3;
+  cc_row_t s4_row_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cc_profile_t s4_prof_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [WindowW-1:0] s4_in_flight_q;
+  logic [RttW-1:0] s4_srtt_q;
+  logic [RttW-1:0] s4_min_rtt_q;
+  logic [RttW-1:0] s4_queue_delay_q;
+  logic [39:0] s4_window_md_q;
+  logic [FracW-1:0] s4_ecn_frac_q;
+  logic [FracW-1:0] s4_delay_frac_q;
+  logic [FracW-1:0] s4_bp_frac_q;
+  logic [58:0] s4_increase_q;
+  logic [54:0] s4_interval_q;
+  logic [40:0] s4_bp_cut_q;
+  logic s4_can_decrease_q;
+
+  assign ecn_product3 = s_op_q[3].ack.ecn_count * s3_pkt_recip_q;
+  assign excess_product3 = s3_excess_q * s3_target_recip_q;
+  assign ecn_frac3 = (s_op_q[3].ack.pkt_count == '0) ? '0 :
+      ((ecn_product3 >> (s3_pkt_exp_q + 2)) > 27'd256) ? FracW'(256) :
+      FracW'(ecn_product3 >> (s3_pkt_exp_q + 2));
+  assign delay_frac3 = ((excess_product3 >> (s3_target_exp_q + 2)) > 35'd256) ?
+      FracW'(256) : FracW'(excess_product3 >> (s3_target_exp_q + 2));
+
+  always_ff @(posedge clk_i) begin
+    s4_row_q <= s3_row_q;
+    s4_prof_q <= s3_prof_q;
+    s4_in_flight_q <= s3_in_flight_q;
+    s4_srtt_q <= s3_srtt_q;
+    s4_min_rtt_q <= s3_min_rtt_q;
+    s4_queue_delay_q <= s3_queue_delay_q;
+    s4_window_md_q <= s3_window_md_q;
+    s4_ecn_frac_q <= ecn_frac3;
+    s4_delay_frac_q <= delay_frac3;
+    s4_bp_frac_q <= s3_bp_frac_q;
+    s4_increase_q <= (59'(s3_ai_product_q) * s3_window_recip_q) >> (s3_window_exp_q + 10);
+    s4_interval_q <= (55'(s3_pace_product_q) * s3_window_recip_q) >> (s3_window_exp_q + 10);
+    s4_bp_cut_q <= (s3_row_q.window * s3_bp_frac_q) >> 8;
+    s4_can_decrease_q <= s3_can_decrease_q;
+  end
+
+  // stage 4: the window law
+  logic [FracW-1:0] frac4;
+  logic [48:0] md_cut4;
+  logic [49:0] cut4;
+  logic decrease4;
+  logic increase4;
+  logic [TsW-1:0] pace_base4;
+  cc_row_t s5_row_q;
+  logic [15:0] s5_min_kb_q;
+  logic [15:0] s5_max_kb_q;
+  logic [15:0] s5_init_kb_q;
+  logic s5_pace_enable_q;
+  logic [WindowW-1:0] s5_in_flight_q;
+  logic [RttW-1:0] s5_srtt_q;
+  logic [RttW-1:0] s5_min_rtt_q;
+  logic [WindowW-1:0] s5_window_q;
+  logic s5_decreased_q;
+  logic s5_increased_q;
+  logic [TsW-1:0] s5_next_send_q;
+  logic [FracW-1:0] s5_ecn_frac_q;
+
+  assign frac4 = (s4_ecn_frac_q > s4_delay_frac_q) ? s4_ecn_frac_q : s4_delay_frac_q;
+  assign md_cut4 = (s4_window_md_q * frac4) >> 16;
+  assign cut4 = 50'(md_cut4) + 50'(s4_bp_cut_q);
+  assign decrease4 = frac4 != '0 || s4_bp_frac_q != '0;
+  assign increase4 = !decrease4 && s_op_q[4].ack.ecn_count == '0 &&
+      s4_queue_delay_q < RttW'(s4_prof_q.target_delay);
+  assign pace_base4 = psn_like_later(
+      s4_row_q.next_send, s_op_q[4].now
+  ) ? s4_row_q.next_send : s_op_q[4].now;
+
+  function automatic logic psn_like_later(input logic [TsW-1:0] a, input logic [TsW-1:0] b);
+    logic [TsW-1:0] diff;
+    diff = a - b;
+    return !diff[TsW-1] && diff != '0;
+  endfunction
+
+  always_ff @(posedge clk_i) begin
+    s5_row_q <= s4_row_q;
+    s5_min_kb_q <= s4_prof_q.min_window_kb;
+    s5_max_kb_q <= s4_prof_q.max_window_kb;
+    s5_init_kb_q <= s4_prof_q.init_window_kb;
+    s5_pace_enable_q <= s4_prof_q.pace_enable;
+    s5_in_flight_q <= s4_in_flight_q;
+    s5_srtt_q <= s4_srtt_q;
+    s5_min_rtt_q <= s4_min_rtt_q;
+    s5_decreased_q <= 1'b0;
+    s5_increased_q <= 1'b0;
+    s5_window_q <= s4_row_q.window;
+    if (s_op_q[4].kind == CcOpAck) begin
+      if (decrease4 && s4_can_decrease_q) begin
+        s5_window_q <= (cut4 >= 50'(s4_row_q.window)) ? '0 : s4_row_q.window - WindowW'(cut4);
+        s5_decreased_q <= 1'b1;
+      end else if (increase4) begin
+        s5_window_q <= (59'(s4_row_q.window) + s4_increase_q > 59'({WindowW{1'b1}})) ? '1 :
+            s4_row_q.window + WindowW'(s4_increase_q);
+        s5_increased_q <= 1'b1;
+      end
+    end
+    s5_next_send_q <= pace_base4 + ((s4_interval_q > 55'({TsW{1'b1}} >> 1)) ?
+                                    ({TsW{1'b1}} >> 1) : TsW'(s4_interval_q));
+    s5_ecn_frac_q <= s4_ecn_frac_q;
+  end
+
+  // stage 5: clamp, gates and write-back
+  logic [WindowW-1:0] window_min5;
+  logic [WindowW-1:0] window_max5;
+  logic [WindowW-1:0] window_clamped5;
+  logic [WindowW-1:0] init_window5;
+  logic ready5;
+  logic pace_closed5;
+  logic gate_push_window;
+  logic gate_push_pacer;
+  gate_evt_t gate_window;
+  gate_evt_t gate_pacer;
+  logic wheel_insert;
+  logic [TsW-1:0] wheel_time;
+  logic path_push;
+  path_evt_t path_evt;
+  logic count_ack;
+  logic count_cmd;
+
+  assign op5 = s_op_q[Stages];
+  assign window_min5 = WindowW'(s5_min_kb_q) << 10;
+  assign window_max5 = WindowW'(s5_max_kb_q) << 10;
+  assign init_window5 = WindowW'((s5_row_q.init_window_kb != '0) ? s5_row_q.init_window_kb :
+                                  s5_init_kb_q) << 10;
+  assign ready5 = s5_row_q.state == QpReady;
+  assign pace_closed5 = psn_like_later(s5_next_send_q, op5.now);
+
+  function automatic logic [WindowW-1:0] clamp(input logic [WindowW-1:0] value,
+                                               input logic [WindowW-1:0] low,
+                                               input logic [WindowW-1:0] high);
+    if (value > high) begin
+      return high;
+    end else if (value < low) begin
+      return low;
+    end
+    return value;
+  endfunction
+
+  assign window_clamped5 = clamp(s5_window_q, window_min5, window_max5);
+
+  always_comb begin
+    qpc_read = '0;
+    qpc_read.cc_profile = s5_row_q.profile;
+    qpc_read.init_window_kb = s5_row_q.init_window_kb;
+  end
+
+  always_comb begin
+    row_write = s5_row_q;
+    row_we = 1'b0;
+    gate_push_window = 1'b0;
+    gate_push_pacer = 1'b0;
+    gate_window = '{qp: op5.qp, gate: GateWindow, open: 1'b1};
+    gate_pacer = '{qp: op5.qp, gate: GatePacer, open: 1'b1};
+    wheel_insert = 1'b0;
+    wheel_time = s5_next_send_q;
+    path_push = 1'b0;
+    path_evt = '{
+        qp: op5.qp,
+        path: op5.ack.path,
+        kind: PathEvtEcn,
+        weight: (s5_ecn_frac_q > FracW'(255)) ? 8'd255 : 8'(s5_ecn_frac_q)
+    };
+    cfg_done = 1'b0;
+    cfg_done_rdata = '0;
+    count_ack = 1'b0;
+    count_cmd = 1'b0;
+
+    if (s_valid_q[Stages]) begin
+      case (op5.kind)
+        CcOpAck: begin
+          if (ready5) begin
+            row_we = 1'b1;
+            count_ack = 1'b1;
+            row_write.in_flight = s5_in_flight_q;
+            row_write.srtt = s5_srtt_q;
+            row_write.min_rtt = s5_min_rtt_q;
+            row_write.window = window_clamped5;
+            if (s5_decreased_q) begin
+              row_write.last_decrease = op5.now;
+            end
+            path_push = op5.ack.path_valid && op5.ack.ecn_count != '0;
+          end
+        end
+        CcOpCmd: begin
+          if (ready5) begin
+            row_we = 1'b1;
+            count_cmd = 1'b1;
+            row_write.in_flight = s5_in_flight_q;
+            if (s5_pace_enable_q) begin
+              row_write.next_send = s5_next_send_q;
+              if (pace_closed5 && s5_row_q.pacer_open) begin
+                row_write.pacer_open = 1'b0;
+                gate_push_pacer = 1'b1;
+                gate_pacer.open = 1'b0;
+              end
+              if (pace_closed5 && !s5_row_q.linked) begin
+                row_write.linked = 1'b1;
+                wheel_insert = 1'b1;
+              end
+            end
+          end
+        end
+        CcOpErr: begin
+          // the QP is released; no gate moves from here on
+          row_we = 1'b1;
+          row_write.in_flight = '0;
+          row_write.state = QpError;
+        end
+        CcOpWheel: begin
+          if (s5_row_q.linked) begin
+            row_we = 1'b1;
+            if (ready5 && psn_like_later(s5_row_q.next_send, op5.now)) begin
+              wheel_insert = 1'b1;
+              wheel_time   = s5_row_q.next_send;
+            end else begin
+              row_write.linked = 1'b0;
+              if (ready5 && !s5_row_q.pacer_open) begin
+                row_write.pacer_open = 1'b1;
+                gate_push_pacer = 1'b1;
+              end
+            end
+          end
+        end
+        CcOpReady: begin
+          row_we = 1'b1;
+          row_write.state = QpReady;
+          row_write.window = clamp(init_window5, window_min5, window_max5);
+          row_write.in_flight = '0;
+          row_write.srtt = '0;
+          row_write.min_rtt = '0;
+          row_write.last_decrease = op5.now;
+          row_write.next_send = op5.now;
+          row_write.window_open = 1'b1;
+          row_write.pacer_open = 1'b1;
+        end
+        CcOpReset: begin
+          row_we = 1'b1;
+          row_write.state = QpReset;
+        end
+        default: begin
+          cfg_done = 1'b1;
+          if (op5.cfg_stats) begin
+            cfg_done_rdata[31:0]   = s5_row_q.window;
+            cfg_done_rdata[63:32]  = s5_row_q.in_flight;
+            cfg_done_rdata[95:64]  = 32'(s5_row_q.srtt);
+            cfg_done_rdata[127:96] = 32'(s5_row_q.min_rtt);
+          end else if (op5.cfg_write) begin
+            row_we = 1'b1;
+            row_write.profile = op5.cfg_profile;
+            row_write.init_window_kb = op5.cfg_init_window_kb;
+          end else begin
+            cfg_done_rdata[$bits(qpc_t)-1:0] = qpc_read;
+          end
+        end
+      endcase
+
+      // window gate, reported on change only; the scheduler starts a ready QP with it open
+      if (row_we && row_write.state == QpReady && op5.kind != CcOpWheel) begin
+        if ((row_write.in_flight < row_write.window) !=
+            (op5.kind == CcOpReady || s5_row_q.window_open)) begin
+          row_write.window_open = row_write.in_flight < row_write.window;
+          gate_push_window = 1'b1;
+          gate_window.open = row_write.window_open;
+        end
+      end
+    end
+  end
+
+  // gate and path events
+  logic gate_push_ready;
+  logic gate_second_q;
+  gate_evt_t gate_second_data_q;
+  logic [1:0] gate_pushes;
+  logic gate_push;
+  gate_evt_t gate_push_data;
+
+  // an operation that moves both gates hands the pacer event over one cycle later
+  assign gate_pushes = 2'(gate_push_window) + 2'(gate_push_pacer);
+  assign gate_push = gate_second_q || gate_push_window || gate_push_pacer;
+  assign gate_push_data = gate_second_q ? gate_second_data_q :
+      (gate_push_window ? gate_window : gate_pacer);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gate_second_q <= 1'b0;
+    end else begin
+      gate_second_q <= gate_pushes == 2'd2;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    gate_second_data_q <= gate_pacer;
+  end
+
+  lug_fifo #(
+      .Depth(GateDepth),
+      .Width($bits(gate_evt_t))
+  ) u_gate_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(gate_push),
+      .push_ready_o(gate_push_ready),
+      .push_data_i (gate_push_data),
+      .pop_valid_o (gate_valid_o),
+      .pop_ready_i (gate_ready_i),
+      .pop_data_o  (gate_o),
+      .count_o     (gate_count)
+  );
+
+  logic path_push_ready;
+
+  lug_fifo #(
+      .Depth(PathDepth),
+      .Width($bits(path_evt_t))
+  ) u_path_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(path_push),
+      .push_ready_o(path_push_ready),
+      .push_data_i (path_evt),
+      .pop_valid_o (path_evt_valid_o),
+      .pop_ready_i (path_evt_ready_i),
+      .pop_data_o  (path_evt_o),
+      .count_o     (path_count)
+  );
+
+  // pacer wheel
+  lug_cc_wheel u_wheel (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .now_i        (now_i),
+      .odd_i        (odd_q),
+      .insert_i     (wheel_insert),
+      .insert_qp_i  (op5.qp),
+      .insert_time_i(wheel_time),
+      .op_valid_o   (wheel_valid),
+      .op_ready_i   (wheel_ready),
+      .op_qp_o      (wheel_qp)
+  );
+
+  // configuration bus, profiles and unit counters
+  lug_cc_cfg u_cfg (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .odd_i          (odd_q),
+      .cfg_req_valid_i(cfg_req_valid_i),
+      .cfg_req_ready_o(cfg_req_ready_o),
+      .cfg_req_i      (cfg_req_i),
+      .cfg_rsp_valid_o(cfg_rsp_valid_o),
+      .cfg_rsp_o      (cfg_rsp_o),
+      .op_pending_o   (cfg_op_pending),
+      .op_aged_o      (cfg_op_aged),
+      .op_index_o     (cfg_op_index),
+      .op_write_o     (cfg_op_write),
+      .op_stats_o     (cfg_op_stats),
+      .op_profile_o   (cfg_op_profile),
+      .op_init_kb_o   (cfg_op_init_kb),
+      .op_taken_i     (admit && (sel == SelCfg || sel == SelCfgAged)),
+      .done_i         (cfg_done),
+      .done_rdata_i   (cfg_done_rdata),
+      .profiles_o     (profiles),
+      .count_ack_i    (count_ack),
+      .count_cmd_i    (count_cmd),
+      .count_gate_i   (gate_push),
+      .count_dec_i    (count_ack && s5_decreased_q),
+      .count_inc_i    (count_ack && s5_increased_q),
+      .count_path_i   (path_push)
+  );
+
+  // the global settings carry nothing for this unit
+  logic unused_glb;
+  assign unused_glb = ^glb_i;
+
+  `LUG_ASSERT(write_on_odd, !row_we || odd_q)
+  `LUG_ASSERT(admit_on_even, !admit || !odd_q)
+  `LUG_ASSERT(one_op_per_qp, !admit || !in_flight(admit_op.qp, s_valid_q, s_op_q))
+  `LUG_ASSERT(gate_taken, !gate_push || gate_push_ready)
+  `LUG_ASSERT(path_taken, !path_push || path_push_ready)
+  `LUG_ASSERT(no_second_gate_clash, !(gate_second_q && (gate_push_window || gate_push_pacer)))
+  `LUG_ASSERT(
+      acked_within_flight,
+      !(s_valid_q[Stages] && op5.kind == CcOpAck && ready5) || s5_in_flight_q <= s5_row_q.in_flight)
+  `LUG_ASSERT_HANDSHAKE(gate_hold, gate_valid_o, gate_ready_i, gate_o)
+  `LUG_ASSERT_HANDSHAKE(path_hold, path_evt_valid_o, path_evt_ready_i, path_evt_o)
+  `LUG_ASSERT_KNOWN(gate_valid_known, gate_valid_o)
+  `LUG_COVER(window_decrease, count_ack && s5_decreased_q)
+  `LUG_COVER(pacer_closes, gate_push_pacer && !gate_pacer.open)
+
+endmodule

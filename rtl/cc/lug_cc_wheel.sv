@@ -1,0 +1,122 @@
+`include "lug_assert.svh"
+
+module lug_cc_wheel
+  import lug_cfg_pkg::*;
+  import lug_cc_pkg::*;
+(
+    input logic           clk_i,
+    input logic           rst_ni,
+    input logic [TsW-1:0] now_i,
+    input logic           odd_i,
+
+    input logic           insert_i,
+    input logic [QpW-1:0] insert_qp_i,
+    input logic [TsW-1:0] insert_time_i,
+
+    output logic           op_valid_o,
+    input  logic           op_ready_i,
+    output logic [QpW-1:0] op_qp_o
+);
+
+  localparam int unsigned FarTicks = WheelSlots - 2;
+
+  logic [WheelSlots-1:0] slot_valid_q;
+  logic [WheelSlots-1:0][QpW-1:0] slot_head_q;
+  logic [WheelSlots-1:0][QpW-1:0] slot_tail_q;
+  logic [WheelSlotW-1:0] serve_q;
+  logic [WheelSlotW-1:0] now_slot;
+  logic walk_valid_q;
+  logic walk_wait_q;
+  logic [QpW-1:0] walk_head_q;
+  logic [QpW-1:0] walk_tail_q;
+  logic detach;
+  logic advance;
+  logic last_node;
+  logic [TsW-1:0] ahead;
+  logic [WheelSlotW-1:0] insert_slot;
+  logic link_write;
+  logic [QpW-1:0] next_qp;
+
+  assign now_slot = WheelSlotW'(now_i >> WheelTickLog2);
+
+  // a deadline that passed while the operation was in flight goes to the current slot, and a far
+  // one waits in the last slot and is looked at again
+  assign ahead = insert_time_i - now_i;
+  always_comb begin
+    if (ahead[TsW-1]) begin
+      insert_slot = now_slot;
+    end else if ((ahead >> WheelTickLog2) >= TsW'(FarTicks)) begin
+      insert_slot = WheelSlotW'(now_slot + WheelSlotW'(FarTicks));
+    end else begin
+      insert_slot = WheelSlotW'(insert_time_i >> WheelTickLog2);
+    end
+  end
+
+  // a slot is served once time has left it
+  assign detach = !walk_valid_q && serve_q != now_slot;
+  assign advance = op_valid_o && op_ready_i;
+  assign last_node = walk_head_q == walk_tail_q;
+  assign link_write = insert_i && slot_valid_q[insert_slot];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_valid_q <= '0;
+      serve_q <= '0;
+      walk_valid_q <= 1'b0;
+      walk_wait_q <= 1'b0;
+    end else begin
+      if (detach) begin
+        serve_q <= serve_q + 1'b1;
+        walk_valid_q <= slot_valid_q[serve_q];
+        slot_valid_q[serve_q] <= 1'b0;
+      end
+      if (advance) begin
+        walk_valid_q <= !last_node;
+        walk_wait_q  <= !last_node;
+      end else begin
+        walk_wait_q <= 1'b0;
+      end
+      if (insert_i) begin
+        slot_valid_q[insert_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (detach) begin
+      walk_head_q <= slot_head_q[serve_q];
+      walk_tail_q <= slot_tail_q[serve_q];
+    end else if (walk_wait_q) begin
+      walk_head_q <= next_qp;
+    end
+    if (insert_i) begin
+      slot_tail_q[insert_slot] <= insert_qp_i;
+      if (!slot_valid_q[insert_slot] || (detach && serve_q == insert_slot)) begin
+        slot_head_q[insert_slot] <= insert_qp_i;
+      end
+    end
+  end
+
+  // next links, single port: walks read on even cycles, inserts write on odd cycles
+  lug_ram_sp #(
+      .Depth(NumQp),
+      .Width(QpW)
+  ) u_links (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (advance || link_write),
+      .we_i   (link_write),
+      .addr_i (link_write ? slot_tail_q[insert_slot] : walk_head_q),
+      .wdata_i(insert_qp_i),
+      .rdata_o(next_qp)
+  );
+
+  assign op_valid_o = walk_valid_q && !walk_wait_q;
+  assign op_qp_o = walk_head_q;
+
+  `LUG_ASSERT(walk_on_even, !advance || !odd_i)
+  `LUG_ASSERT(insert_on_odd, !insert_i || odd_i)
+  `LUG_ASSERT(insert_not_stale, !insert_i || !ahead[TsW-1] || now_i - insert_time_i < TsW'(16))
+  `LUG_COVER(far_deadline, insert_i && (ahead >> WheelTickLog2) >= TsW'(FarTicks))
+
+endmodule
