@@ -1,0 +1,8 @@
++define+LUG_BUILD_SMALL
+rtl/pkg/lug_cfg_pkg.sv
+rtl/pkg/lug_pkg.sv
+rtl/pkg/lug_cc_pkg.sv
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+-f rtl/cc/cc.f
+dv/unit/cc/lug_cc_tb.sv

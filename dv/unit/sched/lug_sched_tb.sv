@@ -1,0 +1,1348 @@
+`timescale 1ns / 1ps
+
+module lug_sched_tb;
+
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_sched_pkg::*;
+
+  localparam int NumTestQps = 16;
+  localparam int CloseBound = 2;
+  localparam int CfgTimeout = 64;
+  localparam int RoundTrip = 150;
+
+  // ---- clock, reset, time
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [TsW-1:0] now = '0;
+  int cycle = 0;
+  always #1 clk = !clk;
+  always @(posedge clk) begin
+    now   <= now + 1'b1;
+    cycle <= cycle + 1;
+  end
+
+  // ---- dut ports
+  glb_cfg_t glb = '0;
+  logic cfg_req_valid = 0;
+  logic cfg_req_ready;
+  cfg_req_t cfg_req = '0;
+  logic cfg_rsp_valid;
+  cfg_rsp_t cfg_rsp;
+  logic qp_evt_valid = 0;
+  logic qp_evt_ready;
+  qp_state_evt_t qp_evt = '0;
+  logic work_evt_valid = 0;
+  logic work_evt_ready;
+  work_evt_t work_evt = '0;
+  logic msg_req_valid;
+  logic msg_req_ready = 0;
+  msg_rd_req_t msg_req;
+  logic msg_rsp_valid = 0;
+  msg_t msg_rsp = '0;
+  logic msg_done_valid;
+  logic msg_done_ready = 0;
+  msg_done_t msg_done;
+  logic imm_cpl_valid = 0;
+  logic imm_cpl_ready;
+  logic [QpW-1:0] imm_cpl_qp = '0;
+  logic cc_gate_valid = 0;
+  logic cc_gate_ready;
+  gate_evt_t cc_gate = '0;
+  logic path_gate_valid = 0;
+  logic path_gate_ready;
+  gate_evt_t path_gate = '0;
+  logic retx_valid = 0;
+  logic retx_ready;
+  retx_t retx = '0;
+  logic edge_evt_valid = 0;
+  logic edge_evt_ready;
+  edge_evt_t edge_evt = '0;
+  logic release_valid = 0;
+  logic release_ready;
+  release_req_t release_req = '0;
+  logic [1:0] ift_ret = '0;
+  logic [1:0] blk_ret = '0;
+  logic [1:0] line_ret = '0;
+  logic pin_release = 0;
+  logic [2:0] ctrl_in_valid = '0;
+  logic [2:0] ctrl_in_ready;
+  ctrl_req_t ctrl_in[3];
+  logic ctrl_valid;
+  logic ctrl_ready = 0;
+  ctrl_req_t ctrl_out;
+  logic cmd_valid;
+  logic cmd_ready = 0;
+  tx_cmd_t cmd;
+
+  lug_sched dut (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .now_i            (now),
+      .glb_i            (glb),
+      .cfg_req_valid_i  (cfg_req_valid),
+      .cfg_req_ready_o  (cfg_req_ready),
+      .cfg_req_i        (cfg_req),
+      .cfg_rsp_valid_o  (cfg_rsp_valid),
+      .cfg_rsp_o        (cfg_rsp),
+      .qp_evt_valid_i   (qp_evt_valid),
+      .qp_evt_ready_o   (qp_evt_ready),
+      .qp_evt_i         (qp_evt),
+      .work_evt_valid_i (work_evt_valid),
+      .work_evt_ready_o (work_evt_ready),
+      .work_evt_i       (work_evt),
+      .msg_req_valid_o  (msg_req_valid),
+      .msg_req_ready_i  (msg_req_ready),
+      .msg_req_o        (msg_req),
+      .msg_rsp_valid_i  (msg_rsp_valid),
+      .msg_rsp_i        (msg_rsp),
+      .msg_done_valid_o (msg_done_valid),
+      .msg_done_ready_i (msg_done_ready),
+      .msg_done_o       (msg_done),
+      .imm_cpl_valid_i  (imm_cpl_valid),
+      .imm_cpl_ready_o  (imm_cpl_ready),
+      .imm_cpl_qp_i     (imm_cpl_qp),
+      .cc_gate_valid_i  (cc_gate_valid),
+      .cc_gate_ready_o  (cc_gate_ready),
+      .cc_gate_i        (cc_gate),
+      .path_gate_valid_i(path_gate_valid),
+      .path_gate_ready_o(path_gate_ready),
+      .path_gate_i      (path_gate),
+      .retx_valid_i     (retx_valid),
+      .retx_ready_o     (retx_ready),
+      .retx_i           (retx),
+      .edge_evt_valid_i (edge_evt_valid),
+      .edge_evt_ready_o (edge_evt_ready),
+      .edge_evt_i       (edge_evt),
+      .release_valid_i  (release_valid),
+      .release_ready_o  (release_ready),
+      .release_i        (release_req),
+      .ift_ret_i        (ift_ret),
+      .blk_ret_i        (blk_ret),
+      .line_ret_i       (line_ret),
+      .pin_release_i    (pin_release),
+      .fb_ctrl_valid_i  (ctrl_in_valid[0]),
+      .fb_ctrl_ready_o  (ctrl_in_ready[0]),
+      .fb_ctrl_i        (ctrl_in[0]),
+      .trk_ctrl_valid_i (ctrl_in_valid[1]),
+      .trk_ctrl_ready_o (ctrl_in_ready[1]),
+      .trk_ctrl_i       (ctrl_in[1]),
+      .path_ctrl_valid_i(ctrl_in_valid[2]),
+      .path_ctrl_ready_o(ctrl_in_ready[2]),
+      .path_ctrl_i      (ctrl_in[2]),
+      .ctrl_valid_o     (ctrl_valid),
+      .ctrl_ready_i     (ctrl_ready),
+      .ctrl_o           (ctrl_out),
+      .cmd_valid_o      (cmd_valid),
+      .cmd_ready_i      (cmd_ready),
+      .cmd_o            (cmd)
+  );
+
+  // ---- test settings
+  string mode = "random";
+  int trace_qp = -1;
+  int errors = 0;
+  int run_cycles = 6000;
+  bit stimulus_on = 0;
+  bit post_on = 0;
+  bit rate_mode = 0;
+  int bp_pct = 25;
+  int ack_pct = 8;
+  int retx_pct = 4;
+  int gate_pct = 1;
+  int ctrl_pct = 3;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("%0t: %s", $time, what);
+  endtask
+
+  // ---- model state
+  typedef struct {
+    bit alloc;
+    int qp;
+    longint unsigned local_addr;
+    longint unsigned remote_va;
+    int unsigned rkey;
+    int unsigned len;
+    bit imm;
+    int unsigned imm_data;
+    bit next_valid;
+    int next;
+    bit done;
+    int unsigned last_psn;
+    bit reported;
+    msg_done_t report;
+    bit done_seen_link;
+  } tb_msg_t;
+
+  typedef struct {
+    int unsigned psn;
+    int msg;
+    int unsigned offset;
+    int unsigned len;
+    int unsigned line;
+    int unsigned lap;
+    int attempt;
+    bit first;
+    bit last;
+    int unsigned last_psn;
+    int unsigned imm_msn;
+    int out_cycle;
+  } tb_pkt_t;
+
+  tb_msg_t msgs[MsgEntries];
+  int free_msgs[$];
+
+  int qps[NumTestQps];
+  mtu_e q_mtu[NumTestQps];
+  int q_quantum[NumTestQps];
+  int q_mpr[NumTestQps];
+  int q_imm_log2[NumTestQps];
+  // states: 0 reset, 1 ready, 2 error seen at the dut input, 3 marker seen
+  int q_state[NumTestQps];
+  int q_list[NumTestQps][$];
+  bit q_gate_open[NumTestQps];
+  int q_cur[NumTestQps];
+  int unsigned q_offset[NumTestQps];
+  int unsigned q_next_psn[NumTestQps];
+  int unsigned q_first_psn[NumTestQps];
+  int unsigned q_imm_msn[NumTestQps];
+  int unsigned q_imm_started[NumTestQps];
+  int unsigned q_imm_done[NumTestQps];
+  int unsigned q_imm_limit[NumTestQps];
+  bit q_need_block[NumTestQps];
+  int unsigned q_edge[NumTestQps];
+  int unsigned q_cum_ack[NumTestQps];
+  tb_pkt_t q_sent[NumTestQps][$];
+  int unsigned q_blocks[NumTestQps][$];
+  int q_posts_left[NumTestQps];
+  int q_close_time[NumTestQps];
+  int q_ack_stall[NumTestQps];
+  bit q_gate_closed[NumTestQps][3];
+  bit q_gate_req[NumTestQps][3];
+  int q_gate_timer[NumTestQps][3];
+  int q_release_wait[NumTestQps];
+  int unsigned q_release_psn[NumTestQps];
+  bit q_release_asked[NumTestQps];
+  longint unsigned q_bytes[NumTestQps];
+  int unsigned q_pkts[NumTestQps];
+  int unsigned q_retx[NumTestQps];
+  int q_err_markers[NumTestQps];
+
+  int ift_out = 0;
+  int line_out = 0;
+  int blk_out = 0;
+  longint unsigned alloc_pos = 0;
+  longint unsigned pin_pos[$];
+  int pin_lines[$];
+
+  function automatic int qidx(input int qp);
+    for (int i = 0; i < NumTestQps; i++) begin
+      if (qps[i] == qp) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned mtu_of(input int i);
+    return int'(mtu_bytes(q_mtu[i]));
+  endfunction
+
+  function automatic logic psn_less(input int unsigned a, input int unsigned b);
+    return psn_lt(PsnW'(a), PsnW'(b));
+  endfunction
+
+  // ---- request queues toward the dut
+  qp_state_evt_t qp_evt_q[$];
+  work_evt_t work_evt_q[$];
+  gate_evt_t cc_gate_q[$];
+  gate_evt_t path_gate_q[$];
+  edge_evt_t edge_q[$];
+  int imm_cpl_q[$];
+  release_req_t release_q[$];
+  retx_t retx_q[$];
+  int ift_ret_q = 0;
+  int blk_ret_q = 0;
+  typedef struct {
+    int time_due;
+    int lines;
+    bit pin;
+  } tb_fr_t;
+  tb_fr_t framer_q[$];
+  int line_ret_pending = 0;
+  typedef struct {
+    int   time_due;
+    msg_t data;
+  } tb_rsp_t;
+  tb_rsp_t rsp_q[$];
+  int last_rsp_time = 0;
+  cfg_req_t cfg_q[$];
+  bit cfg_expect_err[$];
+  int cfg_expect_kind[$];
+  logic [CfgRowW-1:0] cfg_expect_data[$];
+  int cfg_sent_time = 0;
+  bit cfg_waiting = 0;
+  int cfg_outstanding = 0;
+  int ctrl_seq[3];
+  int ctrl_seen[3];
+  int ctrl_wait[3];
+  int ctrl_max_wait = 0;
+  typedef struct {
+    int qp;
+    int unsigned psn;
+    int accept_cycle;
+    int data_after;
+    tb_pkt_t pkt;
+  } tb_retx_watch_t;
+  tb_retx_watch_t retx_watch[$];
+  int retx_max_data_after = 0;
+  tb_pkt_t retx_offer[NumTestQps];
+  int retx_max_latency = 0;
+  int cmd_count = 0;
+  int event_ops = 0;
+  int data_count = 0;
+  int rtx_count = 0;
+  int rel_count = 0;
+  int resident_count = 0;
+  int hold_count = 0;
+  int dr4_races = 0;
+  int release_asks = 0;
+
+  // ---- message posting, work engine rules
+  task automatic post_message(input int i);
+    int h;
+    int unsigned len;
+    int pick;
+    if (free_msgs.size() == 0) return;
+    h = free_msgs.pop_front();
+    pick = $urandom_range(0, 99);
+    if (rate_mode) len = $urandom_range(64, 200);
+    else if (pick < 10) len = 0;
+    else if (pick < 65) len = $urandom_range(1, 300);
+    else if (pick < 93) len = $urandom_range(1, 2 * mtu_of(i));
+    else len = $urandom_range(1, 12000);
+    msgs[h].alloc = 1;
+    msgs[h].qp = qps[i];
+    msgs[h].local_addr = {$urandom(), $urandom()} & 64'h0000_ffff_ffff_ffff;
+    msgs[h].remote_va = {$urandom(), $urandom()};
+    msgs[h].rkey = $urandom();
+    msgs[h].len = len;
+    msgs[h].imm = !rate_mode && (i % 2 == 1) && ($urandom_range(0, 99) < 40);
+    msgs[h].imm_data = $urandom();
+    msgs[h].next_valid = 0;
+    msgs[h].next = 0;
+    msgs[h].done = 0;
+    msgs[h].reported = 0;
+    if (q_list[i].size() != 0) begin
+      msgs[q_list[i][$]].next_valid = 1;
+      msgs[q_list[i][$]].next = h;
+    end
+    q_list[i].push_back(h);
+    if (q_cur[i] < 0) q_cur[i] = h;
+    if (!q_gate_open[i]) begin
+      q_gate_open[i] = 1;
+      work_evt_q.push_back('{qp: QpW'(qps[i]), open: 1'b1, head: MsgW'(h)});
+    end
+  endtask
+
+  task automatic free_message(input int h);
+    msgs[h].alloc = 0;
+    free_msgs.push_back(h);
+  endtask
+
+  // complete messages whose last PSN the acknowledgments have passed
+  task automatic complete_messages(input int i);
+    while (q_list[i].size() != 0) begin
+      int h;
+      h = q_list[i][0];
+      if (!msgs[h].done || !msgs[h].reported || !psn_less(msgs[h].last_psn, q_cum_ack[i])) break;
+      void'(q_list[i].pop_front());
+      if (msgs[h].imm) imm_cpl_q.push_back(qps[i]);
+      if (qps[i] == trace_qp) $display("%0d: complete msg %0d", cycle, h);
+      free_message(h);
+    end
+  endtask
+
+  // ---- qp set up
+  task automatic cfg_push(input bit write, input logic [CfgTableW-1:0] table_id, input int index,
+                          input logic [CfgRowW-1:0] wdata, input bit err, input int kind,
+                          input logic [CfgRowW-1:0] want);
+    cfg_req_t r;
+    r = '0;
+    r.unit = UnitSched;
+    r.write = write;
+    r.table_id = table_id;
+    r.index = CfgIndexW'(index);
+    r.wdata = wdata;
+    cfg_q.push_back(r);
+    cfg_expect_err.push_back(err);
+    cfg_expect_kind.push_back(kind);
+    cfg_expect_data.push_back(want);
+  endtask
+
+  function automatic qpc_t make_qpc(input int i);
+    qpc_t c;
+    c = '0;
+    c.mtu = q_mtu[i];
+    c.quantum = 16'(q_quantum[i]);
+    c.mpr_max_blocks = 5'(q_mpr[i]);
+    c.imm_ring_log2 = 4'(q_imm_log2[i]);
+    c.dest_qpn = 24'hABCDEF;
+    c.peer = 16'h1234;
+    return c;
+  endfunction
+
+  function automatic qpc_t own_qpc(input int i);
+    qpc_t c;
+    c = '0;
+    c.mtu = q_mtu[i];
+    c.quantum = 16'(q_quantum[i]);
+    c.mpr_max_blocks = 5'(q_mpr[i]);
+    c.imm_ring_log2 = 4'(q_imm_log2[i]);
+    return c;
+  endfunction
+
+  task automatic model_qp_ready(input int i);
+    int unsigned blocks;
+    q_state[i] = 1;
+    q_cur[i] = (q_list[i].size() != 0) ? q_list[i][0] : -1;
+    q_offset[i] = 0;
+    q_next_psn[i] = 0;
+    q_first_psn[i] = 0;
+    q_imm_msn[i] = 0;
+    q_imm_started[i] = 0;
+    q_imm_done[i] = 0;
+    q_imm_limit[i] = 1 << q_imm_log2[i];
+    q_need_block[i] = 1;
+    blocks = (q_mpr[i] == 0) ? 1 : (q_mpr[i] > 16 ? 16 : q_mpr[i]);
+    q_edge[i] = blocks * 64;
+    q_cum_ack[i] = 0;
+    q_sent[i].delete();
+    q_blocks[i].delete();
+    q_release_wait[i] = 0;
+    q_release_asked[i] = 0;
+    q_bytes[i] = 0;
+    q_pkts[i] = 0;
+    q_retx[i] = 0;
+    q_err_markers[i] = 0;
+  endtask
+
+  task automatic setup_qp(input int i);
+    q_mtu[i] = ($urandom_range(0, 3) == 0) ? mtu_e'($urandom_range(1, 2)) : Mtu1024;
+    q_quantum[i] = rate_mode ? 16 : (($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 80));
+    case ($urandom_range(
+        0, 5
+    ))
+      0: q_mpr[i] = 0;
+      1, 2: q_mpr[i] = 1;
+      3: q_mpr[i] = 2;
+      4: q_mpr[i] = 20;
+      default: q_mpr[i] = $urandom_range(3, 16);
+    endcase
+    if (rate_mode) q_mpr[i] = 16;
+    q_imm_log2[i] = $urandom_range(1, 2);
+    if (rate_mode) q_mtu[i] = Mtu1024;
+    cfg_push(1, TblQpc, qps[i], CfgRowW'(make_qpc(i)), 0, 0, '0);
+    cfg_push(0, TblQpc, qps[i], '0, 0, 1, CfgRowW'(own_qpc(i)));
+    q_gate_open[i] = 0;
+    for (int g = 0; g < 3; g++) begin
+      q_gate_closed[i][g] = 0;
+      q_gate_req[i][g] = 0;
+      q_gate_timer[i][g] = 0;
+    end
+    q_close_time[i] = -1;
+  endtask
+
+  // ---- reset of every model structure
+  task automatic model_reset();
+    free_msgs.delete();
+    for (int h = 0; h < MsgEntries; h++) begin
+      msgs[h].alloc = 0;
+      free_msgs.push_back(h);
+    end
+    for (int i = 0; i < NumTestQps; i++) begin
+      q_list[i].delete();
+      q_sent[i].delete();
+      q_blocks[i].delete();
+      q_state[i] = 0;
+      q_gate_open[i] = 0;
+      q_cur[i] = -1;
+      q_posts_left[i] = 0;
+      q_ack_stall[i] = 0;
+    end
+    qp_evt_q.delete();
+    work_evt_q.delete();
+    cc_gate_q.delete();
+    path_gate_q.delete();
+    edge_q.delete();
+    imm_cpl_q.delete();
+    release_q.delete();
+    retx_q.delete();
+    framer_q.delete();
+    rsp_q.delete();
+    cfg_q.delete();
+    cfg_expect_err.delete();
+    cfg_expect_kind.delete();
+    cfg_expect_data.delete();
+    retx_watch.delete();
+    pin_pos.delete();
+    pin_lines.delete();
+    cfg_waiting = 0;
+    ift_ret_q = 0;
+    blk_ret_q = 0;
+    line_ret_pending = 0;
+    ift_out = 0;
+    line_out = 0;
+    blk_out = 0;
+    alloc_pos = 0;
+    last_rsp_time = 0;
+    for (int s = 0; s < 3; s++) begin
+      ctrl_seq[s]  = 0;
+      ctrl_seen[s] = 0;
+      ctrl_wait[s] = 0;
+    end
+  endtask
+
+  // a retransmit taken just before its acknowledgment may read a freed message
+  function automatic bit retx_racing(input int qp, input int h);
+    for (int w = 0; w < retx_watch.size(); w++) begin
+      if (retx_watch[w].qp == qp && retx_watch[w].pkt.msg == h) return 1;
+    end
+    return 0;
+  endfunction
+
+  // ---- output checks: commands
+  task automatic check_cmd(input tx_cmd_t c);
+    int i;
+    cmd_count++;
+    i = qidx(int'(c.qp));
+    if (i < 0) begin
+      fail($sformatf("command for unknown qp %0d", c.qp));
+      return;
+    end
+    case (c.kind)
+      CmdData: check_data(i, c);
+      CmdRtx: check_rtx(i, c);
+      CmdRelease: check_release(i, c);
+      default: check_err(i, c);
+    endcase
+  endtask
+
+  task automatic check_alloc(input int lines, input string what);
+    for (int p = 0; p < pin_pos.size(); p++) begin
+      if (alloc_pos + longint'(lines) > pin_pos[p] + longint'(PbufLines)) begin
+        fail($sformatf(
+             "%s allocation at %0d+%0d overwrites pinned lines at %0d",
+             what,
+             alloc_pos,
+             lines,
+             pin_pos[p]
+             ));
+      end
+    end
+  endtask
+
+  task automatic check_data(input int i, input tx_cmd_t c);
+    int h;
+    int unsigned len;
+    int unsigned mtu;
+    int unsigned exp_lines;
+    int unsigned npk;
+    int unsigned exp_last_psn;
+    data_count++;
+    if (q_state[i] != 1 && q_state[i] != 2) begin
+      fail($sformatf("data for qp %0d in state %0d", c.qp, q_state[i]));
+      return;
+    end
+    if (q_close_time[i] >= 0 && int'(c.ts) > q_close_time[i] + CloseBound) begin
+      fail($sformatf(
+           "data for qp %0d committed at %0d after its gate closed at %0d",
+           c.qp,
+           c.ts,
+           q_close_time[i]
+           ));
+    end
+    h = q_cur[i];
+    if (h < 0 || !msgs[h].alloc) begin
+      fail($sformatf("data for qp %0d with no message expected", c.qp));
+      return;
+    end
+    mtu = mtu_of(i);
+    len = (msgs[h].len - q_offset[i] > mtu) ? mtu : msgs[h].len - q_offset[i];
+    npk = (msgs[h].len == 0) ? 1 : (msgs[h].len + mtu - 1) / mtu;
+    if (q_offset[i] == 0) q_first_psn[i] = q_next_psn[i];
+    exp_last_psn = (q_first_psn[i] + npk - 1) & 24'hFFFFFF;
+    exp_lines = (len == 0) ? 0 :
+        (((msgs[h].local_addr + q_offset[i]) % DpBytes) + len + DpBytes - 1) / DpBytes;
+    if (c.psn != PsnW'(q_next_psn[i]))
+      fail($sformatf("qp %0d psn %0d expected %0d", c.qp, c.psn, q_next_psn[i]));
+    if (!psn_less(c.psn, q_edge[i]))
+      fail($sformatf("qp %0d psn %0d not below edge %0d", c.qp, c.psn, q_edge[i]));
+    if (c.msg != MsgW'(h)) fail($sformatf("qp %0d msg %0d expected %0d", c.qp, c.msg, h));
+    if (c.offset != q_offset[i])
+      fail($sformatf("qp %0d offset %0d expected %0d", c.qp, c.offset, q_offset[i]));
+    if (c.len != PktLenW'(len)) fail($sformatf("qp %0d len %0d expected %0d", c.qp, c.len, len));
+    if (c.first != (q_offset[i] == 0)) fail("first flag");
+    if (c.last != (q_offset[i] + len == msgs[h].len)) fail("last flag");
+    if (c.last_psn != PsnW'(exp_last_psn))
+      fail($sformatf("qp %0d last_psn %0d expected %0d", c.qp, c.last_psn, exp_last_psn));
+    if (c.local_addr != msgs[h].local_addr + q_offset[i]) fail("local address");
+    if (c.remote_va != msgs[h].remote_va + q_offset[i]) fail("remote address");
+    if (c.rkey != msgs[h].rkey || c.msg_len != msgs[h].len) fail("rkey or message length");
+    if (c.imm != msgs[h].imm || (msgs[h].imm && c.imm_data != msgs[h].imm_data)) fail("immediate");
+    if (c.attempt != 0 || c.resident) fail("attempt or resident on new data");
+    if (c.lines != (LineW + 1)'(exp_lines))
+      fail($sformatf("lines %0d expected %0d", c.lines, exp_lines));
+    if ({c.lap, c.line} != PosW'(alloc_pos))
+      fail($sformatf("line position %0d expected %0d", {c.lap, c.line}, PosW'(alloc_pos)));
+    if (c.new_block != ((q_next_psn[i] % 64) == 0 || q_need_block[i]))
+      fail($sformatf("qp %0d new_block %0d at psn %0d", c.qp, c.new_block, c.psn));
+    // write-with-immediate numbering and limit
+    if (msgs[h].imm && q_offset[i] == 0) begin
+      if (q_imm_started[i] - q_imm_done[i] >= q_imm_limit[i])
+        fail($sformatf("qp %0d writeimm limit %0d exceeded", c.qp, q_imm_limit[i]));
+      q_imm_msn[i] = q_imm_started[i];
+      q_imm_started[i]++;
+    end
+    if (msgs[h].imm && c.imm_msn != ImmMsnW'(q_imm_msn[i]))
+      fail($sformatf("qp %0d imm_msn %0d expected %0d", c.qp, c.imm_msn, q_imm_msn[i]));
+    // credits
+    check_alloc(exp_lines, "data");
+    alloc_pos += exp_lines;
+    ift_out++;
+    line_out += exp_lines;
+    if (c.new_block) begin
+      blk_out++;
+      q_blocks[i].push_back(q_next_psn[i] & ~32'h3f);
+    end
+    if (ift_out > IftEntries) fail("in-flight credits overdrawn");
+    if (line_out > PbufLines) fail("line credits overdrawn");
+    if (blk_out > NumBlocks) fail("block credits overdrawn");
+    framer_q.push_back('{time_due: cycle + $urandom_range(2, rate_mode ? 6 : 60),
+                       lines: exp_lines, pin: 0});
+    q_sent[i].push_back('{psn: q_next_psn[i], msg: h, offset: q_offset[i], len: len,
+                        line: c.line, lap: c.lap, attempt: 0, first: c.first, last: c.last,
+                        last_psn: exp_last_psn, imm_msn: c.imm_msn, out_cycle: cycle});
+    q_need_block[i] = 0;
+    if (((q_next_psn[i] + 1) & 24'hFFFFFF) == q_edge[i]) hold_count++;
+    q_next_psn[i] = (q_next_psn[i] + 1) & 24'hFFFFFF;
+    q_offset[i] += len;
+    q_bytes[i] += len;
+    q_pkts[i]++;
+    foreach (retx_watch[w]) retx_watch[w].data_after++;
+    if (c.last) begin
+      msgs[h].done = 1;
+      msgs[h].last_psn = exp_last_psn;
+      msgs[h].done_seen_link = c.last && msgs[h].next_valid;
+      if (msgs[h].reported) compare_done(h);
+      q_offset[i] = 0;
+      q_cur[i] = msgs[h].next_valid ? msgs[h].next : -1;
+    end
+  endtask
+
+  task automatic check_rtx(input int i, input tx_cmd_t c);
+    int found;
+    int w;
+    tb_pkt_t p;
+    rtx_count++;
+    if (q_state[i] != 1 && q_state[i] != 2) begin
+      fail($sformatf("retransmit for qp %0d in state %0d", c.qp, q_state[i]));
+      return;
+    end
+    if (!psn_less(c.psn, q_edge[i])) fail("retransmit beyond the edge");
+    w = -1;
+    for (int k = 0; k < retx_watch.size(); k++) begin
+      if (w < 0 && retx_watch[k].qp == int'(c.qp) && retx_watch[k].psn == c.psn) w = k;
+    end
+    if (w < 0) begin
+      fail($sformatf("retransmit of qp %0d psn %0d that was not offered", c.qp, c.psn));
+      return;
+    end
+    p = retx_watch[w].pkt;
+    // the packet may have been acknowledged while the retransmit waited
+    found = -1;
+    for (int k = 0; k < q_sent[i].size(); k++) if (q_sent[i][k].psn == c.psn) found = k;
+    if (c.msg != MsgW'(p.msg) || c.offset != p.offset || c.len != PktLenW'(p.len))
+      fail("retransmit fields");
+    if (found >= 0 && (c.local_addr != msgs[p.msg].local_addr + p.offset ||
+        c.remote_va != msgs[p.msg].remote_va + p.offset))
+      fail("retransmit addresses");
+    if (!c.avoid_valid) fail("retransmit without avoid_valid");
+    if (retx_watch[w].data_after > retx_max_data_after)
+      retx_max_data_after = retx_watch[w].data_after;
+    if (cycle - retx_watch[w].accept_cycle > retx_max_latency)
+      retx_max_latency = cycle - retx_watch[w].accept_cycle;
+    retx_watch.delete(w);
+    if (c.resident) begin
+      longint unsigned start;
+      resident_count++;
+      // the original lines must not have been overwritten
+      start = alloc_pos - ((PosW'(alloc_pos) - {c.lap, c.line}) & ((1 << PosW) - 1));
+      if (alloc_pos - start > PbufLines) fail("resident retransmit whose lines were reused");
+      if ({c.lap, c.line} != PosW'({LapW'(p.lap), LineW'(p.line)}))
+        fail("resident retransmit line position");
+      pin_pos.push_back(start);
+      pin_lines.push_back(c.lines);
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, 40), lines: 0, pin: 1});
+    end else begin
+      if ({c.lap, c.line} != PosW'(alloc_pos)) fail("retransmit line position");
+      check_alloc(c.lines, "retransmit");
+      alloc_pos += c.lines;
+      line_out += c.lines;
+      if (line_out > PbufLines) fail("line credits overdrawn");
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, 60), lines: c.lines, pin: 0});
+      if (found >= 0) begin
+        q_sent[i][found].line = c.line;
+        q_sent[i][found].lap  = c.lap;
+      end
+    end
+    if (found >= 0) q_sent[i][found].attempt = c.attempt;
+    q_retx[i]++;
+  endtask
+
+  task automatic check_release(input int i, input tx_cmd_t c);
+    rel_count++;
+    if (!q_release_asked[i] || c.psn != PsnW'(q_release_psn[i]))
+      fail($sformatf("release for qp %0d psn %0d not asked", c.qp, c.psn));
+    if (c.psn != PsnW'(q_next_psn[i]))
+      fail($sformatf("release for qp %0d at %0d after commits up to %0d", c.qp, c.psn, q_next_psn[i]
+           ));
+    if (q_need_block[i]) fail("release while no block is held");
+    if (q_blocks[i].size() != 1)
+      fail($sformatf("release with %0d blocks held", q_blocks[i].size()));
+    else begin
+      void'(q_blocks[i].pop_back());
+      blk_ret_q++;
+      blk_out--;
+    end
+    q_need_block[i] = 1;
+    q_release_asked[i] = 0;
+  endtask
+
+  task automatic check_err(input int i, input tx_cmd_t c);
+    if (c.kind != CmdErr) begin
+      fail("unknown command kind");
+      return;
+    end
+    q_err_markers[i]++;
+    if (q_state[i] != 2) fail($sformatf("error marker for qp %0d in state %0d", c.qp, q_state[i]));
+    if (q_err_markers[i] > 1) fail("second error marker");
+    q_state[i] = 3;
+    // the other units release everything the qp holds
+    ift_ret_q += q_sent[i].size();
+    ift_out -= q_sent[i].size();
+    blk_ret_q += q_blocks[i].size();
+    blk_out -= q_blocks[i].size();
+    q_sent[i].delete();
+    q_blocks[i].delete();
+    while (q_list[i].size() != 0) free_message(q_list[i].pop_front());
+    q_cur[i] = -1;
+    if (q_gate_open[i]) begin
+      q_gate_open[i] = 0;
+      work_evt_q.push_back('{qp: QpW'(qps[i]), open: 1'b0, head: '0});
+    end
+  endtask
+
+  task automatic check_done(input msg_done_t d);
+    int i;
+    int h;
+    i = qidx(int'(d.qp));
+    h = int'(d.msg);
+    if (i < 0 || !msgs[h].alloc || msgs[h].qp != int'(d.qp)) begin
+      fail("message done for a message the qp does not own");
+      return;
+    end
+    if (msgs[h].reported) fail("message reported done twice");
+    msgs[h].reported = 1;
+    msgs[h].report   = d;
+    if (msgs[h].done) compare_done(h);
+    // close only if it is still the last message; a later post racing the last packet keeps it open
+    if (msgs[h].next_valid && !msgs[h].done_seen_link) dr4_races++;
+    if (q_gate_open[i] && q_list[i].size() != 0 && q_list[i][$] == h && q_state[i] == 1) begin
+      q_gate_open[i] = 0;
+      work_evt_q.push_back('{qp: QpW'(qps[i]), open: 1'b0, head: '0});
+    end
+  endtask
+
+  // the done report and the command stream are not ordered against each other
+  task automatic compare_done(input int h);
+    msg_done_t d;
+    d = msgs[h].report;
+    if (d.last_psn != PsnW'(msgs[h].last_psn)) fail("message done last_psn");
+    if (d.imm != msgs[h].imm) fail("message done imm");
+  endtask
+
+  // ---- the clocked test bench
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_req_valid <= 0;
+      qp_evt_valid <= 0;
+      work_evt_valid <= 0;
+      msg_rsp_valid <= 0;
+      imm_cpl_valid <= 0;
+      cc_gate_valid <= 0;
+      path_gate_valid <= 0;
+      retx_valid <= 0;
+      edge_evt_valid <= 0;
+      release_valid <= 0;
+      ift_ret <= 0;
+      blk_ret <= 0;
+      line_ret <= 0;
+      pin_release <= 0;
+      ctrl_in_valid <= 0;
+    end else begin
+      tick();
+    end
+  end
+
+  task automatic tick();
+    if (trace_qp >= 0) begin
+      if (msg_req_valid && msg_req_ready && int'(msg_req.qp) == trace_qp)
+        $display("%0d: read msg %0d", cycle, msg_req.msg);
+      if (cmd_valid && cmd_ready && int'(cmd.qp) == trace_qp)
+        $display(
+            "%0d: cmd kind %0d psn %0d msg %0d off %0d len %0d last %0d ts %0d",
+            cycle,
+            cmd.kind,
+            cmd.psn,
+            cmd.msg,
+            cmd.offset,
+            cmd.len,
+            cmd.last,
+            cmd.ts
+        );
+      if (msg_done_valid && msg_done_ready && int'(msg_done.qp) == trace_qp)
+        $display("%0d: done msg %0d", cycle, msg_done.msg);
+      if (work_evt_valid && work_evt_ready && int'(work_evt.qp) == trace_qp)
+        $display("%0d: work open %0d head %0d", cycle, work_evt.open, work_evt.head);
+      if (msg_rsp_valid)
+        $display(
+            "%0d: rsp next_valid %0d next %0d len %0d",
+            cycle,
+            msg_rsp.next_valid,
+            msg_rsp.next,
+            msg_rsp.len
+        );
+    end
+    // outputs taken this edge
+    if (cmd_valid && cmd_ready) check_cmd(cmd);
+    if (msg_done_valid && msg_done_ready) check_done(msg_done);
+    if (msg_req_valid && msg_req_ready) begin
+      int h;
+      tb_rsp_t r;
+      h = int'(msg_req.msg);
+      if ((!msgs[h].alloc || msgs[h].qp != int'(msg_req.qp)) && !retx_racing(int'(msg_req.qp), h))
+        fail($sformatf("message read of %0d not owned by qp %0d (cycle %0d)", h, msg_req.qp, cycle
+             ));
+      r.data = '{
+          local_addr: msgs[h].local_addr,
+          remote_va: msgs[h].remote_va,
+          rkey: msgs[h].rkey,
+          len: msgs[h].len,
+          imm: msgs[h].imm,
+          imm_data: msgs[h].imm_data,
+          next_valid: msgs[h].next_valid,
+          next: MsgW'(msgs[h].next)
+      };
+      r.time_due = cycle + $urandom_range(1, 5);
+      if (r.time_due <= last_rsp_time) r.time_due = last_rsp_time + 1;
+      last_rsp_time = r.time_due;
+      rsp_q.push_back(r);
+    end
+    if (ctrl_valid && ctrl_ready) begin
+      int s;
+      int seq;
+      s   = int'(ctrl_out.psn[23:22]);
+      seq = int'(ctrl_out.psn[15:0]);
+      if (s > 2 || seq != ctrl_seen[s]) fail($sformatf("control frame from %0d out of order", s));
+      ctrl_seen[s]++;
+    end
+    if (cfg_rsp_valid) begin
+      if (cfg_outstanding == 0) fail("configuration response with no request");
+      else begin
+        bit err;
+        int kind;
+        logic [CfgRowW-1:0] want_data;
+        err = cfg_expect_err.pop_front();
+        kind = cfg_expect_kind.pop_front();
+        want_data = cfg_expect_data.pop_front();
+        cfg_outstanding--;
+        if (cfg_rsp.err != err) fail("configuration response error flag");
+        if (kind == 1 && cfg_rsp.rdata != want_data)
+          fail($sformatf(
+               "configuration read data %h expected %h", cfg_rsp.rdata[63:0], want_data[63:0]));
+        if (kind == 2 && cfg_rsp.rdata[127:0] != want_data[127:0])
+          fail($sformatf("statistics %h expected %h", cfg_rsp.rdata[127:0], want_data[127:0]));
+        if (kind == 3 && cfg_rsp.rdata[47:0] != want_data[47:0])
+          fail($sformatf("credits %h expected %h", cfg_rsp.rdata[47:0], want_data[47:0]));
+        cfg_waiting = 0;
+      end
+    end
+    if (cfg_waiting && cycle - cfg_sent_time > CfgTimeout) begin
+      fail("configuration response later than 64 cycles");
+      cfg_waiting = 0;
+    end
+
+    // inputs taken this edge
+    if (qp_evt_valid && qp_evt_ready) begin
+      qp_state_evt_t e;
+      int i;
+      e = qp_evt_q.pop_front();
+      i = qidx(int'(e.qp));
+      if (e.state == QpError && q_state[i] == 1) begin
+        q_state[i] = 2;
+        q_close_time[i] = cycle;
+      end
+    end
+    if (work_evt_valid && work_evt_ready) void'(work_evt_q.pop_front());
+    if (cc_gate_valid && cc_gate_ready) gate_taken(cc_gate_q.pop_front());
+    if (path_gate_valid && path_gate_ready) gate_taken(path_gate_q.pop_front());
+    if (edge_evt_valid && edge_evt_ready) begin
+      void'(edge_q.pop_front());
+      event_ops++;
+    end
+    if (release_valid && release_ready) event_ops++;
+    if (imm_cpl_valid && imm_cpl_ready) event_ops++;
+    if (work_evt_valid && work_evt_ready && work_evt.open) event_ops++;
+    if (imm_cpl_valid && imm_cpl_ready) begin
+      int i;
+      i = qidx(imm_cpl_q.pop_front());
+      q_imm_done[i]++;
+    end
+    if (release_valid && release_ready) begin
+      release_req_t r;
+      r = release_q.pop_front();
+    end
+    if (retx_valid && retx_ready) begin
+      retx_t r;
+      r = retx_q.pop_front();
+      if (qidx(int'(r.qp)) >= 0 && q_state[qidx(int'(r.qp))] inside {1, 2}) begin
+        retx_watch.push_back('{qp: int'(r.qp), psn: r.psn, accept_cycle: cycle, data_after: 0,
+                             pkt: retx_offer[qidx(int'(r.qp))]});
+      end
+    end
+    if (cfg_req_valid && cfg_req_ready) begin
+      void'(cfg_q.pop_front());
+      cfg_outstanding++;
+      cfg_sent_time = cycle;
+      cfg_waiting   = 1;
+    end
+    for (int s = 0; s < 3; s++) begin
+      if (ctrl_in_valid[s] && ctrl_in_ready[s]) begin
+        if (ctrl_wait[s] > ctrl_max_wait) ctrl_max_wait = ctrl_wait[s];
+        ctrl_wait[s] = 0;
+        ctrl_seq[s]++;
+        ctrl_in_valid[s] <= 0;
+      end else if (ctrl_in_valid[s]) begin
+        ctrl_wait[s]++;
+      end
+    end
+
+    if (stimulus_on) stimulus();
+    returns();
+    drive();
+  endtask
+
+  function automatic int gate_slot(input gate_e g);
+    case (g)
+      GatePacer: return 1;
+      GatePath:  return 2;
+      default:   return 0;
+    endcase
+  endfunction
+
+  task automatic gate_taken(input gate_evt_t g);
+    int i;
+    i = qidx(int'(g.qp));
+    q_gate_closed[i][gate_slot(g.gate)] = !g.open;
+    if (!g.open && q_close_time[i] < 0) q_close_time[i] = cycle;
+    if (!q_gate_closed[i][0] && !q_gate_closed[i][1] && !q_gate_closed[i][2] && q_state[i] == 1)
+      q_close_time[i] = -1;
+  endtask
+
+  // ---- random traffic
+  task automatic stimulus();
+    for (int i = 0; i < NumTestQps; i++) begin
+      // posting
+      if (post_on && q_state[i] == 1 && q_posts_left[i] > 0 && q_list[i].size() < 80 &&
+          $urandom_range(
+              0, 99
+          ) < (rate_mode ? 50 : 8)) begin
+        post_message(i);
+        q_posts_left[i]--;
+      end
+      // acknowledgments, with stalls that let a qp run into its edge
+      if (q_ack_stall[i] > 0) q_ack_stall[i]--;
+
+      if (q_state[i] == 1 && q_sent[i].size() != 0 && q_ack_stall[i] == 0 && $urandom_range(
+              0, 99
+          ) < ack_pct) begin
+        int n;
+        n = $urandom_range(1, 4);
+        while (n > 0 && q_sent[i].size() != 0 && cycle - q_sent[i][0].out_cycle > RoundTrip) begin
+          void'(q_sent[i].pop_front());
+          q_cum_ack[i] = (q_cum_ack[i] + 1) & 24'hFFFFFF;
+          ift_ret_q++;
+          ift_out--;
+          n--;
+        end
+        // whole blocks behind the cumulative ack
+        while (q_blocks[i].size() != 0 && !psn_less(
+            q_cum_ack[i], (q_blocks[i][0] + 64) & 24'hFFFFFF
+        )) begin
+          void'(q_blocks[i].pop_front());
+          blk_ret_q++;
+          blk_out--;
+        end
+        complete_messages(i);
+        begin
+          int unsigned fresh;
+          int unsigned blocks;
+          int unsigned limit;
+          logic [PsnW-1:0] e;
+          if (!rate_mode && $urandom_range(0, 49) == 0) q_mpr[i] = $urandom_range(1, 4);
+          blocks = (q_mpr[i] == 0) ? 1 : (q_mpr[i] > 16 ? 16 : q_mpr[i]);
+          e = psn_edge(PsnW'(q_edge[i]), PsnW'(q_cum_ack[i]), MprBlkW'(blocks));
+          limit = q_imm_limit[i];
+          if (!rate_mode && $urandom_range(0, 49) == 0) limit = limit + 1;
+          if (e != PsnW'(q_edge[i]) || limit != q_imm_limit[i]) begin
+            q_edge[i] = e;
+            q_imm_limit[i] = limit;
+            edge_q.push_back('{qp: QpW'(qps[i]), edge_psn: e, imm_limit: 16'(limit)});
+          end
+        end
+      end
+      // retransmit offers
+      if (q_state[i] == 1 && q_sent[i].size() != 0 && retx_q.size() == 0 && $urandom_range(
+              0, 999
+          ) < retx_pct) begin
+        tb_pkt_t p;
+        p = q_sent[i][$urandom_range(0, q_sent[i].size()-1)];
+        retx_offer[i] = p;
+        retx_q.push_back('{qp: QpW'(qps[i]), psn: PsnW'(p.psn), last_psn: PsnW'(p.last_psn),
+                         first: p.first, last: p.last, ift: IftW'($urandom()),
+                         gen: IftGenW'($urandom()), msg: MsgW'(p.msg), offset: p.offset,
+                         len: PktLenW'(p.len), attempt: AttemptW'(p.attempt + 1),
+                         orig_path: PathW'($urandom()), line: LineW'(p.line), lap: LapW'(p.lap),
+                         imm_msn: ImmMsnW'(p.imm_msn)});
+      end
+      // idle release
+      if (q_state[i] == 1 && q_sent[i].size() == 0 && q_blocks[i].size() == 1 &&
+          q_cum_ack[i] == q_next_psn[i] && !q_need_block[i] && q_release_wait[i] == 0 &&
+          release_q.size() == 0) begin
+        q_release_asked[i] = 1;
+        q_release_psn[i]   = q_next_psn[i];
+        q_release_wait[i]  = 40;
+        release_q.push_back('{qp: QpW'(qps[i]), next_psn: PsnW'(q_next_psn[i])});
+        release_asks++;
+      end
+      if (q_release_wait[i] > 0) q_release_wait[i]--;
+      // window, pacer and path gates
+      for (int g = 0; g < 3; g++) begin
+        bit flip;
+        if (q_gate_timer[i][g] > 0) q_gate_timer[i][g]--;
+        // short closures now and then
+        flip = q_gate_req[i][g] ?
+            q_gate_timer[i][g] == 0 : (q_state[i] == 1 && $urandom_range(0, 9999) < gate_pct * 4);
+        if (flip) begin
+          if (g == 2)
+            path_gate_q.push_back('{qp: QpW'(qps[i]), gate: GatePath, open: q_gate_req[i][g]});
+          else
+            cc_gate_q.push_back('{qp: QpW'(qps[i]), gate: (g == 0) ? GateWindow : GatePacer,
+                                open: q_gate_req[i][g]});
+          q_gate_req[i][g]   = !q_gate_req[i][g];
+          q_gate_timer[i][g] = $urandom_range(20, 300);
+        end
+      end
+    end
+    // control frames from three sources
+    for (int s = 0; s < 3; s++) begin
+      if (!ctrl_in_valid[s] && $urandom_range(0, 99) < ctrl_pct) begin
+        ctrl_req_t c;
+        c = '0;
+        c.kind = CtrlSack;
+        c.psn = PsnW'((s << 22) | ctrl_seq[s]);
+        c.ext = {$urandom(), $urandom(), $urandom()};
+        ctrl_in[s] <= c;
+        ctrl_in_valid[s] <= 1;
+      end
+    end
+  endtask
+
+  // ---- credit returns and the framer model
+  task automatic returns();
+    int n;
+    n = (ift_ret_q > 3) ? 3 : ift_ret_q;
+    ift_ret <= 2'(n);
+    ift_ret_q -= n;
+    n = (blk_ret_q > 3) ? 3 : blk_ret_q;
+    blk_ret <= 2'(n);
+    blk_ret_q -= n;
+    pin_release <= 0;
+    if (framer_q.size() != 0 && framer_q[0].time_due <= cycle && line_ret_pending == 0) begin
+      tb_fr_t f;
+      f = framer_q.pop_front();
+      if (f.pin) begin
+        pin_release <= 1;
+        void'(pin_pos.pop_front());
+        void'(pin_lines.pop_front());
+      end else begin
+        line_ret_pending = f.lines;
+      end
+    end
+    n = (line_ret_pending > 3) ? 3 : line_ret_pending;
+    line_ret <= 2'(n);
+    line_ret_pending -= n;
+    line_out -= n;
+  endtask
+
+  // ---- drive request queues and backpressure
+  task automatic drive();
+    qp_evt_valid <= qp_evt_q.size() != 0;
+    if (qp_evt_q.size() != 0) qp_evt <= qp_evt_q[0];
+    work_evt_valid <= work_evt_q.size() != 0;
+    if (work_evt_q.size() != 0) work_evt <= work_evt_q[0];
+    cc_gate_valid <= cc_gate_q.size() != 0;
+    if (cc_gate_q.size() != 0) cc_gate <= cc_gate_q[0];
+    path_gate_valid <= path_gate_q.size() != 0;
+    if (path_gate_q.size() != 0) path_gate <= path_gate_q[0];
+    edge_evt_valid <= edge_q.size() != 0;
+    if (edge_q.size() != 0) edge_evt <= edge_q[0];
+    imm_cpl_valid <= imm_cpl_q.size() != 0;
+    if (imm_cpl_q.size() != 0) imm_cpl_qp <= QpW'(imm_cpl_q[0]);
+    release_valid <= release_q.size() != 0;
+    if (release_q.size() != 0) release_req <= release_q[0];
+    retx_valid <= retx_q.size() != 0;
+    if (retx_q.size() != 0) retx <= retx_q[0];
+    cfg_req_valid <= cfg_q.size() != 0 && !cfg_waiting;
+    if (cfg_q.size() != 0) cfg_req <= cfg_q[0];
+    msg_rsp_valid <= 0;
+    if (rsp_q.size() != 0 && rsp_q[0].time_due <= cycle) begin
+      msg_rsp_valid <= 1;
+      msg_rsp <= rsp_q.pop_front().data;
+    end
+    cmd_ready <= $urandom_range(0, 99) >= bp_pct;
+    msg_req_ready <= $urandom_range(0, 99) >= bp_pct;
+    msg_done_ready <= $urandom_range(0, 99) >= bp_pct;
+    ctrl_ready <= $urandom_range(0, 99) >= bp_pct;
+  endtask
+
+  // ---- phases
+  task automatic cfg_wait();
+    while (cfg_q.size() != 0 || cfg_outstanding != 0) @(posedge clk);
+  endtask
+
+  task automatic make_ready(input int i);
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReady});
+    model_qp_ready(i);
+  endtask
+
+  task automatic bring_up();
+    for (int i = 0; i < NumTestQps; i++) setup_qp(i);
+    cfg_wait();
+    for (int i = 0; i < NumTestQps; i++) make_ready(i);
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic wait_quiet(input int limit);
+    int spins;
+    spins = 0;
+    while (spins < limit) begin
+      bit busy;
+      busy = 0;
+      for (int i = 0; i < NumTestQps; i++) begin
+        if (q_state[i] == 1 && (q_list[i].size() != 0 || q_sent[i].size() != 0 ||
+            q_blocks[i].size() != 0))
+          busy = 1;
+      end
+      if (retx_q.size() != 0 || framer_q.size() != 0 || line_ret_pending != 0 || ift_ret_q != 0 ||
+          blk_ret_q != 0 || edge_q.size() != 0 || imm_cpl_q.size() != 0 || work_evt_q.size() != 0)
+        busy = 1;
+      if (!busy) break;
+      @(posedge clk);
+      spins++;
+    end
+    if (spins >= limit) fail("traffic did not drain");
+  endtask
+
+  task automatic check_quiet();
+    int blocks_held;
+    // every message committed, every credit back
+    for (int i = 0; i < NumTestQps; i++) begin
+      if (q_state[i] == 1 && q_list[i].size() != 0)
+        fail($sformatf("qp %0d still holds %0d messages", qps[i], q_list[i].size()));
+    end
+    if (ift_out != 0 || line_out != 0 || blk_out != 0)
+      fail($sformatf("model credits out: ift %0d lines %0d blocks %0d", ift_out, line_out, blk_out
+           ));
+    blocks_held = 0;
+    cfg_push(0, TblStats, int'(StatsCreditRow), '0, 0, 3, CfgRowW'({
+             16'(NumBlocks - blocks_held), 16'(PbufLines), 16'(IftEntries)}));
+    for (int i = 0; i < NumTestQps; i++) begin
+      if (q_state[i] == 1) begin
+        cfg_push(0, TblStats, qps[i], '0, 0, 2, CfgRowW'({
+                 32'(q_retx[i]), 64'(q_bytes[i]), 32'(q_pkts[i])}));
+      end
+    end
+    cfg_push(0, 8'h77, 0, '0, 1, 0, '0);
+    cfg_push(0, TblQpc, NumQp + 5, '0, 1, 0, '0);
+    repeat (400) @(posedge clk);
+    if (cfg_q.size() != 0 || cfg_outstanding != 0) fail("configuration requests left unanswered");
+  endtask
+
+  task automatic run_traffic(input int cycles, input int posts);
+    for (int i = 0; i < NumTestQps; i++) q_posts_left[i] = posts;
+    post_on = 1;
+    stimulus_on = 1;
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  task automatic drain();
+    post_on  = 0;
+    retx_pct = 0;
+    gate_pct = 0;
+    // reopen every gate the model closed
+    for (int i = 0; i < NumTestQps; i++) begin
+      if (q_gate_req[i][0])
+        cc_gate_q.push_back('{qp: QpW'(qps[i]), gate: GateWindow, open: 1'b1});
+      if (q_gate_req[i][1])
+        cc_gate_q.push_back('{qp: QpW'(qps[i]), gate: GatePacer, open: 1'b1});
+      if (q_gate_req[i][2])
+        path_gate_q.push_back('{qp: QpW'(qps[i]), gate: GatePath, open: 1'b1});
+      for (int g = 0; g < 3; g++) q_gate_req[i][g] = 0;
+    end
+    wait_quiet(40000);
+    stimulus_on = 0;
+    repeat (100) @(posedge clk);
+  endtask
+
+  task automatic error_case(input int i);
+    // two error events, one marker
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError});
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError});
+    repeat (300) @(posedge clk);
+    if (q_err_markers[i] != 1)
+      fail($sformatf("qp %0d gave %0d error markers", qps[i], q_err_markers[i]));
+    // a retransmit for the errored qp is dropped
+    retx_q.push_back('{qp: QpW'(qps[i]), psn: '0, last_psn: '0, first: 1'b1, last: 1'b1,
+                     ift: '0, gen: '0, msg: '0, offset: '0, len: '0, attempt: 4'd1,
+                     orig_path: '0, line: '0, lap: '0, imm_msn: '0});
+    repeat (100) @(posedge clk);
+    // back to reset and ready
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReset});
+    q_state[i] = 0;
+    repeat (20) @(posedge clk);
+    setup_qp(i);
+    cfg_wait();
+    make_ready(i);
+    q_posts_left[i] = 20;
+  endtask
+
+  task automatic rate_phase();
+    int start_cycle;
+    int start_count;
+    longint unsigned start_bytes[NumTestQps];
+    longint unsigned spread;
+    longint unsigned lo;
+    longint unsigned hi;
+    rate_mode = 1;
+    bp_pct = 0;
+    ack_pct = 100;
+    retx_pct = 0;
+    gate_pct = 0;
+    ctrl_pct = 0;
+    bring_up();
+    run_traffic(600, 1000);
+    // sustained rate with every gate open
+    start_cycle = cycle;
+    start_count = data_count + rtx_count + event_ops;
+    for (int i = 0; i < NumTestQps; i++) start_bytes[i] = q_bytes[i];
+    repeat (2000) @(posedge clk);
+    begin
+      int decisions;
+      decisions = data_count + rtx_count + event_ops - start_count;
+      $display("rate: %0d decisions in %0d cycles", decisions, cycle - start_cycle);
+      if (decisions * 2 < (cycle - start_cycle) - 8)
+        fail("fewer than one decision every two cycles");
+      if (decisions * 2 > (cycle - start_cycle) + 4)
+        fail("more than one decision every two cycles");
+    end
+    // deficit round robin with equal quanta
+    lo = '1;
+    hi = 0;
+    for (int i = 0; i < NumTestQps; i++) begin
+      longint unsigned b;
+      b = q_bytes[i] - start_bytes[i];
+      if (b < lo) lo = b;
+      if (b > hi) hi = b;
+    end
+    spread = hi - lo;
+    $display("fairness: bytes per qp from %0d to %0d", lo, hi);
+    if (spread > 16 * 64 + 2 * 1024)
+      fail($sformatf("deficit round robin spread %0d bytes", spread));
+    // control and retransmits under full data load
+    ctrl_pct = 5;
+    retx_pct = 1;
+    repeat (2000) @(posedge clk);
+    $display("control wait max %0d cycles, retransmit latency max %0d cycles, data ahead max %0d",
+             ctrl_max_wait, retx_max_latency, retx_max_data_after);
+    if (ctrl_max_wait > 6) fail("control request waited behind data");
+    if (retx_max_data_after > TurnQueueDepth + 3) fail("retransmit waited behind too much data");
+    ctrl_pct = 0;
+    drain();
+    check_quiet();
+  endtask
+
+  task automatic random_phase();
+    bring_up();
+    // acknowledgments stop for half the qps, which then run into their edges
+    for (int i = 0; i < NumTestQps; i += 2) q_ack_stall[i] = $urandom_range(4000, 8000);
+    run_traffic(run_cycles / 2, 150);
+    error_case($urandom_range(0, NumTestQps - 1));
+    repeat (run_cycles / 2) @(posedge clk);
+    // reset in mid-traffic
+    rst_n <= 0;
+    repeat (5) @(posedge clk);
+    model_reset();
+    stimulus_on = 0;
+    rst_n <= 1;
+    @(posedge clk);
+    bring_up();
+    run_traffic(run_cycles, 150);
+    drain();
+    check_quiet();
+    if (resident_count == 0 && rtx_count != 0) $display("note: no resident retransmit seen");
+  endtask
+
+  // ---- watchdog
+  int watchdog_limit = 400000;
+  always @(posedge clk) begin
+    if (cycle > watchdog_limit) begin
+      $error("watchdog: test ran past %0d cycles", watchdog_limit);
+      $finish;
+    end
+  end
+
+  initial begin
+    int seed;
+    if ($value$plusargs("mode=%s", mode));
+    if ($value$plusargs("cycles=%d", run_cycles));
+    if ($value$plusargs("bp=%d", bp_pct));
+    if ($value$plusargs("trace=%d", trace_qp));
+    for (int i = 0; i < NumTestQps; i++) qps[i] = (i * 37 + 3) % NumQp;
+    model_reset();
+    repeat (4) @(posedge clk);
+    rst_n <= 1;
+    repeat (2) @(posedge clk);
+    if (mode == "rate") rate_phase();
+    else random_phase();
+    $display(
+        "commands %0d: data %0d, retransmits %0d (resident %0d), releases %0d of %0d asked, edge reached %0d, posts racing a last packet %0d",
+        cmd_count, data_count, rtx_count, resident_count, rel_count, release_asks, hold_count,
+        dr4_races);
+    if (errors == 0 && cmd_count > 0) $display("TEST PASSED");
+    else $error("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
