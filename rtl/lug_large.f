@@ -2,5 +2,11 @@
 +incdir+rtl/common
 rtl/pkg/lug_cfg_pkg.sv
 rtl/pkg/lug_pkg.sv
+rtl/pkg/lug_sched_pkg.sv
+rtl/pkg/lug_cc_pkg.sv
+rtl/pkg/lug_tracker_pkg.sv
 -f rtl/common/common.f
 -f rtl/macros/macros.f
+-f rtl/sched/sched.f
+-f rtl/cc/cc.f
+-f rtl/tracker/tracker.f
