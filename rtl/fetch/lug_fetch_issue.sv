@@ -1,0 +1,217 @@
+`include "lug_assert.svh"
+
+module lug_fetch_issue
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_fetch_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic    cmd_valid_i,
+    output logic    cmd_ready_o,
+    input  tx_cmd_t cmd_i,
+
+    output logic    fr_cmd_valid_o,
+    input  logic    fr_cmd_ready_i,
+    output tx_cmd_t fr_cmd_o,
+
+    output logic [ HostIdW-1:0] m_axi_arid_o,
+    output logic [AxiAddrW-1:0] m_axi_araddr_o,
+    output logic [         7:0] m_axi_arlen_o,
+    output logic [         2:0] m_axi_arsize_o,
+    output logic [         1:0] m_axi_arburst_o,
+    output logic [         3:0] m_axi_arcache_o,
+    output logic [         2:0] m_axi_arprot_o,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+
+    output logic       alloc_valid_o,
+    output tag_alloc_t alloc_o,
+
+    input logic            release_valid_i,
+    input logic [TagW-1:0] release_tag_i,
+
+    output logic command_done_o,
+    output logic burst_done_o
+);
+
+  localparam int unsigned CmdW = $bits(tx_cmd_t);
+
+  // command being split
+  tx_cmd_t cur_q;
+  logic cur_valid_q;
+  logic [AxiAddrW-DpByteW-1:0] addr_q;
+  logic [LineW:0] left_q;
+  logic [LineW-1:0] line_q;
+
+  // command queue
+  logic in_valid;
+  logic in_ready;
+  tx_cmd_t in_cmd;
+
+  lug_fifo #(
+      .Depth(2),
+      .Width(CmdW)
+  ) u_cmd_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(cmd_valid_i),
+      .push_ready_o(cmd_ready_o),
+      .push_data_i (cmd_i),
+      .pop_valid_o (in_valid),
+      .pop_ready_i (in_ready),
+      .pop_data_o  (in_cmd),
+      /* verilator lint_off PINCONNECTEMPTY */  /* fill level not needed */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // forwarded commands
+  logic out_push;
+  logic out_ready;
+
+  lug_fifo #(
+      .Depth(2),
+      .Width(CmdW)
+  ) u_out_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(out_push),
+      .push_ready_o(out_ready),
+      .push_data_i (cur_q),
+      .pop_valid_o (fr_cmd_valid_o),
+      .pop_ready_i (fr_cmd_ready_i),
+      .pop_data_o  (fr_cmd_o),
+      /* verilator lint_off PINCONNECTEMPTY */  /* fill level not needed */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  logic in_reads;
+
+  assign in_reads = (in_cmd.kind == CmdData || in_cmd.kind == CmdRtx) && !in_cmd.resident &&
+      !in_cmd.no_path && in_cmd.lines != '0;
+
+  // free read tags
+  logic [ReadTags-1:0] tag_free_q;
+  logic tag_found;
+  logic [TagW-1:0] tag;
+
+  lug_lowest_set #(
+      .Width(ReadTags)
+  ) u_tag_pick (
+      .in_i   (tag_free_q),
+      .found_o(tag_found),
+      .idx_o  (tag)
+  );
+
+  // next burst, cut at the page end
+  logic [PageLineW:0] page_left;
+  logic [BurstW-1:0] beats;
+  logic last_burst;
+  logic ar_free;
+  logic issue;
+  logic finish;
+
+  assign page_left = (PageLineW + 1)'(PageLines) - {1'b0, addr_q[PageLineW-1:0]};
+  assign last_burst = left_q <= (LineW + 1)'(page_left);
+  assign beats = last_burst ? BurstW'(left_q) : BurstW'(page_left);
+  assign ar_free = !m_axi_arvalid_o || m_axi_arready_i;
+
+  assign issue = cur_valid_q && left_q != '0 && ar_free && tag_found && (!last_burst || out_ready);
+  assign finish = cur_valid_q && (left_q == '0 ? out_ready : issue && last_burst);
+  assign out_push = finish;
+  assign in_ready = !cur_valid_q || finish;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= 1'b0;
+      left_q      <= '0;
+    end else if (in_ready) begin
+      cur_valid_q <= in_valid;
+      left_q      <= (in_valid && in_reads) ? in_cmd.lines : '0;
+    end else if (issue) begin
+      left_q <= left_q - (LineW + 1)'(beats);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (in_ready && in_valid) begin
+      cur_q  <= in_cmd;
+      addr_q <= in_cmd.local_addr[AxiAddrW-1:DpByteW];
+      line_q <= in_cmd.line;
+    end else if (issue) begin
+      addr_q <= addr_q + (AxiAddrW - DpByteW)'(beats);
+      line_q <= line_q + LineW'(beats);
+    end
+  end
+
+  // read address register
+  logic ar_valid_q;
+  logic [TagW-1:0] ar_tag_q;
+  logic [AxiAddrW-DpByteW-1:0] ar_addr_q;
+  logic [7:0] ar_len_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+    end else if (issue) begin
+      ar_valid_q <= 1'b1;
+    end else if (m_axi_arready_i) begin
+      ar_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      ar_tag_q  <= tag;
+      ar_addr_q <= addr_q;
+      ar_len_q  <= 8'(beats - 1'b1);
+    end
+  end
+
+  assign m_axi_arvalid_o = ar_valid_q;
+  assign m_axi_arid_o = HostIdW'(ar_tag_q);
+  assign m_axi_araddr_o = {ar_addr_q, DpByteW'(0)};
+  assign m_axi_arlen_o = ar_len_q;
+  assign m_axi_arsize_o = ArSize;
+  assign m_axi_arburst_o = ArBurstIncr;
+  assign m_axi_arcache_o = ArCache;
+  assign m_axi_arprot_o = ArProt;
+
+  // tag bookkeeping
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_free_q <= '1;
+    end else begin
+      if (issue) begin
+        tag_free_q[tag] <= 1'b0;
+      end
+      if (release_valid_i) begin
+        tag_free_q[release_tag_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign alloc_valid_o  = issue;
+  assign alloc_o.tag    = tag;
+  assign alloc_o.line   = line_q;
+  assign alloc_o.qp     = cur_q.qp;
+
+  assign command_done_o = finish;
+  assign burst_done_o   = issue;
+
+  `LUG_ASSERT_HANDSHAKE(ar_hold, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
+                                                                    m_axi_arlen_o})
+  `LUG_ASSERT_HANDSHAKE(fr_cmd_hold, fr_cmd_valid_o, fr_cmd_ready_i, fr_cmd_o)
+  `LUG_ASSERT(release_of_busy_tag, !release_valid_i || !tag_free_q[release_tag_i])
+  `LUG_ASSERT(release_not_issued, !(release_valid_i && issue && release_tag_i == tag))
+  `LUG_ASSERT(burst_in_page, !issue || 32'(addr_q[PageLineW-1:0]) + 32'(beats) <= PageLines)
+  `LUG_ASSERT(burst_not_empty, !issue || beats != '0)
+  `LUG_ASSERT(lines_fit_buffer, !cur_valid_q || 32'(cur_q.lines) <= PbufLines)
+  `LUG_ASSERT_KNOWN(ar_valid_known, m_axi_arvalid_o)
+
+endmodule
