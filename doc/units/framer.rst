@@ -1,0 +1,561 @@
+Header builder and framer
+=========================
+
+The framer (``lug_framer``) turns transmit commands into data frames and
+control requests into control frames, and sends each frame on its plane. Data
+frames are built in command order from the payload buffer of the fetch unit:
+a frame starts as soon as its first line is present and waits on any later
+line still outstanding. The header stack is laid over the first datapath beats,
+the payload is rotated from its host-address position to follow it, and the
+ICRC is computed in one pass over the beats. Control frames carry no payload
+and are built whole in one word by a separate builder.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``lug_framer_lookup``
+     - command and control queues, one lookup slot per cycle on the QP
+       context and peer address RAMs, descriptor and control credits
+   * - ``lug_framer_hdr``
+     - data header stack, payload geometry, read and beat descriptor queues
+   * - ``lug_framer_read``
+     - read sequencer, byte rotator, line queue, credit returns
+   * - ``lug_framer_beat``
+     - beat assembly, ICRC, delay line, egress credits
+   * - ``lug_framer_ctrl``
+     - control frame builder and its ICRC
+   * - ``lug_framer_egress``
+     - one per plane: frame queues, frame selection, width conversion, drops,
+       statistics
+   * - ``lug_framer``
+     - configuration bus, statistics rows
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 8 56
+
+   * - Port
+     - Dir
+     - Description
+   * - ``cmd_valid_i``, ``cmd_ready_o``, ``cmd_i``
+     - in
+     - commands from the fetch unit, in commit order
+   * - ``ctrl_valid_i``, ``ctrl_ready_o``, ``ctrl_i``
+     - in
+     - control frame requests from the scheduler, ``ctrl_req_t``
+   * - ``buf_rd_valid_o``, ``buf_rd_line_o``, ``buf_rd_free_o``
+     - out
+     - payload buffer read, from registers
+   * - ``buf_rd_data_i``
+     - in
+     - the line, two cycles after the read
+   * - ``buf_query_line_o``, ``buf_query_present_i``
+     - out, in
+     - presence of the next line to read
+   * - ``line_ret_o``
+     - out
+     - lines freed in the cycle (0 to 3)
+   * - ``pin_release_o``
+     - out
+     - one pulse per resident retransmit, once all its lines are read
+   * - ``egress_high_o``
+     - out
+     - per plane, data queue above ``glb.egress_high_mark``
+   * - ``tx_tdata_o``, ``tx_tkeep_o``, ``tx_tlast_o``, ``tx_tvalid_o``, ``tx_tready_i``
+     - out
+     - one AXI4-Stream master of 256 bits per plane, from registers
+   * - ``plane_up_i``
+     - in
+     - local link status, already synchronized
+   * - ``now_i``, ``glb_i``, ``local_addr_i``
+     - in
+     - timestamp, DSCP codepoints and hop limit, plane MAC and GID
+   * - ``cfg_req_*``, ``cfg_rsp_*``
+     - slave
+     - configuration bus
+   * - ``qp_evt_*``
+     - in
+     - QP state events, taken at once (the header context comes from
+       ``TblQpc`` writes only)
+
+Lookup
+------
+
+Commands wait in a queue of ``ReadTags`` entries, because the fetch unit
+passes a command on as soon as its reads are issued and a packet may wait
+there for its data as long as the host takes. Markers (``CmdErr``,
+``CmdRelease``) leave the queue without a slot. Control requests wait in a
+queue of two.
+
+Each cycle one slot goes to a data command, a control request or a
+configuration access. Data and control alternate when both are ready, and a
+configuration access takes a free slot or, after four cycles of waiting, the
+next one. A data command needs room in the read descriptor queue and, unless
+it has ``no_path`` set, in the beat descriptor queue. A control request needs
+room in its plane's control queue. Room is counted when the slot is taken, so
+nothing downstream of the lookup waits.
+
+The slot reads the QP context RAM in its first cycle and the peer address RAM
+in its second, at row ``peer`` x 4 + ``plane``. The peer of a data command is
+the QP context's. A control request uses ``peer`` from the request when
+``to_peer`` is set and skips the peer RAM when ``swap`` is set. In the third
+cycle the data header or the control frame is built.
+
+Data frames
+-----------
+
+The header stack is built from the command, the QP's header context, the peer
+row and the globals, with ``now_i`` of that cycle as the TSETH timestamp.
+Every header is in wire order, most significant byte first, and the first
+wire byte goes to lane 0 (``tdata[7:0]``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 28 58
+
+   * - Header
+     - Field
+     - Value
+   * - Ethernet
+     - destination
+     - peer MAC on the command's plane
+   * - 
+     - source
+     - ``local_addr_i`` MAC of the plane
+   * - 
+     - EtherType
+     - 0x86DD
+   * - IPv6
+     - version
+     - 6
+   * - 
+     - DSCP
+     - ``glb.dscp_data``, or ``glb.dscp_rtx`` for ``CmdRtx``
+   * - 
+     - ECN
+     - 2'b10 (ECT(0)), so the fabric may mark CE
+   * - 
+     - flow label
+     - {4'b0, ``ev``}
+   * - 
+     - payload length
+     - bytes after the IPv6 header, ICRC included
+   * - 
+     - next header, hop limit
+     - 17, ``glb.hop_limit``
+   * - 
+     - source, destination
+     - plane GID, peer GID on the plane
+   * - UDP
+     - source, destination port
+     - ``ev``, 4791
+   * - 
+     - length, checksum
+     - IPv6 payload length, 0
+   * - BTH
+     - opcode
+     - 0xC0, or 0xC1 when the command has ``imm``
+   * - 
+     - se, mig, pad, tver
+     - 0
+   * - 
+     - pkey
+     - 0xFFFF
+   * - 
+     - fecn, becn, reserved
+     - 0
+   * - 
+     - destination QP
+     - QP context ``dest_qpn``
+   * - 
+     - ack_req
+     - ``last`` of the command, or QP context ``ack_req_all``
+   * - 
+     - rtx, tsh
+     - 1 for ``CmdRtx``, 1
+   * - 
+     - PSN
+     - ``psn``
+   * - METH
+     - fields
+     - ``last_psn``, ``attempt``, ``first``, ``last``, ``imm_msn``
+   * - TSETH
+     - timestamp
+     - ``now_i`` in the cycle the header is built
+   * - RETH
+     - address, rkey, length
+     - ``remote_va`` (this packet's), ``rkey``, ``msg_len``
+   * - ImmDt
+     - immediate data
+     - ``imm_data``, in every packet of a WriteIMM message
+
+The header stack is 106 bytes, 110 with ImmDt. A frame of payload length
+*len* is *H* + *len* + 4 bytes long, where *H* is the header length.
+
+Payload geometry
+~~~~~~~~~~~~~~~~
+
+The first payload byte sits at lane *a* (the low address bits) of the
+packet's first line and leaves at frame byte *H*. Every line is therefore
+rotated up by *r* = (*H* - *a*) mod ``DpBytes`` lanes as it arrives from the
+buffer, and beat *b* of the frame takes lanes *r* and up from line
+*b* + *lead* - 1 and lanes below *r* from the line before it (the carry).
+*lead* is 1 - floor((*H* - *a*) / ``DpBytes``), which is 2 in the large build
+when *a* is past the header length. In that case the first beat takes two
+lines at once, so no beat is lost. Lanes below *H* take the header and lanes
+past the payload are zero.
+
+Read sequencer
+~~~~~~~~~~~~~~
+
+The read sequencer walks the packet's lines in order. A line is read once its
+presence bit is set, or at once for a resident retransmit, and only while the
+line queue has a slot for it, counting the reads still in flight. A read frees
+its line unless the packet is resident, and ``line_ret_o`` counts it in the
+same cycle. After the last read of a resident retransmit ``pin_release_o``
+pulses, and a resident retransmit without lines pulses it without a read. A
+command with ``no_path`` set sends nothing: its lines are returned three per
+cycle without a read, or, if it is resident, ``pin_release_o`` pulses.
+
+.. list-table:: Read pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Cycle
+     - Step
+   * - 0
+     - query presence of the next line, decide the read
+   * - 1
+     - ``buf_rd_*`` from registers, bank read in the fetch unit
+   * - 3
+     - line arrives, rotated by *r*, into the four-entry line queue
+
+Four entries keep one read per cycle going because the slot that the beat
+stage frees is counted in the same cycle.
+
+Beats and ICRC
+~~~~~~~~~~~~~~
+
+.. list-table:: Beat pipeline
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Stage
+     - Step
+   * - 0
+     - beat assembly from lines, carry and header, egress room checked and
+       counted
+   * - 1
+     - beat register, ICRC engine input with the masked header bytes, delay
+       line written
+   * - 1 + *L*
+     - delay line read, ICRC laid over its four bytes, line to the plane
+       queue
+
+*L* is the latency of ``lug_crc32`` (7 large, 6 small). A beat is issued
+whenever its lines are in the line queue and its plane's data queue has room,
+so frames follow each other with no idle beat.
+
+The ICRC follows RoCEv2: eight bytes of 0xFF, then the IPv6 header with
+traffic class, flow label and hop limit read as ones, the UDP header with its
+checksum read as 0xFFFF, BTH with its FECN, BECN and reserved byte read as
+0xFF, and every later byte up to the ICRC. The Ethernet header is not covered.
+Its bytes are appended in the order ``lug_crc32`` gives them, ``crc_o[7:0]``
+first.
+
+The CRC engine starts its frames at lane 0, that is at the destination MAC.
+To make the six MAC bytes drop out, they are replaced in the engine's input by
+constant bytes that bring the CRC state back to its initial value (00 00 62 18
+00 2C, computed by ``icrc_lead`` in ``lug_framer_pkg``), and the next eight
+bytes by ones. The variant fields are forced through an AND and an OR mask
+over the first 128 bytes of the frame.
+
+When the ICRC does not fit in the last payload beat it spills into one more
+beat that holds only the ICRC bytes.
+
+Control frames
+--------------
+
+A control frame is BTH and the extension header of its kind, taken from the
+most significant bytes of ``ext``. The builder queues the whole frame (up to
+``CtrlFrameBytes``, 128 bytes) on its plane in one cycle, and its ICRC follows
+*L* = 7 cycles later into a second queue of the plane. The plane egress lays
+the ICRC over its four bytes on the way out.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 12 44
+
+   * - Kind
+     - Opcode
+     - Extension
+     - Frame
+     - Destination, destination QP
+   * - ``CtrlSack``
+     - 0xC8
+     - SETH, CC_STATE, 44
+     - 122
+     - as below, QP context ``dest_qpn``
+   * - ``CtrlNack``
+     - 0xC9
+     - NETH, 8
+     - 86
+     - as below, QP context ``dest_qpn``
+   * - ``CtrlRprobe``
+     - 0xCA
+     - PETH, 8
+     - 86
+     - as below, QP context ``dest_qpn``
+   * - ``CtrlEpReq``
+     - 0xD0
+     - ERTH, 16
+     - 94
+     - as below, QP 0x2
+   * - ``CtrlEpReply``
+     - 0xD1
+     - EETH, 16
+     - 94
+     - as below, QP 0x2
+
+The destination MAC and GID are ``dst_mac`` and ``dst_gid`` when ``swap`` is
+set, otherwise the peer row of ``peer`` (with ``to_peer``) or of the QP's peer
+on ``plane``. The IPv6 header carries ``dscp_ctrl`` and ECN 2'b00, the BTH PSN
+is the request's ``psn``, and ``ev`` goes to the flow label and the UDP source
+port as for data. ``dst_qpn`` of the request is not used.
+
+Plane egress
+------------
+
+Each plane has a data queue of 8 KB (``EgressLines``, 64 lines large, 128
+small), a control queue of two frames and an ICRC queue of two. Lines enter
+at ``DpW`` bits and leave as 256-bit beats, the last beat of a frame partial
+with ``tkeep`` contiguous from lane 0. Beats leave through a skid buffer, so
+every ``tx_*`` output comes from a register.
+
+At each frame boundary the egress picks:
+
+1. a queued control frame, waiting for its ICRC if it is still on the way,
+2. otherwise the oldest data frame, once its last line is queued.
+
+A frame that has been offered to the plane is finished under the plane's
+handshake. While ``plane_up_i`` is low, frames are not offered: control frames
+are dropped one per cycle and data lines one per cycle, including lines of a
+frame still arriving, and each dropped frame is counted. The shared pipeline
+therefore never waits on a plane that is down, unless a frame was already
+offered when the link went down and the MAC stops taking it.
+
+``egress_high_o`` is set when the data queue holds more than
+``glb.egress_high_mark`` units of 64 bytes (two units per line in the large
+build, one in the small build), and follows the queue one cycle late.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 18 18 44
+
+   * - RAM
+     - Large
+     - Small
+     - Use per packet, mapping
+   * - QP header context
+     - 4096 x 33
+     - 256 x 30
+     - one read per data packet or control frame, ``lug_ram_sp`` on two
+       2048x39 (one 256x32) macros
+   * - peer addresses
+     - 1024 x 176
+     - 128 x 176
+     - one read per data packet or unswapped control frame, ``lug_ram_sp``
+       on four 256x256 (three 128x64) macros
+   * - command queue
+     - 256 x 480
+     - 128 x 472
+     - one write and one read per command, ``lug_fifo_ram`` on 16 (8)
+       128x64 register files
+   * - delay line
+     - 8 x 1049
+     - 8 x 535
+     - one write and one read per cycle, ``lug_ram_1r1w`` on 23 (12) 32x46
+       register files
+   * - plane data queue (per plane)
+     - 64 x 1033
+     - 128 x 520
+     - one write per beat and one read per line, ``lug_fifo_ram`` on 17
+       64x64 (9 128x64) register files
+
+Both single-port RAMs see one access per lookup slot, and configuration
+accesses take slots of their own. The line queue (4 x ``DpW``), beat
+descriptors (4 x 949 bits), the carry and the stage registers are flops.
+
+Per-QP state
+------------
+
+The framer reads the QP header context and writes no per-QP state, so there
+is no read-modify-write hazard on a QP. A ``TblQpc`` or ``TblPeerAddr`` write
+takes a lookup slot of its own and applies to every lookup issued after it.
+
+Configuration tables
+--------------------
+
+One request is served at a time. Statistics reads and refused requests are
+answered in the next cycle, table accesses when their slot completes (at most
+eight cycles).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Table
+     - Behaviour
+   * - ``TblQpc``
+     - index = QP. Keeps ``dest_qpn``, ``ack_req_all`` and the low
+       ``PeerW`` bits of ``peer`` (8 large, 5 small), and reads them back in
+       the ``qpc_t`` layout with every other field zero.
+   * - ``TblPeerAddr``
+     - index = peer x 4 + plane, ``NumPeers`` x 4 rows in both builds
+   * - ``TblStats``
+     - index = plane
+   * - others
+     - ``err``, as is any index past the table
+
+.. list-table:: ``TblPeerAddr`` row
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Field
+   * - 47:0
+     - MAC, first wire byte in bits 47:40
+   * - 175:48
+     - GID, first wire byte in bits 175:168
+
+.. list-table:: ``TblStats`` row of one plane
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Bits
+     - Counter since reset
+   * - 63:0
+     - data frames sent
+   * - 127:64
+     - control frames sent
+   * - 191:128
+     - bytes sent, all frames, without FCS
+   * - 255:192
+     - frames dropped while the plane was down
+
+Assertions
+----------
+
+Besides the held payload of every output channel, the framer asserts:
+
+* no cycle without a beat while a frame has its lines and room
+  (``no_idle_beat``),
+* a beat short of lines always has a read issuing, in flight, waiting on
+  presence or a descriptor being skipped (``reads_keep_up``),
+* the CRC result arrives with the frame's last data beat, for data and
+  control frames alike,
+* queues never overflow and every credit counter stays in range,
+* a data frame is never chosen while a control frame is queued
+  (``ctrl_first``), and a data frame on the plane has no gap,
+* command and control planes and control kinds are in range,
+* one configuration answer per request.
+
+Covers record back-to-back frames, the two-line first beat, the ICRC spilling
+into a beat of its own, a control frame between data frames, a control frame
+waiting for its ICRC and a dropped data frame.
+
+Verification
+------------
+
+``dv/unit/framer/tb_txdp.sv`` runs the fetch unit and the framer together as
+``lug_top`` connects them, with the shared AXI memory model and one sink per
+plane. A model in ``tb_txdp_pkg`` rebuilds every expected frame from the
+command, host memory and the programmed tables, computes the ICRC one bit at a
+time, and compares each frame byte for byte. The TSETH timestamp is checked to
+lie between the command's creation and the frame's arrival and then taken
+into the expected frame. Payloads of packets whose read failed are not
+compared, but their ICRC is. The testbench also acts as the scheduler: it
+allocates ring lines against line credits, makes resident retransmits of
+packets still in the ring and pins their lines until ``pin_release_o``, and
+checks at the end that every line and pin came back, every error request
+arrived and the statistics rows match what the sinks saw. The random mode
+resets the block in mid-traffic and reprograms it from the first cycle after
+reset.
+
+.. list-table:: Tests (``make test TESTS=txdp``)
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Content
+   * - ``txdp_random``, ``_s2``, ``_small``, ``_small_s2``
+     - 300 commands of every kind (data, retransmits resident or not,
+       ``no_path``, markers), payloads 0 to 4,096 bytes at unaligned
+       addresses, control frames, read errors, memory at 200 or 510 cycles
+       with jitter and interleaving, backpressure everywhere, reset in
+       mid-traffic
+   * - ``txdp_b2b_256``, ``_4096``, ``_mixed_small``
+     - fixed or mixed lengths on all planes in turn, no plane backpressure
+   * - ``txdp_planedown``, ``_small``
+     - plane 1 down for the middle third of the traffic
+   * - ``txdp_preempt``, ``_small``
+     - a slow plane 0 with whole data frames queued as control frames
+       arrive. A data frame may not start once a control frame could be
+       queued, and some control frame must overtake an older data frame.
+
+All eleven tests pass in the simulator. The same testbench was built with
+Verilator (``--binary --timing --assert``) for both builds and passed the
+random, planedown, preempt and 256-byte back-to-back modes there. The frames of
+one random run of the large build (411 frames) and one plane-down run of the
+small build (287 frames) were dumped with ``+dump=`` and passed
+``dv/scripts/check_frames.py``, which checks them with scapy's RoCE layer.
+These two checks were run by hand and are not part of the test list.
+
+.. list-table:: Measured datapath load (beats per cycle from first to last beat)
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Test
+     - Load
+     - Limited by
+   * - ``txdp_b2b_256``
+     - 0.70
+     - lines: the memory model returns any due burst first, and its read
+       channel and the planes run at exactly the datapath rate, so a stalled
+       beat is never made up
+   * - ``txdp_b2b_4096``
+     - 0.93
+     - lines, as above
+   * - ``txdp_b2b_mixed_small``
+     - 0.82
+     - plane queues full under uneven lengths, and lines
+
+In every run the datapath had no cycle without a beat while a frame had its
+lines and room. With the memory limited to eight bursts in flight (less
+reordering) the 256-byte case reached 0.92 in a run by hand.
+
+Not run: synthesis, timing, formal proofs and coverage. ``egress_high_o`` and
+the QP events are not checked by the testbench beyond their handshakes.
+
+Known limits
+------------
+
+* A plane that goes down while a frame is offered finishes that frame under
+  the MAC's handshake. A MAC that then holds ``tready`` low stalls the plane's
+  queue and, once it is full, the shared datapath.
+* A resident retransmit reads its lines whether or not they were ever fetched.
+  The scheduler must not treat the lines of a packet sent with ``no_path`` as
+  resident, because no host read filled them.
+* A control frame whose ICRC is still on the way holds its plane idle for up
+  to seven cycles at a frame boundary.
+* ``buf_query_present_i`` is used in the same cycle as the read decision,
+  which is a path through the fetch unit's 512-to-1 presence multiplexer.

@@ -1,0 +1,7 @@
+rtl/framer/lug_framer_lookup.sv
+rtl/framer/lug_framer_hdr.sv
+rtl/framer/lug_framer_read.sv
+rtl/framer/lug_framer_beat.sv
+rtl/framer/lug_framer_ctrl.sv
+rtl/framer/lug_framer_egress.sv
+rtl/framer/lug_framer.sv
