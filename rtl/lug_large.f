@@ -5,8 +5,12 @@ rtl/pkg/lug_pkg.sv
 rtl/pkg/lug_sched_pkg.sv
 rtl/pkg/lug_cc_pkg.sv
 rtl/pkg/lug_tracker_pkg.sv
+rtl/pkg/lug_fetch_pkg.sv
+rtl/pkg/lug_framer_pkg.sv
 -f rtl/common/common.f
 -f rtl/macros/macros.f
 -f rtl/sched/sched.f
 -f rtl/cc/cc.f
 -f rtl/tracker/tracker.f
+-f rtl/fetch/fetch.f
+-f rtl/framer/framer.f
