@@ -378,7 +378,9 @@ module lug_tracker_exec
           dyn.ev = cmd.ev;
           dyn.ts = cmd.ts;
           dyn.line = cmd.line;
-          dyn.lap = cmd.lap;
+          // a packet that found no path never filled its lines, so its
+          // position is recorded one lap back to fail the residency check
+          dyn.lap = cmd.no_path ? cmd.lap - 1'b1 : cmd.lap;
           live_set_o = 1'b1;
           static_we_o = 1'b1;
           static_o.qp = op_i.qp;
