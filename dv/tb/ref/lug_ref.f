@@ -1,0 +1,5 @@
+dv/tb/ref/lug_ref_pkg.sv
+dv/tb/ref/lug_ref_model_pkg.sv
+dv/tb/ref/lug_ref_sw_pkg.sv
+dv/tb/ref/lug_ref_sb_pkg.sv
+dv/tb/ref/lug_ref_tap.sv

@@ -1,0 +1,4 @@
+-f dv/tb/tb_top_small.f
+-f dv/tb/ref/lug_ref.f
++incdir+dv/tb/tests
+dv/tb/tests/top_tb.sv
