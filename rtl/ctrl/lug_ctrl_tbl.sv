@@ -1,0 +1,227 @@
+`include "lug_assert.svh"
+
+// the staging words are the write row on the configuration bus, so the
+// register decoder refuses writes to them while a command is busy
+module lug_ctrl_tbl
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_ctrl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // staging and index writes, byte strobes honoured
+    input logic                        stage_we_i,
+    input logic [$clog2(TblWords)-1:0] stage_word_i,
+    input logic [       AxilDataW-1:0] wdata_i,
+    input logic [                 3:0] strb_i,
+    input logic                        index_we_i,
+
+    // command
+    input  logic                 start_i,
+    input  logic [AxilDataW-1:0] cmd_i,
+    output logic                 busy_o,
+    output logic                 error_o,
+    output logic [AxilDataW-1:0] cmd_o,
+
+    output logic [ TblWords-1:0][AxilDataW-1:0] stage_o,
+    output logic [CfgIndexW-1:0]                index_o,
+
+    // controller statistics
+    input logic [NumCtrlStats-1:0] stat_inc_i,
+
+    // configuration bus
+    output logic     [NumUnits-1:0] cfg_req_valid_o,
+    input  logic     [NumUnits-1:0] cfg_req_ready_i,
+    output cfg_req_t                cfg_req_o,
+    input  logic     [NumUnits-1:0] cfg_rsp_valid_i,
+    input  cfg_rsp_t [NumUnits-1:0] cfg_rsp_i
+);
+
+  localparam int unsigned RspWaitW = 8;
+  localparam logic [NumUnits-1:0] AllUnits = {{(NumUnits - 1) {1'b1}}, 1'b0};
+
+  logic [TblWords-1:0][AxilDataW-1:0] stage_q;
+  logic [CfgIndexW-1:0] index_q;
+  logic [3:0] unit_q;
+  logic write_q;
+  logic [CfgTableW-1:0] table_q;
+  logic busy_q;
+  logic error_q;
+  logic [NumUnits-1:0] req_valid_q;
+  logic [NumUnits-1:0] req_valid_d;
+  logic [NumUnits-1:0] pending_q;
+  logic [NumUnits-1:0] pending_d;
+  logic [NumUnits-1:0] accepted;
+  logic [NumUnits-1:0] rsp_valid;
+  logic rsp_err;
+  logic [CfgRowW-1:0] rsp_rdata;
+  logic rsp_load;
+  logic [3:0] cmd_unit;
+  logic cmd_write;
+  logic [CfgTableW-1:0] cmd_table;
+  logic [NumUnits-1:0] cmd_targets;
+  logic cmd_local;
+  logic local_ok;
+  logic local_write;
+  logic local_read;
+  logic [NumCtrlStats-1:0] stat_inc_q;
+  logic [NumCtrlStats-1:0][AxilDataW-1:0] stat_q;
+  logic [RspWaitW-1:0] rsp_wait_q;
+
+  // command decode
+  assign cmd_unit  = cmd_i[TblCmdUnitLsb+:4];
+  assign cmd_write = cmd_i[TblCmdWriteBit];
+  assign cmd_table = cmd_i[TblCmdTableLsb+:CfgTableW];
+  assign cmd_local = cmd_unit == UnitCtrl;
+
+  always_comb begin
+    cmd_targets = '0;
+    if (cmd_unit == UnitAll) begin
+      cmd_targets = cmd_write ? AllUnits : '0;
+    end else if (!cmd_local && 32'(cmd_unit) < NumUnits) begin
+      cmd_targets[cmd_unit] = 1'b1;
+    end
+  end
+
+  assign local_ok = cmd_local && cmd_table == TblStats && index_q == '0;
+  assign local_write = start_i && local_ok && cmd_write;
+  assign local_read = start_i && local_ok && !cmd_write;
+
+  // bus handshakes
+  assign accepted = cfg_req_valid_o & cfg_req_ready_i;
+  assign rsp_valid = cfg_rsp_valid_i & AllUnits;
+  assign req_valid_d = start_i ? cmd_targets : req_valid_q & ~cfg_req_ready_i;
+  assign pending_d = (pending_q | accepted) & ~rsp_valid;
+
+  always_comb begin
+    rsp_err   = 1'b0;
+    rsp_rdata = '0;
+    rsp_load  = 1'b0;
+    for (int u = 1; u < NumUnits; u++) begin
+      if (rsp_valid[u]) begin
+        rsp_err = rsp_err || cfg_rsp_i[u].err;
+      end
+      if (u == 32'(unit_q)) begin
+        rsp_rdata = cfg_rsp_i[u].rdata;
+        rsp_load  = busy_q && !write_q && rsp_valid[u] && !cfg_rsp_i[u].err;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q      <= 1'b0;
+      error_q     <= 1'b0;
+      req_valid_q <= '0;
+      pending_q   <= '0;
+      unit_q      <= '0;
+      write_q     <= 1'b0;
+      table_q     <= '0;
+    end else begin
+      req_valid_q <= req_valid_d;
+      pending_q   <= pending_d;
+      if (start_i) begin
+        unit_q  <= cmd_unit;
+        write_q <= cmd_write;
+        table_q <= cmd_table;
+        busy_q  <= cmd_targets != '0;
+        error_q <= cmd_targets == '0 && !local_ok;
+      end else if (busy_q) begin
+        error_q <= error_q || rsp_err;
+        if (req_valid_d == '0 && pending_d == '0) begin
+          busy_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // staging words and index
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_q <= '0;
+      index_q <= '0;
+    end else begin
+      if (rsp_load) begin
+        stage_q <= rsp_rdata;
+      end else if (local_read) begin
+        stage_q <= '0;
+        for (int c = 0; c < NumCtrlStats; c++) begin
+          stage_q[c] <= stat_q[c];
+        end
+      end else if (stage_we_i) begin
+        stage_q[stage_word_i] <= merge(stage_q[stage_word_i], wdata_i, strb_i);
+      end
+      if (index_we_i) begin
+        index_q <= CfgIndexW'(merge(AxilDataW'(index_q), wdata_i, strb_i));
+      end
+    end
+  end
+
+  function automatic logic [AxilDataW-1:0] merge(
+      input logic [AxilDataW-1:0] old, input logic [AxilDataW-1:0] data, input logic [3:0] strb);
+    logic [AxilDataW-1:0] result;
+    for (int b = 0; b < 4; b++) begin
+      result[8*b+:8] = strb[b] ? data[8*b+:8] : old[8*b+:8];
+    end
+    return result;
+  endfunction
+
+  // controller statistics, saturating
+  // increments are registered first to keep the error decisions off the adders
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stat_inc_q <= '0;
+      stat_q     <= '0;
+    end else begin
+      stat_inc_q <= stat_inc_i;
+      for (int c = 0; c < NumCtrlStats; c++) begin
+        if (local_write) begin
+          stat_q[c] <= stage_q[c];
+        end else if (stat_inc_q[c] && stat_q[c] != '1) begin
+          stat_q[c] <= stat_q[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // response watchdog for the assertion below
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_wait_q <= '0;
+    end else if (req_valid_q != '0 || pending_q == '0) begin
+      rsp_wait_q <= '0;
+    end else if (rsp_wait_q != '1) begin
+      rsp_wait_q <= rsp_wait_q + 1'b1;
+    end
+  end
+
+  assign cfg_req_valid_o = req_valid_q;
+  assign cfg_req_o = '{
+          unit: unit_e'(unit_q),
+          write: write_q,
+          table_id: table_q,
+          index: index_q,
+          wdata: stage_q
+      };
+
+  assign busy_o = busy_q;
+  assign error_o = error_q;
+  assign cmd_o = AxilDataW'({table_q, unit_q, 2'b00, write_q, 1'b0});
+  assign stage_o = stage_q;
+  assign index_o = index_q;
+
+  `LUG_ASSERT(start_when_idle, start_i |-> !busy_q)
+  `LUG_ASSERT(no_stage_write_busy, busy_q |-> !stage_we_i && !index_we_i)
+  `LUG_ASSERT(unit_zero_unused, !cfg_req_valid_o[UnitCtrl])
+  `LUG_ASSERT(req_stable, (cfg_req_valid_o & ~cfg_req_ready_i) != '0 |=> $stable(cfg_req_o))
+  `LUG_ASSERT(valid_held, (cfg_req_valid_o & ~cfg_req_ready_i) != '0 |=> (cfg_req_valid_o & $past
+                          (cfg_req_valid_o & ~cfg_req_ready_i)) == $past
+                          (cfg_req_valid_o & ~cfg_req_ready_i))
+  `LUG_ASSERT(rsp_expected, (rsp_valid & ~(pending_q | accepted)) == '0)
+  `LUG_ASSERT(rsp_within_64, 32'(rsp_wait_q) <= 64)
+  `LUG_ASSERT(busy_has_work, busy_q |-> req_valid_q != '0 || pending_q != '0)
+  `LUG_COVER(broadcast, start_i && cmd_targets == AllUnits)
+  `LUG_COVER(slow_answer, 32'(rsp_wait_q) > 32)
+
+endmodule
