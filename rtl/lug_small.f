@@ -2,6 +2,7 @@
 +incdir+rtl/common
 rtl/pkg/lug_cfg_pkg.sv
 rtl/pkg/lug_pkg.sv
+rtl/pkg/lug_ctrl_pkg.sv
 rtl/pkg/lug_sched_pkg.sv
 rtl/pkg/lug_cc_pkg.sv
 rtl/pkg/lug_tracker_pkg.sv
@@ -9,6 +10,7 @@ rtl/pkg/lug_fetch_pkg.sv
 rtl/pkg/lug_framer_pkg.sv
 -f rtl/common/common.f
 -f rtl/macros/macros.f
+-f rtl/ctrl/ctrl.f
 -f rtl/sched/sched.f
 -f rtl/cc/cc.f
 -f rtl/tracker/tracker.f

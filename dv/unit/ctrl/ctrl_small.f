@@ -1,0 +1,2 @@
++define+LUG_BUILD_SMALL
+-f dv/unit/ctrl/ctrl.f
