@@ -667,6 +667,430 @@ unit's fields and zeros elsewhere.
 Registers
 ---------
 
-The register map, the indirect table access and the tables each unit serves
-are given in the control interface chapter and in each unit's chapter, and
-the software header ``sw/lug_regs.h`` carries the same offsets.
+Offsets are in bytes. Access RO means read only, RW read and write with byte
+strobes, WO a command register that must be written as a whole word and that
+reads as zero, and RC read to pop. Fields not listed read as zero and ignore
+writes. The software header ``sw/lug_regs.h`` carries the same offsets, shifts
+and masks.
+
+.. list-table:: Identification and status
+   :header-rows: 1
+   :widths: 10 24 8 18 40
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Content
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x4C554752
+     - fixed identifier
+   * - 0x0004
+     - ``VERSION``
+     - RO
+     - 0x00010000
+     - major in bits 31:16, minor in bits 15:0
+   * - 0x0008
+     - ``SCRATCH``
+     - RW
+     - 0
+     - no function
+   * - 0x000C
+     - ``NOW``
+     - RO
+     - 0
+     - free-running cycle count (``now_o``) at the time of the read
+   * - 0x0010
+     - ``PLANE_STATUS``
+     - RO
+     - 0
+     - bit p is ``plane_up_i`` of plane p
+   * - 0x0020
+     - ``CONST_PLANES``
+     - RO
+     - build
+     - fabric planes (4 large, 2 small)
+   * - 0x0024
+     - ``CONST_DP_WIDTH``
+     - RO
+     - build
+     - datapath width in bits (1024, 512)
+   * - 0x0028
+     - ``CONST_QPS``
+     - RO
+     - build
+     - queue pairs (4096, 256)
+   * - 0x002C
+     - ``CONST_BLOCKS``
+     - RO
+     - build
+     - bitmap blocks per direction (512, 128)
+   * - 0x0030
+     - ``CONST_IFT_ENTRIES``
+     - RO
+     - build
+     - in-flight table entries (4096, 1024)
+   * - 0x0034
+     - ``CONST_MSG_ENTRIES``
+     - RO
+     - build
+     - message table entries (4608, 1152)
+   * - 0x0038
+     - ``CONST_CQS``
+     - RO
+     - build
+     - completion queues (1024, 64)
+   * - 0x003C
+     - ``CONST_PEERS``
+     - RO
+     - build
+     - peers (256, 32)
+
+The global settings are plain RW registers. Each field drives the
+``glb_cfg_t`` field of the same name.
+
+.. list-table:: Global settings
+   :header-rows: 1
+   :widths: 10 20 10 26 10 24
+
+   * - Offset
+     - Register
+     - Bits
+     - ``glb_cfg_t`` field
+     - Reset
+     - Unit
+   * - 0x0100
+     - ``GLB_ENABLE``
+     - 0
+     - ``tx_enable``
+     - 0
+     -
+   * -
+     -
+     - 1
+     - ``rx_enable``
+     - 0
+     -
+   * -
+     -
+     - 8+p
+     - ``plane_enable[p]``
+     - 1
+     - one bit per plane of the build
+   * - 0x0104
+     - ``GLB_DSCP``
+     - 5:0
+     - ``dscp_data``
+     - 10
+     - codepoint
+   * -
+     -
+     - 13:8
+     - ``dscp_rtx``
+     - 12
+     - codepoint
+   * -
+     -
+     - 21:16
+     - ``dscp_ctrl``
+     - 46
+     - codepoint
+   * -
+     -
+     - 29:24
+     - ``dscp_trim``
+     - 8
+     - codepoint
+   * - 0x0108
+     - ``GLB_QPN_BASE``
+     - 23:0
+     - ``qpn_base``
+     - 0x000100
+     - QPN of QP index 0
+   * - 0x010C
+     - ``GLB_TICK``
+     - 15:0
+     - ``tick_cycles``
+     - 425
+     - cycles per tick
+   * - 0x0110
+     - ``GLB_SACK``
+     - 7:0
+     - ``sack_pkt_thresh``
+     - 16
+     - packets
+   * -
+     -
+     - 31:16
+     - ``sack_byte_thresh_kb``
+     - 64
+     - KB
+   * - 0x0114
+     - ``GLB_SACK_TIMEOUT``
+     - 15:0
+     - ``sack_timeout``
+     - 512
+     - cycles
+   * - 0x0118
+     - ``GLB_ACK_TIMEOUT``
+     - 7:0
+     - ``ack_timeout_linear``
+     - 4
+     - expiries
+   * -
+     -
+     - 31:16
+     - ``ack_timeout_cap``
+     - 1024
+     - ticks
+   * - 0x011C
+     - ``GLB_MPR``
+     - 7:0
+     - ``mpr_reserve_blocks``
+     - 16
+     - blocks
+   * -
+     -
+     - 31:16
+     - ``mpr_idle_ticks``
+     - 64
+     - ticks
+   * - 0x0120
+     - ``GLB_EGRESS``
+     - 7:0
+     - ``egress_high_mark``
+     - 128
+     - as defined by the framer
+   * - 0x0124
+     - ``GLB_HOP_LIMIT``
+     - 7:0
+     - ``hop_limit``
+     - 64
+     - hops
+
+The settings take effect in the cycle after the write and are not
+synchronized with traffic in flight. Software changes the DSCP codepoints, the
+QPN base and the enables only while the affected traffic is stopped.
+
+Each plane p has a 32-byte slot at 0x0200 + 0x20 p with its local MAC and GID
+(``local_addr_o[p]``). All words are RW and reset to zero. Slots of planes
+beyond the build, and offsets 0x18 and 0x1C of each slot, answer DECERR.
+
+.. list-table:: Plane address slot
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Offset
+     - Name
+     - Content
+   * - +0x00
+     - ``MAC_LO``
+     - ``mac[31:0]``
+   * - +0x04
+     - ``MAC_HI``
+     - ``mac[47:32]`` in bits 15:0
+   * - +0x08 + 4w
+     - ``GID`` w
+     - ``gid[32w+31:32w]`` for w = 0 to 3
+
+``mac`` and ``gid`` are in wire order, so the first byte on the wire is
+``mac[47:40]`` in ``MAC_HI`` bits 15:8 and ``gid[127:120]`` in ``GID`` 3 bits
+31:24.
+
+.. list-table:: Table access, QP state, event queue and doorbells
+   :header-rows: 1
+   :widths: 10 20 8 62
+
+   * - Offset
+     - Name
+     - Access
+     - Content
+   * - 0x0400 + 4w
+     - ``TBL_DATA`` w
+     - RW
+     - staging word w (0 to 15) of the 512-bit row, word 0 in bits 31:0, reset 0
+   * - 0x0440
+     - ``TBL_INDEX``
+     - RW
+     - row index in bits 19:0, reset 0
+   * - 0x0444
+     - ``TBL_CMD``
+     - WO
+     - Bit 0 go, bit 1 write (0 read), bits 7:4 unit (``unit_e``), bits 15:8
+       table id. A write with go clear does nothing. Reads return the last
+       started command with go as zero.
+   * - 0x0448
+     - ``TBL_STATUS``
+     - RO
+     - bit 0 busy, bit 1 error of the last completed command
+   * - 0x0500
+     - ``QP_CMD``
+     - WO
+     - bits 15:0 QP index, bits 17:16 target state (0 reset, 1 ready, 2 error)
+   * - 0x0504
+     - ``QP_STATE_INDEX``
+     - RW
+     - QP index for ``QP_STATE`` in as many bits as the build's QP index, reset 0
+   * - 0x0508
+     - ``QP_STATE``
+     - RO
+     - bits 1:0 state of the QP named by ``QP_STATE_INDEX`` (0 reset, 1 ready,
+       2 error)
+   * - 0x0600
+     - ``EVT_DATA``
+     - RC
+     - Oldest event as ``evt_t``, with the code in bits 31:28, info in bits
+       27:16 and index in bits 15:0. The read removes it. An empty queue reads
+       as zero.
+   * - 0x0604
+     - ``EVT_COUNT``
+     - RO
+     - events in the queue, 0 to 64
+   * - 0x0608
+     - ``EVT_STATUS``
+     - RW
+     - bit 0 overflow, sticky, write one to clear, reset 0
+   * - 0x060C
+     - ``EVT_IRQ_ENABLE``
+     - RW
+     - bit 0 interrupt enable, reset 0
+   * - 0x0700
+     - ``SQ_DB``
+     - WO
+     - bits 15:0 SQ producer index, bits 31:16 QP index
+   * - 0x0704
+     - ``CQ_DB``
+     - WO
+     - bits 15:0 CQ consumer index, bits 31:16 CQ index
+
+Every event code in ``evt_code_e`` is non-zero, so a read of ``EVT_DATA`` that
+returns code 0 means the queue was empty. The code field is the valid
+indication, and no separate valid bit is kept, because ``evt_t`` fills all 32
+bits.
+
+Table access
+~~~~~~~~~~~~
+
+Software reaches every unit's tables through one 512-bit staging row. To write
+a row it fills ``TBL_DATA`` 0 to 15 and ``TBL_INDEX``, then writes ``TBL_CMD``
+with go, write, the unit and the table. To read, it writes ``TBL_INDEX`` and a
+command without the write bit, waits until ``TBL_STATUS`` busy is clear, and
+reads the row from the staging words.
+
+The write response to ``TBL_CMD`` returns as soon as the request is placed on
+the configuration bus, and busy stays set until the answer arrives. While busy,
+a write to ``TBL_CMD``, ``TBL_INDEX`` or a staging word is refused with SLVERR,
+because the staging words are the write row on the bus and the destination of
+the read row. The error bit is cleared when a command starts and records an
+error answer or a refused command.
+
+.. list-table:: Command outcomes
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Unit field
+     - Action
+   * - 1 to 10
+     - Request to that unit. A read loads the returned row into the staging
+       words, unless the answer has ``err`` set, which leaves them unchanged.
+   * - 15 (``UnitAll``), write
+     - Request to units 1 to 10 at once. Each unit's valid drops as that unit
+       accepts, busy clears when every unit has answered, and error is the OR
+       of all answers' ``err``.
+   * - 15, read
+     - refused at once with error set and no request
+   * - 0 (``UnitCtrl``)
+     - served inside the controller in the cycle of the command (see
+       `Controller statistics`_)
+   * - 11 to 14
+     - refused at once with error set and no request
+
+A broadcast write is meant for ``TblQpc``, whose row every unit keeps part of,
+but any table can be broadcast. Units that do not know the table answer with
+``err``, which sets the error bit.
+
+Controller statistics
+^^^^^^^^^^^^^^^^^^^^^
+
+The controller serves ``TblStats`` row 0 on unit 0. Any other table or row on
+unit 0 completes at once with the error bit set. A read returns the row below
+and a write loads the four counters from staging words 0 to 3, so software can
+clear them by writing zeros. Every counter saturates at 0xFFFFFFFF. A count
+reaches its counter one cycle after the error, and one that arrives in the
+cycle of a write is lost.
+
+.. list-table:: TblStats row 0 of unit 0
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Counter
+   * - 31:0
+     - write responses with SLVERR or DECERR
+   * - 63:32
+     - read responses with DECERR
+   * - 95:64
+     - error requests dropped because their QP was not ready
+   * - 127:96
+     - controller events dropped because the queue was full
+   * - 511:128
+     - zero
+
+Ordering
+~~~~~~~~
+
+The controller serializes software's writes. A write that acts downstream is
+answered only after the action has been accepted: a doorbell when the work
+engine takes it, a QP command when every unit has taken its state event (and
+the error event has been queued), a table command when its request is on the
+bus. Doorbells and QP commands also wait until any busy table command has been
+answered, so a context written through the table path reaches its unit before
+a later doorbell or state change. A plain register write has taken effect by
+the time its response is valid.
+
+.. list-table:: Requests that meet on one resource
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - doorbell and QP state change for one QP
+     - The controller forwards every doorbell whatever the QP's state, in
+       program order with the QP commands. The work engine decides, and drops
+       a doorbell for a QP that is not ready.
+   * - error request and doorbell for one QP
+     - The two take independent paths. The work engine sees them in its own
+       arrival order and decides as above.
+   * - two error requests for one QP in one cycle
+     - Both are queued. The round robin serves one, the QP enters error once
+       with that request's code, and the other is dropped and counted.
+   * - error request and software "to error" for one QP
+     - They are served in round-robin order and the first moves the QP to
+       error. A later software command gets SLVERR and a later error request
+       is dropped.
+   * - error request while software's QP command is in progress
+     - waits in its queue until the command has been answered
+   * - table command while a QP command is in progress
+     - They cannot meet, because the QP command's write is still unanswered
+       and only one write is in flight. A transition started by an error
+       request and a table command proceed side by side on their own buses.
+   * - QP command while a table command is busy
+     - waits until the table command has been answered
+   * - second table command while one is busy
+     - SLVERR
+   * - event queue full
+     - the event that wins arbitration is dropped, overflow set and counted,
+       unless the queue is popped in the same cycle, when it waits one cycle
+
+Event queue
+~~~~~~~~~~~
+
+The queue holds 64 events. Its sources are the controller's own events and the
+two units on ``evt_i`` (work engine, path manager), each behind a two-entry
+queue with a registered ready, and served round robin, one per cycle. A
+source is never held back by a full queue, because events are dropped instead
+and the overflow bit is set. Reading ``EVT_DATA`` removes the oldest event.
+``irq_o`` is high while the queue is not empty and ``EVT_IRQ_ENABLE`` is set.
+It follows the count combinationally from registers.
