@@ -1,0 +1,397 @@
+`include "lug_assert.svh"
+
+module lug_work_qpctl
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_work_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // QP state events and flush requests
+    input  logic                      qp_evt_valid_i,
+    output logic                      qp_evt_ready_o,
+    input  qp_state_evt_t             qp_evt_i,
+    input  logic                      flush_valid_i,
+    output logic                      flush_ready_o,
+    // a flush carries only the QP and the error code
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  placed_evt_t               flush_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [NumQp-1:0] live_o,
+
+    // SQ pipeline
+    output logic                 sq_valid_o,
+    input  logic                 sq_ready_i,
+    output sq_ctl_t              sq_o,
+    input  logic                 sq_done_i,
+    input  logic    [SqIdxW-1:0] sq_remain_i,
+    input  logic    [ChunkW-1:0] sq_count_i,
+
+    // list pipeline
+    output logic                      list_valid_o,
+    input  logic                      list_ready_i,
+    output list_ctl_t                 list_o,
+    input  logic                      list_done_i,
+    input  logic      [     MsgW-1:0] list_next_i,
+    output logic                      start_valid_o,
+    input  logic                      start_ready_i,
+    output link_req_t                 start_o,
+    input  logic                      start_done_i,
+    input  logic                      start_flushed_i,
+    input  logic      [     MsgW-1:0] start_head_i,
+    input  logic      [MsgCountW-1:0] start_linked_i,
+    input  logic      [   SqIdxW-1:0] start_cpl_idx_i,
+
+    // statistics
+    output logic           stats_valid_o,
+    input  logic           stats_ready_i,
+    output logic [QpW-1:0] stats_qp_o,
+
+    // outstanding reads and completion walks
+    output logic [QpW-1:0] busy_qp_o,
+    input  logic           qp_busy_i,
+    input  logic           flush_busy_i,
+    input  logic           walk_busy_i,
+
+    // completion side
+    output logic    marker_valid_o,
+    input  logic    marker_ready_i,
+    output cq_job_t marker_o,
+    input  logic    fence_done_i,
+
+    output logic flushed_o
+);
+
+  localparam int unsigned JobDepth = 4;
+  localparam int unsigned JobCountW = $clog2(JobDepth + 1);
+  localparam int unsigned JobPtrW = $clog2(JobDepth);
+
+  typedef struct packed {
+    logic           reset;
+    logic [QpW-1:0] qp;
+    err_code_e      code;
+  } job_t;
+
+  typedef enum logic [3:0] {
+    StIdle,
+    StWalks,
+    StDrain,
+    StStart,
+    StStartWait,
+    StFree,
+    StFreeWait,
+    StInfo,
+    StInfoWait,
+    StFence,
+    StRead,
+    StReadWait,
+    StTags,
+    StMark
+  } state_e;
+
+  // job queue, searched by QP so that a QP is not made ready under its own reset
+  job_t job_q[JobDepth];
+  logic [JobPtrW-1:0] job_wr_q;
+  logic [JobPtrW-1:0] job_rd_q;
+  logic [JobCountW-1:0] job_count_q;
+  logic job_push_evt;
+  logic job_push_flush;
+  logic job_pop;
+  job_t active_q;
+  state_e state_q;
+  logic ready_blocked;
+
+  always_comb begin
+    ready_blocked = state_q != StIdle && active_q.qp == qp_evt_i.qp;
+    for (int index = 0; index < JobDepth; index++) begin
+      logic [JobPtrW-1:0] age;
+      age = JobPtrW'(index) - job_rd_q;
+      if (32'(age) < 32'(job_count_q) && job_q[index].qp == qp_evt_i.qp) begin
+        ready_blocked = 1'b1;
+      end
+    end
+  end
+
+  // QP state events
+  logic ack_q;
+  logic sq_done_q;
+  logic list_done_q;
+  logic stats_done_q;
+  logic evt_active;
+  logic evt_ready;
+  logic evt_error;
+  logic evt_reset;
+  logic front_sq;
+  logic front_list;
+  logic front_stats;
+  logic front_all;
+  logic [NumQp-1:0] live_q;
+
+  assign evt_active = qp_evt_valid_i && !ack_q;
+  assign evt_ready = evt_active && qp_evt_i.state == QpReady && !ready_blocked;
+  assign evt_error = evt_active && qp_evt_i.state == QpError;
+  assign evt_reset = evt_active && qp_evt_i.state == QpReset;
+
+  assign front_sq = (evt_ready || evt_error) && !sq_done_q;
+  assign front_list = evt_ready && !list_done_q;
+  assign front_stats = evt_ready && !stats_done_q;
+  assign job_push_evt = evt_reset && 32'(job_count_q) < JobDepth;
+
+  always_comb begin
+    front_all = 1'b0;
+    if (evt_ready) begin
+      front_all = (sq_done_q || (sq_valid_o && sq_ready_i)) &&
+          (list_done_q || (list_valid_o && list_ready_i)) &&
+          (stats_done_q || (stats_valid_o && stats_ready_i));
+    end else if (evt_error) begin
+      front_all = sq_done_q || (sq_valid_o && sq_ready_i);
+    end else if (evt_reset) begin
+      front_all = job_push_evt;
+    end else if (evt_active) begin
+      front_all = qp_evt_i.state != QpReady;
+    end
+  end
+
+  assign qp_evt_ready_o = ack_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ack_q <= 1'b0;
+      sq_done_q <= 1'b0;
+      list_done_q <= 1'b0;
+      stats_done_q <= 1'b0;
+      live_q <= '0;
+    end else begin
+      ack_q <= front_all;
+      if (front_all || ack_q) begin
+        sq_done_q <= 1'b0;
+        list_done_q <= 1'b0;
+        stats_done_q <= 1'b0;
+      end else begin
+        sq_done_q <= sq_done_q || (front_sq && sq_ready_i);
+        list_done_q <= list_done_q || (front_list && list_ready_i);
+        stats_done_q <= stats_done_q || (front_stats && stats_ready_i);
+      end
+      if (front_all && evt_ready) begin
+        live_q[qp_evt_i.qp] <= 1'b1;
+      end
+      if (front_all && evt_reset) begin
+        live_q[qp_evt_i.qp] <= 1'b0;
+      end
+    end
+  end
+
+  assign live_o = live_q;
+  assign stats_valid_o = front_stats;
+  assign stats_qp_o = qp_evt_i.qp;
+
+  // flush requests queue behind resets, one slot kept for a reset
+  assign flush_ready_o = 32'(job_count_q) + 1 < JobDepth;
+  assign job_push_flush = flush_valid_i && flush_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      job_wr_q <= '0;
+      job_rd_q <= '0;
+      job_count_q <= '0;
+    end else begin
+      job_wr_q <= job_wr_q + JobPtrW'(job_push_evt) + JobPtrW'(job_push_flush);
+      job_rd_q <= job_rd_q + JobPtrW'(job_pop);
+      job_count_q <= job_count_q + JobCountW'(job_push_evt) + JobCountW'(job_push_flush) -
+          JobCountW'(job_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (job_push_evt) begin
+      job_q[job_wr_q] <= '{reset: 1'b1, qp: qp_evt_i.qp, code: ErrNone};
+    end
+    if (job_push_flush) begin
+      job_q[job_wr_q+JobPtrW'(job_push_evt)] <= '{
+          reset: 1'b0,
+          qp: flush_i.qp,
+          code: flush_i.code
+      };
+    end
+  end
+
+  // flush and reset sequence, one QP at a time
+  logic [MsgW-1:0] msg_q;
+  logic [MsgCountW-1:0] left_q;
+  logic [SqIdxW-1:0] idx_q;
+  logic [SqIdxW-1:0] remain_q;
+  logic first_q;
+  logic fence_q;
+  logic job_sq;
+  logic job_list;
+
+  assign job_pop  = state_q == StIdle && job_count_q != '0;
+  assign job_sq   = state_q inside {StInfo, StRead};
+  assign job_list = state_q == StFree;
+
+  always_comb begin
+    sq_valid_o = front_sq || job_sq;
+    sq_o = '0;
+    sq_o.qp = active_q.qp;
+    sq_o.idx = idx_q;
+    sq_o.remain = remain_q;
+    sq_o.first = first_q;
+    sq_o.status = err_status(active_q.code);
+    sq_o.op = (state_q == StInfo) ? SqCtlFlushInfo : SqCtlFlushRead;
+    if (front_sq) begin
+      sq_o = '0;
+      sq_o.qp = qp_evt_i.qp;
+      sq_o.op = evt_ready ? SqCtlInit : SqCtlStop;
+    end
+  end
+
+  always_comb begin
+    list_valid_o = front_list || job_list;
+    list_o = '{op: ListCtlFree, qp: active_q.qp, msg: msg_q};
+    if (front_list) begin
+      list_o = '{op: ListCtlInit, qp: qp_evt_i.qp, msg: '0};
+    end
+  end
+
+  always_comb begin
+    start_o = '0;
+    start_o.kind = active_q.reset ? LinkReset : LinkFlush;
+    start_o.qp = active_q.qp;
+  end
+
+  assign start_valid_o = state_q == StStart;
+  assign busy_qp_o = active_q.qp;
+  assign marker_valid_o = state_q == StMark;
+  always_comb begin
+    marker_o = '0;
+    marker_o.kind = JobMarker;
+    marker_o.qp = active_q.qp;
+    marker_o.code = active_q.code;
+  end
+  assign flushed_o = marker_valid_o && marker_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StIdle;
+      active_q <= '0;
+      msg_q <= '0;
+      left_q <= '0;
+      idx_q <= '0;
+      remain_q <= '0;
+      first_q <= 1'b0;
+      fence_q <= 1'b0;
+    end else begin
+      if (fence_done_i) begin
+        fence_q <= 1'b1;
+      end
+      case (state_q)
+        StIdle: begin
+          if (job_pop) begin
+            active_q <= job_q[job_rd_q];
+            fence_q  <= 1'b0;
+            // a reset waits until no read of the QP can still link a message,
+            // and a flush until the completions already placed are written
+            state_q  <= job_q[job_rd_q].reset ? StDrain : StWalks;
+          end
+        end
+        StWalks: begin
+          if (!walk_busy_i) begin
+            state_q <= StStart;
+          end
+        end
+        StDrain: begin
+          if (!qp_busy_i) begin
+            state_q <= StStart;
+          end
+        end
+        StStart: begin
+          if (start_ready_i) begin
+            state_q <= StStartWait;
+          end
+        end
+        StStartWait: begin
+          if (start_done_i) begin
+            msg_q  <= start_head_i;
+            left_q <= start_linked_i;
+            idx_q  <= start_cpl_idx_i;
+            if (!active_q.reset && start_flushed_i) begin
+              state_q <= StIdle;
+            end else if (start_linked_i != '0) begin
+              state_q <= StFree;
+            end else begin
+              state_q <= active_q.reset ? StIdle : StInfo;
+            end
+          end
+        end
+        StFree: begin
+          if (list_ready_i && !front_list) begin
+            state_q <= StFreeWait;
+          end
+        end
+        StFreeWait: begin
+          if (list_done_i) begin
+            msg_q  <= list_next_i;
+            left_q <= left_q - 1'b1;
+            if (left_q != MsgCountW'(1)) begin
+              state_q <= StFree;
+            end else begin
+              state_q <= active_q.reset ? StIdle : StInfo;
+            end
+          end
+        end
+        StInfo: begin
+          if (sq_ready_i && !front_sq) begin
+            state_q <= StInfoWait;
+          end
+        end
+        StInfoWait: begin
+          if (sq_done_i) begin
+            remain_q <= sq_remain_i;
+            first_q  <= 1'b1;
+            state_q  <= StFence;
+          end
+        end
+        StFence: begin
+          if (fence_q) begin
+            state_q <= remain_q != '0 ? StRead : StTags;
+          end
+        end
+        StRead: begin
+          if (sq_ready_i && !front_sq) begin
+            state_q <= StReadWait;
+          end
+        end
+        StReadWait: begin
+          if (sq_done_i) begin
+            idx_q <= idx_q + SqIdxW'(sq_count_i);
+            remain_q <= remain_q - SqIdxW'(sq_count_i);
+            if (sq_count_i != '0) begin
+              first_q <= 1'b0;
+            end
+            state_q <= (remain_q == SqIdxW'(sq_count_i)) ? StTags : StRead;
+          end
+        end
+        StTags: begin
+          if (!flush_busy_i) begin
+            state_q <= StMark;
+          end
+        end
+        StMark: begin
+          if (marker_ready_i) begin
+            state_q <= StIdle;
+          end
+        end
+        default: state_q <= StIdle;
+      endcase
+    end
+  end
+
+  `LUG_ASSERT(job_queue_in_range, 32'(job_count_q) <= JobDepth)
+  `LUG_ASSERT(fence_before_reads, !(state_q == StRead) || fence_q)
+  `LUG_ASSERT_HANDSHAKE(start_hold, start_valid_o, start_ready_i, start_o)
+  `LUG_ASSERT_HANDSHAKE(marker_hold, marker_valid_o, marker_ready_i, marker_o)
+  `LUG_ASSERT_KNOWN(evt_ready_known, qp_evt_ready_o)
+  `LUG_COVER(ready_waits_for_reset, qp_evt_valid_i && qp_evt_i.state == QpReady && ready_blocked)
+
+endmodule

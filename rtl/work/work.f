@@ -1,0 +1,8 @@
+rtl/work/lug_work_sq.sv
+rtl/work/lug_work_rd.sv
+rtl/work/lug_work_msg.sv
+rtl/work/lug_work_list.sv
+rtl/work/lug_work_cq.sv
+rtl/work/lug_work_stats.sv
+rtl/work/lug_work_qpctl.sv
+rtl/work/lug_work.sv
