@@ -3,6 +3,7 @@
 rtl/pkg/lug_cfg_pkg.sv
 rtl/pkg/lug_pkg.sv
 rtl/pkg/lug_ctrl_pkg.sv
+rtl/pkg/lug_work_pkg.sv
 rtl/pkg/lug_sched_pkg.sv
 rtl/pkg/lug_cc_pkg.sv
 rtl/pkg/lug_tracker_pkg.sv
@@ -11,6 +12,7 @@ rtl/pkg/lug_framer_pkg.sv
 -f rtl/common/common.f
 -f rtl/macros/macros.f
 -f rtl/ctrl/ctrl.f
+-f rtl/work/work.f
 -f rtl/sched/sched.f
 -f rtl/cc/cc.f
 -f rtl/tracker/tracker.f

@@ -1,0 +1,1654 @@
+module tb_lug_work;
+
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_tb_pkg::*;
+  import lug_tb_axi_pkg::*;
+
+  localparam int MaxSlots = 64;
+  localparam int NumTbCqs = 4;
+  localparam int MtuBytes = 1024;
+  localparam int StatsTotals = 20'h10000;
+
+  // scenario knobs
+  int slots = int'(plusarg_int("qps", 8));
+  longint traffic_cycles = plusarg_int("cycles", 20000);
+  int malformed_ppm = int'(plusarg_int("malformed_ppm", 0));
+  int read_errors = int'(plusarg_int("read_errors", 0));
+  int flushes = int'(plusarg_int("flushes", 0));
+  int write_errors = int'(plusarg_int("write_errors", 0));
+  int perf_target_ppm = int'(plusarg_int("perf_target_ppm", 0));
+  bit overflow_test = plusarg_int("overflow", 0) != 0;
+  bit race_test = plusarg_int("race", 0) != 0;
+  bit mid_reset = plusarg_int("mid_reset", 0) != 0;
+  bit perf_test = plusarg_int("perf", 0) != 0;
+  // few QPs, quick reuse of freed messages and a scheduler that comes back late
+  bit hold_test = plusarg_int("hold", 0) != 0;
+  // the flush request follows the QP's last msg_done at once
+  bit tight_flush = plusarg_int("tight_flush", 0) != 0;
+  int ready_ppm = int'(plusarg_int("ready_ppm", 700_000));
+  int evt_ready_ppm = int'(plusarg_int("evt_ready_ppm", race_test ? 250_000 : 700_000));
+  int eager_ppm = int'(plusarg_int("eager_ppm", 300_000));
+  int mem_ready_ppm = int'(plusarg_int("mem_ready_ppm", 800_000));
+  lug_tb_rng rng = new(64'(plusarg_int("seed", longint'($urandom))) * 64'd7919 + 64'd17);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  longint cycle = 0;
+
+  always #5 clk = ~clk;
+
+  // a falling edge starts the asynchronous reset
+  initial #1 rst_n = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // ---- DUT ports ----
+  glb_cfg_t glb;
+  logic cfg_req_valid;
+  logic cfg_req_ready;
+  cfg_req_t cfg_req;
+  logic cfg_rsp_valid;
+  cfg_rsp_t cfg_rsp;
+  logic qp_evt_valid;
+  logic qp_evt_ready;
+  qp_state_evt_t qp_evt;
+  logic sq_db_valid;
+  logic sq_db_ready;
+  sq_db_t sq_db;
+  logic cq_db_valid;
+  logic cq_db_ready;
+  cq_db_t cq_db;
+  logic work_evt_valid;
+  logic work_evt_ready;
+  work_evt_t work_evt;
+  logic msg_req_valid;
+  logic msg_req_ready;
+  msg_rd_req_t msg_req;
+  logic msg_rsp_valid;
+  msg_t msg_rsp;
+  logic msg_done_valid;
+  logic msg_done_ready;
+  msg_done_t msg_done;
+  logic imm_cpl_valid;
+  logic imm_cpl_ready;
+  logic [QpW-1:0] imm_cpl_qp;
+  logic placed_valid;
+  logic placed_ready;
+  placed_evt_t placed;
+  logic resp_valid;
+  logic resp_ready;
+  resp_cpl_t resp;
+  logic err_valid;
+  logic err_ready;
+  err_req_t err;
+  logic evt_valid;
+  logic evt_ready;
+  evt_t evt;
+
+  logic [DescIdW-1:0] awid;
+  logic [AxiAddrW-1:0] awaddr;
+  logic [7:0] awlen;
+  logic [2:0] awsize;
+  logic [1:0] awburst;
+  logic [3:0] awcache;
+  logic [2:0] awprot;
+  logic awvalid;
+  logic awready;
+  logic [DescDataW-1:0] wdata;
+  logic [DescDataW/8-1:0] wstrb;
+  logic wlast;
+  logic wvalid;
+  logic wready;
+  logic [DescIdW-1:0] bid;
+  logic [1:0] bresp;
+  logic bvalid;
+  logic bready;
+  logic [DescIdW-1:0] arid;
+  logic [AxiAddrW-1:0] araddr;
+  logic [7:0] arlen;
+  logic [2:0] arsize;
+  logic [1:0] arburst;
+  logic [3:0] arcache;
+  logic [2:0] arprot;
+  logic arvalid;
+  logic arready;
+  logic [DescIdW-1:0] rid;
+  logic [DescDataW-1:0] rdata;
+  logic [1:0] rresp;
+  logic rlast;
+  logic rvalid;
+  logic rready;
+
+  lug_work u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .now_i             (32'(cycle)),
+      .glb_i             (glb),
+      .cfg_req_valid_i   (cfg_req_valid),
+      .cfg_req_ready_o   (cfg_req_ready),
+      .cfg_req_i         (cfg_req),
+      .cfg_rsp_valid_o   (cfg_rsp_valid),
+      .cfg_rsp_o         (cfg_rsp),
+      .qp_evt_valid_i    (qp_evt_valid),
+      .qp_evt_ready_o    (qp_evt_ready),
+      .qp_evt_i          (qp_evt),
+      .sq_db_valid_i     (sq_db_valid),
+      .sq_db_ready_o     (sq_db_ready),
+      .sq_db_i           (sq_db),
+      .cq_db_valid_i     (cq_db_valid),
+      .cq_db_ready_o     (cq_db_ready),
+      .cq_db_i           (cq_db),
+      .work_evt_valid_o  (work_evt_valid),
+      .work_evt_ready_i  (work_evt_ready),
+      .work_evt_o        (work_evt),
+      .msg_req_valid_i   (msg_req_valid),
+      .msg_req_ready_o   (msg_req_ready),
+      .msg_req_i         (msg_req),
+      .msg_rsp_valid_o   (msg_rsp_valid),
+      .msg_rsp_o         (msg_rsp),
+      .msg_done_valid_i  (msg_done_valid),
+      .msg_done_ready_o  (msg_done_ready),
+      .msg_done_i        (msg_done),
+      .imm_cpl_valid_o   (imm_cpl_valid),
+      .imm_cpl_ready_i   (imm_cpl_ready),
+      .imm_cpl_qp_o      (imm_cpl_qp),
+      .placed_evt_valid_i(placed_valid),
+      .placed_evt_ready_o(placed_ready),
+      .placed_evt_i      (placed),
+      .resp_cpl_valid_i  (resp_valid),
+      .resp_cpl_ready_o  (resp_ready),
+      .resp_cpl_i        (resp),
+      .err_valid_o       (err_valid),
+      .err_ready_i       (err_ready),
+      .err_o             (err),
+      .evt_valid_o       (evt_valid),
+      .evt_ready_i       (evt_ready),
+      .evt_o             (evt),
+      .m_axi_awid_o      (awid),
+      .m_axi_awaddr_o    (awaddr),
+      .m_axi_awlen_o     (awlen),
+      .m_axi_awsize_o    (awsize),
+      .m_axi_awburst_o   (awburst),
+      .m_axi_awcache_o   (awcache),
+      .m_axi_awprot_o    (awprot),
+      .m_axi_awvalid_o   (awvalid),
+      .m_axi_awready_i   (awready),
+      .m_axi_wdata_o     (wdata),
+      .m_axi_wstrb_o     (wstrb),
+      .m_axi_wlast_o     (wlast),
+      .m_axi_wvalid_o    (wvalid),
+      .m_axi_wready_i    (wready),
+      .m_axi_bid_i       (bid),
+      .m_axi_bresp_i     (bresp),
+      .m_axi_bvalid_i    (bvalid),
+      .m_axi_bready_o    (bready),
+      .m_axi_arid_o      (arid),
+      .m_axi_araddr_o    (araddr),
+      .m_axi_arlen_o     (arlen),
+      .m_axi_arsize_o    (arsize),
+      .m_axi_arburst_o   (arburst),
+      .m_axi_arcache_o   (arcache),
+      .m_axi_arprot_o    (arprot),
+      .m_axi_arvalid_o   (arvalid),
+      .m_axi_arready_i   (arready),
+      .m_axi_rid_i       (rid),
+      .m_axi_rdata_i     (rdata),
+      .m_axi_rresp_i     (rresp),
+      .m_axi_rlast_i     (rlast),
+      .m_axi_rvalid_i    (rvalid),
+      .m_axi_rready_o    (rready)
+  );
+
+  lug_tb_axi_mem #(
+      .DataW(DescDataW),
+      .IdW  (DescIdW),
+      .Name ("descriptor memory")
+  ) u_mem (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .s_axi_awid_i   (awid),
+      .s_axi_awaddr_i (awaddr),
+      .s_axi_awlen_i  (awlen),
+      .s_axi_awsize_i (awsize),
+      .s_axi_awburst_i(awburst),
+      .s_axi_awcache_i(awcache),
+      .s_axi_awprot_i (awprot),
+      .s_axi_awvalid_i(awvalid),
+      .s_axi_awready_o(awready),
+      .s_axi_wdata_i  (wdata),
+      .s_axi_wstrb_i  (wstrb),
+      .s_axi_wlast_i  (wlast),
+      .s_axi_wvalid_i (wvalid),
+      .s_axi_wready_o (wready),
+      .s_axi_bid_o    (bid),
+      .s_axi_bresp_o  (bresp),
+      .s_axi_bvalid_o (bvalid),
+      .s_axi_bready_i (bready),
+      .s_axi_arid_i   (arid),
+      .s_axi_araddr_i (araddr),
+      .s_axi_arlen_i  (arlen),
+      .s_axi_arsize_i (arsize),
+      .s_axi_arburst_i(arburst),
+      .s_axi_arcache_i(arcache),
+      .s_axi_arprot_i (arprot),
+      .s_axi_arvalid_i(arvalid),
+      .s_axi_arready_o(arready),
+      .s_axi_rid_o    (rid),
+      .s_axi_rdata_o  (rdata),
+      .s_axi_rresp_o  (rresp),
+      .s_axi_rlast_o  (rlast),
+      .s_axi_rvalid_o (rvalid),
+      .s_axi_rready_i (rready)
+  );
+
+  lug_tb_watchdog #(.DefaultCycles(400_000)) u_watchdog (.clk_i(clk));
+
+  // no port takes or offers a transfer in reset
+  always @(posedge clk) begin
+    if (!rst_n && {cfg_req_ready, qp_evt_ready, sq_db_ready, cq_db_ready, msg_req_ready,
+                   msg_done_ready, placed_ready, resp_ready, cfg_rsp_valid, work_evt_valid,
+                   msg_rsp_valid, imm_cpl_valid, err_valid, evt_valid, awvalid, wvalid, bready,
+                   arvalid, rready} !== '0)
+      fail("a ready or valid output is not low in reset");
+  end
+
+  // ---- reference state ----
+  typedef struct {
+    logic [7:0]  opcode;
+    logic [63:0] wr_id;
+    logic [63:0] local_addr;
+    logic [31:0] length;
+    logic [63:0] remote_va;
+    logic [31:0] rkey;
+    logic [31:0] imm;
+    bit          malformed;
+  } wqe_m;
+
+  typedef enum int {
+    QpIdle,
+    QpReadyState,
+    QpErrPending,
+    QpErrAccepted,
+    QpFlushing,
+    QpFlushed,
+    QpResetting,
+    QpConfiguring,
+    QpMakeReady
+  } qp_state_m;
+
+  typedef struct {
+    int slot;
+    int msg;
+    bit next_read;
+    int incarnation;
+  } read_m;
+
+  typedef struct {
+    longint    due;
+    int        slot;
+    int        incarnation;
+    msg_done_t done;
+  } done_m;
+
+  typedef struct {
+    logic [31:0] imm;
+    logic [31:0] len;
+    cqe_status_e status;
+  } resp_m;
+
+  // per QP slot
+  int qp_id[MaxSlots];
+  longint sq_base[MaxSlots];
+  int sq_log2[MaxSlots];
+  int req_cq[MaxSlots];
+  int resp_cq[MaxSlots];
+  qp_state_m state[MaxSlots];
+  longint state_time[MaxSlots];
+  int incarnation[MaxSlots];
+  wqe_m posted[MaxSlots][$];
+  int rung[MaxSlots];
+  int db_in_queue[MaxSlots];
+  int malformed_at[MaxSlots];
+  bit read_error_armed[MaxSlots];
+  bit gate[MaxSlots];
+  bit cursor_valid[MaxSlots];
+  int cursor[MaxSlots];
+  bit content_pending[MaxSlots];
+  bit wait_next[MaxSlots];
+  int wait_msg[MaxSlots];
+  longint poll_at[MaxSlots];
+  bit next_pending[MaxSlots];
+  int commit_idx[MaxSlots];
+  int next_psn[MaxSlots];
+  int last_psn[MaxSlots][$];
+  int placed_psn[MaxSlots];
+  int placed_taken[MaxSlots];
+  int cpl_idx[MaxSlots];
+  bit flush_expected[MaxSlots];
+  int ok_until[MaxSlots];
+  int flush_until[MaxSlots];
+  err_code_e flush_code[MaxSlots];
+  resp_m resp_exp[MaxSlots][$];
+  int imm_msn[MaxSlots];
+  int cqes_written[MaxSlots];
+  bit tb_live[MaxSlots];
+  bit eager[MaxSlots];
+  bit reborn[MaxSlots];
+  bit force_offer;
+  bit db_offer;
+  bit placed_offer;
+
+  // per CQ
+  int cq_id[NumTbCqs];
+  longint cq_base[NumTbCqs];
+  int cq_log2[NumTbCqs];
+  int cq_prod[NumTbCqs];
+  int cq_cons[NumTbCqs];
+  bit cq_phase[NumTbCqs];
+  bit cq_consume[NumTbCqs];
+  bit cq_failed[NumTbCqs];
+
+  // channel queues
+  sq_db_t db_q[$];
+  cq_db_t cq_db_q[$];
+  read_m mreq_q[$];
+  read_m mout_q[$];
+  done_m done_q[$];
+  placed_evt_t placed_q[$];
+  resp_cpl_t resp_q[$];
+  qp_state_evt_t qp_evt_q[$];
+  cfg_req_t cfg_q[$];
+  int cfg_tag_q[$];
+  int cfg_out_q[$];
+  longint aw_q[$];
+  logic [DescDataW-1:0] w_q[$];
+
+  // counters since the last reset
+  int cfg_done_count;
+  longint cfg_taken_at;
+  bit cfg_read_done;
+  cfg_rsp_t cfg_read_rsp;
+  int cfg_reads_in_traffic;
+  cfg_rsp_t cfg_last_rsp;
+  int tot_cqe_req;
+  int tot_cqe_resp;
+  int tot_cqe_error;
+  int tot_db_dropped;
+  int tot_err_requests;
+  int tot_cq_errors;
+  int tot_flushed;
+  int tot_malformed;
+  int imm_expected;
+  int imm_seen;
+  int cq_error_events;
+  int write_error_events;
+  int write_errors_armed;
+  bit traffic_on;
+  bit draining;
+  int errors_injected;
+
+  function automatic bit offer(int unsigned ppm);
+    return perf_test || rng.chance(ppm);
+  endfunction
+
+  function automatic int find_slot(int qp);
+    for (int s = 0; s < slots; s++) if (qp_id[s] == qp) return s;
+    return -1;
+  endfunction
+
+  function automatic int find_cq(int cq);
+    for (int c = 0; c < NumTbCqs; c++) if (cq_id[c] == cq) return c;
+    return -1;
+  endfunction
+
+  function automatic int ring_size(int s);
+    return 1 << sq_log2[s];
+  endfunction
+
+  function automatic int packets(logic [31:0] len);
+    return len == 0 ? 1 : int'((len + MtuBytes - 1) / MtuBytes);
+  endfunction
+
+  function automatic void reset_model();
+    db_q.delete();
+    cq_db_q.delete();
+    mreq_q.delete();
+    mout_q.delete();
+    done_q.delete();
+    placed_q.delete();
+    resp_q.delete();
+    qp_evt_q.delete();
+    cfg_q.delete();
+    cfg_tag_q.delete();
+    cfg_out_q.delete();
+    aw_q.delete();
+    w_q.delete();
+    for (int s = 0; s < MaxSlots; s++) begin
+      state[s] = QpIdle;
+      posted[s].delete();
+      last_psn[s].delete();
+      resp_exp[s].delete();
+      rung[s] = 0;
+      db_in_queue[s] = 0;
+      malformed_at[s] = -1;
+      read_error_armed[s] = 0;
+      cqes_written[s] = 0;
+      tb_live[s] = 0;
+      reborn[s] = 0;
+    end
+    for (int c = 0; c < NumTbCqs; c++) begin
+      cq_prod[c] = 0;
+      cq_cons[c] = 0;
+      cq_phase[c] = 1;
+      cq_consume[c] = 1;
+      cq_failed[c] = 0;
+    end
+    cfg_done_count = 0;
+    tot_cqe_req = 0;
+    tot_cqe_resp = 0;
+    tot_cqe_error = 0;
+    tot_db_dropped = 0;
+    tot_err_requests = 0;
+    tot_cq_errors = 0;
+    tot_flushed = 0;
+    tot_malformed = 0;
+    imm_expected = 0;
+    imm_seen = 0;
+    cq_error_events = 0;
+    write_error_events = 0;
+    write_errors_armed = 0;
+    u_mem.error_rules.delete();
+  endfunction
+
+  // a new incarnation of a QP starts at SQ index 0 and PSN 0
+  function automatic void fresh_qp(int s);
+    incarnation[s]++;
+    posted[s].delete();
+    last_psn[s].delete();
+    rung[s] = 0;
+    malformed_at[s] = -1;
+    gate[s] = 0;
+    cursor_valid[s] = 0;
+    content_pending[s] = 0;
+    wait_next[s] = 0;
+    next_pending[s] = 0;
+    commit_idx[s] = 0;
+    next_psn[s] = 0;
+    placed_psn[s] = 0;
+    placed_taken[s] = 0;
+    cpl_idx[s] = 0;
+    flush_expected[s] = 0;
+    cqes_written[s] = 0;
+    // an eager tracker places messages right after they commit
+    eager[s] = race_test || perf_test || hold_test || rng.chance(eager_ppm);
+    sq_log2[s] = race_test ? 5 : int'(rng.between(3, 6));
+    sq_base[s] = 64'h1000_0000 + 64'(s) * 64'h10_0000 + 64'(incarnation[s] % 4) * 64'h1_0000 +
+        64'(rng.below(64)) * 64;
+  endfunction
+
+  function automatic cfg_req_t qpc_write(int s);
+    qpc_t q = '0;
+    cfg_req_t r = '0;
+    q.sq_base = sq_base[s];
+    q.sq_log2 = 4'(sq_log2[s]);
+    q.req_cq = 16'(cq_id[req_cq[s]]);
+    q.resp_cq = 16'(cq_id[resp_cq[s]]);
+    q.mtu = Mtu1024;
+    q.dest_qpn = 24'h123;
+    r.unit = UnitWork;
+    r.write = 1'b1;
+    r.table_id = TblQpc;
+    r.index = CfgIndexW'(qp_id[s]);
+    r.wdata = CfgRowW'(q);
+    return r;
+  endfunction
+
+  function automatic cfg_req_t cq_write(int c);
+    cfg_req_t r = '0;
+    r.unit = UnitWork;
+    r.write = 1'b1;
+    r.table_id = TblCqCtx;
+    r.index = CfgIndexW'(cq_id[c]);
+    r.wdata[63:0] = cq_base[c];
+    r.wdata[67:64] = 4'(cq_log2[c]);
+    r.wdata[72] = 1'b1;
+    return r;
+  endfunction
+
+  function automatic cfg_req_t table_read(logic [7:0] table_id, int index);
+    cfg_req_t r = '0;
+    r.unit = UnitWork;
+    r.table_id = table_id;
+    r.index = CfgIndexW'(index);
+    return r;
+  endfunction
+
+  function automatic void cfg_push(cfg_req_t r, int tag);
+    cfg_q.push_back(r);
+    cfg_tag_q.push_back(tag);
+  endfunction
+
+  // ---- input drivers, each offers the head of its queue ----
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sq_db_valid <= 1'b0;
+      db_offer = 0;
+    end else if (!(sq_db_valid && !sq_db_ready)) begin
+      if (sq_db_valid) begin
+        automatic int s = find_slot(int'(sq_db.qp));
+        void'(db_q.pop_front());
+        if (s >= 0 && tb_live[s]) begin
+          db_in_queue[s]--;
+          rung[s] = int'(sq_db.producer);
+        end else begin
+          if (s >= 0) db_in_queue[s]--;
+          tot_db_dropped++;
+        end
+      end
+      db_offer = db_q.size() > 0 && (force_offer || offer(700_000));
+      if (db_offer) begin
+        sq_db_valid <= 1'b1;
+        sq_db <= db_q[0];
+      end else begin
+        sq_db_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cq_db_valid <= 1'b0;
+    end else if (!(cq_db_valid && !cq_db_ready)) begin
+      if (cq_db_valid) begin
+        automatic int c = find_cq(int'(cq_db.cq));
+        void'(cq_db_q.pop_front());
+        if (c >= 0) cq_cons[c] = int'(cq_db.consumer);
+      end
+      if (cq_db_q.size() > 0 && offer(600_000)) begin
+        cq_db_valid <= 1'b1;
+        cq_db <= cq_db_q[0];
+      end else begin
+        cq_db_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msg_req_valid <= 1'b0;
+    end else if (!(msg_req_valid && !msg_req_ready)) begin
+      if (msg_req_valid) mout_q.push_back(mreq_q.pop_front());
+      if (mreq_q.size() > 0 && offer(800_000)) begin
+        msg_req_valid <= 1'b1;
+        msg_req <= '{qp: QpW'(qp_id[mreq_q[0].slot]), msg: MsgW'(mreq_q[0].msg)};
+      end else begin
+        msg_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      msg_done_valid <= 1'b0;
+    end else if (!(msg_done_valid && !msg_done_ready)) begin
+      if (msg_done_valid) void'(done_q.pop_front());
+      if (done_q.size() > 0 && done_q[0].due <= cycle) begin
+        msg_done_valid <= 1'b1;
+        msg_done <= done_q[0].done;
+      end else begin
+        msg_done_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      placed_valid <= 1'b0;
+      placed_offer = 0;
+    end else if (!(placed_valid && !placed_ready)) begin
+      if (placed_valid) begin
+        automatic int s = find_slot(int'(placed.qp));
+        void'(placed_q.pop_front());
+        if (s >= 0 && !placed.flush) placed_taken[s] = int'(placed.placed_psn);
+      end
+      placed_offer = placed_q.size() > 0 && offer(700_000);
+      if (placed_offer) begin
+        placed_valid <= 1'b1;
+        placed <= placed_q[0];
+      end else begin
+        placed_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resp_valid <= 1'b0;
+    end else if (!(resp_valid && !resp_ready)) begin
+      if (resp_valid) void'(resp_q.pop_front());
+      if (resp_q.size() > 0 && offer(700_000)) begin
+        resp_valid <= 1'b1;
+        resp <= resp_q[0];
+      end else begin
+        resp_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qp_evt_valid <= 1'b0;
+    end else if (!(qp_evt_valid && !qp_evt_ready)) begin
+      if (qp_evt_valid) qp_evt_accepted(qp_evt_q.pop_front());
+      if (qp_evt_q.size() > 0 && qp_evt_allowed(qp_evt_q[0])) begin
+        qp_evt_valid <= 1'b1;
+        qp_evt <= qp_evt_q[0];
+      end else begin
+        qp_evt_valid <= 1'b0;
+      end
+    end
+  end
+
+  // one configuration request at a time
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_req_valid <= 1'b0;
+    end else begin
+      if (cfg_rsp_valid) begin
+        if (cfg_out_q.size() == 0) fail("configuration response without a request");
+        else begin
+          cfg_last_rsp = cfg_rsp;
+          cfg_done_count++;
+          if (cycle - cfg_taken_at > 64)
+            fail($sformatf(
+                 "configuration answered %0d cycles after it was taken", cycle - cfg_taken_at));
+          cfg_response(cfg_out_q.pop_front(), cfg_rsp);
+        end
+      end
+      if (!(cfg_req_valid && !cfg_req_ready)) begin
+        if (cfg_req_valid) begin
+          cfg_taken_at = cycle;
+          void'(cfg_q.pop_front());
+          cfg_out_q.push_back(cfg_tag_q.pop_front());
+        end
+        if (!cfg_req_valid && cfg_q.size() > 0 && cfg_out_q.size() == 0 &&
+            (force_offer || rng.chance(
+                500_000
+            ))) begin
+          cfg_req_valid <= 1'b1;
+          cfg_req <= cfg_q[0];
+        end else begin
+          cfg_req_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // output readies
+  always @(posedge clk) begin
+    work_evt_ready <= rst_n && rng.chance(evt_ready_ppm);
+    imm_cpl_ready <= rst_n && rng.chance(ready_ppm);
+    err_ready <= rst_n && rng.chance(ready_ppm);
+    evt_ready <= rst_n && rng.chance(ready_ppm);
+  end
+
+  // ---- software: posting WQEs ----
+  function automatic void write_wqe(int s, int index, wqe_m w);
+    wqe_t raw = '0;
+    byte unsigned bytes[];
+    raw.opcode = wqe_op_e'(w.opcode);
+    raw.wr_id = w.wr_id;
+    raw.local_addr = w.local_addr;
+    raw.length = w.length;
+    raw.remote_va = w.remote_va;
+    raw.rkey = w.rkey;
+    raw.imm_data = w.imm;
+    raw.flags = 8'h00;
+    bytes = new[WqeBytes];
+    foreach (bytes[b]) bytes[b] = raw[8*b+:8];
+    u_mem.backdoor_write(sq_base[s] + 64'(index % ring_size(s)) * 64, bytes);
+  endfunction
+
+  function automatic void post(int s, int count);
+    if (plusarg_int("trace", 0) != 0)
+      $display(
+          "%0d: qp %0d post %0d from %0d inc %0d",
+          cycle,
+          qp_id[s],
+          count,
+          posted[s].size(),
+          incarnation[s]
+      );
+    for (int k = 0; k < count; k++) begin
+      wqe_m w;
+      int   index = posted[s].size();
+      int   pick = int'(rng.below(100));
+      w.opcode = rng.chance(400_000) ? 8'h02 : 8'h01;
+      w.length = pick < 30 ? 32'(rng.between(0, 64)) :
+          pick < 90 ? 32'(rng.between(65, 1024)) : 32'(rng.between(1025, 8192));
+      if (perf_test) w.length = 32'(rng.between(1, 1024));
+      w.wr_id = {8'hA5, 8'(s), 16'(incarnation[s]), 32'(index)};
+      w.local_addr = {16'h4000, 8'(s), 8'(incarnation[s]), 32'(index * 16)};
+      w.remote_va = {rng.next()};
+      w.rkey = 32'(rng.next());
+      w.imm = 32'(rng.next());
+      w.malformed = 0;
+      if (malformed_ppm != 0 && malformed_at[s] < 0 && rng.chance(malformed_ppm)) begin
+        w.malformed = 1;
+        if (rng.chance(500_000)) w.opcode = rng.chance(500_000) ? 8'h00 : 8'h7E;
+        else w.length = 32'h8000_0000 | 32'(rng.below(1000));
+        malformed_at[s] = index;
+      end
+      posted[s].push_back(w);
+      write_wqe(s, index, w);
+    end
+    db_q.push_back('{qp: QpW'(qp_id[s]), producer: 16'(posted[s].size())});
+    db_in_queue[s]++;
+  endfunction
+
+  function automatic int space(int s);
+    return ring_size(s) - (posted[s].size() - cpl_idx[s]);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && traffic_on && !draining) begin
+      for (int s = 0; s < slots; s++) begin
+        if (state[s] != QpReadyState || malformed_at[s] >= 0) continue;
+        if (race_test) begin
+          // refill right when the scheduler model has taken the last message
+          if (commit_idx[s] == posted[s].size() && db_in_queue[s] == 0 && space(
+                  s
+              ) >= 2 && rng.chance(
+                  300_000
+              ))
+            post(s, int'(rng.between(1, 3)));
+        end else if (rng.chance(
+                perf_test ? 1_000_000 : hold_test ? 100_000 : 40_000
+            ) && space(
+                s
+            ) >= 1) begin
+          post(s, int'(rng.between(1, space(s) < 8 ? space(s) : 8)));
+        end
+      end
+    end
+  end
+
+  // ---- scheduler model ----
+  function automatic void sched_read(int s, int msg, bit next_read);
+    mreq_q.push_back('{slot: s, msg: msg, next_read: next_read, incarnation: incarnation[s]});
+    if (next_read) next_pending[s] = 1;
+    else content_pending[s] = 1;
+  endfunction
+
+  function automatic void sched_content(read_m r, msg_t m);
+    int s = r.slot;
+    int index = commit_idx[s];
+    wqe_m w;
+    msg_done_t d;
+    done_m entry;
+    int count;
+    content_pending[s] = 0;
+    if (!cursor_valid[s] || cursor[s] != r.msg) begin
+      fail($sformatf("qp %0d: message %0d read after its chain closed", qp_id[s], r.msg));
+      return;
+    end
+    if (index >= rung[s]) begin
+      fail($sformatf(
+           "qp %0d: message for SQ index %0d beyond the doorbell %0d", qp_id[s], index, rung[s]));
+      return;
+    end
+    w = posted[s][index];
+    if (plusarg_int("trace", 0) != 0)
+      $display(
+          "%0d: qp %0d content msg %0d idx %0d local %h next %0d/%0d",
+          cycle,
+          qp_id[s],
+          r.msg,
+          index,
+          m.local_addr,
+          m.next_valid,
+          m.next
+      );
+    if (w.malformed)
+      fail($sformatf("qp %0d: malformed WQE %0d reached the scheduler", qp_id[s], index));
+    if (m.local_addr !== w.local_addr || m.remote_va !== w.remote_va || m.rkey !== w.rkey ||
+        m.len !== w.length || m.imm !== (w.opcode == 8'h02) || m.imm_data !== w.imm)
+      fail($sformatf(
+           "qp %0d: message %0d does not match WQE %0d (local %h expected %h)",
+           qp_id[s],
+           r.msg,
+           index,
+           m.local_addr,
+           w.local_addr
+           ));
+    count = packets(w.length);
+    d = '0;
+    d.qp = QpW'(qp_id[s]);
+    d.msg = MsgW'(r.msg);
+    d.first_psn = PsnW'(next_psn[s]);
+    d.last_psn = PsnW'(next_psn[s] + count - 1);
+    d.imm = w.opcode == 8'h02;
+    last_psn[s].push_back(next_psn[s] + count - 1);
+    next_psn[s] += count;
+    commit_idx[s]++;
+    entry.due = cycle +
+        longint'(rng.below((race_test || hold_test) ? (rng.chance(500_000) ? 4 : 40) : 25));
+    if (done_q.size() > 0 && done_q[$].due > entry.due) entry.due = done_q[$].due;
+    entry.slot = s;
+    entry.incarnation = incarnation[s];
+    entry.done = d;
+    done_q.push_back(entry);
+    if (tight_flush && flushes > 0 && traffic_on && !draining && rng.chance(20_000)) begin
+      // the QP fails while its last msg_done is still on its way
+      flushes--;
+      errors_injected++;
+      raise_error(s, ErrRetryExc);
+    end
+    if (m.next_valid) begin
+      cursor[s] = int'(m.next);
+      sched_read(s, cursor[s], 0);
+    end else begin
+      cursor_valid[s] = 0;
+      wait_next[s] = 1;
+      wait_msg[s] = r.msg;
+      // a busy scheduler comes back to a skipped QP much later
+      poll_at[s] = cycle + longint'(rng.chance(hold_test ? 600_000 : 200_000) ?
+                                    rng.between(20, 80) : rng.between(1, race_test ? 3 : 12));
+    end
+  endfunction
+
+  function automatic void sched_next(read_m r, msg_t m);
+    int s = r.slot;
+    next_pending[s] = 0;
+    // a read issued before the close event was taken is stale
+    if (!gate[s]) return;
+    if (!wait_next[s] || wait_msg[s] != r.msg) return;
+    if (m.next_valid) begin
+      wait_next[s] = 0;
+      cursor_valid[s] = 1;
+      cursor[s] = int'(m.next);
+      sched_read(s, cursor[s], 0);
+    end else begin
+      poll_at[s] = cycle + longint
+          '(rng.chance(hold_test ? 600_000 : 200_000) ? rng.between(20, 80) : rng.between(1, 12));
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // gate events
+      if (work_evt_valid && work_evt_ready) begin
+        automatic int s = find_slot(int'(work_evt.qp));
+        if (plusarg_int("trace", 0) != 0)
+          $display(
+              "%0d: qp %0d gate %0d head %0d", cycle, work_evt.qp, work_evt.open, work_evt.head
+          );
+        if (s < 0) fail($sformatf("gate event for unknown qp %0d", work_evt.qp));
+        else if (state[s] == QpReadyState) begin
+          if (work_evt.open) begin
+            if (gate[s]) fail($sformatf("qp %0d: open while open", qp_id[s]));
+            if (cursor_valid[s] || content_pending[s])
+              fail($sformatf("qp %0d: open while the scheduler holds a message", qp_id[s]));
+            gate[s] = 1;
+            wait_next[s] = 0;
+            cursor_valid[s] = 1;
+            cursor[s] = int'(work_evt.head);
+            sched_read(s, cursor[s], 0);
+          end else begin
+            if (!gate[s]) fail($sformatf("qp %0d: close while closed", qp_id[s]));
+            if (cursor_valid[s] || content_pending[s])
+              fail($sformatf("qp %0d: close with a message not yet committed", qp_id[s]));
+            gate[s] = 0;
+            wait_next[s] = 0;
+          end
+        end
+      end
+
+      // read responses, in order
+      if (msg_rsp_valid) begin
+        if (mout_q.size() == 0) fail("message response without a request");
+        else begin
+          automatic read_m r = mout_q.pop_front();
+          if (r.incarnation == incarnation[r.slot] && state[r.slot] == QpReadyState) begin
+            if (r.next_read) sched_next(r, msg_rsp);
+            else sched_content(r, msg_rsp);
+          end else if (r.next_read) begin
+            next_pending[r.slot] = 0;
+          end else begin
+            content_pending[r.slot] = 0;
+          end
+        end
+      end
+
+      // polls of an empty next link
+      for (int s = 0; s < slots; s++) begin
+        if (state[s] == QpReadyState && gate[s] && wait_next[s] && !next_pending[s] &&
+            poll_at[s] <= cycle)
+          sched_read(s, wait_msg[s], 1);
+      end
+    end
+  end
+
+  // ---- tracker model: placed-through PSNs ----
+  always @(posedge clk) begin
+    if (rst_n && traffic_on) begin
+      for (int s = 0; s < slots; s++) begin
+        automatic int target;
+        if (!(state[s] inside {QpReadyState, QpErrPending, QpErrAccepted})) continue;
+        if (placed_psn[s] >= next_psn[s]) continue;
+        if (!draining && !rng.chance(eager[s] ? 500_000 : 30_000)) continue;
+        if (draining && !rng.chance(200_000)) continue;
+        target = next_psn[s];
+        if (!draining && !eager[s] && rng.chance(500_000))
+          target = placed_psn[s] + 1 + int'(rng.below(next_psn[s] - placed_psn[s]));
+        placed_psn[s] = target;
+        placed_q.push_back('{qp: QpW'(qp_id[s]), flush: 1'b0, code: ErrNone,
+                           placed_psn: PsnW'(target)});
+      end
+    end
+  end
+
+  // ---- delivery layer model: responder completions ----
+  always @(posedge clk) begin
+    if (rst_n && traffic_on && !draining && rng.chance((race_test || perf_test) ? 0 : 60_000)) begin
+      automatic int s = int'(rng.below(slots));
+      if (state[s] == QpReadyState && !cq_failed[resp_cq[s]]) begin
+        automatic resp_m e;
+        e.imm = 32'(rng.next());
+        e.len = 32'(rng.below(20000));
+        e.status = rng.chance(900_000) ? CqeStatusOk : CqeStatusRemAccess;
+        resp_exp[s].push_back(e);
+        resp_q.push_back('{qp: QpW'(qp_id[s]), imm_msn: 16'(imm_msn[s]++), imm_data: e.imm,
+                         byte_len: e.len, status: e.status});
+      end
+    end
+  end
+
+  // ---- table reads while traffic runs ----
+  always @(posedge clk) begin
+    if (rst_n && traffic_on && cfg_q.size() == 0 && rng.chance(2_000)) begin
+      automatic int pick = int'(rng.below(4));
+      automatic int s = int'(rng.below(slots));
+      cfg_reads_in_traffic++;
+      case (pick)
+        0: cfg_push(table_read(TblSqCtx, qp_id[s]), 1);
+        1: cfg_push(table_read(TblStats, qp_id[s]), 1);
+        2: cfg_push(table_read(TblCqCtx, cq_id[rng.below(NumTbCqs)]), 1);
+        default: cfg_push(table_read(TblQpc, qp_id[s]), 1);
+      endcase
+    end
+  end
+
+  // ---- completion queue consumers ----
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int c = 0; c < NumTbCqs; c++) begin
+        if (cq_consume[c] && cq_prod[c] != cq_cons[c] && rng.chance(
+                (draining || perf_test) ? 300_000 : 50_000
+            )) begin
+          cq_cons[c] = cq_prod[c];
+          cq_db_q.push_back('{cq: CqW'(cq_id[c]), consumer: 16'(cq_prod[c])});
+        end
+      end
+    end
+  end
+
+  // ---- CQE writes, checked in order on the write channels ----
+  function automatic void check_cqe(longint addr, logic [DescDataW-1:0] data);
+    cqe_t e = cqe_t'(data);
+    int   c = -1;
+    int   slot;
+    int   s;
+    int   qp;
+    for (int k = 0; k < NumTbCqs; k++)
+    if (addr >= cq_base[k] && addr < cq_base[k] + (64'd32 << cq_log2[k])) c = k;
+    if (c < 0) begin
+      fail($sformatf("CQE write at %h outside every CQ", addr));
+      return;
+    end
+    slot = int'((addr - cq_base[c]) / 32);
+    if (plusarg_int("trace", 0) != 0)
+      $display(
+          "%0d: cqe cq %0d slot %0d qpn %h kind %h idx %0d status %h",
+          cycle,
+          cq_id[c],
+          slot,
+          e.qpn,
+          e.kind,
+          e.sq_index,
+          e.status
+      );
+    if (slot != cq_prod[c])
+      fail($sformatf("cq %0d: CQE at slot %0d, expected %0d", cq_id[c], slot, cq_prod[c]));
+    if (((cq_prod[c] - cq_cons[c]) & ((1 << cq_log2[c]) - 1)) == (1 << cq_log2[c]) - 1)
+      fail($sformatf("cq %0d: CQE written into a full ring", cq_id[c]));
+    if (e.phase !== cq_phase[c])
+      fail($sformatf("cq %0d: phase %0d at slot %0d", cq_id[c], e.phase, slot));
+    cq_prod[c] = (cq_prod[c] + 1) & ((1 << cq_log2[c]) - 1);
+    if (cq_prod[c] == 0) cq_phase[c] = !cq_phase[c];
+    if (e.resv64 !== '0 || e.resv7 !== '0) fail("CQE reserved bits set");
+    qp = int'(e.qpn - glb.qpn_base);
+    s  = find_slot(qp);
+    if (s < 0) begin
+      fail($sformatf("CQE for unknown qpn %h", e.qpn));
+      return;
+    end
+    cqes_written[s]++;
+    if (e.kind == CqeRespImm) begin
+      resp_m x;
+      if (c != resp_cq[s]) fail($sformatf("qp %0d: responder CQE in cq %0d", qp, cq_id[c]));
+      if (resp_exp[s].size() == 0) begin
+        fail($sformatf("qp %0d: unexpected responder CQE", qp));
+        return;
+      end
+      x = resp_exp[s].pop_front();
+      if (e.imm_data !== x.imm || e.byte_len !== x.len || e.status !== x.status ||
+          e.wr_id !== '0 || e.sq_index !== '0)
+        fail($sformatf(
+             "qp %0d: responder CQE mismatch imm %h/%h len %0d/%0d status %h/%h",
+             qp,
+             e.imm_data,
+             x.imm,
+             e.byte_len,
+             x.len,
+             e.status,
+             x.status
+             ));
+      tot_cqe_resp++;
+    end else begin
+      int index = cpl_idx[s];
+      wqe_m w;
+      cqe_status_e status;
+      if (c != req_cq[s]) fail($sformatf("qp %0d: requester CQE in cq %0d", qp, cq_id[c]));
+      if (index >= posted[s].size()) begin
+        fail($sformatf("qp %0d: requester CQE beyond the posted WQEs", qp));
+        return;
+      end
+      w = posted[s][index];
+      status = CqeStatusOk;
+      if (flush_expected[s] && index >= ok_until[s]) begin
+        status = index == ok_until[s] ? lug_work_pkg::err_status(flush_code[s]) : CqeStatusFlush;
+        if (index >= flush_until[s]) fail($sformatf("qp %0d: flush CQE past the producer", qp));
+      end else if (index >= last_psn[s].size() || !psn_lt(
+              PsnW'(last_psn[s][index]), PsnW'(placed_taken[s])
+          )) begin
+        fail($sformatf("qp %0d: CQE for WQE %0d before it was placed", qp, index));
+      end
+      if (e.sq_index !== 16'(index) || e.wr_id !== w.wr_id || e.byte_len !== w.length ||
+          e.status !== status ||
+          e.kind !== (w.opcode == 8'h02 ? CqeReqWriteImm : CqeReqWrite) || e.imm_data !== '0)
+        fail($sformatf(
+             "qp %0d: requester CQE %0d mismatch: idx %0d wr_id %h/%h status %h/%h",
+             qp,
+             index,
+             e.sq_index,
+             e.wr_id,
+             w.wr_id,
+             e.status,
+             status
+             ));
+      cpl_idx[s]++;
+      if (status == CqeStatusOk) begin
+        tot_cqe_req++;
+        if (w.opcode == 8'h02) imm_expected++;
+      end else begin
+        tot_cqe_error++;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid && awready) begin
+        aw_q.push_back(longint'(awaddr));
+        if (awlen != 0 || awsize != 3'd5 || awid != 0) fail("CQE write is not one 32-byte beat");
+      end
+      if (wvalid && wready) begin
+        w_q.push_back(wdata);
+        if (wstrb !== '1 || wlast !== 1'b1) fail("CQE write strobes or last wrong");
+      end
+      while (aw_q.size() > 0 && w_q.size() > 0) check_cqe(aw_q.pop_front(), w_q.pop_front());
+      if (arvalid && arready) begin
+        automatic longint a = longint'(araddr);
+        if (a[5:0] != 0 || arsize != 3'd5 || arlen[0] != 1'b1 || arlen > 15)
+          fail($sformatf("WQE read at %h len %0d is not whole WQEs", a, arlen));
+        for (int s = 0; s < slots; s++) begin
+          if (a >= sq_base[s] && a < sq_base[s] + (64'd64 << sq_log2[s]) &&
+              state[s] == QpErrAccepted && cycle > state_time[s] + 10)
+            fail($sformatf("qp %0d: WQE read after the QP was stopped", qp_id[s]));
+        end
+      end
+      if (imm_cpl_valid && imm_cpl_ready) imm_seen++;
+    end
+  end
+
+  // ---- control interface model ----
+  function automatic bit qp_evt_allowed(qp_state_evt_t e);
+    // a QP is made ready only after the gate events of its last life are consumed
+    return e.state != QpReady || !work_evt_valid;
+  endfunction
+
+  function automatic void qp_evt_accepted(qp_state_evt_t e);
+    int s = find_slot(int'(e.qp));
+    if (plusarg_int("trace", 0) != 0) $display("%0d: qp %0d state %0d", cycle, e.qp, e.state);
+    if (s < 0) return;
+    case (e.state)
+      QpReady: begin
+        state[s] = QpReadyState;
+        state_time[s] = cycle;
+        tb_live[s] = 1;
+        cqes_written[s] = 0;
+      end
+      QpError: begin
+        state[s] = QpErrAccepted;
+        state_time[s] = cycle;
+        gate[s] = 0;
+        cursor_valid[s] = 0;
+        wait_next[s] = 0;
+      end
+      default: begin
+        state[s] = QpResetting;
+        state_time[s] = cycle;
+        tb_live[s] = 0;
+        reborn[s] = 1;
+        cfg_push(qpc_write(s), 1000 + s);
+        state[s] = QpConfiguring;
+      end
+    endcase
+  endfunction
+
+  function automatic void raise_error(int s, err_code_e code);
+    if (state[s] != QpReadyState) return;
+    state[s] = QpErrPending;
+    state_time[s] = cycle;
+    flush_code[s] = code;
+    // software stops ringing for a QP in error; a doorbell on offer stays
+    for (int k = db_q.size() - 1; k >= (db_offer ? 1 : 0); k--) begin
+      if (int'(db_q[k].qp) == qp_id[s]) begin
+        db_q.delete(k);
+        db_in_queue[s]--;
+      end
+    end
+    for (int k = u_mem.error_rules.size() - 1; k >= 0; k--) begin
+      if (!u_mem.error_rules[k].fired && u_mem.error_rules[k].low == sq_base[s])
+        u_mem.error_rules.delete(k);
+    end
+    qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpError});
+  endfunction
+
+  function automatic bit done_pending(int s);
+    foreach (done_q[k]) if (done_q[k].slot == s) return 1;
+    return 0;
+  endfunction
+
+  function automatic void cfg_response(int tag, cfg_rsp_t r);
+    if (tag == 5) begin
+      cfg_read_rsp  = r;
+      cfg_read_done = 1;
+    end
+    if (tag >= 1000 && tag < 1000 + MaxSlots) begin
+      automatic int s = tag - 1000;
+      if (r.err) fail($sformatf("qp %0d: context write refused", qp_id[s]));
+      state[s] = QpMakeReady;
+      qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady});
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // error requests
+      if (err_valid && err_ready) begin
+        automatic int s = find_slot(int'(err.qp));
+        tot_err_requests++;
+        if (s < 0) fail($sformatf("error request for unknown qp %0d", err.qp));
+        else begin
+          case (err.code)
+            ErrLocalWqe: begin
+              if (malformed_at[s] < 0 && state[s] == QpReadyState)
+                fail($sformatf("qp %0d: malformed WQE reported without one", qp_id[s]));
+            end
+            ErrWqeRead: begin
+              if (!read_error_armed[s])
+                fail($sformatf("qp %0d: WQE read error without one injected", qp_id[s]));
+            end
+            ErrCqOverflow: begin
+              if (!overflow_test || req_cq[s] != 0)
+                fail($sformatf("qp %0d: CQ overflow reported on a healthy CQ", qp_id[s]));
+            end
+            default: fail($sformatf("qp %0d: unexpected error code %0d", qp_id[s], err.code));
+          endcase
+          raise_error(s, err.code);
+        end
+      end
+
+      // controller events
+      if (evt_valid && evt_ready) begin
+        case (evt.code)
+          EvtQpFlushed: begin
+            automatic int s = find_slot(int'(evt.index));
+            tot_flushed++;
+            if (s < 0 || state[s] != QpFlushing)
+              fail($sformatf("flushed event for qp %0d not flushing", evt.index));
+            else begin
+              if (evt.info !== 12'(flush_code[s]))
+                fail($sformatf("qp %0d: flushed event carries code %0d", qp_id[s], evt.info));
+              if (!cq_failed[req_cq[s]] && cpl_idx[s] != flush_until[s])
+                fail($sformatf(
+                     "qp %0d: flushed after %0d CQEs, expected %0d",
+                     qp_id[s],
+                     cpl_idx[s],
+                     flush_until[s]
+                     ));
+              state[s] = QpFlushed;
+              state_time[s] = cycle;
+            end
+          end
+          EvtCqError: begin
+            automatic int c = find_cq(int'(evt.index));
+            if (evt.info == 12'd2) begin
+              // a CQE write answered with an error
+              write_error_events++;
+              if (c < 0 || write_errors_armed == 0)
+                fail($sformatf("CQE write error event for cq %0d", evt.index));
+            end else if (c < 0 || !overflow_test) begin
+              fail($sformatf("CQ error event for cq %0d", evt.index));
+            end else begin
+              tot_cq_errors++;
+              cq_error_events++;
+              if (evt.info != 12'd1) fail("CQ error is not an overflow");
+              if (c != 0) fail($sformatf("cq %0d overflowed, not the small one", cq_id[c]));
+              cq_failed[c] = 1;
+            end
+          end
+          default: fail($sformatf("unexpected event code %0d", evt.code));
+        endcase
+      end
+
+      // error flow of each QP
+      for (int s = 0; s < slots; s++) begin
+        case (state[s])
+          QpErrAccepted: begin
+            // the tracker sends the flush behind every placed-through PSN it reported
+            if (!done_pending(
+                    s
+                ) && db_in_queue[s] == 0 && (tight_flush || cycle > state_time[s] + 20)) begin
+              automatic int k = 0;
+              while (k < last_psn[s].size() && psn_lt(
+                  PsnW'(last_psn[s][k]), PsnW'(placed_psn[s])
+              ))
+              k++;
+              for (int m = 0; m < db_q.size(); m++)
+              if (int'(db_q[m].qp) == qp_id[s]) fail("doorbell left for a QP in error");
+              flush_expected[s] = 1;
+              ok_until[s] = k;
+              flush_until[s] = rung[s];
+              while (posted[s].size() > rung[s]) void'(posted[s].pop_back());
+              if (tight_flush) begin
+                // right behind the QP's own placed-through PSNs, ahead of other QPs
+                automatic int at = placed_offer ? 1 : 0;
+                for (int m = 0; m < placed_q.size(); m++)
+                if (int'(placed_q[m].qp) == qp_id[s]) at = m + 1;
+                if (at > placed_q.size()) at = placed_q.size();
+                placed_q.insert(
+                    at,
+                    '{qp: QpW'(qp_id[s]), flush: 1'b1, code: flush_code[s], placed_psn: '0});
+              end else begin
+                placed_q.push_back('{qp: QpW'(qp_id[s]), flush: 1'b1, code: flush_code[s],
+                                   placed_psn: '0});
+              end
+              state[s] = QpFlushing;
+              state_time[s] = cycle;
+            end
+          end
+          QpFlushed: begin
+            if (cycle > state_time[s] + 30) begin
+              qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReset});
+              state[s] = QpResetting;
+              fresh_qp(s);
+            end
+          end
+          QpReadyState: begin
+            if (s == 0 && traffic_on && !draining && write_errors > 0 && rng.chance(300)) begin
+              automatic int c = int'(rng.below(NumTbCqs));
+              write_errors--;
+              write_errors_armed++;
+              u_mem.add_error(1'b1, cq_base[c], cq_base[c] + (64'd32 << cq_log2[c]) - 1,
+                              1 + int'(rng.below(4)));
+            end
+            if (traffic_on && !draining && flushes > 0 && rng.chance(200)) begin
+              automatic
+              err_code_e
+              codes[6] = '{ErrRetryExc, ErrRnrExc, ErrRemAccess, ErrRemOp, ErrPayloadRead, ErrHost};
+              flushes--;
+              errors_injected++;
+              raise_error(s, codes[rng.below(6)]);
+            end else if (traffic_on && !draining && read_errors > 0 && !read_error_armed[s] &&
+                         rng.chance(
+                    500
+                )) begin
+              read_errors--;
+              read_error_armed[s] = 1;
+              u_mem.add_error(1'b0, sq_base[s], sq_base[s] + (64'd64 << sq_log2[s]) - 1, 1);
+            end
+          end
+          default: begin
+          end
+        endcase
+      end
+    end
+  end
+
+  // ---- scenario ----
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic cfg_wait_all();
+    while (cfg_q.size() != 0 || cfg_out_q.size() != 0 || cfg_req_valid) @(posedge clk);
+  endtask
+
+  task automatic cfg_read(cfg_req_t r, output cfg_rsp_t rsp);
+    cfg_wait_all();
+    cfg_read_done = 0;
+    cfg_push(r, 5);
+    while (!cfg_read_done) @(posedge clk);
+    rsp = cfg_read_rsp;
+  endtask
+
+  task automatic configure();
+    cfg_rsp_t rsp;
+    for (int c = 0; c < NumTbCqs; c++) begin
+      // rings hold every WQE of their QPs, as software sizes them
+      cq_log2[c] = (overflow_test && c == 0) ? 3 : int'(rng.between(9, 10));
+      cq_base[c] = 64'h2000_0000 + 64'(c) * 64'h1_0000 + 64'(rng.below(128)) * 32;
+      cfg_push(cq_write(c), 2);
+    end
+    for (int s = 0; s < slots; s++) begin
+      fresh_qp(s);
+      req_cq[s]  = overflow_test ? (s < 2 ? 0 : 1 + s % 3) : int'(rng.below(NumTbCqs));
+      resp_cq[s] = overflow_test ? 1 + (s % 3) : int'(rng.below(NumTbCqs));
+      cfg_push(qpc_write(s), 3);
+    end
+    cfg_wait_all();
+
+    // read back one QP context and one CQ context
+    cfg_read(table_read(TblQpc, qp_id[0]), rsp);
+    begin
+      qpc_t q = qpc_t'(rsp.rdata[$bits(qpc_t)-1:0]);
+      if (rsp.err || q.sq_base !== sq_base[0] || q.sq_log2 !== 4'(sq_log2[0]) ||
+          q.req_cq !== 16'(cq_id[req_cq[0]]) || q.resp_cq !== 16'(cq_id[resp_cq[0]]) ||
+          q.dest_qpn !== '0)
+        fail("QP context read back wrong");
+    end
+    cfg_read(table_read(TblCqCtx, cq_id[1]), rsp);
+    if (rsp.err || rsp.rdata[63:0] !== cq_base[1] || rsp.rdata[67:64] !== 4'(cq_log2[1]) ||
+        rsp.rdata[72] !== 1'b1 || rsp.rdata[128] !== 1'b1 || rsp.rdata[130] !== 1'b1)
+      fail("CQ context read back wrong");
+    cfg_read(table_read(8'h55, 0), rsp);
+    if (!rsp.err) fail("unknown table answered without error");
+    cfg_read(table_read(TblQpc, NumQp), rsp);
+    if (!rsp.err) fail("QP index out of range answered without error");
+
+    for (int s = 0; s < slots; s++) qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady});
+    while (qp_evt_q.size() != 0 || qp_evt_valid) @(posedge clk);
+  endtask
+
+  function automatic bit quiet();
+    if (db_q.size() || cq_db_q.size() || mreq_q.size() || mout_q.size() || done_q.size() ||
+        placed_q.size() || resp_q.size() || qp_evt_q.size() || cfg_q.size() || cfg_out_q.size())
+      return 0;
+    for (int s = 0; s < slots; s++) begin
+      if (state[s] != QpReadyState) return 0;
+      if (commit_idx[s] != rung[s] || rung[s] != posted[s].size()) return 0;
+      if (placed_psn[s] != next_psn[s] || cpl_idx[s] != rung[s]) return 0;
+      if (resp_exp[s].size() != 0) return 0;
+    end
+    for (int c = 0; c < NumTbCqs; c++) if (cq_consume[c] && cq_prod[c] != cq_cons[c]) return 0;
+    return 1;
+  endfunction
+
+  function automatic bit quiet_overflow();
+    if (db_q.size() || mreq_q.size() || mout_q.size() || done_q.size() || placed_q.size() ||
+        resp_q.size() || qp_evt_q.size() || cfg_q.size() || cfg_out_q.size())
+      return 0;
+    for (int s = 0; s < slots; s++) begin
+      if (cq_failed[req_cq[s]] || cq_failed[resp_cq[s]]) begin
+        if (state[s] inside {QpReadyState, QpIdle}) continue;
+        return 0;
+      end
+      if (state[s] != QpReadyState) return 0;
+      if (commit_idx[s] != rung[s] || placed_psn[s] != next_psn[s] || cpl_idx[s] != rung[s])
+        return 0;
+    end
+    return 1;
+  endfunction
+
+  task automatic final_checks();
+    cfg_rsp_t rsp;
+    cfg_read(table_read(TblStats, StatsTotals), rsp);
+    begin
+      logic [31:0] word[16];
+      for (int k = 0; k < 16; k++) word[k] = rsp.rdata[32*k+:32];
+      if (rsp.err) fail("totals row refused");
+      if (word[1] != 32'(tot_cqe_req))
+        fail($sformatf("total requester CQEs %0d, expected %0d", word[1], tot_cqe_req));
+      if (word[2] != 32'(tot_cqe_resp))
+        fail($sformatf("total responder CQEs %0d, expected %0d", word[2], tot_cqe_resp));
+      if (word[3] != 32'(tot_cqe_error))
+        fail($sformatf("total error CQEs %0d, expected %0d", word[3], tot_cqe_error));
+      if (word[5] != 32'(tot_db_dropped))
+        fail($sformatf("total doorbells dropped %0d, expected %0d", word[5], tot_db_dropped));
+      if (word[6] != 32'(tot_err_requests))
+        fail($sformatf("total error requests %0d, expected %0d", word[6], tot_err_requests));
+      if (word[7] != 32'(tot_cq_errors))
+        fail($sformatf("total CQ errors %0d, expected %0d", word[7], tot_cq_errors));
+      if (word[8] != 32'(write_error_events))
+        fail($sformatf("total CQE write errors %0d, expected %0d", word[8], write_error_events));
+      if (tot_flushed == 0 && !overflow_test && word[0] != 32'(tot_cqe_req))
+        fail($sformatf("total WQEs fetched %0d, expected %0d", word[0], tot_cqe_req));
+      if (word[9] != 32'(tot_flushed))
+        fail($sformatf("total QPs flushed %0d, expected %0d", word[9], tot_flushed));
+      if (!overflow_test && word[12] != 32'(MsgEntries))
+        fail($sformatf("%0d message credits free at the end, expected %0d", word[12], MsgEntries));
+      $display(
+          "totals: fetched %0d req %0d resp %0d error %0d dropped %0d db dropped %0d errors %0d",
+          word[0], word[1], word[2], word[3], word[4], word[5], word[6]);
+    end
+    begin
+      automatic int fired = 0;
+      foreach (u_mem.error_rules[k]) begin
+        if (u_mem.error_rules[k].is_write && u_mem.error_rules[k].fired) fired++;
+      end
+      if (fired != write_error_events)
+        fail($sformatf("%0d CQE write errors injected, %0d events", fired, write_error_events));
+      if (write_errors_armed != 0 && fired == 0) fail("no CQE write error was injected");
+    end
+    if (!overflow_test && imm_seen != imm_expected)
+      fail($sformatf(
+           "%0d WriteIMM completions to the scheduler, expected %0d", imm_seen, imm_expected));
+    for (int s = 0; s < slots; s++) begin
+      if (state[s] != QpReadyState) continue;
+      cfg_read(table_read(TblSqCtx, qp_id[s]), rsp);
+      if (rsp.err || rsp.rdata[15:0] !== 16'(rung[s]) || rsp.rdata[31:16] !== 16'(rung[s]) ||
+          rsp.rdata[47:32] !== 16'(cpl_idx[s]) || rsp.rdata[50] !== 1'b0 ||
+          rsp.rdata[53] !== 1'b1 || rsp.rdata[64+:16] !== '0 || rsp.rdata[96+:16] !== '0)
+        fail($sformatf("qp %0d: SQ context at the end %h", qp_id[s], rsp.rdata[255:0]));
+      if (reborn[s]) continue;
+      cfg_read(table_read(TblStats, qp_id[s]), rsp);
+      if (rsp.err || rsp.rdata[63:32] != 32'(cqes_written[s]))
+        fail($sformatf(
+             "qp %0d: %0d CQEs counted, expected %0d", qp_id[s], rsp.rdata[63:32], cqes_written[s]
+             ));
+    end
+  endtask
+
+  // pipeline occupancy, measured in the second half of a performance run
+  int op_count[8];
+  int op_idle;
+  int sq_ops;
+  int cq_jobs;
+  bit measure;
+
+  always @(posedge clk) begin
+    if (measure) begin
+      if (u_dut.u_list.start) op_count[u_dut.u_list.start_op]++;
+      else if (!u_dut.u_list.p1_valid_q && u_dut.u_list.src_want != '0) op_idle++;
+      if (u_dut.u_sq.start) sq_ops++;
+      if (u_dut.u_cq.start) cq_jobs++;
+    end
+  end
+
+  task automatic run_traffic(longint cycles);
+    longint stop;
+    int start_count;
+    traffic_on = 1;
+    draining   = 0;
+    wait_cycles(int'(cycles / 2));
+    start_count = tot_cqe_req;
+    measure = perf_test;
+    wait_cycles(int'(cycles - cycles / 2));
+    measure = 0;
+    if (perf_test) begin
+      $display(
+          "perf: list pipeline ops %0d (link %0d done %0d placed %0d step %0d) idle-with-work %0d",
+          op_count[0] + op_count[1] + op_count[2] + op_count[3] + op_count[4] + op_count[5],
+          op_count[1], op_count[2], op_count[3], op_count[4], op_idle);
+      $display("perf: SQ ops %0d, cq jobs %0d", sq_ops, cq_jobs);
+    end
+    if (perf_test && real'(tot_cqe_req - start_count) / real'(cycles - cycles / 2) <
+        real'(perf_target_ppm) / 1.0e6)
+      fail($sformatf("completion rate below the target of %0d per million cycles", perf_target_ppm
+           ));
+    if (perf_test)
+      $display(
+          "perf: %0d requester completions in %0d cycles, %.4f per cycle",
+          tot_cqe_req - start_count,
+          cycles - cycles / 2,
+          real'(tot_cqe_req - start_count) / real'(cycles - cycles / 2)
+      );
+    draining = 1;
+    stop = cycle + 200_000;
+    while (!(overflow_test ? quiet_overflow() : quiet()) && cycle < stop) @(posedge clk);
+    if (cycle >= stop) begin
+      fail("traffic did not drain");
+      $display(
+          "queues: db %0d cqdb %0d mreq %0d mout %0d done %0d placed %0d resp %0d qpevt %0d cfg %0d/%0d",
+          db_q.size(), cq_db_q.size(), mreq_q.size(), mout_q.size(), done_q.size(),
+          placed_q.size(), resp_q.size(), qp_evt_q.size(), cfg_q.size(), cfg_out_q.size());
+      for (int s = 0; s < slots; s++)
+      $display(
+          "qp %0d state %0d dbq %0d donep %0d posted %0d rung %0d commit %0d psn %0d placed %0d cpl %0d resp %0d gate %0d wait %0d",
+          qp_id[s],
+          state[s],
+          db_in_queue[s],
+          done_pending(
+              s
+          ),
+          posted[s].size(),
+          rung[s],
+          commit_idx[s],
+          next_psn[s],
+          placed_psn[s],
+          cpl_idx[s],
+          resp_exp[s].size(),
+          gate[s],
+          wait_next[s]
+      );
+    end
+    wait_cycles(200);
+    traffic_on = 0;
+  endtask
+
+  task automatic reset_dut(int cycles);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    traffic_on = 0;
+    reset_model();
+    wait_cycles(cycles);
+  endtask
+
+  initial begin
+    cfg_rsp_t rsp;
+    glb = '0;
+    glb.qpn_base = 24'h000100;
+    force_offer = 0;
+    for (int s = 0; s < MaxSlots; s++) incarnation[s] = 0;
+    if (slots > MaxSlots) slots = MaxSlots;
+    if (race_test) slots = 1;
+    if (overflow_test && slots < 4) slots = 4;
+    if (hold_test) slots = 2;
+    if (perf_test) begin
+      ready_ppm = 1_000_000;
+      evt_ready_ppm = 1_000_000;
+      mem_ready_ppm = 1_000_000;
+    end
+    u_mem.cfg.read_latency = int'(plusarg_int("mem_latency", (race_test || hold_test) ? 2 : 30));
+    u_mem.cfg.read_jitter = int'(plusarg_int("mem_jitter", (race_test || hold_test) ? 8 : 60));
+    u_mem.cfg.write_latency = 10;
+    u_mem.cfg.write_jitter = 20;
+    u_mem.cfg.interleave = 1;
+    u_mem.cfg.backpressure(mem_ready_ppm);
+    u_mem.rng.set_seed(rng.next());
+
+    // distinct QPs, the first and last index among them
+    for (int s = 0; s < MaxSlots; s++) begin
+      automatic int pick;
+      if (s == 0) pick = NumQp - 1;
+      else if (s == 1) pick = 0;
+      else begin
+        do pick = int'(rng.below(NumQp)); while (find_slot(pick) >= 0 || pick == 2);
+      end
+      qp_id[s]   = pick;
+      imm_msn[s] = 0;
+    end
+    cq_id[0] = NumCq - 1;
+    cq_id[1] = 0;
+    cq_id[2] = 1;
+    do cq_id[3] = int'(rng.below(NumCq)); while (cq_id[3] < 2 || cq_id[3] == NumCq - 1);
+
+    reset_model();
+    wait_cycles(5);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    configure();
+    run_traffic(mid_reset ? traffic_cycles / 2 : traffic_cycles);
+
+    if (mid_reset) begin
+      // reset with traffic in flight, then a doorbell and a table read in the first cycle
+      traffic_on = 1;
+      draining   = 0;
+      for (int s = 0; s < slots; s++) post(s, 2);
+      wait_cycles(int'(rng.between(50, 400)));
+      $display("reset in traffic at cycle %0d", cycle);
+      reset_dut(4);
+      force_offer = 1;
+      db_q.push_back('{qp: QpW'(qp_id[1]), producer: 16'd3});
+      cfg_push(table_read(TblStats, StatsTotals), 1);
+      @(negedge clk);
+      rst_n <= 1'b1;
+      wait_cycles(3);
+      force_offer = 0;
+      wait_cycles(20);
+      for (int s = 0; s < MaxSlots; s++) incarnation[s]++;
+      configure();
+      run_traffic(traffic_cycles / 2);
+    end
+
+    if (overflow_test) begin
+      if (cq_error_events != 1) fail($sformatf("%0d CQ error events", cq_error_events));
+      if (((cq_prod[0] - cq_cons[0]) & ((1 << cq_log2[0]) - 1)) != (1 << cq_log2[0]) - 1)
+        fail("the overflowed CQ is not full");
+    end
+    if (errors_injected != 0) $display("%0d QP errors injected", errors_injected);
+    final_checks();
+    $display("%s", u_mem.report());
+    finish_test();
+  end
+
+  // overflow: stop consuming the small CQ once traffic runs
+  always @(posedge clk) begin
+    if (overflow_test && traffic_on && cycle > 3000) cq_consume[0] = 1'b0;
+  end
+
+endmodule
