@@ -1,0 +1,644 @@
+Path manager
+============
+
+The path manager (``lug_path``) gives every committed command its path, the
+entropy value (EV) and plane it will travel on, and forwards it to the fetch
+unit with a copy each to the tracker and the congestion controller. It keeps
+a 2-bit state, a loss count and a score for each of the 64 paths of every QP,
+applies the ECN, trim and timeout reports of the congestion controller and
+the tracker to them, probes paths it assumes bad, owns the QP's path gate in
+the scheduler, and exchanges port status updates with the peers.
+
+Every operation (a command, a path report, a received header, a probe, a port
+status send, a gate walk step, a QP state event or a configuration access)
+runs through one in-order pipeline that reads the QP's rows in the even cycle
+it issues and writes them in the odd cycle three cycles later. One operation
+issues every two cycles, which matches the scheduler's decision rate, so the
+single-port RAMs see one read and one write per slot and never both in one
+cycle.
+
+.. list-table:: Module files
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lug_path``
+     - RAMs, stage registers, forwarding, lists of closed gates and of QPs to
+       probe, per-QP flags, settings, totals
+   * - ``lug_path_issue``
+     - input registers, the held configuration request and header, slot
+       arbitration, header decode
+   * - ``lug_path_cand``
+     - stage 2: usable and preferred paths, the lowest-scored SKIP paths
+   * - ``lug_path_exec``
+     - stage 3: the rotating pick and every operation's update of the rows
+   * - ``lug_path_cfg``
+     - configuration table decode, writes and answers
+   * - ``lug_path_peer``
+     - peer records, local port mask and sequence, port status rounds, plane
+       events
+   * - ``lug_path_emit``
+     - stage 4: the command with its path, endpoint frames, gate events,
+       configuration answers
+   * - ``lug_path_out``
+     - output queues and the three-way command fork
+   * - ``lug_path_pkg``
+     - unit-internal types, table row numbers, reset values
+
+Selection
+---------
+
+A data or retransmit command reads its QP's path row, the QP's profile and
+the port mask of the QP's peer. A path is usable when its profile entry is
+valid and its plane is up both locally (``plane_up_i`` and the plane enable)
+and in the peer's mask. Among the usable GOOD paths the manager prefers, in
+this order:
+
+#. paths whose plane egress is not above the high mark (``egress_high_i``)
+   and that are not the command's original path,
+#. paths that are not the original path,
+#. any usable GOOD path.
+
+Only a retransmit (``CmdRtx`` with ``avoid_valid``) has an original path,
+which the scheduler copies from the tracker's retransmit offer. Within the
+first non-empty class the pick is the lowest path index at or after the QP's
+rotation pointer, or the lowest index when none lies after it. The pointer
+then moves to the pick plus one, modulo 64. A rotation ends when the pick
+wrapped past the pointer or is path 63. At the end of a rotation every GOOD
+path's score drops by one (not below zero) and every SKIP path's score drops
+by one, and a SKIP path whose score was 1 or 0 returns to GOOD with score 0.
+
+When the QP has no usable GOOD path but has usable SKIP paths, the SKIP path
+with the lowest score returns to GOOD with score 0 and is picked at once,
+taking the rotating pick among equal scores. Because a SKIP path's score
+counts the rotations it still has to wait, this is the path nearest to its
+return. Without this rule a QP whose paths were all SKIP would never end a
+rotation and would hang.
+
+The command leaves with ``path``, ``plane`` and ``ev`` filled in from the
+profile entry. A command that finds neither a GOOD nor a SKIP usable path
+leaves with ``no_path`` set and the three path fields zero, so the fetch unit
+frees its lines and the tracker marks the PSN pending with its attempt
+unchanged. Error and release markers (``CmdErr``, ``CmdRelease``) pass
+through unchanged and keep their place in the command order. Every command
+is offered to the fetch unit, the tracker and the congestion controller at
+once, and each consumer takes it in its own time; the next command is offered
+when all three have taken it.
+
+A QP's own commands never overtake each other, and neither do commands and
+markers of different QPs.
+
+Scores, SKIP and losses
+-----------------------
+
+A path report on ``cc_evt_i`` (``PathEvtEcn``) or ``trk_evt_i``
+(``PathEvtTrim``) adds ``1 + weight[7:6]`` to a GOOD path's score, saturating
+at 15, so the congestion controller's ECN fraction raises it by 1 to 4 and
+the tracker's trims (weight 1) by 1. When the new score exceeds the profile's
+score limit the path becomes SKIP and its score is set to the profile's SKIP
+rotation count (1 if the setting is 0). Reports on SKIP, DENIED and
+ASSUMED_BAD paths change nothing.
+
+A ``PathEvtTimeout`` report adds one to the loss count of a GOOD or SKIP path,
+saturating at 3. When the count reaches the profile's loss limit (0 disables
+the rule) the path becomes ASSUMED_BAD with loss count and score zero, the
+manager posts ``EvtPathBad`` and queues the QP for probing. ``PathEvtAcked``
+clears the loss count. The tracker does not send it at present, so loss
+counts only fall when a path leaves ASSUMED_BAD or is written by software.
+
+DENIED is set and cleared only through ``TblPathState``. The QP state event
+``QpReady`` returns every path of the QP to GOOD with loss count and score
+zero, so software writes DENIED after the QP becomes ready.
+
+Probes
+------
+
+A QP with ASSUMED_BAD paths waits in the probe queue, ordered by due time.
+When the head is due, its operation picks the next ASSUMED_BAD path of the
+profile on a usable plane, rotating from the QP's probe pointer, sends an EV
+probe and queues the QP again for one probe interval later. A QP whose bad
+paths all sit on unusable planes is queued again without a probe, and a QP
+with no ASSUMED_BAD path left leaves the queue. Each probe interval therefore
+probes one path per QP.
+
+.. list-table:: EV probe request (``ctrl_o``)
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``kind``, ``to_peer``, ``peer``
+     - ``CtrlEpReq``, 1, the QP's peer index
+   * - ``plane``, ``ev``
+     - the probed path's plane and EV
+   * - ``psn`` (request ID)
+     - QP index times 64 plus path index
+   * - ERTH
+     - op ``EpPathProbe``, port mask the local mask, sequence a free-running
+       count of the unit's probes, EV the path's EV, timestamp ``now_i``
+
+A reply (``hdr_i``, ``OpEpReply`` with EETH op ``EpPathProbe``) is matched by
+its request ID alone. A reply whose ID names a QP beyond the build or has
+bits set above the QP field is dropped. If the path is still ASSUMED_BAD it
+returns to GOOD with loss count and score zero and the manager posts
+``EvtPathGood``.
+
+Path gate
+---------
+
+The gate closes (``gate_o`` with ``GatePath`` and open 0) when a command finds
+no usable GOOD or SKIP path. A flag in the QP's row records the closed gate,
+and the QP enters the list of closed gates unless it is already listed, so
+the list never holds a QP twice and never overflows. Commands the scheduler
+committed before the close still arrive and leave with ``no_path``. A
+command that finds a path while the flag is set reopens the gate itself.
+
+A change that may make a path usable again opens gates without a scan of the
+QPs:
+
+- a local plane coming up, a peer's mask gaining a plane, a profile entry
+  write and a peer table write start a walk of the closed list, in which
+  every listed QP is read once, reopened when it has a selectable path and
+  listed again otherwise,
+- a probe reply and a ``TblPathState`` write reopen their own QP at once
+  when it has a selectable path.
+
+A QP that was reopened directly leaves the list when the walk next reaches
+it. The walk counts the list length at its start plus the three slots in
+flight, so a QP closed by a command already in the pipeline is visited too.
+
+Port status
+-----------
+
+The local port mask is ``plane_up_i & plane_enable``, registered. Every change
+of it, up or down, increments the local 16-bit sequence, posts
+``EvtPlaneDown`` or ``EvtPlaneUp`` for each plane that changed (info the new
+mask, index the plane), marks every valid peer pending and starts a round.
+A round sends one update to every pending peer in index order, and rounds
+repeat every port status interval while any peer is pending. A peer stays
+pending until it replies with the current sequence. A peer added to the peer
+table is marked pending too, so it learns the local mask once.
+
+.. list-table:: Port status update (``ctrl_o``)
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``kind``, ``to_peer``, ``peer``
+     - ``CtrlEpReq``, 1, the peer index
+   * - ``plane``
+     - the lowest plane up locally and in the peer's mask, else the lowest
+       plane up locally; nothing is sent while no local plane is up
+   * - ``ev``
+     - 0
+   * - ``psn`` (request ID)
+     - the peer index
+   * - ERTH
+     - op ``EpPortStatus``, port mask the local mask, sequence the local
+       sequence, timestamp ``now_i``
+
+A reply (``OpEpReply`` with EETH op ``EpPortStatus``) clears the pending mark
+of the peer its request ID names when its sequence equals the local one.
+
+A received update (``OpEpReq`` with ERTH op ``EpPortStatus``) finds its sender
+by the source GID. The GID lookup is four-way set associative with
+``NumPeers / 2`` sets, and the set index is the XOR fold of the GID in which
+GID bit b goes to set index bit b modulo the set index width. A way matches
+when it is valid, its GID equals the source GID and its peer still points at
+that set and way. The mask is applied when the peer has no sequence yet or
+the update's sequence is newer in 16-bit serial arithmetic than the last one
+applied. An applied update that changes the mask posts ``EvtPortStatus``
+(info the mask, index the peer); an update from an unknown GID posts
+``EvtPeerMiss`` (info the arrival plane, index GID bits 15:0). Every update,
+known, stale or unknown, is answered with ``CtrlEpReply`` with ``swap`` set:
+the request's plane, EV and ID, destination MAC and GID the request's
+sources, and EETH with the request's operation, sequence, EV and timestamp,
+the local port mask and the service time (``now_i`` minus the arrival
+timestamp). A stale or lost update therefore never leaves a recovered plane
+masked, and the sender stops repeating. Port masks gate selection without
+changing any path state.
+
+Pipeline
+--------
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+   * - 0
+     - even
+     - choose the operation, read the QP's meta, path and statistics rows,
+       read the GID set
+   * - 1
+     - odd
+     - read the profile row with the QP's profile, look up the peer's mask,
+       compare the GID ways
+   * - 2
+     - even
+     - forward the rows written one slot earlier, usable masks, preference
+       classes, lowest SKIP score, read the peer's last sequence
+   * - 3
+     - odd
+     - rotating pick, row updates, RAM writes, list pushes, flag and peer
+       updates, EV read
+   * - 4
+     - even
+     - command, gate, control and event outputs, configuration answer
+
+State events issue first, because a QP's initialization must precede its
+first command. Commands and the other sources then take slots in turn when
+both wait, and the other sources share a round robin: configuration,
+received headers, tracker reports, congestion reports, probes, port status
+sends and walk steps. An operation issues only when its output queues have
+room for it and the two operations ahead of it. From its handshake on
+``cmd_i`` to ``fetch_cmd_valid_o`` a command took 6 to 8 cycles in
+``path_rotation`` without output backpressure (6 when it meets a free even
+cycle).
+
+Read-modify-write hazards
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation reads the QP rows two cycles before the operation one slot ahead
+writes them. Stage 2 therefore takes the meta, path and statistics rows from
+that operation's write when the QP matches, and otherwise from the RAM. An
+operation two slots ahead has written before the read. The profile row and
+the peer's mask are read in stage 1 from the unforwarded meta row, which is
+safe because only a configuration write changes a QP's profile or peer or a
+profile row, and every configuration write leaves the next slot empty. The
+empty slot also keeps the profile RAM's stage-1 read and stage-3 write apart.
+Configuration requests and received headers are held one at a time until
+their operation completes. Per-QP flags (live, listed for the gate, listed
+for probing) and peer records are flops written in stage 3 and read in stage
+3, so the next slot sees them.
+
+Memories
+--------
+
+.. list-table:: RAMs (depth x width, large build / small build)
+   :header-rows: 1
+
+   * - RAM
+     - large
+     - small
+     - use per operation
+   * - QP meta row (profile, peer, pointers, gate flag)
+     - 4,096 x 34
+     - 256 x 34
+     - read in stage 0, written in stage 3
+   * - path row (64 paths of state 2, loss 2, score 4 bits)
+     - 4,096 x 512
+     - 256 x 512
+     - read in stage 0, written in stage 3
+   * - per-QP selections per plane
+     - 4,096 x 128
+     - 256 x 64
+     - read in stage 0, written in stage 3
+   * - profile plane masks (one bit per entry and plane)
+     - 32 x 256
+     - 32 x 128
+     - read in stage 1, written by configuration
+   * - profile EVs
+     - 2,048 x 16
+     - 2,048 x 16
+     - read in stage 3 after the pick
+   * - GID sets (four ways of valid, peer, GID)
+     - 128 x 548
+     - 16 x 536
+     - read in stage 0 for a received update or a peer access
+   * - last sequence per peer
+     - 256 x 16
+     - 32 x 16
+     - read in stage 2, written in stage 3
+   * - closed gates list
+     - 4,096 x 12
+     - 256 x 8
+     - one push and one pop per walk step
+   * - probe queue (QP, due tick)
+     - 4,096 x 28
+     - 256 x 24
+     - one pop and one push per probe
+
+Every RAM sits behind ``lug_ram_sp`` (the lists behind ``lug_fifo_ram``),
+which maps arrays over 4,096 bits onto the SRAM macros. Reads and writes of
+the single-port RAMs fall in different cycles by construction, and the
+pipeline asserts it. A profile row and a GID set read as empty until their
+first write after reset, from a flag per row, because RAM contents are not
+reset. The per-QP flags (live, listed for the gate, listed for probing) are
+flops, so reset leaves the lists consistent.
+
+Configuration tables
+--------------------
+
+Every request is answered once, in order. A request waits for at most one
+command slot and one turn of the round robin of the other six sources, and
+then takes five stages, so it is answered well within 64 cycles while the
+gate queue drains; this bound follows from the design and was not measured
+under full command load. A request with an unknown table or an index beyond
+the table is answered with ``err`` and changes nothing.
+
+.. list-table:: ``TblQpc`` (index QP, 0 to ``NumQp`` - 1)
+   :header-rows: 1
+
+   * - field
+     - use
+   * - ``path_profile``
+     - the QP's profile
+   * - ``peer``
+     - the QP's peer; an index at or above ``NumPeers``, or a peer not in the
+       peer table, has no port mask (all planes)
+
+A read returns these two fields in the ``qpc_t`` layout and zeros elsewhere.
+
+.. list-table:: ``TblPathProfile`` entry rows (index profile x 64 + entry, 0 to 2,047)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - valid
+   * - 9:8
+     - plane; a valid entry with a plane beyond the build is refused with
+       ``err``
+   * - 31:16
+     - EV
+
+.. list-table:: ``TblPathProfile`` settings rows
+   :header-rows: 1
+
+   * - index
+     - bits
+     - field
+     - reset
+   * - 2,048 + profile
+     - 3:0
+     - score limit: a score above it makes the path SKIP (15 disables)
+     - 8
+   * - 2,048 + profile
+     - 11:8
+     - SKIP rotation count
+     - 4
+   * - 2,048 + profile
+     - 17:16
+     - loss limit: timeouts that make a path ASSUMED_BAD (0 disables)
+     - 2
+   * - 2,080
+     - 15:0
+     - probe interval in ticks of ``tick_cycles``
+     - 16
+   * - 2,080
+     - 31:16
+     - port status repeat interval in ticks
+     - 8
+
+Software writes all 64 entries of a profile before a QP uses it. An entry
+write changes the selection of commands that have already passed stage 1 at
+most for those commands.
+
+.. list-table:: ``TblPathState`` (index QP x 64 + path)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 3:0
+     - score
+   * - 5:4
+     - loss count
+   * - 7:6
+     - state (``path_state_e``)
+
+A write sets all three fields. Writing ASSUMED_BAD queues the QP for probing,
+and writing GOOD or SKIP reopens a closed gate when the path is usable.
+
+.. list-table:: ``TblPeerGid`` (index peer)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 0
+     - valid
+   * - 159:32
+     - source GID of the peer as it appears in its frames
+
+A write with valid set inserts the GID into the lookup, resets the peer's
+port mask to all planes, forgets its sequence and marks it pending for a port
+status update. When the GID's set has no free way (a way is free when it is
+invalid, stale, or this peer's own) the write is answered with ``err`` and the
+peer is unchanged. A write with valid clear removes the peer.
+
+.. list-table:: ``TblPeerMask`` (index peer, read only)
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 7:0
+     - the peer's port mask (all ones until an update is applied, zero for an
+       invalid peer)
+   * - 8
+     - a sequence has been applied
+   * - 9
+     - a local port status update is pending for the peer
+   * - 10
+     - the peer is valid
+   * - 31:16
+     - last applied sequence (0 when none)
+   * - 39:32
+     - local port mask
+   * - 63:48
+     - local sequence
+
+A write is answered with ``err``.
+
+Statistics
+~~~~~~~~~~
+
+``TblStats`` rows 0 to ``NumQp`` - 1 hold a QP's counters and row ``NumQp``
+the unit totals. A write loads the counters from the row, so software can
+clear them. Every counter is 32 bits and saturates; the per-QP selections
+wrap.
+
+.. list-table:: ``TblStats`` per-QP row
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0 to ``NumPlanes`` - 1
+     - commands sent on plane p
+   * - 4 to 7
+     - paths of the QP's profile in state GOOD, SKIP, DENIED, ASSUMED_BAD
+       (read only)
+
+.. list-table:: ``TblStats`` totals row
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0
+     - commands with a path
+   * - 1
+     - commands without a path
+   * - 2
+     - markers
+   * - 3, 4
+     - gate closes, gate opens
+   * - 5
+     - paths entering SKIP
+   * - 6
+     - SKIP paths returned by the all-SKIP rule
+   * - 7
+     - paths entering ASSUMED_BAD
+   * - 8, 9
+     - probes sent, probe replies that restored a path
+   * - 10
+     - port status updates sent
+   * - 11, 12, 13
+     - received updates applied, stale, from unknown senders
+   * - 14
+     - port status replies with the current sequence
+   * - 15
+     - controller events dropped because the event queue was full
+
+Controller events
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - code
+     - info
+     - index
+   * - ``EvtPlaneDown``, ``EvtPlaneUp``
+     - new local mask
+     - plane
+   * - ``EvtPathBad``, ``EvtPathGood``
+     - path
+     - QP
+   * - ``EvtPortStatus``
+     - the peer's new mask
+     - peer
+   * - ``EvtPeerMiss``
+     - arrival plane
+     - source GID bits 15:0
+
+Events wait in a six-entry queue; an event that finds it full is dropped and
+counted, so the pipeline never stalls on the controller.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - checks
+   * - ``lug_path``
+     - row reads only in even and writes only in odd cycles; no read and
+       write of the profile, sequence or GID RAM in one cycle; room in the
+       command hold queue, the closed list and the probe queue; a QP listed
+       once; commands only for live QPs; a command without a path leaves the
+       gate closed; outputs known; one answer per request
+   * - ``lug_path_exec``
+     - the pick is in the candidate mask; a picked path is GOOD after the
+       update
+   * - ``lug_path_cand``
+     - the all-SKIP rule acts only without a usable GOOD path; candidates are
+       usable
+   * - ``lug_path_issue``
+     - one source per slot, issue in even cycles only, a held request ends
+       only after it issued
+   * - ``lug_path_out``
+     - room on every push, handshake stability on every output, no event
+       with code 0
+   * - ``lug_path_peer``
+     - a port status take only when offered, one peer record update per
+       cycle
+
+Verification
+------------
+
+The testbench ``dv/unit/path`` runs the unit against a transaction-level
+model of this chapter (``lug_path_model.sv``) and compares every command on
+all three outputs field by field, every gate event in order per QP, every
+probe, port status update and reply, and every controller event. It ends
+each test by reading every QP's statistics row, the path states of the first
+four QPs and the totals, and comparing them with the model. To keep the
+comparison exact it lets a QP's commands run back to back but never lets a
+path report, probe reply or path state write for a QP overlap that QP's
+commands, and it changes planes, peer masks and egress marks only with no
+command in flight. A probe or port status frame built just before such a
+change is accepted with either the old or the new choice.
+
+.. list-table:: Tests (``dv/unit/path/tests.txt``)
+   :header-rows: 1
+
+   * - test
+     - content
+   * - ``path_random``, ``path_random_small``, ``path_many_qps``
+     - random commands, retransmits and markers over 12 or 40 QPs with ECN,
+       trim, timeout and acknowledgment reports, probe replies, DENIED
+       writes, plane changes, peer updates and egress marks; both builds
+   * - ``path_backpressure``
+     - the same with 60% backpressure on every output
+   * - ``path_reset``
+     - reset with traffic in flight, a request in the first cycle after it,
+       then full reconfiguration and traffic
+   * - ``path_rotation``
+     - fairness (each of 16 paths 4 times in 64 commands, each of 5 paths 10
+       times in 50), egress preference, score leak and SKIP expiry over a
+       64-path rotation
+   * - ``path_retransmit``
+     - retransmits avoid the original path, and take it when it is the only
+       usable one
+   * - ``path_all_skip``
+     - SKIP entry, expiry, and the all-SKIP rule with equal and with
+       different scores
+   * - ``path_probe``
+     - ASSUMED_BAD after two timeouts, probe rotation and rate, recovery by
+       replies, a gate closed by all-bad paths and reopened by a reply
+   * - ``path_denied``
+     - DENIED paths never picked and untouched by reports, then cleared
+   * - ``path_plane_denied``, ``path_plane_denied_large``
+     - every path of one plane denied in mid-message with other planes left,
+       and with none left: commands without a path, gate closed and reopened
+   * - ``path_single_plane``
+     - a single-plane profile whose plane fails and recovers
+   * - ``path_port_status``, ``path_port_status_large``
+     - local plane failure and recovery with repeats until replies, a lost
+       first update, replies with an old sequence, received updates with a
+       lost and a reordered one, a peer with no plane left, an unknown
+       sender, a full GID set, peer removal and reinsertion
+
+All 15 tests pass in the simulator, and so do 135 further runs of every
+test on seeds 20 to 34 (small build, some random runs with backpressure or a
+reset). An earlier run of that sweep found one testbench fault, a model that
+kept a stale egress mark across a reset, which is fixed. The testbench also builds and runs in Verilator (small build
+checked). As a check on the checks, faults were put into copies of the RTL
+outside the repository: a missed rotation end at path 63, a SKIP threshold
+off by one, a loss limit off by one, a lost avoid rule, a SKIP recovery that
+ignores scores, a port status reply accepted with any sequence, and
+forwarding of the path or meta row removed. Each made at least one test
+fail.
+
+Known limits
+------------
+
+- A command takes 6 to 8 cycles through the unit, against the 3 cycles the
+  NACK-to-retransmit budget gives the path manager.
+- A configuration request waits while the gate queue is full, so it depends
+  on the scheduler taking gate events.
+- The path row is 512 bits per QP (2 Mbit in the large build). A 6-bit path
+  record would fit 384 bits.
+- Loss counts never decay, because the tracker sends no ``PathEvtAcked``
+  reports. A path with rare timeouts eventually becomes ASSUMED_BAD and is
+  recovered by its probe.
+- A QP probes one of its bad paths per probe interval, so a QP with many bad
+  paths takes that many intervals to probe them all. The probe request ID
+  carries no generation, so a late reply restores a path that was made bad
+  again in the meantime.
+- A command already past stage 1 when a profile entry is written uses the old
+  entry.
+- Received headers are processed one at a time, about one every six
+  cycles, which is ample for probe replies and port status traffic but not a
+  general header path.
+- Timing of stages 2 and 3 (64-bit preference classes, lowest SKIP score,
+  rotating pick and row update) has not been checked by synthesis.

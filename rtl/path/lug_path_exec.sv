@@ -1,0 +1,433 @@
+`include "lug_assert.svh"
+
+module lug_path_exec
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_path_pkg::*;
+(
+    input logic     valid_i,
+    input path_op_t op_i,
+    input logic     live_i,
+    input logic     gate_listed_i,
+    input logic     probe_listed_i,
+
+    input path_row_t                           row_i,
+    input path_meta_t                          meta_i,
+    input plane_counts_t                       stats_i,
+    input plane_counts_t                       stats_inc_i,
+    input plane_masks_t                        masks_i,
+    input logic          [PathsPerProfile-1:0] valid_mask_i,
+    input logic          [PathsPerProfile-1:0] usable_i,
+    input logic          [PathsPerProfile-1:0] selectable_i,
+    input logic          [PathsPerProfile-1:0] pick_mask_i,
+    input logic                                recover_i,
+    input prof_set_t                           set_i,
+
+    // port status update received, and its sender's record
+    input logic [NumPlanes-1:0] rx_mask_i,
+    input logic [         15:0] rx_seq_i,
+    input logic [         15:0] local_seq_i,
+    input logic                 hit_i,
+    input logic [    PeerW-1:0] hit_peer_i,
+    input logic [NumPlanes-1:0] hit_mask_i,
+    input logic                 hit_seq_valid_i,
+    input logic [         15:0] hit_seq_i,
+    input logic [         15:0] miss_tag_i,
+
+    // configuration writes to per-QP rows
+    input logic                 cfg_write_i,
+    input logic [CfgTableW-1:0] cfg_table_i,
+    input logic [  CfgRowW-1:0] cfg_wdata_i,
+
+    output logic          row_we_o,
+    output path_row_t     row_o,
+    output logic          meta_we_o,
+    output path_meta_t    meta_o,
+    output logic          stats_we_o,
+    output plane_counts_t stats_o,
+
+    output logic [    PathW-1:0] pick_o,
+    output logic [PlaneIdxW-1:0] plane_o,
+    output logic                 no_path_o,
+    output logic                 ev_read_o,
+
+    output logic gate_push_o,
+    output logic gate_open_o,
+    output logic closed_push_o,
+    output logic gate_listed_clr_o,
+    output logic probe_push_o,
+    output logic probe_listed_clr_o,
+    output logic live_set_o,
+    output logic live_clr_o,
+
+    output logic evt_push_o,
+    output evt_t evt_o,
+    output logic ctrl_push_o,
+
+    output logic apply_o,
+    output logic reply_o,
+    output logic seq_we_o,
+    output logic walk_o,
+
+    output logic [NumTotals-1:0] count_o
+);
+
+  localparam int unsigned PlaneSelW = (NumPlanes > 1) ? $clog2(NumPlanes) : 1;
+
+  // rotating pick from the QP's pointer
+  logic [PathW-1:0] ptr;
+  logic [PathsPerProfile-1:0] upper_mask;
+  logic upper_found;
+  logic [PathW-1:0] upper_idx;
+  logic any_found;
+  logic [PathW-1:0] any_idx;
+  logic [PathW-1:0] pick;
+  logic wrap;
+
+  assign ptr = (op_i.kind == PopProbe) ? meta_i.probe_ptr : meta_i.ptr;
+  assign upper_mask = pick_mask_i & ~((PathsPerProfile'(1) << ptr) - 1'b1);
+
+  lug_lowest_set #(
+      .Width(PathsPerProfile)
+  ) u_upper (
+      .in_i   (upper_mask),
+      .found_o(upper_found),
+      .idx_o  (upper_idx)
+  );
+
+  lug_lowest_set #(
+      .Width(PathsPerProfile)
+  ) u_any (
+      .in_i   (pick_mask_i),
+      .found_o(any_found),
+      .idx_o  (any_idx)
+  );
+
+  assign pick   = upper_found ? upper_idx : any_idx;
+  assign wrap   = !upper_found || pick == PathW'(PathsPerProfile - 1);
+  assign pick_o = pick;
+
+  always_comb begin
+    plane_o = '0;
+    for (int unsigned k = 0; k < NumPlanes; k++) begin
+      if (masks_i[k][pick]) begin
+        plane_o = PlaneIdxW'(k);
+      end
+    end
+  end
+
+  // one rotation ends: scores leak by one and expired skips return to good
+  path_row_t decayed;
+
+  always_comb begin
+    for (int unsigned p = 0; p < PathsPerProfile; p++) begin
+      decayed[p] = row_i[p];
+      if (row_i[p].state == PathGood && row_i[p].score != '0) begin
+        decayed[p].score = row_i[p].score - 1'b1;
+      end else if (row_i[p].state == PathSkip) begin
+        if (row_i[p].score <= ScoreW'(1)) begin
+          decayed[p].state = PathGood;
+          decayed[p].score = '0;
+        end else begin
+          decayed[p].score = row_i[p].score - 1'b1;
+        end
+      end
+    end
+  end
+
+  // per-path updates
+  path_entry_t entry;
+  path_entry_t scored;
+  path_entry_t lost;
+  path_entry_t written;
+  // path profile and peer only
+  /* verilator lint_off UNUSEDSIGNAL */
+  qpc_t qpc_written;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [ScoreW:0] score_sum;
+  logic [ScoreW-1:0] score_new;
+  logic [LossW:0] loss_sum;
+  logic [LossW-1:0] loss_new;
+  logic score_skip;
+  logic loss_bad;
+  logic [PathsPerProfile-1:0] bad_valid;
+  logic [PathsPerProfile-1:0] path_bit;
+  logic [PathsPerProfile-1:0] selectable_after;
+  logic peer_newer;
+
+  assign entry = row_i[op_i.path];
+  assign path_bit = PathsPerProfile'(1) << op_i.path;
+  assign score_sum = {1'b0, entry.score} + (ScoreW + 1)'(op_i.weight[7:6]) + 1'b1;
+  assign score_new = score_sum[ScoreW] ? ScoreMax : score_sum[ScoreW-1:0];
+  assign score_skip = score_new > set_i.score_limit;
+  assign loss_sum = {1'b0, entry.loss} + 1'b1;
+  assign loss_new = loss_sum[LossW] ? '1 : loss_sum[LossW-1:0];
+  assign loss_bad = set_i.loss_limit != '0 && loss_new >= set_i.loss_limit;
+  assign written = path_entry_t'(cfg_wdata_i[$bits(path_entry_t)-1:0]);
+  assign qpc_written = qpc_t'(cfg_wdata_i[$bits(qpc_t)-1:0]);
+  assign peer_newer = !hit_seq_valid_i || seq_newer(rx_seq_i, hit_seq_i);
+
+  always_comb begin
+    scored = entry;
+    if (entry.state == PathGood) begin
+      if (score_skip) begin
+        scored.state = PathSkip;
+        scored.score = (set_i.skip_rotations == '0) ? ScoreW'(1) : set_i.skip_rotations;
+      end else begin
+        scored.score = score_new;
+      end
+    end
+  end
+
+  always_comb begin
+    lost = entry;
+    if (entry.state == PathGood || entry.state == PathSkip) begin
+      if (loss_bad) begin
+        lost = '{state: PathAssumedBad, loss: '0, score: '0};
+      end else begin
+        lost.loss = loss_new;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < PathsPerProfile; p++) begin
+      bad_valid[p] = row_i[p].state == PathAssumedBad && valid_mask_i[p];
+    end
+  end
+
+  // decisions
+  always_comb begin
+    row_we_o = 1'b0;
+    row_o = row_i;
+    meta_we_o = 1'b0;
+    meta_o = meta_i;
+    stats_we_o = 1'b0;
+    stats_o = stats_i;
+    no_path_o = 1'b0;
+    ev_read_o = 1'b0;
+    gate_push_o = 1'b0;
+    gate_open_o = 1'b0;
+    closed_push_o = 1'b0;
+    gate_listed_clr_o = 1'b0;
+    probe_push_o = 1'b0;
+    probe_listed_clr_o = 1'b0;
+    live_set_o = 1'b0;
+    live_clr_o = 1'b0;
+    evt_push_o = 1'b0;
+    evt_o = '{code: EvtPathBad, info: 12'(op_i.path), index: 16'(op_i.qp)};
+    ctrl_push_o = 1'b0;
+    apply_o = 1'b0;
+    reply_o = 1'b0;
+    seq_we_o = 1'b0;
+    walk_o = 1'b0;
+    count_o = '0;
+    selectable_after = selectable_i;
+
+    if (valid_i) begin
+      case (op_i.kind)
+        PopCmd: begin
+          if (op_i.cmd_kind == CmdErr || op_i.cmd_kind == CmdRelease) begin
+            count_o[TotMarker] = 1'b1;
+          end else if (!live_i) begin
+            no_path_o = 1'b1;
+            count_o[TotNoPath] = 1'b1;
+          end else if (any_found) begin
+            row_we_o = 1'b1;
+            meta_we_o = 1'b1;
+            stats_we_o = 1'b1;
+            ev_read_o = 1'b1;
+            count_o[TotCmd] = 1'b1;
+            if (wrap) begin
+              row_o = decayed;
+            end
+            if (recover_i) begin
+              row_o[pick].state = PathGood;
+              row_o[pick].score = '0;
+              count_o[TotSkipRecover] = 1'b1;
+            end
+            meta_o.ptr = pick + 1'b1;
+            stats_o[plane_o[PlaneSelW-1:0]] = stats_inc_i[plane_o[PlaneSelW-1:0]];
+            // a path again after the gate closed: commands in flight reopen it
+            if (meta_i.closed) begin
+              meta_o.closed = 1'b0;
+              gate_push_o = 1'b1;
+              gate_open_o = 1'b1;
+              count_o[TotGateOpen] = 1'b1;
+            end
+          end else begin
+            no_path_o = 1'b1;
+            count_o[TotNoPath] = 1'b1;
+            if (!meta_i.closed) begin
+              meta_we_o = 1'b1;
+              meta_o.closed = 1'b1;
+              gate_push_o = 1'b1;
+              count_o[TotGateClose] = 1'b1;
+              closed_push_o = !gate_listed_i;
+            end
+          end
+        end
+
+        PopEvt: begin
+          if (live_i) begin
+            row_we_o = 1'b1;
+            case (op_i.evt_kind)
+              PathEvtEcn, PathEvtTrim: begin
+                row_o[op_i.path] = scored;
+                count_o[TotSkip] = entry.state == PathGood && score_skip;
+              end
+              PathEvtTimeout: begin
+                row_o[op_i.path] = lost;
+                if (lost.state == PathAssumedBad && entry.state != PathAssumedBad) begin
+                  count_o[TotAssumedBad] = 1'b1;
+                  evt_push_o = 1'b1;
+                  probe_push_o = !probe_listed_i;
+                end
+              end
+              default: begin
+                row_o[op_i.path].loss = '0;
+              end
+            endcase
+          end
+        end
+
+        PopProbe: begin
+          if (!live_i || bad_valid == '0) begin
+            probe_listed_clr_o = 1'b1;
+          end else begin
+            probe_push_o = 1'b1;
+            if (any_found) begin
+              meta_we_o = 1'b1;
+              meta_o.probe_ptr = pick + 1'b1;
+              ev_read_o = 1'b1;
+              ctrl_push_o = 1'b1;
+              count_o[TotProbeSent] = 1'b1;
+            end
+          end
+        end
+
+        PopProbeReply: begin
+          if (live_i && entry.state == PathAssumedBad) begin
+            row_we_o = 1'b1;
+            row_o[op_i.path] = PathReset;
+            evt_push_o = 1'b1;
+            evt_o.code = EvtPathGood;
+            count_o[TotProbeReply] = 1'b1;
+            selectable_after = selectable_i | (path_bit & usable_i);
+            if (meta_i.closed && selectable_after != '0) begin
+              meta_we_o = 1'b1;
+              meta_o.closed = 1'b0;
+              gate_push_o = 1'b1;
+              gate_open_o = 1'b1;
+              count_o[TotGateOpen] = 1'b1;
+            end
+          end
+        end
+
+        PopWalk: begin
+          if (!live_i || !meta_i.closed) begin
+            gate_listed_clr_o = 1'b1;
+          end else if (selectable_i != '0) begin
+            meta_we_o = 1'b1;
+            meta_o.closed = 1'b0;
+            gate_push_o = 1'b1;
+            gate_open_o = 1'b1;
+            gate_listed_clr_o = 1'b1;
+            count_o[TotGateOpen] = 1'b1;
+          end else begin
+            closed_push_o = 1'b1;
+          end
+        end
+
+        PopQp: begin
+          case (op_i.qp_state)
+            QpReady: begin
+              live_set_o = 1'b1;
+              row_we_o = 1'b1;
+              row_o = {PathsPerProfile{PathReset}};
+              meta_we_o = 1'b1;
+              meta_o.ptr = '0;
+              meta_o.probe_ptr = '0;
+              meta_o.closed = 1'b0;
+              stats_we_o = 1'b1;
+              stats_o = '0;
+            end
+            QpReset: begin
+              live_clr_o = 1'b1;
+            end
+            default: begin
+            end
+          endcase
+        end
+
+        PopPsRx: begin
+          ctrl_push_o = 1'b1;
+          evt_push_o  = 1'b1;
+          if (!hit_i) begin
+            evt_o = '{code: EvtPeerMiss, info: 12'(op_i.plane), index: miss_tag_i};
+            count_o[TotPsUnknown] = 1'b1;
+          end else if (peer_newer) begin
+            apply_o = 1'b1;
+            seq_we_o = 1'b1;
+            walk_o = (rx_mask_i & ~hit_mask_i) != '0;
+            evt_push_o = rx_mask_i != hit_mask_i;
+            evt_o = '{code: EvtPortStatus, info: 12'(rx_mask_i), index: 16'(hit_peer_i)};
+            count_o[TotPsApplied] = 1'b1;
+          end else begin
+            evt_push_o = 1'b0;
+            count_o[TotPsStale] = 1'b1;
+          end
+        end
+
+        PopPsReply: begin
+          reply_o = 1'b1;
+          count_o[TotPsAcked] = rx_seq_i == local_seq_i;
+        end
+
+        PopPsSend: begin
+          ctrl_push_o = op_i.send;
+          count_o[TotPsSent] = op_i.send;
+        end
+
+        PopCfg: begin
+          if (cfg_write_i && op_i.rows) begin
+            if (cfg_table_i == TblQpc) begin
+              meta_we_o = 1'b1;
+              meta_o.profile = qpc_written.path_profile;
+              meta_o.peer = qpc_written.peer;
+            end else if (cfg_table_i == TblPathState) begin
+              row_we_o = 1'b1;
+              row_o[op_i.path] = written;
+              if (live_i && written.state == PathAssumedBad && !probe_listed_i) begin
+                probe_push_o = 1'b1;
+              end
+              selectable_after = (selectable_i & ~path_bit) |
+                  ((written.state == PathGood || written.state == PathSkip) ? (path_bit & usable_i) :
+                   '0);
+              if (live_i && meta_i.closed && selectable_after != '0) begin
+                meta_we_o = 1'b1;
+                meta_o.closed = 1'b0;
+                gate_push_o = 1'b1;
+                gate_open_o = 1'b1;
+                count_o[TotGateOpen] = 1'b1;
+              end
+            end else begin
+              stats_we_o = 1'b1;
+              stats_o = plane_counts_t'(cfg_wdata_i[$bits(plane_counts_t)-1:0]);
+            end
+          end
+        end
+
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  `LUG_ASSERT_COMB(pick_selectable, $isunknown({valid_i, op_i, row_i, pick_mask_i})
+                   || !valid_i || op_i.kind != PopCmd || !any_found || pick_mask_i[pick])
+  `LUG_ASSERT_COMB(
+      only_good_selected, $isunknown({valid_i, op_i, row_i, pick_mask_i, recover_i})
+      || !valid_i || op_i.kind != PopCmd || !any_found || !live_i || op_i.cmd_kind == CmdErr || op_i.cmd_kind == CmdRelease || row_o[pick].state == PathGood)
+
+endmodule
