@@ -1,0 +1,327 @@
+Feedback and endpoint engine
+============================
+
+The feedback engine (``lug_feedback``) turns the delivery layer's arrival
+reports into SACK and NACK requests for the scheduler's control queue,
+answers reliability probes with a SACK and endpoint path probes with a
+stateless reply, and chooses the plane and entropy value each of its frames
+returns on, independently of the forward path.
+
+Every operation (an arrival, a received header, a coalescing timeout, a QP
+state event or a configuration access) runs through one in-order pipeline
+that reads the QP's row in the even cycle it issues and writes it in the odd
+cycle three cycles later, one operation every two cycles. A SACK's
+SETH comes from the delivery layer's snapshot of the QP, requested when the
+SACK is decided and matched in order when it returns.
+
+.. list-table:: Module files
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``lug_feedback``
+     - input registers, slot arbitration, the QP row RAM, per-QP flags, the
+       timeout queue, NACK and reply frames, configuration answers, totals
+   * - ``lug_feedback_update``
+     - stage 2: counters, triggers and the timeout flags
+   * - ``lug_feedback_out``
+     - SACK jobs, snapshot requests and answers, SACK frames, the return
+       plane and entropy value, the control request queue
+   * - ``lug_feedback_pkg``
+     - unit-internal types, totals rows
+
+Coalescing
+----------
+
+Each QP has a row with the counts since its last SACK (data packets, ECN-marked
+packets, payload bytes), the cumulative received bytes, the next SACK sequence
+number, the entropy value, transmit timestamp and arrival timestamp of the
+newest data packet, and its SACK and NACK counters. Three flops per QP hold
+whether a change is waiting to be reported (dirty), whether the QP has an
+entry in the timeout queue (armed) and whether a change arrived after that
+entry was queued (rearm).
+
+.. list-table:: Arrival kinds
+   :header-rows: 1
+
+   * - kind
+     - effect
+   * - ``ArrNew``
+     - counts the packet, its ECN mark and its length, adds the length to
+       the received bytes, records the packet as the newest; a change; a
+       SACK at once when ``hole`` is set, when the packet count reaches
+       ``sack_pkt_thresh`` or when the byte count reaches
+       ``sack_byte_thresh_kb`` times 1,024
+   * - ``ArrDup``
+     - counts the packet and its ECN mark (not its bytes), records it as the
+       newest; a SACK at once
+   * - ``ArrMprChg``
+     - a SACK at once
+   * - ``ArrPlaced``
+     - a change
+   * - ``ArrNack``
+     - a NACK request at once; no change
+   * - reliability probe (``hdr_i``, ``OpRprobe`` with ``qp_valid``)
+     - a SACK at once
+
+A threshold of 0 disables its rule. A SACK clears the three counts, the
+dirty and rearm flags, and takes the sequence number, which then increments
+(the first SACK after ``QpReady`` carries 0). The first change after a SACK
+sets dirty and, when the QP has no queue entry, queues one due
+``sack_timeout`` cycles later. A change while an entry is already queued sets
+rearm instead.
+
+Because the timeout is one constant, the queue holds the entries in due
+order, and only its head is examined. When the head is due its operation
+clears armed. If the QP is dirty and rearm is set, the entry is queued again
+for one full timeout from now; if the QP is dirty without rearm, a SACK
+goes out. A timeout SACK is therefore never sent earlier than
+``sack_timeout`` cycles after the first unreported change, and at most twice
+that when the change raced an older entry. With ``sack_timeout`` 0 every
+first change is reported at once. The queue never holds a QP twice, because
+only a QP without an entry queues one.
+
+An ``ArrPlaced`` for a QP that is already dirty changes nothing, so the
+engine consumes it at the input in any cycle without a slot. A SACK decided
+for that QP in the pipeline at that moment still reports the move, because
+its snapshot is requested afterwards; this relies on the delivery layer
+answering a snapshot with state at least as new as every arrival it reported
+before the request. The fast path keeps the engine at one data packet every
+two cycles when every packet also moves the placed-through PSN.
+
+SACK frames
+-----------
+
+A SACK decision pushes a job with the QP's counts, received bytes, newest
+packet fields and sequence number, and a snapshot request for the QP. Both
+queues hold eight entries, so at most eight snapshots are outstanding and
+the snapshot queue, which has no ready, always has room. The frame is built
+when the oldest job and the oldest snapshot are both present.
+
+.. list-table:: SACK request (``ctrl_o``)
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``kind``, ``qp``, ``psn``
+     - ``CtrlSack``, the QP, the snapshot's cumulative ack
+   * - ``to_peer``, ``swap``
+     - 0, 0 (addressing from the QP's header context in the framer)
+   * - SETH
+     - cumulative ack, MPR blocks, placed-through PSN, bitmap base, bitmap
+       and WriteIMM limit from the snapshot, reserved bytes zero, the job's
+       sequence number
+   * - CC_STATE
+     - ECN and packet counts and received bytes of the job, the newest data
+       packet's entropy value and transmit timestamp, backpressure level 0,
+       service time ``now_i`` minus the newest data packet's arrival
+       timestamp at the time the frame is built (0 when the QP has received
+       no data packet since ``QpReady``)
+
+The backpressure level is 0 because the engine's ports show nothing of the
+receive buffers or the placement queue; a level from the delivery layer
+would need a new port.
+
+NACK and endpoint replies
+-------------------------
+
+An ``ArrNack`` becomes a ``CtrlNack`` request for its QP with ``psn`` the
+arrival's PSN and NETH holding the PSN, the reason, the attempt count and the
+arrival's entropy value, reserved bytes zero.
+
+An endpoint request (``OpEpReq``) with ERTH op ``EpPathProbe`` is answered
+with ``CtrlEpReply`` with ``swap`` set: plane, entropy value and ``psn`` of
+the request, destination MAC and GID the request's sources, destination QPN
+0x000002, and EETH with the request's operation, sequence, entropy value and
+timestamp, status 0, the local port mask (``plane_up_i`` and the plane
+enables) and the service time (``now_i`` minus the arrival timestamp). Other
+headers (port status requests among them, which belong to the path manager)
+are dropped and counted.
+
+Return plane and entropy value
+------------------------------
+
+SACKs and NACKs rotate over the candidate planes: the planes that are up and
+whose egress is not above the high mark, else the planes that are up, else
+all planes. A frame takes the lowest candidate at or after a pointer, or the
+lowest candidate, and the pointer moves past it. The frame's entropy value
+(UDP source port and flow label) is a 16-bit count of the engine's SACK and
+NACK frames, so successive acknowledgments spread over the fabric's ECMP
+paths whatever the forward path was. The reflected entropy value travels in
+CC_STATE and NETH. Endpoint replies return on the plane the request arrived
+on.
+
+Pipeline
+--------
+
+.. list-table:: Stages
+   :header-rows: 1
+
+   * - stage
+     - cycle
+     - work
+   * - 0
+     - even
+     - choose the operation, read the QP's row
+   * - 1
+     - odd
+     - register the row
+   * - 2
+     - even
+     - forward the row written one slot earlier, counters, thresholds,
+       triggers, flag updates
+   * - 3
+     - odd
+     - write the row, push a NACK or reply, a SACK job and snapshot
+       request, a timeout entry; answer a configuration request
+
+State events issue first; configuration, received headers, arrivals and due
+timeouts share a round robin. An operation that may push a frame issues only
+when the control queue has room for it, the operation ahead of it and two
+SACK frames; one that may decide a SACK issues only when the job queue has
+room for it and the operation ahead. SACK frames enter the control queue in
+cycles the pipeline does not push.
+
+Read-modify-write hazards
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An operation reads the row two cycles before the operation one slot ahead
+writes it, so stage 2 takes that write's data when the QP matches. The
+dirty, armed and rearm flops are written at the end of stage 2 and read in
+stage 2, so the next slot sees them. Configuration requests and received
+headers are held one at a time until their operation completes.
+
+Memories
+--------
+
+.. list-table:: RAMs (depth x width, large build / small build)
+   :header-rows: 1
+
+   * - RAM
+     - large
+     - small
+     - use per operation
+   * - QP row
+     - 4,096 x 257
+     - 256 x 257
+     - read in stage 0, written in stage 3
+   * - timeout queue (QP, due cycle)
+     - 4,096 x 44
+     - 256 x 40
+     - one push per arming, one pop per due entry
+
+The row sits behind ``lug_ram_sp`` and the queue behind ``lug_fifo_ram``. The
+per-QP flags are flops, so reset leaves the timeout queue consistent; the
+row of a QP is written in full by ``QpReady``.
+
+Configuration tables
+--------------------
+
+The engine keeps no field of the QP context. A ``TblQpc`` write is accepted
+and a read returns zeros. ``TblStats`` rows 0 to ``NumQp`` - 1 hold a QP's
+counters and row ``NumQp`` the unit totals; a write loads them. Every other
+table or index is answered with ``err``.
+
+.. list-table:: ``TblStats`` per-QP row
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0
+     - SACKs decided
+   * - 1
+     - NACKs sent
+
+.. list-table:: ``TblStats`` totals row (32-bit, saturating)
+   :header-rows: 1
+
+   * - word
+     - content
+   * - 0 to 4
+     - arrivals ``ArrNew``, ``ArrDup``, ``ArrNack``, ``ArrPlaced`` (fast path
+       included), ``ArrMprChg``
+   * - 5, 6, 7
+     - SACKs, NACKs, endpoint replies
+   * - 8 to 14
+     - SACK triggers: packet count, byte count, timeout, duplicate, probe,
+       new hole, MPR change
+   * - 15
+     - received headers dropped
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - checks
+   * - ``lug_feedback``
+     - issue in even and row writes in odd cycles only; room in the timeout
+       queue; a held request ends only after it issued; outputs known;
+       handshake stability on ``ctrl_o``
+   * - ``lug_feedback_update``
+     - never a SACK and a NACK from one operation; a QP is queued only when
+       it has no entry
+   * - ``lug_feedback_out``
+     - room for every job, snapshot and control push; each snapshot belongs
+       to the oldest job's QP; no snapshot without a job; handshake stability
+       on the snapshot request and control outputs
+
+Verification
+------------
+
+The testbench ``dv/unit/feedback`` drives arrivals, reliability probes and
+endpoint requests over eight QPs with random backpressure on the snapshot
+request and control outputs, answers snapshot requests in order after a
+random delay with random snapshots, and checks every frame against a model
+of the rules above. For each SACK it finds the run of unreported arrivals
+whose counts, bytes and newest packet the frame carries, checks that no
+trigger lies inside the run, that a frame ending at a trigger followed it
+promptly, that any other frame came no earlier than the timeout after the
+run's first change, and that SETH carries that request's snapshot and the
+next sequence number. NACKs and endpoint replies are compared field by
+field (service times within a range), and the return plane and entropy
+value of every SACK and NACK are predicted exactly. A reliability probe is
+never sent while its QP has arrivals in flight, so its place among them is
+known. At the end every change must have been reported, and the per-QP and
+total counters must match.
+
+.. list-table:: Tests (``dv/unit/feedback/tests.txt``)
+   :header-rows: 1
+
+   * - test
+     - content
+   * - ``feedback_directed``, ``feedback_directed_large``
+     - packet and byte thresholds, a lone move reported by the timeout,
+       duplicate, hole and MPR triggers, a probe, NACK formats, endpoint
+       replies, and a change racing an armed timeout, with a 1,500-cycle
+       timeout so that a late trigger cannot pass for a timeout
+   * - ``feedback_random``, ``feedback_random_small``
+     - random traffic in both builds, with plane and egress changes between
+       phases
+   * - ``feedback_backpressure``
+     - 60% backpressure
+   * - ``feedback_reset``
+     - reset with traffic in flight, then traffic again
+   * - ``feedback_no_timeout``
+     - all thresholds and the timeout at 0
+
+All 7 tests pass in the simulator, and the testbench builds and runs in
+Verilator (small build checked). Faults put into copies of the RTL outside
+the repository (packet threshold off by one, a return plane that ignores
+the egress mark, a wrong sequence number, no re-arming, a duplicate treated
+as a move, probes ignored, ECN marks not counted, row forwarding removed)
+each made at least one test fail.
+
+Known limits
+------------
+
+- The backpressure level is always 0.
+- A timeout SACK can come up to twice the timeout after the first change
+  when that change raced an older queue entry.
+- Received headers are processed one at a time.
+- A change of ``sack_timeout`` while entries are queued leaves them out of
+  due order until they drain.
+- The random test sends few reliability probes (it waits for a QP to be idle
+  first); the directed test covers them.

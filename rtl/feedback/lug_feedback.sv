@@ -1,0 +1,598 @@
+`include "lug_assert.svh"
+
+module lug_feedback
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_feedback_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic     [TsW-1:0] now_i,
+    // coalescing settings and plane enables only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input glb_cfg_t           glb_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    input  logic     cfg_req_valid_i,
+    output logic     cfg_req_ready_o,
+    input  cfg_req_t cfg_req_i,
+    output logic     cfg_rsp_valid_o,
+    output cfg_rsp_t cfg_rsp_o,
+
+    input  logic          qp_evt_valid_i,
+    output logic          qp_evt_ready_o,
+    input  qp_state_evt_t qp_evt_i,
+
+    input logic [NumPlanes-1:0] plane_up_i,
+    input logic [NumPlanes-1:0] egress_high_i,
+
+    input  logic    hdr_valid_i,
+    output logic    hdr_ready_o,
+    input  rx_hdr_t hdr_i,
+
+    input  logic     arrival_valid_i,
+    output logic     arrival_ready_o,
+    input  arrival_t arrival_i,
+
+    output logic                snap_req_valid_o,
+    input  logic                snap_req_ready_i,
+    output logic      [QpW-1:0] snap_req_qp_o,
+    input  logic                snap_valid_i,
+    input  snapshot_t           snap_i,
+
+    output logic      ctrl_valid_o,
+    input  logic      ctrl_ready_i,
+    output ctrl_req_t ctrl_o
+);
+
+  localparam int unsigned JobDepth = 8;
+  localparam int unsigned CtrlDepth = 8;
+  localparam int unsigned NumSrc = 4;
+  localparam int unsigned SrcCfg = 0;
+  localparam int unsigned SrcHdr = 1;
+  localparam int unsigned SrcArr = 2;
+  localparam int unsigned SrcTimeout = 3;
+
+  // input registers
+  logic cfg_valid;
+  logic cfg_take;
+  cfg_req_t cfg_in;
+  logic qp_valid;
+  logic qp_take;
+  qp_state_evt_t qp_evt;
+  logic hdr_valid;
+  logic hdr_take;
+  rx_hdr_t hdr_in;
+  logic arr_valid;
+  logic arr_take;
+  arrival_t arr;
+
+  lug_skid #(
+      .Width($bits(cfg_req_t))
+  ) u_cfg_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (cfg_req_valid_i),
+      .in_ready_o (cfg_req_ready_o),
+      .in_data_i  (cfg_req_i),
+      .out_valid_o(cfg_valid),
+      .out_ready_i(cfg_take),
+      .out_data_o (cfg_in)
+  );
+
+  lug_skid #(
+      .Width($bits(qp_state_evt_t))
+  ) u_qp_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (qp_evt_valid_i),
+      .in_ready_o (qp_evt_ready_o),
+      .in_data_i  (qp_evt_i),
+      .out_valid_o(qp_valid),
+      .out_ready_i(qp_take),
+      .out_data_o (qp_evt)
+  );
+
+  lug_skid #(
+      .Width($bits(rx_hdr_t))
+  ) u_hdr_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (hdr_valid_i),
+      .in_ready_o (hdr_ready_o),
+      .in_data_i  (hdr_i),
+      .out_valid_o(hdr_valid),
+      .out_ready_i(hdr_take),
+      .out_data_o (hdr_in)
+  );
+
+  lug_skid #(
+      .Width($bits(arrival_t))
+  ) u_arr_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (arrival_valid_i),
+      .in_ready_o (arrival_ready_o),
+      .in_data_i  (arrival_i),
+      .out_valid_o(arr_valid),
+      .out_ready_i(arr_take),
+      .out_data_o (arr)
+  );
+
+  // one configuration request and one received header at a time
+  logic cfg_full_q;
+  logic cfg_issued_q;
+  logic hdr_full_q;
+  logic hdr_issued_q;
+  // the unit field, and the header fields a reply does not reflect
+  /* verilator lint_off UNUSEDSIGNAL */
+  cfg_req_t cfg_q;
+  rx_hdr_t hdr_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cfg_done;
+  logic hdr_done;
+  // operation, sequence, entropy value and timestamp
+  /* verilator lint_off UNUSEDSIGNAL */
+  erth_t hdr_erth;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign cfg_take = cfg_valid && !cfg_full_q;
+  assign hdr_take = hdr_valid && !hdr_full_q;
+  assign hdr_erth = erth_t'(hdr_q.ext[ExtHdrW-1-:ErthBytes*8]);
+
+  // per-QP flags
+  logic [NumQp-1:0] dirty_q;
+  logic [NumQp-1:0] armed_q;
+  logic [NumQp-1:0] rearm_q;
+
+  // output queues
+  logic [$clog2(JobDepth+1)-1:0] job_count;
+  logic [$clog2(CtrlDepth+1)-1:0] ctrl_count;
+  logic job_room;
+  logic ctrl_room;
+
+  assign job_room  = 32'(job_count) + 2 <= JobDepth;
+  assign ctrl_room = 32'(ctrl_count) + 4 <= CtrlDepth;
+
+  // coalescing timeouts in arming order
+  logic timeout_push;
+  logic timeout_pop;
+  logic timeout_valid;
+  logic timeout_push_ready;
+  logic [QpW+TsW-1:0] timeout_head;
+  logic [QpW+TsW-1:0] timeout_push_data;
+  logic [TsW-1:0] timeout_wait;
+  logic timeout_due;
+
+  assign timeout_wait = now_i - timeout_head[TsW-1:0];
+  assign timeout_due  = timeout_valid && !timeout_wait[TsW-1];
+
+  lug_fifo_ram #(
+      .Depth(NumQp),
+      .Width(QpW + TsW)
+  ) u_timeout (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(timeout_push),
+      .push_ready_o(timeout_push_ready),
+      .push_data_i (timeout_push_data),
+      .pop_valid_o (timeout_valid),
+      .pop_ready_i (timeout_pop),
+      .pop_data_o  (timeout_head),
+      /* verilator lint_off PINCONNECTEMPTY */  /* one entry per QP at most */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // ---------------------------------------------------------------------
+  // stage 0: issue
+
+  logic even_q;
+  logic [NumSrc-1:0] src_req;
+  logic [NumSrc-1:0] src_gnt;
+  logic src_any;
+  logic issue_qp;
+  logic issue_src;
+  logic issue;
+  logic fast_placed;
+  fb_op_t op;
+  logic cfg_stats;
+  logic cfg_totals;
+  logic cfg_ok;
+
+  assign cfg_stats = cfg_q.table_id == TblStats && 32'(cfg_q.index) < NumQp;
+  assign cfg_totals = cfg_q.table_id == TblStats && 32'(cfg_q.index) == NumQp;
+  assign cfg_ok = cfg_stats || cfg_totals || (cfg_q.table_id == TblQpc && 32'(cfg_q.index) < NumQp);
+
+  assign src_req[SrcCfg] = cfg_full_q && !cfg_issued_q;
+  assign src_req[SrcHdr] = hdr_full_q && !hdr_issued_q && ctrl_room && job_room;
+  assign src_req[SrcArr] = arr_valid && ctrl_room && job_room;
+  assign src_req[SrcTimeout] = timeout_due && job_room;
+
+  lug_rr_arb #(
+      .N(NumSrc)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (src_req),
+      .advance_i  (issue_src),
+      .gnt_o      (src_gnt),
+      /* verilator lint_off PINCONNECTEMPTY */  /* the grant vector is used */
+      .gnt_idx_o  (),
+      /* verilator lint_on PINCONNECTEMPTY */
+      .gnt_valid_o(src_any)
+  );
+
+  assign issue_qp = even_q && qp_valid;
+  assign issue_src = even_q && !qp_valid && src_any;
+  assign issue = issue_qp || issue_src;
+  assign qp_take = issue_qp;
+  assign timeout_pop = issue_src && src_gnt[SrcTimeout];
+
+  // A placed-through move of a QP that already waits to report changes nothing,
+  // so it is consumed here without a slot. A SACK decided for the QP in the
+  // pipeline still covers it, because its snapshot is requested later.
+  assign fast_placed = arr_valid && arr.kind == ArrPlaced && dirty_q[arr.qp] &&
+      !(issue_src && src_gnt[SrcArr]);
+  assign arr_take = (issue_src && src_gnt[SrcArr]) || fast_placed;
+
+  always_comb begin
+    op = '0;
+    op.kind = FopDrop;
+    op.arr = arr;
+    if (issue_qp) begin
+      op.kind = FopQp;
+      op.qp = qp_evt.qp;
+      op.qp_state = qp_evt.state;
+      op.rows = qp_evt.state == QpReady;
+    end else if (src_gnt[SrcCfg]) begin
+      op.kind = FopCfg;
+      op.qp   = cfg_q.index[QpW-1:0];
+      op.rows = cfg_stats;
+    end else if (src_gnt[SrcHdr]) begin
+      if (hdr_q.opcode == OpRprobe && hdr_q.qp_valid) begin
+        op.kind = FopProbe;
+        op.qp   = hdr_q.qp;
+        op.rows = 1'b1;
+      end else if (hdr_q.opcode == OpEpReq && hdr_erth.op == EpPathProbe) begin
+        op.kind = FopEpReply;
+      end
+    end else if (src_gnt[SrcArr]) begin
+      op.kind = FopArr;
+      op.qp   = arr.qp;
+      op.rows = 1'b1;
+    end else begin
+      op.kind = FopTimeout;
+      op.qp   = timeout_head[QpW+TsW-1:TsW];
+      op.rows = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      even_q       <= 1'b1;
+      cfg_full_q   <= 1'b0;
+      cfg_issued_q <= 1'b0;
+      hdr_full_q   <= 1'b0;
+      hdr_issued_q <= 1'b0;
+    end else begin
+      even_q <= !even_q;
+      if (cfg_take) begin
+        cfg_full_q <= 1'b1;
+      end else if (cfg_done) begin
+        cfg_full_q   <= 1'b0;
+        cfg_issued_q <= 1'b0;
+      end else if (issue_src && src_gnt[SrcCfg]) begin
+        cfg_issued_q <= 1'b1;
+      end
+      if (hdr_take) begin
+        hdr_full_q <= 1'b1;
+      end else if (hdr_done) begin
+        hdr_full_q   <= 1'b0;
+        hdr_issued_q <= 1'b0;
+      end else if (issue_src && src_gnt[SrcHdr]) begin
+        hdr_issued_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_take) begin
+      cfg_q <= cfg_in;
+    end
+    if (hdr_take) begin
+      hdr_q <= hdr_in;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // per-QP rows
+
+  logic row_we;
+  logic [QpW-1:0] row_waddr;
+  fb_row_t row_wdata;
+  fb_row_t row_rdata;
+  logic s1_valid_q;
+  fb_op_t s1_q;
+  logic s2_valid_q;
+  fb_op_t s2_q;
+  fb_row_t s2_row_q;
+  logic s3_valid_q;
+  // the state of a QP event is used in stage 2 only
+  /* verilator lint_off UNUSEDSIGNAL */
+  fb_op_t s3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // read in the even cycle of issue, written in the odd cycle of stage 3
+  lug_ram_sp #(
+      .Depth(NumQp),
+      .Width($bits(fb_row_t))
+  ) u_row (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  ((issue && op.rows) || row_we),
+      .we_i   (row_we),
+      .addr_i (row_we ? row_waddr : op.qp),
+      .wdata_i(row_wdata),
+      .rdata_o(row_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= issue;
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s1_q <= op;
+    end
+    if (s1_valid_q) begin
+      s2_q     <= s1_q;
+      s2_row_q <= row_rdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // stage 2: update
+
+  logic wb_valid_q;
+  logic [QpW-1:0] wb_qp_q;
+  fb_row_t wb_row_q;
+  fb_row_t s2_row;
+  logic upd_row_we;
+  fb_row_t upd_row;
+  logic upd_sack;
+  fb_job_t upd_job;
+  logic upd_nack;
+  logic upd_arm;
+  logic [TsW-1:0] upd_deadline;
+  logic upd_flags_we;
+  logic upd_dirty;
+  logic upd_armed;
+  logic upd_rearm;
+  logic [NumFbTotals-1:0] upd_count;
+
+  // the slot ahead wrote the row after this one read it
+  assign s2_row = (wb_valid_q && wb_qp_q == s2_q.qp) ? wb_row_q : s2_row_q;
+
+  lug_feedback_update u_update (
+      .valid_i         (s2_valid_q),
+      .op_i            (s2_q),
+      .row_i           (s2_row),
+      .dirty_i         (dirty_q[s2_q.qp]),
+      .armed_i         (armed_q[s2_q.qp]),
+      .rearm_i         (rearm_q[s2_q.qp]),
+      .now_i           (now_i),
+      .pkt_thresh_i    (glb_i.sack_pkt_thresh),
+      .byte_thresh_kb_i(glb_i.sack_byte_thresh_kb),
+      .timeout_i       (glb_i.sack_timeout),
+      .stats_write_i   (cfg_q.write && cfg_stats),
+      .stats_wdata_i   (cfg_q.wdata[63:0]),
+      .row_we_o        (upd_row_we),
+      .row_o           (upd_row),
+      .sack_o          (upd_sack),
+      .job_o           (upd_job),
+      .nack_o          (upd_nack),
+      .arm_o           (upd_arm),
+      .deadline_o      (upd_deadline),
+      .flags_we_o      (upd_flags_we),
+      .dirty_o         (upd_dirty),
+      .armed_o         (upd_armed),
+      .rearm_o         (upd_rearm),
+      .count_o         (upd_count)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_q <= '0;
+      armed_q <= '0;
+      rearm_q <= '0;
+    end else if (upd_flags_we) begin
+      dirty_q[s2_q.qp] <= upd_dirty;
+      armed_q[s2_q.qp] <= upd_armed;
+      rearm_q[s2_q.qp] <= upd_rearm;
+    end
+  end
+
+  logic s3_row_we_q;
+  fb_row_t s3_row_q;
+  logic s3_sack_q;
+  fb_job_t s3_job_q;
+  logic s3_nack_q;
+  logic s3_arm_q;
+  logic [TsW-1:0] s3_deadline_q;
+  logic [NumFbTotals-1:0] s3_count_q;
+  logic [CfgRowW-1:0] s3_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_valid_q <= 1'b0;
+    end else begin
+      s3_valid_q <= s2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_q          <= s2_q;
+      s3_row_we_q   <= upd_row_we;
+      s3_row_q      <= upd_row;
+      s3_sack_q     <= upd_sack;
+      s3_job_q      <= upd_job;
+      s3_nack_q     <= upd_nack;
+      s3_arm_q      <= upd_arm;
+      s3_deadline_q <= upd_deadline;
+      s3_count_q    <= upd_count;
+      s3_rdata_q    <= CfgRowW'({s2_row.nacks, s2_row.sacks});
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // stage 3: writes and requests
+
+  assign row_we = s3_valid_q && s3_row_we_q;
+  assign row_waddr = s3_q.qp;
+  assign row_wdata = s3_row_q;
+  assign timeout_push = s3_valid_q && s3_arm_q;
+  assign timeout_push_data = {s3_q.qp, s3_deadline_q};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wb_valid_q <= 1'b0;
+    end else begin
+      wb_valid_q <= row_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_we) begin
+      wb_qp_q  <= row_waddr;
+      wb_row_q <= row_wdata;
+    end
+  end
+
+  // NACK and endpoint reply
+  logic pipe_push;
+  ctrl_req_t pipe_ctrl;
+  neth_t neth;
+  eeth_t eeth;
+
+  always_comb begin
+    neth = '0;
+    neth.psn = s3_q.arr.psn;
+    neth.reason = s3_q.arr.reason;
+    neth.attempt = s3_q.arr.attempt;
+    neth.ev = s3_q.arr.ev;
+    eeth = '0;
+    eeth.op = hdr_erth.op;
+    eeth.seq = hdr_erth.seq;
+    eeth.ev = hdr_erth.ev;
+    eeth.port_mask = 8'(plane_up_i & glb_i.plane_enable);
+    eeth.ts = hdr_erth.ts;
+    eeth.service_time = now_i - hdr_q.arrival_ts;
+    pipe_ctrl = '0;
+    if (s3_q.kind == FopEpReply) begin
+      pipe_ctrl.kind = CtrlEpReply;
+      pipe_ctrl.plane = hdr_q.plane;
+      pipe_ctrl.ev = hdr_q.ev;
+      pipe_ctrl.psn = hdr_q.psn;
+      pipe_ctrl.swap = 1'b1;
+      pipe_ctrl.dst_mac = hdr_q.src_mac;
+      pipe_ctrl.dst_gid = hdr_q.src_gid;
+      pipe_ctrl.dst_qpn = EndpointQpn;
+      pipe_ctrl.ext = {eeth, {(ExtHdrW - EethBytes * 8) {1'b0}}};
+    end else begin
+      pipe_ctrl.kind = CtrlNack;
+      pipe_ctrl.qp   = s3_q.qp;
+      pipe_ctrl.psn  = s3_q.arr.psn;
+      pipe_ctrl.ext  = {neth, {(ExtHdrW - NethBytes * 8) {1'b0}}};
+    end
+  end
+
+  assign pipe_push = s3_valid_q && (s3_nack_q || s3_q.kind == FopEpReply);
+  assign cfg_done = s3_valid_q && s3_q.kind == FopCfg;
+  assign hdr_done = s3_valid_q && (s3_q.kind == FopProbe || s3_q.kind == FopEpReply ||
+                                   s3_q.kind == FopDrop);
+
+  lug_feedback_out #(
+      .JobDepth (JobDepth),
+      .CtrlDepth(CtrlDepth)
+  ) u_out (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .now_i           (now_i),
+      .up_i            (plane_up_i & glb_i.plane_enable),
+      .egress_high_i   (egress_high_i),
+      .pipe_push_i     (pipe_push),
+      .pipe_choose_i   (s3_q.kind != FopEpReply),
+      .pipe_ctrl_i     (pipe_ctrl),
+      .job_push_i      (s3_valid_q && s3_sack_q),
+      .job_i           (s3_job_q),
+      .job_count_o     (job_count),
+      .snap_req_valid_o(snap_req_valid_o),
+      .snap_req_ready_i(snap_req_ready_i),
+      .snap_req_qp_o   (snap_req_qp_o),
+      .snap_valid_i    (snap_valid_i),
+      .snap_i          (snap_i),
+      .ctrl_count_o    (ctrl_count),
+      .ctrl_valid_o    (ctrl_valid_o),
+      .ctrl_ready_i    (ctrl_ready_i),
+      .ctrl_o          (ctrl_o)
+  );
+
+  // configuration answers and unit totals
+  logic [NumFbTotals-1:0][31:0] totals_q;
+  logic [NumFbTotals-1:0] count;
+
+  always_comb begin
+    count = s3_valid_q ? s3_count_q : '0;
+    count[FbTotPlaced] = count[FbTotPlaced] || fast_placed;
+    count[FbTotEpReply] = s3_valid_q && s3_q.kind == FopEpReply;
+    count[FbTotDrop] = s3_valid_q && s3_q.kind == FopDrop;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      totals_q <= '0;
+      cfg_rsp_valid_o <= 1'b0;
+    end else begin
+      cfg_rsp_valid_o <= cfg_done;
+      if (cfg_done && cfg_totals && cfg_q.write) begin
+        totals_q <= cfg_q.wdata[NumFbTotals*32-1:0];
+      end else begin
+        for (int unsigned i = 0; i < NumFbTotals; i++) begin
+          if (count[i] && totals_q[i] != '1) begin
+            totals_q[i] <= totals_q[i] + 32'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_done) begin
+      cfg_rsp_o.err   <= !cfg_ok;
+      cfg_rsp_o.rdata <= '0;
+      if (!cfg_q.write && cfg_stats) begin
+        cfg_rsp_o.rdata <= s3_rdata_q;
+      end else if (!cfg_q.write && cfg_totals) begin
+        cfg_rsp_o.rdata <= CfgRowW'(totals_q);
+      end
+    end
+  end
+
+  `LUG_ASSERT(issue_in_even_cycle, !issue || even_q)
+  `LUG_ASSERT(write_in_odd_cycle, !row_we || !even_q)
+  `LUG_ASSERT(timeout_room, !timeout_push || timeout_push_ready)
+  `LUG_ASSERT(cfg_done_when_issued, !cfg_done || (cfg_full_q && cfg_issued_q))
+  `LUG_ASSERT(hdr_done_when_issued, !hdr_done || (hdr_full_q && hdr_issued_q))
+  `LUG_ASSERT_KNOWN(outputs_known, {ctrl_valid_o, snap_req_valid_o, cfg_rsp_valid_o})
+  `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
+
+endmodule

@@ -1,0 +1,227 @@
+`include "lug_assert.svh"
+
+module lug_feedback_update
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_feedback_pkg::*;
+(
+    input logic              valid_i,
+    input fb_op_t            op_i,
+    input fb_row_t           row_i,
+    input logic              dirty_i,
+    input logic              armed_i,
+    input logic              rearm_i,
+    input logic    [TsW-1:0] now_i,
+    input logic    [    7:0] pkt_thresh_i,
+    input logic    [   15:0] byte_thresh_kb_i,
+    input logic    [   15:0] timeout_i,
+
+    // per-QP counters written by the configuration bus
+    input logic        stats_write_i,
+    input logic [63:0] stats_wdata_i,
+
+    output logic    row_we_o,
+    output fb_row_t row_o,
+
+    output logic    sack_o,
+    output fb_job_t job_o,
+    output logic    nack_o,
+
+    output logic           arm_o,
+    output logic [TsW-1:0] deadline_o,
+    output logic           flags_we_o,
+    output logic           dirty_o,
+    output logic           armed_o,
+    output logic           rearm_o,
+
+    output logic [NumFbTotals-1:0] count_o
+);
+
+  // counters with the arrival folded in
+  logic is_data;
+  logic [16:0] pkt_sum;
+  logic [16:0] ecn_sum;
+  logic [32:0] byte_sum;
+  logic [15:0] pkt_new;
+  logic [15:0] ecn_new;
+  logic [31:0] bytes_new;
+  logic [31:0] byte_limit;
+  logic over_pkt;
+  logic over_byte;
+
+  assign is_data = op_i.arr.kind == ArrNew || op_i.arr.kind == ArrDup;
+  assign pkt_sum = {1'b0, row_i.pkt_count} + 17'd1;
+  assign ecn_sum = {1'b0, row_i.ecn_count} + 17'(op_i.arr.ecn_ce);
+  assign byte_sum = {1'b0, row_i.byte_count} + 33'(op_i.arr.len);
+  assign pkt_new = pkt_sum[16] ? '1 : pkt_sum[15:0];
+  assign ecn_new = ecn_sum[16] ? '1 : ecn_sum[15:0];
+  assign bytes_new = byte_sum[32] ? '1 : byte_sum[31:0];
+  assign byte_limit = {6'd0, byte_thresh_kb_i, 10'd0};
+  assign over_pkt = pkt_thresh_i != '0 && pkt_new >= 16'(pkt_thresh_i);
+  assign over_byte = byte_thresh_kb_i != '0 && bytes_new >= byte_limit;
+
+  // decisions
+  fb_row_t next;
+  logic change;
+
+  always_comb begin
+    next = row_i;
+    row_we_o = 1'b0;
+    sack_o = 1'b0;
+    nack_o = 1'b0;
+    change = 1'b0;
+    arm_o = 1'b0;
+    deadline_o = now_i + TsW'(timeout_i);
+    flags_we_o = 1'b0;
+    dirty_o = dirty_i;
+    armed_o = armed_i;
+    rearm_o = rearm_i;
+    count_o = '0;
+
+    if (valid_i) begin
+      case (op_i.kind)
+        FopArr: begin
+          row_we_o = 1'b1;
+          if (is_data) begin
+            next.pkt_count = pkt_new;
+            next.ecn_count = ecn_new;
+            next.ev = op_i.arr.ev;
+            next.tx_ts = op_i.arr.tx_ts;
+            next.arrival_ts = op_i.arr.arrival_ts;
+            next.seen = 1'b1;
+          end
+          case (op_i.arr.kind)
+            ArrNew: begin
+              count_o[FbTotNew] = 1'b1;
+              next.byte_count = bytes_new;
+              next.rx_bytes = row_i.rx_bytes + 32'(op_i.arr.len);
+              change = 1'b1;
+              if (op_i.arr.hole) begin
+                sack_o = 1'b1;
+                count_o[FbTrigHole] = 1'b1;
+              end else if (over_pkt) begin
+                sack_o = 1'b1;
+                count_o[FbTrigPkt] = 1'b1;
+              end else if (over_byte) begin
+                sack_o = 1'b1;
+                count_o[FbTrigByte] = 1'b1;
+              end
+            end
+            ArrDup: begin
+              count_o[FbTotDup] = 1'b1;
+              count_o[FbTrigDup] = 1'b1;
+              sack_o = 1'b1;
+            end
+            ArrNack: begin
+              count_o[FbTotNackArr] = 1'b1;
+              count_o[FbTotNack] = 1'b1;
+              nack_o = 1'b1;
+              next.nacks = row_i.nacks + 32'd1;
+            end
+            ArrMprChg: begin
+              count_o[FbTotMpr] = 1'b1;
+              count_o[FbTrigMpr] = 1'b1;
+              sack_o = 1'b1;
+            end
+            default: begin
+              count_o[FbTotPlaced] = 1'b1;
+              change = 1'b1;
+            end
+          endcase
+        end
+
+        FopProbe: begin
+          row_we_o = 1'b1;
+          sack_o = 1'b1;
+          count_o[FbTrigProbe] = 1'b1;
+        end
+
+        // the entry leaves the queue; a change made after it was queued waits
+        // one more full timeout
+        FopTimeout: begin
+          flags_we_o = 1'b1;
+          armed_o = 1'b0;
+          if (dirty_i && rearm_i) begin
+            arm_o   = 1'b1;
+            armed_o = 1'b1;
+            rearm_o = 1'b0;
+          end else if (dirty_i) begin
+            row_we_o = 1'b1;
+            sack_o = 1'b1;
+            count_o[FbTrigTimeout] = 1'b1;
+          end
+        end
+
+        FopQp: begin
+          if (op_i.qp_state == QpReady) begin
+            row_we_o = 1'b1;
+            next = '0;
+            flags_we_o = 1'b1;
+            dirty_o = 1'b0;
+            rearm_o = 1'b0;
+          end
+        end
+
+        FopCfg: begin
+          if (stats_write_i) begin
+            row_we_o   = 1'b1;
+            next.sacks = stats_wdata_i[31:0];
+            next.nacks = stats_wdata_i[63:32];
+          end
+        end
+
+        default: begin
+        end
+      endcase
+
+      // with no coalescing time a change is reported at once
+      if (change && !dirty_i && !sack_o && timeout_i == '0) begin
+        sack_o = 1'b1;
+        count_o[FbTrigTimeout] = 1'b1;
+      end
+
+      // a SACK reports everything so far; a first unreported change arms the timer
+      if (sack_o) begin
+        next.pkt_count = '0;
+        next.ecn_count = '0;
+        next.byte_count = '0;
+        next.sack_seq = row_i.sack_seq + 1'b1;
+        next.sacks = row_i.sacks + 32'd1;
+        count_o[FbTotSack] = 1'b1;
+        flags_we_o = 1'b1;
+        dirty_o = 1'b0;
+        rearm_o = 1'b0;
+      end else if (change && !dirty_i) begin
+        flags_we_o = 1'b1;
+        dirty_o = 1'b1;
+        if (!armed_i) begin
+          arm_o   = 1'b1;
+          armed_o = 1'b1;
+        end else begin
+          rearm_o = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign row_o = next;
+
+  always_comb begin
+    job_o = '{
+        qp: op_i.qp,
+        ecn_count: is_data && op_i.kind == FopArr ? ecn_new : row_i.ecn_count,
+        pkt_count: is_data && op_i.kind == FopArr ? pkt_new : row_i.pkt_count,
+        rx_bytes: next.rx_bytes,
+        seen: next.seen,
+        ev: next.ev,
+        tx_ts: next.tx_ts,
+        arrival_ts: next.arrival_ts,
+        sack_seq: row_i.sack_seq
+    };
+  end
+
+  `LUG_ASSERT_COMB(sack_or_nack, $isunknown({valid_i, op_i}) || !(sack_o && nack_o))
+  `LUG_ASSERT_COMB(arm_once, $isunknown({valid_i, op_i, armed_i})
+                   || !arm_o || !armed_i || op_i.kind == FopTimeout)
+
+endmodule

@@ -1,0 +1,71 @@
+package lug_feedback_pkg;
+
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+
+  // per-QP coalescing state and counters, one RAM row
+  typedef struct packed {
+    logic [31:0]         nacks;
+    logic [31:0]         sacks;
+    logic                seen;
+    logic [TsW-1:0]      arrival_ts;
+    logic [TsW-1:0]      tx_ts;
+    logic [EvW-1:0]      ev;
+    logic [SackSeqW-1:0] sack_seq;
+    logic [31:0]         rx_bytes;
+    logic [31:0]         byte_count;
+    logic [15:0]         ecn_count;
+    logic [15:0]         pkt_count;
+  } fb_row_t;
+
+  // one SACK waiting for its snapshot
+  typedef struct packed {
+    logic [QpW-1:0]      qp;
+    logic [15:0]         ecn_count;
+    logic [15:0]         pkt_count;
+    logic [31:0]         rx_bytes;
+    logic                seen;
+    logic [EvW-1:0]      ev;
+    logic [TsW-1:0]      tx_ts;
+    logic [TsW-1:0]      arrival_ts;
+    logic [SackSeqW-1:0] sack_seq;
+  } fb_job_t;
+
+  typedef enum logic [2:0] {
+    FopArr     = 3'd0,
+    FopProbe   = 3'd1,
+    FopEpReply = 3'd2,
+    FopTimeout = 3'd3,
+    FopQp      = 3'd4,
+    FopCfg     = 3'd5,
+    FopDrop    = 3'd6
+  } fb_op_e;
+
+  typedef struct packed {
+    fb_op_e         kind;
+    logic [QpW-1:0] qp;
+    arrival_t       arr;
+    qp_state_e      qp_state;
+    logic           rows;
+  } fb_op_t;
+
+  // unit totals in TblStats row NumQp
+  localparam int unsigned NumFbTotals = 16;
+  localparam int unsigned FbTotNew = 0;
+  localparam int unsigned FbTotDup = 1;
+  localparam int unsigned FbTotNackArr = 2;
+  localparam int unsigned FbTotPlaced = 3;
+  localparam int unsigned FbTotMpr = 4;
+  localparam int unsigned FbTotSack = 5;
+  localparam int unsigned FbTotNack = 6;
+  localparam int unsigned FbTotEpReply = 7;
+  localparam int unsigned FbTrigPkt = 8;
+  localparam int unsigned FbTrigByte = 9;
+  localparam int unsigned FbTrigTimeout = 10;
+  localparam int unsigned FbTrigDup = 11;
+  localparam int unsigned FbTrigProbe = 12;
+  localparam int unsigned FbTrigHole = 13;
+  localparam int unsigned FbTrigMpr = 14;
+  localparam int unsigned FbTotDrop = 15;
+
+endpackage
