@@ -9,6 +9,8 @@ rtl/pkg/lug_cc_pkg.sv
 rtl/pkg/lug_tracker_pkg.sv
 rtl/pkg/lug_fetch_pkg.sv
 rtl/pkg/lug_framer_pkg.sv
+rtl/pkg/lug_path_pkg.sv
+rtl/pkg/lug_feedback_pkg.sv
 -f rtl/common/common.f
 -f rtl/macros/macros.f
 -f rtl/ctrl/ctrl.f
@@ -18,3 +20,5 @@ rtl/pkg/lug_framer_pkg.sv
 -f rtl/tracker/tracker.f
 -f rtl/fetch/fetch.f
 -f rtl/framer/framer.f
+-f rtl/path/path.f
+-f rtl/feedback/feedback.f

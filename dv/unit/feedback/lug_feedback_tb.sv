@@ -1,0 +1,915 @@
+`timescale 1ns / 1ps
+
+module lug_feedback_tb;
+
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_tb_pkg::*;
+
+  localparam int CfgTimeout = 64;
+  localparam int TotNew = 0;
+  localparam int TotSack = 5;
+  localparam int TotNack = 6;
+  localparam int TotEpReply = 7;
+  localparam int TotDrop = 15;
+
+  // clock, reset and time
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [TsW-1:0] now = '0;
+  longint cycle = 0;
+  always #1 clk = !clk;
+  always @(posedge clk) begin
+    now   <= now + 1'b1;
+    cycle <= cycle + 1;
+  end
+
+  lug_tb_watchdog #(.DefaultCycles(300_000)) u_watchdog (.clk_i(clk));
+
+  // dut ports
+  glb_cfg_t glb;
+  logic cfg_req_valid;
+  logic cfg_req_ready;
+  cfg_req_t cfg_req;
+  logic cfg_rsp_valid;
+  cfg_rsp_t cfg_rsp;
+  logic qp_evt_valid;
+  logic qp_evt_ready;
+  qp_state_evt_t qp_evt;
+  logic [NumPlanes-1:0] plane_up = '1;
+  logic [NumPlanes-1:0] egress_high = '0;
+  logic hdr_valid = 1'b0;
+  logic hdr_ready;
+  rx_hdr_t hdr = '0;
+  logic arr_valid = 1'b0;
+  logic arr_ready;
+  arrival_t arr = '0;
+  logic snap_req_valid;
+  logic snap_req_ready = 1'b0;
+  logic [QpW-1:0] snap_req_qp;
+  logic snap_valid = 1'b0;
+  snapshot_t snap = '0;
+  logic ctrl_valid;
+  logic ctrl_ready = 1'b0;
+  ctrl_req_t ctrl;
+
+  lug_feedback dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .now_i           (now),
+      .glb_i           (glb),
+      .cfg_req_valid_i (cfg_req_valid),
+      .cfg_req_ready_o (cfg_req_ready),
+      .cfg_req_i       (cfg_req),
+      .cfg_rsp_valid_o (cfg_rsp_valid),
+      .cfg_rsp_o       (cfg_rsp),
+      .qp_evt_valid_i  (qp_evt_valid),
+      .qp_evt_ready_o  (qp_evt_ready),
+      .qp_evt_i        (qp_evt),
+      .plane_up_i      (plane_up),
+      .egress_high_i   (egress_high),
+      .hdr_valid_i     (hdr_valid),
+      .hdr_ready_o     (hdr_ready),
+      .hdr_i           (hdr),
+      .arrival_valid_i (arr_valid),
+      .arrival_ready_o (arr_ready),
+      .arrival_i       (arr),
+      .snap_req_valid_o(snap_req_valid),
+      .snap_req_ready_i(snap_req_ready),
+      .snap_req_qp_o   (snap_req_qp),
+      .snap_valid_i    (snap_valid),
+      .snap_i          (snap),
+      .ctrl_valid_o    (ctrl_valid),
+      .ctrl_ready_i    (ctrl_ready),
+      .ctrl_o          (ctrl)
+  );
+
+  // settings
+  string test_name;
+  lug_tb_rng rng;
+  int bp_ppm;
+  int budget;
+  int num_qps;
+  longint reset_at;
+  int trigger_bound;
+
+  // reference model of each QP's unreported arrivals
+  // a reliability probe sits in the same order, because the testbench never
+  // lets one race an arrival of its QP
+  typedef struct {
+    arrival_t a;
+    bit probe;
+    longint at;
+  } pend_t;
+
+  pend_t pend[NumQp][$];
+  bit [SackSeqW-1:0] seq[NumQp];
+  bit [31:0] rx_bytes[NumQp];
+  bit seen[NumQp];
+  bit [EvW-1:0] last_ev[NumQp];
+  bit [TsW-1:0] last_tx_ts[NumQp];
+  bit [TsW-1:0] last_arrival_ts[NumQp];
+  longint last_arrival_at[NumQp];
+  longint hold_until[NumQp];
+  int probes_queued[NumQp];
+  int arrivals_queued[NumQp];
+  longint sacks[NumQp];
+  longint last_sack_at[NumQp];
+  longint nacks[NumQp];
+  bit live[NumQp];
+  ctrl_req_t exp_nack[NumQp][$];
+  ctrl_req_t exp_reply[$];
+  snapshot_t snap_sent[$];
+  longint snap_req_at[$];
+  longint req_at_pending[$];
+  int snap_wait[$];
+  snapshot_t snap_pending[$];
+  bit [EvW-1:0] frame_ev;
+  int plane_ptr;
+
+  // stimulus
+  arrival_t arr_q[$];
+  rx_hdr_t hdr_q[$];
+
+  // observations
+  longint sack_frames = 0;
+  longint nack_frames = 0;
+  longint reply_frames = 0;
+  longint timeout_sacks = 0;
+  longint probe_sacks = 0;
+  longint trigger_sacks = 0;
+  longint arrivals = 0;
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // configuration bus
+
+  // requests and state events go through clocked drivers, so no task samples
+  // an output right after a clock edge
+  cfg_req_t cfg_reqs[$];
+  cfg_rsp_t cfg_rsps[$];
+  longint cfg_sent_at;
+  qp_state_evt_t qp_reqs[$];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cfg_req_valid <= 1'b0;
+      qp_evt_valid  <= 1'b0;
+    end else begin
+      if (cfg_req_valid && cfg_req_ready) cfg_sent_at = cycle;
+      if (!cfg_req_valid || cfg_req_ready) begin
+        if (cfg_reqs.size() > 0) begin
+          cfg_req <= cfg_reqs.pop_front();
+          cfg_req_valid <= 1'b1;
+        end else begin
+          cfg_req_valid <= 1'b0;
+        end
+      end
+      if (cfg_rsp_valid) cfg_rsps.push_back(cfg_rsp);
+      if (!qp_evt_valid || qp_evt_ready) begin
+        if (qp_reqs.size() > 0) begin
+          qp_evt <= qp_reqs.pop_front();
+          qp_evt_valid <= 1'b1;
+        end else begin
+          qp_evt_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  task automatic cfg_access(input bit write, input bit [CfgTableW-1:0] table_id, input int index,
+                            input bit [CfgRowW-1:0] wdata, output bit err,
+                            output bit [CfgRowW-1:0] rdata);
+    cfg_req_t r;
+    cfg_rsp_t a;
+    int waited = 0;
+    r = '0;
+    r.unit = UnitFeedback;
+    r.write = write;
+    r.table_id = table_id;
+    r.index = CfgIndexW'(index);
+    r.wdata = wdata;
+    cfg_rsps.delete();
+    cfg_sent_at = -1;
+    cfg_reqs.push_back(r);
+    while (cfg_rsps.size() == 0) begin
+      @(posedge clk);
+      if (++waited > CfgTimeout + 16) begin
+        fail($sformatf("cfg table %0h index %0d: no answer", table_id, index));
+        err   = 1;
+        rdata = '0;
+        return;
+      end
+    end
+    if (cycle - cfg_sent_at > CfgTimeout) begin
+      fail(
+          $sformatf(
+          "cfg table %0h index %0d: answered after %0d cycles", table_id, index, cycle - cfg_sent_at
+          ));
+    end
+    a = cfg_rsps.pop_front();
+    err = a.err;
+    rdata = a.rdata;
+  endtask
+
+  task automatic qp_state(int q, qp_state_e s);
+    qp_state_evt_t e;
+    e.qp = QpW'(q);
+    e.state = s;
+    qp_reqs.push_back(e);
+    while (qp_reqs.size() > 0 || qp_evt_valid) @(posedge clk);
+    if (s == QpReady) begin
+      live[q] = 1;
+      seq[q] = '0;
+      rx_bytes[q] = '0;
+      seen[q] = 0;
+      last_ev[q] = '0;
+      last_tx_ts[q] = '0;
+      last_arrival_ts[q] = '0;
+      sacks[q] = 0;
+      nacks[q] = 0;
+      pend[q].delete();
+    end
+  endtask
+
+  // ---------------------------------------------------------------------
+  // stimulus
+
+  function automatic arrival_t make_arrival(int q, arrival_kind_e kind);
+    arrival_t a;
+    a = '0;
+    a.kind = kind;
+    a.qp = QpW'(q);
+    a.psn = PsnW'(rng.next());
+    a.hole = kind == ArrNew && rng.chance(60_000);
+    a.reason = nack_reason_e'(rng.between(1, 4));
+    a.attempt = AttemptW'(rng.next());
+    a.len = PktLenW'(rng.between(64, 4096));
+    a.ecn_ce = rng.chance(250_000);
+    a.ev = EvW'(rng.next());
+    a.plane = PlaneIdxW'(rng.below(NumPlanes));
+    a.tx_ts = rng.next();
+    a.arrival_ts = now - TsW'(rng.below(8));
+    return a;
+  endfunction
+
+  function automatic arrival_kind_e random_kind();
+    int r = rng.below(100);
+    if (r < 62) return ArrNew;
+    if (r < 84) return ArrPlaced;
+    if (r < 89) return ArrDup;
+    if (r < 96) return ArrNack;
+    return ArrMprChg;
+  endfunction
+
+  function automatic rx_hdr_t make_hdr(bit [7:0] opcode, int q, ep_op_e op);
+    rx_hdr_t h;
+    erth_t   req;
+    h = '0;
+    h.plane = PlaneIdxW'(rng.below(NumPlanes));
+    h.dclass = ClassCtrl;
+    h.opcode = opcode;
+    h.qp_valid = opcode == OpRprobe;
+    h.qp = QpW'(q);
+    h.psn = PsnW'(rng.next());
+    h.ev = EvW'(rng.next());
+    h.src_mac = {16'h0200, rng.next()};
+    h.src_gid = {rng.next(), rng.next()};
+    h.src_qpn = EndpointQpn;
+    h.arrival_ts = now;
+    req = '0;
+    req.op = op;
+    req.seq = 16'(rng.next());
+    req.ev = EvW'(rng.next());
+    req.ts = rng.next();
+    h.ext = {req, {(ExtHdrW - ErthBytes * 8) {1'b0}}};
+    return h;
+  endfunction
+
+  function automatic ctrl_req_t ep_reply(rx_hdr_t h);
+    ctrl_req_t c;
+    erth_t req;
+    eeth_t rsp;
+    req = erth_t'(h.ext[ExtHdrW-1-:ErthBytes*8]);
+    c = '0;
+    c.kind = CtrlEpReply;
+    c.plane = h.plane;
+    c.ev = h.ev;
+    c.psn = h.psn;
+    c.swap = 1'b1;
+    c.dst_mac = h.src_mac;
+    c.dst_gid = h.src_gid;
+    c.dst_qpn = EndpointQpn;
+    rsp = '0;
+    rsp.op = EpPathProbe;
+    rsp.seq = req.seq;
+    rsp.ev = req.ev;
+    rsp.port_mask = 8'(plane_up & glb.plane_enable);
+    rsp.ts = req.ts;
+    c.ext = {rsp, {(ExtHdrW - EethBytes * 8) {1'b0}}};
+    return c;
+  endfunction
+
+  function automatic void push_arrival(arrival_t a);
+    arr_q.push_back(a);
+    arrivals_queued[a.qp]++;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // drivers
+
+  arrival_t arr_cur;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      arr_valid <= 1'b0;
+    end else begin
+      if (arr_valid && arr_ready) accept_arrival(arr_cur);
+      if (!arr_valid || arr_ready) begin
+        if (arr_q.size() > 0 && rng.chance(800_000)) begin
+          arr_cur = arr_q.pop_front();
+          arr <= arr_cur;
+          arr_valid <= 1'b1;
+        end else begin
+          arr_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  function automatic void accept_arrival(arrival_t a);
+    int q = a.qp;
+    pend_t p;
+    arrivals++;
+    case (a.kind)
+      ArrNack: begin
+        ctrl_req_t c;
+        neth_t n;
+        c = '0;
+        c.kind = CtrlNack;
+        c.qp = a.qp;
+        c.psn = a.psn;
+        n = '0;
+        n.psn = a.psn;
+        n.reason = a.reason;
+        n.attempt = a.attempt;
+        n.ev = a.ev;
+        c.ext = {n, {(ExtHdrW - NethBytes * 8) {1'b0}}};
+        exp_nack[q].push_back(c);
+        nacks[q]++;
+      end
+      default: begin
+      end
+    endcase
+    p = '{a: a, probe: 0, at: cycle};
+    pend[q].push_back(p);
+    last_arrival_at[q] = cycle;
+    arrivals_queued[q]--;
+  endfunction
+
+  // an arrival that must cut a SACK at once, counted from the last cut
+  function automatic bit cuts(arrival_t a, int pkt, int bytes);
+    case (a.kind)
+      ArrNew: begin
+        return a.hole || (glb.sack_pkt_thresh != 0 && pkt >= glb.sack_pkt_thresh) ||
+            (glb.sack_byte_thresh_kb != 0 && bytes >= 1024 * glb.sack_byte_thresh_kb);
+      end
+      ArrDup, ArrMprChg: return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  rx_hdr_t hdr_cur;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      hdr_valid <= 1'b0;
+    end else begin
+      if (hdr_valid && hdr_ready) begin
+        if (hdr_cur.opcode == OpRprobe) begin
+          automatic pend_t p = '{a: '0, probe: 1, at: cycle};
+          pend[hdr_cur.qp].push_back(p);
+          probes_queued[hdr_cur.qp]--;
+          hold_until[hdr_cur.qp] = cycle + 24;
+        end else if (hdr_cur.opcode == OpEpReq && hdr_cur.ext[ExtHdrW-1-:8] == EpPathProbe) begin
+          exp_reply.push_back(ep_reply(hdr_cur));
+        end
+      end
+      if (!hdr_valid || hdr_ready) begin
+        if (hdr_q.size() > 0 && rng.chance(700_000)) begin
+          hdr_cur = hdr_q.pop_front();
+          hdr <= hdr_cur;
+          hdr_valid <= 1'b1;
+        end else begin
+          hdr_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // snapshots answer in order after a few cycles
+  always @(posedge clk) begin
+    snap_valid <= 1'b0;
+    if (!rst_n) begin
+      snap_req_ready <= 1'b0;
+      snap_pending.delete();
+      snap_wait.delete();
+      req_at_pending.delete();
+    end else begin
+      if (snap_req_valid && snap_req_ready) begin
+        snapshot_t s;
+        s.qp = snap_req_qp;
+        s.cum_ack = PsnW'(rng.next());
+        s.placed_psn = PsnW'(rng.next());
+        s.bitmap_base = PsnW'(rng.next());
+        s.bitmap = rng.next();
+        s.mpr_blocks = 8'(rng.between(1, 16));
+        s.imm_limit = 16'(rng.next());
+        snap_pending.push_back(s);
+        req_at_pending.push_back(cycle);
+        snap_wait.push_back(int'(cycle) + rng.between(1, 12));
+      end
+      if (snap_pending.size() > 0 && int'(cycle) >= snap_wait[0]) begin
+        snap <= snap_pending[0];
+        snap_valid <= 1'b1;
+        snap_sent.push_back(snap_pending.pop_front());
+        snap_req_at.push_back(req_at_pending.pop_front());
+        void'(snap_wait.pop_front());
+      end
+      snap_req_ready <= rng.chance(1_000_000 - bp_ppm);
+    end
+  end
+
+  always @(posedge clk) ctrl_ready <= rng.chance(1_000_000 - bp_ppm);
+
+  // ---------------------------------------------------------------------
+  // monitors
+
+  function automatic void check_plane_ev(ctrl_req_t c);
+    bit [NumPlanes-1:0] cand;
+    int want = -1;
+    cand = plane_up & glb.plane_enable & ~egress_high;
+    if (cand == '0) cand = plane_up & glb.plane_enable;
+    if (cand == '0) cand = '1;
+    for (int k = NumPlanes - 1; k >= 0; k--) if (cand[k] && k >= plane_ptr) want = k;
+    if (want < 0) for (int k = NumPlanes - 1; k >= 0; k--) if (cand[k]) want = k;
+    if (c.ev != frame_ev) fail($sformatf("frame ev %h, expected %h", c.ev, frame_ev));
+    if (c.plane != PlaneIdxW'(want))
+      fail($sformatf("return plane %0d, expected %0d", c.plane, want));
+    frame_ev  = frame_ev + 1'b1;
+    plane_ptr = (c.plane + 1) % NumPlanes;
+  endfunction
+
+  function automatic void check_sack(ctrl_req_t c);
+    seth_t s;
+    cc_state_t st;
+    snapshot_t sn;
+    int q = c.qp;
+    int pkt = 0;
+    int ecn = 0;
+    bit [31:0] bytes = rx_bytes[q];
+    bit [EvW-1:0] ev = last_ev[q];
+    bit [TsW-1:0] ts = last_tx_ts[q];
+    bit [TsW-1:0] ats = last_arrival_ts[q];
+    bit data_seen = seen[q];
+    int k = -1;
+    int run_bytes = 0;
+    bit trig[$];
+    longint first_change = -1;
+    longint req_at;
+    s  = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
+    st = cc_state_t'(c.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
+    sack_frames++;
+    if (snap_sent.size() == 0) begin
+      fail("SACK without a snapshot");
+      return;
+    end
+    sn = snap_sent.pop_front();
+    req_at = snap_req_at.pop_front();
+    if (sn.qp != c.qp || c.psn != sn.cum_ack || s.cum_ack != sn.cum_ack ||
+        s.placed_psn != sn.placed_psn || s.bitmap_base != sn.bitmap_base ||
+        s.bitmap != sn.bitmap || s.mpr_blocks != sn.mpr_blocks || s.imm_limit != sn.imm_limit ||
+        s.resv8a != 0 || s.resv8b != 0) begin
+      fail($sformatf("SACK QP %0d: SETH does not carry its snapshot", q));
+    end
+    if (s.sack_seq != seq[q])
+      fail($sformatf("SACK QP %0d sequence %0d, expected %0d", q, s.sack_seq, seq[q]));
+    seq[q] = s.sack_seq + 1'b1;
+    if (st.bp_level != 0 || st.resv8 != 0) fail("CC_STATE reserved or backpressure field set");
+
+    // the SACK covers a prefix of the arrivals not yet reported
+    if (st.pkt_count == 0 && st.ecn_count == 0 && st.rx_bytes == bytes) k = 0;
+    for (int i = 0; i < pend[q].size(); i++) begin
+      arrival_t a = pend[q][i].a;
+      if (pend[q][i].probe) begin
+        trig.push_back(1);
+        if (pkt == st.pkt_count && ecn == st.ecn_count && bytes == st.rx_bytes) k = i + 1;
+        break;
+      end
+      if (a.kind == ArrNew || a.kind == ArrDup) begin
+        pkt++;
+        ecn += a.ecn_ce;
+        ev = a.ev;
+        ts = a.tx_ts;
+        ats = a.arrival_ts;
+        data_seen = 1;
+      end
+      if (a.kind == ArrNew) begin
+        bytes += a.len;
+        run_bytes += a.len;
+      end
+      trig.push_back(cuts(a, pkt, run_bytes));
+      // A boundary at a trigger is exact. Otherwise the cut lies before the
+      // snapshot request, and a move accepted just before it may still have
+      // been in flight, so it is left for the next SACK.
+      if (pkt == st.pkt_count && ecn == st.ecn_count && bytes == st.rx_bytes) begin
+        if (k < 0 || trig[i] || pend[q][i].at + 16 < req_at) k = i + 1;
+      end else if (k >= 0) begin
+        break;
+      end
+      if (trig[i]) break;
+    end
+    if (k < 0) begin
+      fail($sformatf(
+           "SACK QP %0d counts pkt %0d ecn %0d bytes %0d match no prefix of %0d arrivals",
+           q,
+           st.pkt_count,
+           st.ecn_count,
+           st.rx_bytes,
+           pend[q].size()
+           ));
+      pend[q].delete();
+      return;
+    end
+
+    // recompute over exactly the prefix
+    pkt = 0;
+    bytes = rx_bytes[q];
+    ev = last_ev[q];
+    ts = last_tx_ts[q];
+    ats = last_arrival_ts[q];
+    data_seen = seen[q];
+    first_change = -1;
+    for (int i = 0; i < k; i++) begin
+      arrival_t a = pend[q][i].a;
+      if (trig[i] && i != k - 1) fail($sformatf("QP %0d: a trigger did not cut a SACK", q));
+      if (pend[q][i].probe) continue;
+      if (a.kind == ArrNew || a.kind == ArrDup) begin
+        ev = a.ev;
+        ts = a.tx_ts;
+        ats = a.arrival_ts;
+        data_seen = 1;
+      end
+      if (a.kind == ArrNew) bytes += a.len;
+      if ((a.kind == ArrNew || a.kind == ArrPlaced) && first_change < 0)
+        first_change = pend[q][i].at;
+    end
+    if (st.ev != ev || st.ts != ts)
+      fail($sformatf("SACK QP %0d reflects ev %h ts %h, expected %h %h", q, st.ev, st.ts, ev, ts));
+    if (data_seen && (st.service_time > now - ats || st.service_time + 400 < now - ats)) begin
+      fail($sformatf("SACK QP %0d service time %0d, packet held %0d", q, st.service_time, now - ats
+           ));
+    end
+    if (!data_seen && st.service_time != 0) fail("service time without a data packet");
+    if (k > 0 && pend[q][k-1].probe) begin
+      probe_sacks++;
+    end else if (k > 0 && trig[k-1]) begin
+      trigger_sacks++;
+      if (cycle - pend[q][k-1].at > trigger_bound) begin
+        fail($sformatf("QP %0d: SACK %0d cycles after its trigger", q, cycle - pend[q][k-1].at));
+      end
+    end else begin
+      timeout_sacks++;
+      if (first_change >= 0 && cycle < first_change + glb.sack_timeout) begin
+        fail($sformatf(
+             "QP %0d: timeout SACK %0d cycles after the first change, timeout %0d",
+             q,
+             cycle - first_change,
+             glb.sack_timeout
+             ));
+      end
+    end
+    rx_bytes[q] = bytes;
+    last_ev[q] = ev;
+    last_tx_ts[q] = ts;
+    last_arrival_ts[q] = ats;
+    seen[q] = data_seen;
+    sacks[q]++;
+    last_sack_at[q] = cycle;
+    for (int i = 0; i < k; i++) void'(pend[q].pop_front());
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && ctrl_valid && ctrl_ready) begin
+      case (ctrl.kind)
+        CtrlSack: begin
+          check_plane_ev(ctrl);
+          check_sack(ctrl);
+        end
+        CtrlNack: begin
+          automatic ctrl_req_t got = ctrl;
+          nack_frames++;
+          check_plane_ev(ctrl);
+          if (exp_nack[ctrl.qp].size() == 0) begin
+            fail($sformatf("unexpected NACK for QP %0d", ctrl.qp));
+          end else begin
+            got.plane = '0;
+            got.ev = '0;
+            if (got !== exp_nack[ctrl.qp].pop_front())
+              fail($sformatf("NACK QP %0d formatted wrongly", ctrl.qp));
+          end
+        end
+        CtrlEpReply: begin
+          automatic ctrl_req_t got = ctrl;
+          automatic eeth_t e = eeth_t'(ctrl.ext[ExtHdrW-1-:EethBytes*8]);
+          reply_frames++;
+          if (exp_reply.size() == 0) begin
+            fail("unexpected endpoint reply");
+          end else begin
+            if (e.service_time > 300)
+              fail($sformatf("endpoint reply service time %0d", e.service_time));
+            e.service_time = '0;
+            got.ext = {e, {(ExtHdrW - EethBytes * 8) {1'b0}}};
+            if (got !== exp_reply.pop_front()) fail("endpoint reply fields differ");
+          end
+        end
+        default: fail($sformatf("unexpected control request kind %0d", ctrl.kind));
+      endcase
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n && (cfg_req_ready || qp_evt_ready || hdr_ready || arr_ready || snap_req_valid ||
+                   ctrl_valid || cfg_rsp_valid)) begin
+      fail("a ready or valid output is high in reset");
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // sequencing
+
+  task automatic quiesce();
+    int waited = 0;
+    while (arr_q.size() > 0 || hdr_q.size() > 0 || arr_valid || hdr_valid || snap_pending.size() > 0 ||
+           exp_reply.size() > 0) begin
+      @(posedge clk);
+      if (++waited > 20_000) begin
+        fail("traffic did not drain");
+        return;
+      end
+    end
+    // every change is reported within two timeouts
+    wait_cycles(2 * glb.sack_timeout + 200);
+  endtask
+
+  task automatic check_drained(string what);
+    for (int q = 0; q < NumQp; q++) begin
+      for (int i = 0; i < pend[q].size(); i++) begin
+        // a move before the last SACK may have been reported by it
+        if (pend[q][i].probe) begin
+          fail($sformatf("%s: QP %0d probe not answered", what, q));
+          break;
+        end
+        if (pend[q][i].a.kind != ArrNack &&
+            !(pend[q][i].a.kind == ArrPlaced && pend[q][i].at < last_sack_at[q])) begin
+          fail($sformatf("%s: QP %0d arrival kind %0d never reported", what, q, pend[q][i].a.kind));
+          break;
+        end
+      end
+      if (exp_nack[q].size() != 0) fail($sformatf("%s: QP %0d NACK missing", what, q));
+
+    end
+    if (snap_sent.size() != 0) fail($sformatf("%s: snapshot without a SACK", what));
+  endtask
+
+  task automatic check_stats();
+    bit err;
+    bit [CfgRowW-1:0] row;
+    for (int q = 0; q < num_qps; q++) begin
+      cfg_access(0, TblStats, q, '0, err, row);
+      if (err || row[31:0] != 32'(sacks[q]) || row[63:32] != 32'(nacks[q])) begin
+        fail($sformatf(
+             "QP %0d stats: SACKs %0d NACKs %0d, expected %0d %0d",
+             q,
+             row[31:0],
+             row[63:32],
+             sacks[q],
+             nacks[q]
+             ));
+      end
+    end
+    cfg_access(0, TblStats, NumQp, '0, err, row);
+    if (err || row[32*TotSack+:32] != 32'(sack_frames) || row[32*TotNack+:32] != 32'(nack_frames) ||
+        row[32*TotEpReply+:32] != 32'(reply_frames)) begin
+      fail($sformatf(
+           "totals: SACKs %0d NACKs %0d replies %0d, expected %0d %0d %0d",
+           row[32*TotSack+:32],
+           row[32*TotNack+:32],
+           row[32*TotEpReply+:32],
+           sack_frames,
+           nack_frames,
+           reply_frames
+           ));
+    end
+    cfg_access(0, TblQpc, 0, '1, err, row);
+    if (err) fail("QP context write refused");
+    cfg_access(0, 8'h7f, 0, '0, err, row);
+    if (!err) fail("unknown table answered without error");
+    cfg_access(1, TblStats, 0, 64'h0000_0007_0000_0005, err, row);
+    cfg_access(0, TblStats, 0, '0, err, row);
+    if (row[63:0] != 64'h0000_0007_0000_0005) fail("per-QP counters not loaded by a write");
+    sacks[0] = 5;
+    nacks[0] = 7;
+  endtask
+
+  task automatic reset_dut();
+    rst_n <= 1'b0;
+    cfg_reqs.delete();
+    cfg_rsps.delete();
+    qp_reqs.delete();
+    wait_cycles(4);
+    arr_q.delete();
+    hdr_q.delete();
+    exp_reply.delete();
+    snap_sent.delete();
+    snap_req_at.delete();
+    for (int q = 0; q < NumQp; q++) begin
+      pend[q].delete();
+      exp_nack[q].delete();
+      live[q] = 0;
+      hold_until[q] = 0;
+      last_arrival_at[q] = -1000;
+      probes_queued[q] = 0;
+      arrivals_queued[q] = 0;
+    end
+    frame_ev = '0;
+    plane_ptr = 0;
+    sack_frames = 0;
+    nack_frames = 0;
+    reply_frames = 0;
+    @(negedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic setup(int qps);
+    for (int q = 0; q < qps; q++) qp_state(q, QpReady);
+  endtask
+
+  // ---------------------------------------------------------------------
+  // tests
+
+  task automatic random_traffic(int count);
+    for (int i = 0; i < count; i++) begin
+      int q = rng.below(num_qps);
+      int roll = rng.below(100);
+      if (roll < 94) begin
+        if (probes_queued[q] > 0 || cycle < hold_until[q]) begin
+          @(posedge clk);
+          continue;
+        end
+        push_arrival(make_arrival(q, random_kind()));
+      end else if (roll < 97) begin
+        // a probe waits until the QP's arrivals have gone through
+        if (arrivals_queued[q] > 0 || probes_queued[q] > 0 || cycle < last_arrival_at[q] + 24) begin
+          @(posedge clk);
+          continue;
+        end
+        hdr_q.push_back(make_hdr(OpRprobe, q, EpPathProbe));
+        probes_queued[q]++;
+      end else if (roll < 99) begin
+        hdr_q.push_back(make_hdr(OpEpReq, 0, EpPathProbe));
+      end else begin
+        hdr_q.push_back(make_hdr(OpEpReq, 0, EpPortStatus));
+      end
+      if (rng.chance(400_000)) @(posedge clk);
+      while (arr_q.size() > 16) @(posedge clk);
+      if (reset_at > 0 && cycle >= reset_at) begin
+        reset_at = 0;
+        reset_dut();
+        setup(num_qps);
+      end
+    end
+  endtask
+
+  task automatic test_random();
+    setup(num_qps);
+    for (int round = 0; round < 4; round++) begin
+      random_traffic(budget / 4);
+      // return planes with room first, then any plane that is up
+      quiesce();
+      case (round)
+        0: egress_high <= NumPlanes'(1);
+        1: begin
+          egress_high <= '1;
+          plane_up <= ~NumPlanes'(2);
+        end
+        default: begin
+          egress_high <= '0;
+          plane_up <= '1;
+        end
+      endcase
+      wait_cycles(2);
+    end
+    quiesce();
+    check_drained("random");
+    check_stats();
+  endtask
+
+  // thresholds, timeout and each immediate trigger, one at a time
+  task automatic test_directed();
+    int q = 0;
+    longint count_before;
+    setup(4);
+    // packet threshold
+    for (int i = 0; i < glb.sack_pkt_thresh; i++) begin
+      arrival_t a = make_arrival(q, ArrNew);
+      a.len  = 13'd100;
+      a.hole = 0;
+      push_arrival(a);
+    end
+    quiesce();
+    // byte threshold with full-size packets
+    for (int i = 0; i < 3; i++) begin
+      arrival_t a = make_arrival(q, ArrNew);
+      a.len  = 13'd4096;
+      a.hole = 0;
+      push_arrival(a);
+    end
+    quiesce();
+    // a lone placed-through move is reported by the timeout
+    count_before = timeout_sacks;
+    push_arrival(make_arrival(q, ArrPlaced));
+    quiesce();
+    if (timeout_sacks != count_before + 1) fail("a lone change was not reported by the timeout");
+    // immediate triggers
+    count_before = trigger_sacks;
+    push_arrival(make_arrival(1, ArrDup));
+    quiesce();
+    begin
+      arrival_t a = make_arrival(1, ArrNew);
+      a.hole = 1;
+      push_arrival(a);
+    end
+    quiesce();
+    push_arrival(make_arrival(1, ArrMprChg));
+    quiesce();
+    if (trigger_sacks != count_before + 3) fail("an immediate trigger did not send a SACK");
+    hdr_q.push_back(make_hdr(OpRprobe, 2, EpPathProbe));
+    probes_queued[2]++;
+    quiesce();
+    if (probe_sacks != 1) fail("a reliability probe was not answered");
+    // NACKs and endpoint replies
+    for (int i = 0; i < 6; i++) push_arrival(make_arrival(3, ArrNack));
+    for (int i = 0; i < 3; i++) hdr_q.push_back(make_hdr(OpEpReq, 0, EpPathProbe));
+    quiesce();
+    if (nack_frames != 6 || reply_frames != 3) fail("NACKs or endpoint replies missing");
+    // a change racing an armed timer waits one more timeout
+    for (int i = 0; i < 3; i++) begin
+      push_arrival(make_arrival(q, ArrPlaced));
+      wait_cycles(glb.sack_timeout / 3);
+      push_arrival(make_arrival(q, ArrDup));
+      wait_cycles(glb.sack_timeout / 3);
+      push_arrival(make_arrival(q, ArrPlaced));
+      wait_cycles(2 * glb.sack_timeout);
+    end
+    quiesce();
+    check_drained("directed");
+    check_stats();
+  endtask
+
+  // ---------------------------------------------------------------------
+  // main
+
+  initial begin
+    int seed;
+    rng  = new();
+    seed = int'(plusarg_int("seed", -1));
+    if (seed < 0) seed = int'($urandom);
+    rng.set_seed(64'(seed));
+    test_name = plusarg_string("test", "random");
+    bp_ppm = int'(plusarg_int("bp_ppm", 200_000));
+    budget = int'(plusarg_int("budget", 3000));
+    num_qps = int'(plusarg_int("qps", 8));
+    reset_at = plusarg_int("reset_at", 0);
+    trigger_bound = int'(plusarg_int("trigger_bound", 100_000));
+    glb = '0;
+    glb.plane_enable = '1;
+    glb.sack_pkt_thresh = 8'(plusarg_int("pkt_thresh", 6));
+    glb.sack_byte_thresh_kb = 16'(plusarg_int("byte_kb", 8));
+    glb.sack_timeout = 16'(plusarg_int("timeout", 200));
+    wait_cycles(3);
+    reset_dut();
+    case (test_name)
+      "random": test_random();
+      "directed": test_directed();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display(
+        "feedback %s: %0d arrivals, %0d SACKs (%0d trigger, %0d timeout, %0d probe), %0d NACKs, %0d replies",
+        test_name, arrivals, sack_frames, trigger_sacks, timeout_sacks, probe_sacks, nack_frames,
+        reply_frames);
+    finish_test();
+  end
+
+endmodule
