@@ -1,0 +1,523 @@
+Delivery layer
+==============
+
+The delivery layer (``lug_deliver``) is the responder side of the delivery
+protocol. For every data header from the receive parser it decides whether
+the packet is new, a duplicate or refused, keeps each QP's received bitmap,
+cumulative ack and edge, writes new payloads into host memory, and reports
+every decision to the feedback engine, which turns them into SACKs and NACKs.
+Placement responses move each QP's placed-through PSN, which completes
+WriteIMM messages through the work engine. The rules it implements are those
+of the delivery protocol chapter; this chapter gives the hardware.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Function
+   * - ``lug_deliver_issue``
+     - pending requests and the choice of one operation every other cycle
+   * - ``lug_deliver_pipe``
+     - the operation pipeline: state, context and bitmap RAMs, forwarding,
+       outputs
+   * - ``lug_deliver_class``
+     - stage 3: classification, block allocation, the new bitmap word
+   * - ``lug_deliver_advance``
+     - stage 4: cumulative ack, freed blocks, MPR and edge
+   * - ``lug_deliver_pool``
+     - free blocks: a 16-entry stash in front of a free list, and the drain of
+       released windows
+   * - ``lug_deliver_write``
+     - placement writes: burst split, address channel, payload reads,
+       rotation, data channel, buffer line release
+   * - ``lug_deliver_placed``
+     - write responses, placed-through PSNs, WriteIMM records and completions,
+       placement errors
+   * - ``lug_deliver``
+     - the above, the arrival queue and the unit counters
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Description
+   * - ``hdr_*``
+     - in
+     - data headers (``rx_hdr_t``) from the receive parser; ready does not
+       depend on valid
+   * - ``rxb_rd_valid_o``, ``rxb_rd_plane_o``, ``rxb_rd_line_o``,
+       ``rxb_rd_data_i``
+     - out/in
+     - reads of the receive buffer, data two cycles after the read
+   * - ``rxb_free_valid_o``, ``rxb_free_lines_o``
+     - out
+     - lines given back, per plane, in the order the headers were taken
+   * - ``arrival_*``
+     - out
+     - ``arrival_t`` reports to the feedback engine
+   * - ``snap_req_*``, ``snap_valid_o``, ``snap_o``
+     - in/out
+     - snapshot requests and answers; every request gets one ``snap_valid_o``
+       pulse, in request order
+   * - ``resp_cpl_*``
+     - out
+     - WriteIMM completions to the work engine
+   * - ``err_*``
+     - out
+     - ``ErrPlacement`` requests to the control interface
+   * - ``m_axi_aw*``, ``m_axi_w*``, ``m_axi_b*``
+     - out/in
+     - the write half of the host master, ID 0 only
+   * - ``qp_evt_*``, ``cfg_*``
+     - in/out
+     - QP state events and the configuration bus
+
+Responder state
+---------------
+
+Each QP has one state row: cumulative ack, edge, one above the highest PSN
+received, advertised MPR, the block run, the block map, a full bit and a
+touched bit per map slot, the tick of the last data packet, an error bit and
+the QP's counters. Map slot ``s`` holds the block of the PSNs whose bits 9:6
+equal ``s``. The run is the ``run_len`` slots starting at the cumulative
+ack's slot; only they hold allocated blocks. A block's bits live in the
+bitmap RAM. A slot whose touched bit is clear reads as empty, so a block
+needs no clearing when it is allocated, and a block whose bits are all set,
+counting those below the cumulative ack in its own block, has its full bit
+set.
+
+``QpReady`` writes the row with the cumulative ack, the highest PSN and the
+edge base at PSN 0, an empty run, and the advertised MPR equal to the
+context's maximum (0 counts as 1, above 16 as 16). The edge is therefore
+``64 * MPR``, the same initial edge that the requester assumes. ``QpError``
+releases the run and sets the error bit; ``QpReset`` releases what is left
+and marks the QP not live. Liveness is a flop per QP, so reset touches no RAM.
+
+Classification
+--------------
+
+A data header of a live QP without the error bit is classified in this order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Condition
+     - Outcome
+   * - ``trimmed``
+     - NACK, trimmed
+   * - ``no_buf``
+     - NACK, resource
+   * - PSN below the cumulative ack, or its bit set
+     - duplicate
+   * - PSN at or above the edge
+     - NACK, resource
+   * - the blocks from the end of the run up to the PSN's block are more than
+       the stash holds
+     - NACK, resource (no block)
+   * - ``[va, va + len)`` not inside ``[rx_base, rx_base + rx_len)``, or
+       ``rkey`` other than ``rx_rkey``
+     - NACK, access
+   * - otherwise
+     - new
+
+A header of a QP that is not live, or is in error, is dropped without an
+arrival; its buffer lines are given back and the unit row counts it.
+
+A new packet takes the missing blocks of the run from the stash in one cycle,
+sets its bit and writes its word back. When its PSN equals the cumulative
+ack, the ack moves to the first clear bit above it in the word; when the word
+is full, it moves to the first slot of the run that is not full, where a
+second read finds the first clear bit, or to the start of the first slot past
+the run. Blocks the ack has passed go back to the pool. The edge becomes
+``psn_edge(edge, cumulative ack, MPR)``. ``hole`` is set when the PSN is
+above the highest PSN received so far.
+
+When a new packet lands in the block just below the edge, the QP holds fewer
+than its maximum MPR, and the pool has more free blocks than
+``glb_i.mpr_reserve_blocks``, the MPR grows by one and the edge moves with
+it. An idle sweep, enabled by a nonzero ``glb_i.mpr_idle_ticks``, visits one
+QP per free issue slot, and at least every sixteenth slot under load; a live
+QP with no data packet for that many ticks of ``glb_i.tick_cycles`` cycles
+drops to MPR 1, and when nothing is received at or above its cumulative ack
+it also releases its whole run. Each MPR change is reported at once.
+
+Pipeline
+--------
+
+One operation is issued on every even cycle and moves one stage per cycle.
+The state row is read on even cycles and written on odd ones, so one
+single-port RAM serves both. Operations are, in order of priority: a
+configuration request, a QP event (issued only into an empty pipeline and
+after any record clearing), a snapshot, a data header, and the idle sweep.
+Data headers and sweeps are issued only while the command, mark, arrival and
+release queues can take everything the operations in flight may produce, so
+no stage ever stalls.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - S0
+     - choose the operation; read the state and context rows; read or write
+       the placed-through and ring rows for snapshots, QP events and context
+       writes
+   * - S1
+     - capture the rows; start the access window check (``va - rx_base``)
+   * - S2
+     - finish the access check; read the arrival's bitmap word, at the block
+       named by the newest map of the QP
+   * - S3
+     - take the newest row of the QP; classify, allocate, build the new word;
+       read the second word (the block after a completed one, or a snapshot's
+       block)
+   * - S4
+     - write the new word; move the cumulative ack, free blocks, grant or
+       shrink the MPR, compute the edge; write a WriteIMM record
+   * - S5
+     - write the state row; push the placement command, the cumulative-ack
+       mark, the released blocks and the arrival; answer snapshots and
+       configuration requests
+
+Read-modify-write hazards
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- State row, read in S0 and written in S5: an operation two or four cycles
+  behind one on the same QP would read a stale row. S3 takes the final row of
+  the operation two cycles ahead, else that of the operation four cycles
+  ahead, else the RAM's.
+- Block map for the S2 read: the operation two cycles ahead may have
+  allocated the block in its S3, so S2 takes the map from that operation's S4
+  register, else from the newest final row, else from the RAM.
+- Bitmap word, written in S4 and read in S2: a read in the cycle of a write to
+  the same block returns the old word, so S3 takes the word from the write
+  registers when the addresses match.
+- Stash: taken in S3, one operation every two cycles, so no hazard.
+- Placed-through row: see below.
+- Context row: written only by configuration operations in their own S0.
+
+Placement writes
+----------------
+
+Every data header that was classified new with a nonzero length, or holds
+buffer lines, becomes a command to the write engine. The decode stage splits a
+write at the 4 KB boundary into one or two INCR bursts of ``DpBytes`` beats
+starting at the address rounded down to a beat; every burst's address and the
+packet it belongs to are queued before its data. The sequencer then reads the
+packet one beat per cycle, ``RxBanks`` lines at a time, and the data path
+rotates the payload to the address in two steps (eight bytes, then one) with a
+carry beat, setting the strobes of the first and last beats. The data channel
+runs from an eight-beat FIFO, and reads are issued only when the FIFO will have
+room for them. A packet's lines are given back with its last read; the lines
+of a header that writes nothing are given back when its command reaches the
+sequencer, so lines always return in header order. Up to 256 bursts may wait
+for their responses.
+
+Placed-through PSN and completions
+----------------------------------
+
+Each burst has a sequence number, the count of bursts assigned before it.
+When an operation moves a QP's cumulative ack, S5 queues a mark: the QP, the
+new cumulative ack, and the sequence number of the QP's last burst so far.
+Write responses come back in order on ID 0 and are counted. Once the count
+reaches a mark's sequence number, the mark is applied by a pass of the placed
+engine, which reads the QP's placed-through row (placed-through PSN, next
+WriteIMM message number, failed bit, and two floors) and its WriteIMM ring on
+an even cycle, reads the ring slot of the next message number on the odd
+cycle after, decides on the next even cycle and writes the row on the next odd
+one. A pass starts every other cycle at most, on even cycles that the main
+pipeline leaves free.
+
+A pass looks at the record in slot ``imm_ring_base + (next message number mod
+2^imm_ring_log2)`` of the record pool. The record was written in S4 when the
+last packet of that WriteIMM message was new, and a valid bit per record in
+flops says that it is there. When the record belongs to this QP and message
+number and its last PSN is below the mark, the pass moves the placed-through
+PSN only up to that last PSN, hands the completion (immediate data, the
+message length from RETH, status OK) to ``resp_cpl_o``, clears the record and
+keeps the mark. No pass starts until the work engine has taken the
+completion, so the placed-through PSN never passes a WriteIMM whose completion
+was not accepted, and a record slot is never reused before that. Otherwise the
+placed-through PSN becomes the mark, an ``ArrPlaced`` arrival is queued if it
+moved, and the mark is done.
+
+A write response with SLVERR or DECERR stops the response count until a fail
+pass has set the QP's failed bit, so no mark after that burst is applied. The
+first failure of a QP queues a remote-error NACK arrival for the burst's PSN
+(with its attempt, entropy value and plane) and an ``ErrPlacement`` request.
+Marks of a failed QP are dropped. The floors written by ``QpReady`` (the mark
+and burst counts at that moment) make the engine ignore marks and failed
+bursts of a QP's earlier life. ``QpReset`` clears the valid bits of the QP's
+ring, one word of 64 records per cycle.
+
+Hazards of the placed-through row: the pass behind another on the same QP
+reads the row before the pass ahead writes it, and takes the row from the
+pass ahead in its second cycle. A QP event writing the row in the cycle a pass
+decides cancels that pass, which runs again. A pass that hands out a
+completion also stops the pass behind it.
+
+Snapshots
+---------
+
+A snapshot request is issued ahead of data headers and answered in its S5
+with the QP's cumulative ack, placed-through PSN, advertised MPR, WriteIMM
+limit (``2^imm_ring_log2``), and the bitmap of the cumulative ack's block:
+``bitmap_base`` is the start of that block, bit ``i`` is set when PSN
+``bitmap_base + i`` was received, and the bits below the cumulative ack are
+set. The answer reflects every operation issued before the request's. A QP
+that is not live is answered with zeros in every field but the QP.
+
+Arrivals
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 34 50
+
+   * - Kind
+     - Sent for
+     - Fields
+   * - ``ArrNew``
+     - a new packet
+     - PSN, ``hole``, attempt, length, ``ecn_ce``, entropy value, plane,
+       transmit and arrival timestamps
+   * - ``ArrDup``
+     - a duplicate
+     - as ``ArrNew``, ``hole`` clear
+   * - ``ArrNack``
+     - a refused packet, or a failed placement (``NackRemoteErr``)
+     - PSN, reason, attempt, entropy value, plane
+   * - ``ArrPlaced``
+     - a move of the placed-through PSN
+     - the new placed-through PSN
+   * - ``ArrMprChg``
+     - an MPR grant or shrink, after the packet's own arrival
+     - the cumulative ack
+
+Arrivals of the pipeline leave in the order of their operations, ahead of the
+engine's, through a 16-entry queue.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Array
+     - Size (large; small)
+     - Implementation and use
+   * - state rows
+     - 4096 x 371; 256 x 339
+     - ``lug_ram_sp``, 20 macros of 2048 x 39; 2 of 256 x 256. One read and
+       one write per operation on alternate cycles
+   * - context rows
+     - 4096 x 153; 256 x 153
+     - ``lug_ram_sp``; read per operation, written by ``TblQpc``
+   * - placed rows
+     - 4096 x 73; 256 x 73
+     - ``lug_ram_sp``; main pipeline on even cycles first, engine reads on
+       even and writes on odd cycles
+   * - ring rows
+     - 4096 x 20; 256 x 20
+     - ``lug_ram_sp``, a copy of the ring fields for the engine
+   * - WriteIMM records
+     - 2048 x 116; 512 x 112
+     - ``lug_ram_sp``; written in S4 (even), read by the engine on odd cycles;
+       valid bits in flops
+   * - bitmap words
+     - 512 x 64; 128 x 64
+     - ``lug_ram_1r1w`` on register files; two reads and one write per data
+       operation
+   * - free list
+     - 512 x 9; 128 x 7
+     - ``lug_fifo_ram``; never-used blocks come from a counter
+   * - marks, bursts
+     - 256 entries each
+     - ``lug_fifo_ram``
+   * - commands
+     - 32 entries
+     - ``lug_fifo_ram``
+
+Configuration tables
+--------------------
+
+Configuration requests take the next issue slot and are answered in their S5,
+one at a time. ``TblQpc`` rows keep ``rx_base``, ``rx_len``, ``rx_rkey``,
+``imm_ring_base``, ``imm_ring_log2`` and ``mpr_max_blocks``; a read returns
+them in the ``qpc_t`` layout with zeros elsewhere. ``TblStats`` row ``q``
+(below ``NumQp``) reads the QP's counters and state; a write loads bits 95:0
+into the counters. Row 0x80000 is the unit row; a write loads words 1 to 8.
+Other rows and tables are answered with ``err``. Counters saturate.
+
+.. list-table:: TblStats row of a QP
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 31:0
+     - packets placed
+   * - 47:32
+     - duplicates
+   * - 63:48
+     - NACKs, trimmed
+   * - 79:64
+     - NACKs, resource
+   * - 95:80
+     - NACKs, access
+   * - 119:96
+     - cumulative ack
+   * - 143:120
+     - edge
+   * - 167:144
+     - one above the highest PSN received
+   * - 172:168
+     - advertised MPR
+   * - 180:176
+     - blocks held
+   * - 184
+     - error
+   * - 185
+     - live
+   * - 215:192
+     - placed-through PSN
+   * - 231:216
+     - next WriteIMM message number to complete
+   * - 232
+     - placement failed
+
+.. list-table:: TblStats unit row 0x80000
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bits
+     - Field
+   * - 31:0
+     - blocks in use (not loaded by a write)
+   * - 63:32
+     - data headers dropped because the QP was not live or in error
+   * - 95:64
+     - placement bursts issued
+   * - 127:96
+     - write responses with an error
+   * - 159:128
+     - WriteIMM completions taken by the work engine
+   * - 191:160
+     - MPR grants
+   * - 223:192
+     - MPR shrinks
+   * - 255:224
+     - runs released by the idle sweep
+   * - 287:256
+     - resource NACKs for want of blocks
+
+Assertions
+----------
+
+The pipeline checks that operations issue on even cycles only and one at a
+time, that state writes fall on odd cycles, that the two bitmap reads never
+meet, that every allocation fits the stash and every new PSN its window, that
+the edge never exceeds 16 blocks above the cumulative ack's block, and that a
+completed block is never followed by a full one in the ack scan. The pool
+checks its counts and that the free list never overflows. The write engine
+checks that bursts fit a 4 KB page, that the data FIFO never overflows and
+that at most one plane gets lines back per cycle. The placed engine checks
+the cycle parity of its RAM use, that every response has its burst, and that
+one fail pass runs at a time. Every output channel carries a handshake
+assertion.
+
+Verification
+------------
+
+The receive parser's testbench (``dv/unit/rx/tb_lug_rxdl.sv``) drives this
+unit through ``lug_rx``. Its requester model builds Writes and WriteIMMs of
+1 to 4 messages per QP with random lengths and unaligned addresses, keeps to
+the edge it computes from the arrivals and to the WriteIMM limit, retransmits
+after NACKs and timeouts, and sends beyond the edge now and then. Its
+responder model, written from the delivery protocol chapter, classifies every
+header that reaches the unit and must agree with each arrival, kind, reason,
+``hole`` and fields; it accepts a resource NACK for want of blocks only when
+its own count of blocks in use is within 40 of the pool. The host memory model
+answers with latency, jitter and backpressure. The testbench checks every
+placed byte, that the placed-through PSN never moves back, never passes the
+cumulative ack, a failed PSN, or a WriteIMM whose completion was not yet
+taken, that completions come in message order with their data, that
+snapshots never move back and are consistent, and at the end every QP's
+snapshot, counters and block count and the unit row against the models.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - Case
+   * - ``deliver_reorder``, ``..._small``
+     - eight QPs, reordering up to 200 cycles, drops, trims, duplicates
+   * - ``deliver_big_packets``, ``..._small``
+     - payloads up to 4,096 bytes, split at 4 KB
+   * - ``deliver_back_to_back``, ``..._small``
+     - 16-byte payloads on every plane, so operations on one or two QPs
+       follow each other every two cycles (exercises every forwarding path)
+   * - ``deliver_psn_wrap``, ``..._small``
+     - every QP starts less than 230 PSNs below 2^24 and crosses it; the
+       testbench forces the QP's first state and placed rows, because every
+       QP otherwise starts at PSN 0
+   * - ``deliver_mpr_1024``, ``..._small``
+     - MPR 16, cumulative ack held at 1,000: PSNs up to 1,983 are taken into
+       16 blocks and 1,984 on are refused, then the hole is filled (DR-1)
+   * - ``deliver_pool_pressure_small``
+     - 24 QPs sprayed over their whole windows against 128 blocks; resource
+       NACKs for want of blocks occur and every QP completes (DR-2)
+   * - ``deliver_spray``
+     - the same on the large build with 48 QPs; the 512 blocks are not
+       exhausted in this run
+   * - ``deliver_placement_error``, ``..._small``
+     - SLVERR on one burst: one remote-error NACK, one ``ErrPlacement``, the
+       placed-through PSN stays at or below the failed PSN, the other QPs
+       complete (DR-8)
+   * - ``deliver_imm_stall``, ``..._small``
+     - WriteIMMs with the completion port stalled for two thirds of the time
+       (R2-5)
+   * - ``deliver_mpr_dynamic``, ``..._small``
+     - an idle spell shrinks every QP to MPR 1 and releases its blocks, then
+       traffic past the old edge earns grants
+
+All 18 tests pass in the simulator (``make test``); 64 further runs of the
+small build and 24 of the large one on other seeds passed by hand. The
+testbench also builds with Verilator (``--binary --timing --assert``) in both
+builds, and every test passed there by hand on the seed of its line. Runs by hand from a random initial state of
+``lug_deliver`` (``--two-state=random:5``) passed and are not in the test
+list. Verilator ``-Wall`` and slang are clean on ``lug_deliver`` in both
+builds. Synthesis and timing have not been run, and the stage 3 and 4 logic
+is the likely critical path.
+
+Known limits
+------------
+
+- One operation every two cycles gives at most one data header per two
+  cycles, above the 0.3 per cycle of the 256-byte budget but below the
+  arrival rate of very small packets on all planes.
+- The stash holds 16 blocks. An arrival that needs more blocks than the stash
+  holds at that moment is refused for want of blocks even when the free list
+  has them; this happens only near an empty pool.
+- While the work engine does not take a completion, no mark of any QP is
+  applied. After 256 marks the pipeline stops taking data headers, and the
+  receive parser then drops them.
+- The idle sweep reaches each QP once every ``2 * NumQp`` cycles at best, and
+  ticks are 16 bits wide, so a QP idle for more than 65,536 ticks may be seen
+  as busy until the count wraps again.
+- ``ArrMprChg`` carries the cumulative ack; the feedback engine reads the new
+  MPR from a snapshot.
+- The forwarding of the placed-through row from a pass ahead matters only for
+  a fail pass right behind a mark pass of the same QP, which the tests are not
+  known to reach.
+- Pool exhaustion has been reached only on the small build.
