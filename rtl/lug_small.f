@@ -2,6 +2,8 @@
 +incdir+rtl/common
 rtl/pkg/lug_cfg_pkg.sv
 rtl/pkg/lug_pkg.sv
+rtl/pkg/lug_rx_pkg.sv
+rtl/pkg/lug_deliver_pkg.sv
 rtl/pkg/lug_ctrl_pkg.sv
 rtl/pkg/lug_work_pkg.sv
 rtl/pkg/lug_sched_pkg.sv
@@ -22,3 +24,6 @@ rtl/pkg/lug_feedback_pkg.sv
 -f rtl/framer/framer.f
 -f rtl/path/path.f
 -f rtl/feedback/feedback.f
+-f rtl/rx/rx.f
+-f rtl/deliver/deliver.f
+rtl/top/lug_top.sv
