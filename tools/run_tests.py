@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
 """Run every test of the given tests.txt lists in the simulator.
 
-A line is: [known_issue] name filelist top seed [+plusarg ...]. A test passes
+A line is: [known_issue] [random_init=MODULE] name filelist top seed
+[+plusarg ...]. random_init starts MODULE from a random two-state value
+derived from the seed. A test passes
 when the simulator exits 0, its log holds the line TEST PASSED and no line
 reports an error or a failed assertion.
 """
@@ -22,8 +24,9 @@ FAILURE_TEXT = re.compile(
 
 
 class Test:
-    def __init__(self, origin, known_issue, name, filelist, top, seed, plusargs):
+    def __init__(self, origin, known_issue, name, filelist, top, seed, plusargs, random_init):
         self.origin = origin
+        self.random_init = random_init
         self.known_issue = known_issue
         self.name = name
         self.filelist = filelist
@@ -49,6 +52,10 @@ def parse_lists(paths):
             known_issue = words[0] == "known_issue"
             if known_issue:
                 words = words[1:]
+            random_init = None
+            if words and words[0].startswith("random_init="):
+                random_init = words[0].split("=", 1)[1]
+                words = words[1:]
             if len(words) < 4:
                 problems.append(f"{origin}: expected name, filelist, top and seed")
                 continue
@@ -63,7 +70,8 @@ def parse_lists(paths):
             if any(not arg.startswith("+") for arg in plusargs):
                 problems.append(f"{origin}: only +plusargs may follow the seed")
                 continue
-            tests.append(Test(origin, known_issue, name, filelist, top, seed, plusargs))
+            tests.append(Test(origin, known_issue, name, filelist, top, seed, plusargs,
+                              random_init))
     seen, unique = {}, []
     for test in tests:
         if test.name in seen:
@@ -74,9 +82,12 @@ def parse_lists(paths):
     return unique, problems
 
 
-def run_test(test, template, out_dir, timeout):
+def run_test(test, template, random_init_template, out_dir, timeout):
+    extra = ""
+    if test.random_init:
+        extra = random_init_template.format(seed=test.seed, module=shlex.quote(test.random_init))
     command = template.format(filelist=shlex.quote(test.filelist), top=shlex.quote(test.top),
-                              seed=test.seed,
+                              seed=test.seed, extra=extra,
                               plusargs=" ".join(shlex.quote(arg) for arg in test.plusargs))
     log_path = os.path.join(out_dir, f"{test.name}.log")
     start = time.monotonic()
@@ -111,6 +122,8 @@ def run_test(test, template, out_dir, timeout):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--sim", required=True, help="command with {filelist} {top} {seed} {plusargs}")
+    parser.add_argument("--random-init", default="",
+                        help="options with {seed} {module} for a random_init line")
     parser.add_argument("--out", default="build/test")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per test")
@@ -122,12 +135,16 @@ def main():
     tests, problems = parse_lists(args.lists)
     if args.filter:
         tests = [test for test in tests if re.search(args.filter, test.name)]
+    for test in tests:
+        if test.random_init and not args.random_init:
+            problems.append(f"{test.origin}: random_init needs --random-init")
     for problem in problems:
         print(f"FAIL {problem}")
 
     passed, failed, known = 0, len(problems), 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = [pool.submit(run_test, test, args.sim, args.out, args.timeout) for test in tests]
+        futures = [pool.submit(run_test, test, args.sim, args.random_init, args.out,
+                               args.timeout) for test in tests]
         for future in concurrent.futures.as_completed(futures):
             test, reason, seconds, log_path = future.result()
             if reason is None:

@@ -5,8 +5,9 @@ PYTHON ?= python3
 
 # simulation, one test per call; the runner fills in the braces
 SIM ?= poppy
-SIM_TEST = $(SIM) sim -f {filelist} --top {top} --seed {seed} {plusargs}
-TEST_RUNNER = $(PYTHON) tools/run_tests.py --sim '$(SIM_TEST)'
+SIM_TEST = $(SIM) sim -f {filelist} --top {top} --seed {seed} {extra} {plusargs}
+SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
+TEST_RUNNER = $(PYTHON) tools/run_tests.py --sim '$(SIM_TEST)' --random-init '$(SIM_RANDOM_INIT)'
 
 # elaboration lint by synthesis: $(call ELAB_LINT,top,filelist)
 SYNTH ?= gatesyn
@@ -19,3 +20,16 @@ ROUTER ?= laypnr
 EQUIV ?= eqcheck
 
 TOOL_VERSIONS = $(SIM) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQUIV) --version
+
+# synthesis of the units, layout of one unit
+LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+SYNTH_BUILD ?= large
+SYNTH_TOPS ?=
+SYNTH_THREADS ?= 2
+PNR_UNIT ?= lug_cc
+PNR_BUILD ?= small
+SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
+SYNTH_RUN = $(PYTHON) tools/synth.py --synth '$(SYNTH_SCRIPT)' --flow '$(LAYOUT_FLOW)' --threads $(SYNTH_THREADS)
+SYNTH_UNITS = $(SYNTH_RUN) --build $(SYNTH_BUILD) --out $(OUT)/synth units $(if $(SYNTH_TOPS),--tops '$(SYNTH_TOPS)')
+PNR_RUN = $(SYNTH_RUN) --build $(PNR_BUILD) --out $(OUT)/synth/pnr pnr --unit $(PNR_UNIT) \
+  --router '$(shell command -v $(ROUTER))' --equiv '$(EQUIV)'
