@@ -63,7 +63,22 @@ model:
 	@if [ -f model/run.sh ]; then bash model/run.sh; \
 	else echo "model: model/run.sh is missing"; exit 1; fi
 
-coverage formal mutants synth pnr:
+synth:
+	@mkdir -p $(OUT)/synth
+	$(SYNTH_UNITS)
+
+pnr:
+	@mkdir -p $(OUT)/synth/pnr
+	$(PNR_RUN)
+
+MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
+
+mutants:
+	@mkdir -p $(OUT)/mutants
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TEST)' --build-error '$(SIM_BUILD_ERROR)' \
+	  --out $(OUT)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+
+coverage formal:
 	@echo "$@: not yet available"; exit 1
 
 versions:

@@ -1,0 +1,27 @@
+LUG_SYN := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+LUG_MACROS := $(basename $(notdir $(wildcard $(LUG_SYN)../rtl/macros/*.sv)))
+
+export PLATFORM = asap7
+export DESIGN_NAME ?= lug_cc
+export SDC_FILE = $(LUG_SYN)lug.sdc
+
+# libraries, macros last
+export ADDITIONAL_LIBS = $(foreach macro,$(LUG_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(LUG_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export GDS_ALLOW_EMPTY = fake.*
+
+# corners
+# The macros have typical Liberty only, so both corners time them there.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# floorplan and placement
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# hooks
+export PRE_CTS_TCL = $(LUG_SYN)reset_timing.tcl
+export POST_FINAL_REPORT_TCL = $(LUG_SYN)signoff.tcl
