@@ -4,8 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and reviewed again later in the same way. Each
 finding below was shown with a failing case and is fixed in the design. The
-last column names the test or run that covers it; "planned" means that the
-test is in the test plan but does not exist yet.
+last column names the tests that cover it, unit tests first; "planned" means
+that the test is in the test plan but does not exist yet. Whether each named
+test passes is kept in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -23,84 +24,81 @@ test is in the test plan but does not exist yet.
      - high
      - The edge is the start of the cumulative ack's block plus MPR on both
        sides, so a window never spans more than 16 blocks.
-     - planned: MPR 1,024 with an unaligned cumulative ack, traffic up to the
-       edge
+     - ``deliver_mpr_1024``; top level planned
    * - DR-2
      - Sprayed arrivals take a QP's later blocks while its cumulative-ack
        block is missing; the pool empties and nothing is ever freed.
      - high
      - A QP's blocks form one run from its cumulative-ack block; an arrival
        above the run allocates every missing block or is NACKed.
-     - planned: pool nearly exhausted, many QPs, reordering
+     - ``deliver_pool_pressure_small``, ``deliver_spray``
    * - DR-3
      - A retransmit's late write-back lands on an in-flight entry that was
        freed and reallocated to another QP.
      - high
      - Entries carry a generation count and stale write-backs are dropped;
        an entry's bytes count once.
-     - planned: per-packet timer shorter than the round trip; tracker unit
-       race
+     - ``tracker_generation_race``, ``cc_random``
    * - DR-4
      - The scheduler closes the has-work gate while the work engine links a
        new message, and the wakeup is lost.
      - high
      - The work engine alone owns the gate and closes it only if the
        committed message is still the last in the list.
-     - planned: many WQEs with prefetch refills racing the last packet
+     - ``work_has_work_race``, ``sched_random``
    * - DR-5
      - An MPR shrink pulls the edge below PSNs already sent; retransmits go
        beyond the new edge.
      - high
      - The edge never moves back; retransmits are checked at commit.
-     - planned: MPR shrink with packets past the new edge in flight
+     - ``tracker_mpr_shrink``, ``deliver_mpr_dynamic``; top level planned
    * - DR-6
      - Retransmits bypass the MPR edge.
      - high
      - As DR-5: the commit stage checks retransmits against the edge.
-     - planned: as DR-5, with an assertion at commit
+     - ``tracker_mpr_shrink``; edge assertion at the scheduler's commit in every test
    * - DR-7
      - A commit already past the scheduler reaches the tracker after an
        error release; its block leaks and the QP is flushed twice.
      - high
      - Error release is a handshake through a marker on the command path;
        a QP enters error once.
-     - planned: retry limit reached with commits in flight
+     - ``tracker_error_marker``, ``work_flush_stress``
    * - DR-8
      - A success CQE is written for data whose placement write later fails.
      - high
      - SACKs carry the placed-through PSN and the requester completes on
        it; a placement error sends a remote-error NACK.
-     - planned: SLVERR on one placement write
+     - ``deliver_placement_error``; ``top_placement_error``
    * - DR-9
      - A plane fails after commit and a command has no selectable path.
      - high
      - A path gate closes the QP; a command finding no path returns to the
        tracker as pending with its attempt unchanged.
-     - planned: every path of one plane denied in mid-message; a one-plane
-       profile
+     - ``path_plane_denied``, ``path_single_plane``
    * - DR-10
      - Payload credits held per packet limit 256-byte throughput to about
        10% of the target.
      - high
      - Credits are lines, freed as read; a packet starts on its first line.
-     - planned: throughput targets at 1.2 microseconds memory latency
+     - ``txdp_b2b_256``; ``top_throughput_256``
    * - DR-11
      - A double-width single-port payload buffer needs 1.21 accesses per
        cycle at 256 bytes.
      - high
      - Two single-width banks interleaved by line with a write skid.
-     - planned: 256-byte throughput target; banked macros in synthesis
+     - ``txdp_b2b_256``; banked macros in ``make synth``; ``top_throughput_256``
    * - DR-12
      - SACKs take 16% of the wire at 256-byte payloads.
      - high
      - Coalescing by packets, bytes and timeout; the throughput figure counts
        busy MAC time and reports the data share.
-     - planned: throughput tests report the SACK share; feedback unit cases
+     - ``feedback_directed``; SACK share in ``top_throughput_256``
    * - DR-13
      - The NACK-to-retransmit latency includes a host read of 562 cycles.
      - high
      - Sent lines stay resident; a resident retransmit needs no host read.
-     - planned: NACK latency target at 1.2 microseconds
+     - ``tracker_nack_latency``; ``top_nack_latency``
    * - DR-14
      - The message table cannot hold enough single-packet messages for long
        round trips.
@@ -115,8 +113,7 @@ test is in the test plan but does not exist yet.
      - The ACK timer stays armed until the placed-through PSN reaches the
        next PSN and sends a reliability probe on expiry; a remote-error NACK
        applies by PSN even when the entry is freed.
-     - planned: drop the last SACK of a transfer; placement error after the
-       cumulative ack
+     - ``tracker_lost_last_sack``; top level planned
    * - R2-2
      - A dead peer leaves every path ASSUMED_BAD; retransmits wait for a
        path and the attempt count stops below the limit, so the QP never
@@ -124,21 +121,21 @@ test is in the test plan but does not exist yet.
      - high
      - Consecutive ACK timeouts without progress count toward the retry
        limit whether or not a retransmit was sent.
-     - planned: peer blackholed on every plane; QP error within the bound
+     - ``tracker_dead_peer``; top level planned
    * - R2-3
      - A retransmit's lines are pinned while it waits in the queue; a late
        SACK frees the entry, the pin is never released and the ring stops.
      - high
      - No pin while queued; residency is checked at commit and lines are
        pinned only from commit to framing, otherwise read again from host.
-     - planned: timer retransmit racing a late SACK, then sustained traffic
+     - ``sched_random`` (residency window); top level planned
    * - R2-4
      - Every path of a QP enters SKIP; rotations pass only on selection, so
        SKIP never ends and the QP hangs.
      - high
      - With no GOOD path on a usable plane, the lowest-scored SKIP path
        returns to GOOD at once.
-     - planned: path manager unit case with all paths marked
+     - ``path_all_skip``
    * - R2-5
      - A WriteIMM record still waiting for its CQE is overwritten by a new
        WriteIMM with the same slot.
@@ -146,12 +143,11 @@ test is in the test plan but does not exist yet.
      - The placed-through PSN passes a WriteIMM only after its record is in
        the CQE write queue; the requester counts a WriteIMM in flight until
        the placed-through PSN passes it.
-     - planned: responder CQE writes stalled for longer than a round trip
+     - ``deliver_imm_stall``; top level planned
    * - R2-6
      - A peer keeps a recovered plane masked, because updates are sent only
        on link down and may be lost or reordered.
      - medium
      - Every link change sends the full mask with a sequence number, repeated
        until the peer replies; older updates are ignored.
-     - planned: plane down and up with the first update lost and a delayed
-       update reordered
+     - ``path_port_status``
