@@ -7,6 +7,8 @@ PYTHON ?= python3
 SIM ?= poppy
 SIM_TEST = $(SIM) sim -f {filelist} --top {top} --seed {seed} {extra} {plusargs}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
+# a simulator log line that marks a compile or elaboration error
+SIM_BUILD_ERROR = ^[^ :]+(:[0-9]+)?: error:
 TEST_RUNNER = $(PYTHON) tools/run_tests.py --sim '$(SIM_TEST)' --random-init '$(SIM_RANDOM_INIT)'
 
 # elaboration lint by synthesis: $(call ELAB_LINT,top,filelist)
