@@ -75,8 +75,9 @@ MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
 
 mutants:
 	@mkdir -p $(OUT)/mutants
-	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TEST)' --build-error '$(SIM_BUILD_ERROR)' \
-	  --out $(OUT)/mutants --jobs $(JOBS) --timeout $(MUTANT_TIMEOUT)
+	$(PYTHON) dv/mutants/run.py --sim '$(SIM_TEST)' --random-init '$(SIM_RANDOM_INIT)' \
+	  --build-error '$(SIM_BUILD_ERROR)' --out $(OUT)/mutants --jobs $(JOBS) \
+	  --timeout $(MUTANT_TIMEOUT)
 
 coverage formal:
 	@echo "$@: not yet available"; exit 1

@@ -33,7 +33,8 @@ CASE_LABEL = re.compile(r"^((?:[\w']+(?:::\w+)?)(?:\s*,\s*[\w']+(?:::\w+)?)*)\s*
 ASSIGNMENT = re.compile(
     r"^(assign\s+)?((?:\{[^}]*\})|(?:[\w.]+(?:\s*\[[^\]]*\])*(?:\.[\w.]+(?:\s*\[[^\]]*\])*)*))"
     r"\s*(<=|=)(?!=)\s*(.*)$")
-CONDITION = re.compile(r"^(?:end\s+)?(?:else\s+)?(?:unique\s+|priority\s+)?(if|case|casez|for|while)\s*\(")
+CONDITION = re.compile(
+    r"^(?:end\s+)?(?:else\s+)?(?:unique\s+|priority\s+)?(if|case|casez|for|while)\s*\(")
 SIGNAL = re.compile(r"(?<![\w'$])[a-z]\w*")
 CONTROL_NAME = re.compile(
     r"valid|ready|vld|rdy|state|fsm|busy|full|empty|count|cnt|credit|grant|gnt|req|(^|_)en(_|$)|"
@@ -441,6 +442,8 @@ def test_lines(path):
     with open(path, encoding="utf-8") as handle:
         for line in handle:
             words = line.split("#", 1)[0].split()
+            if words and words[0].startswith("random_init="):
+                words = words[1:]
             if len(words) >= 4 and words[0] != "known_issue":
                 yield words[0], words[1]
 
