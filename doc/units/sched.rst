@@ -37,7 +37,13 @@ no row is ever read stale.
 Normal operation
 ----------------
 
-The gate stage keeps eight gate bits per QP. A QP is in the active ring
+The gate stage keeps eight gate bits per QP. Its four event channels (QP
+state, work, window and pacer, path) are granted one cycle ahead: in each
+cycle at most one channel that offers an event and was not taken in that
+cycle is granted for the next, in the order QP, work, congestion, path, and
+its ready is the registered grant. No channel is granted when a feedback entry
+can go next or a ring pop is due, so pops and events still alternate. A
+channel is taken at most every other cycle. A QP is in the active ring
 while all of ready, has-work, window, pacer and path are set and hold is
 clear. When an event sets the last missing bit, the gate stage appends the QP
 to the ring. A closing event only clears its bit: the QP stays in the ring
@@ -50,7 +56,13 @@ cycle in this order: operations raised by the gate stage (head, init, error,
 reset, poll), a configuration request that has waited eight slots,
 retransmits, edge events, WriteIMM completions, release requests, a
 configuration request, and last a data turn. A data turn is admitted only
-when no other operation can go in that slot. The read stage reads the QP's
+when no other operation can go in that slot. The operation is chosen in the
+odd cycle before, from what the channels offer then and the QPs that will
+still be in flight, and the readies of the retransmit, edge, WriteIMM
+completion and release channels are that registered choice. An offer is
+therefore taken two cycles after it first appears in an odd cycle at the
+earliest, and operations the gate stage raises in the odd cycle wait for the
+next slot. The read stage reads the QP's
 row, sends a message read (``msg_req_o``) for the QP's current message or
 for the retransmitted one, and queues the operation in the six-entry turn
 queue. Message responses come back in order and pair with the oldest entry
@@ -67,12 +79,16 @@ operation two cycles per packet.
      - work
    * - G0, G1
      - any
-     - choose a gate event or a ring pop, read and update the gate store,
-       append to the ring, mark in-flight operations of a closed QP
+     - take the gate event granted in the cycle before, or a feedback entry
+       or a ring pop, read and update the gate store, append to the ring,
+       mark in-flight operations of a closed QP
+   * - A0
+     - odd
+     - choose one operation for the next cycle, check that its QP will not
+       be in flight then, register the choice and its QP
    * - A
      - even
-     - choose one operation, check that its QP is not in flight, read the
-       cursor table
+     - take the chosen operation, read the cursor table
    * - R
      - odd
      - take the row (a row never written reads as zeros), push the message
@@ -203,8 +219,10 @@ Control frames
 The three control request inputs (feedback engine, tracker, path manager)
 are served round robin and forwarded to ``ctrl_o`` through a two-entry
 queue. A control request takes the whole decision slot: in an odd cycle in
-which a control request is forwarded, the commit stage commits nothing. A
-request waits at most one slot per other active control source.
+which a control request is forwarded, the commit stage commits nothing. The
+winner is granted in the even cycle before, from the requests offered then,
+and the readies are the registered grant. A request therefore waits at most
+two cycles plus one slot per other active control source.
 
 Per-QP hazards
 --------------
@@ -217,9 +235,9 @@ Per-QP hazards
      - rule
    * - cursor row
      - read in A, written in C2
-     - stall: an operation is admitted only if its QP is not in R, the turn
-       queue, P or C; the write in an odd cycle is seen by a read in the next
-       even cycle
+     - stall: in A0 an operation is chosen only if its QP is not in R, the
+       turn queue, P or C, except a C that finishes in that cycle; the write
+       in an odd cycle is seen by a read in the next even cycle
    * - gate row (eight QPs)
      - read in G0, written in G1
      - forward: G1 uses the row written in the previous cycle when the row
@@ -344,7 +362,10 @@ Assertions
 ----------
 
 The unit carries concurrent assertions on its output handshakes
-(``cmd_o``, ``ctrl_o``, ``msg_req_o``, ``msg_done_o``), on the single port
+(``cmd_o``, ``ctrl_o``, ``msg_req_o``, ``msg_done_o``), on every input offer
+being held until taken, on every granted channel still offering when it is
+taken and every chosen operation still waiting with the chosen QP, on the
+queue room predicted in A0 and in the control grant, on the single port
 of the cursor table, on admission only in even cycles and only of QPs not
 in flight, on every queue push having room (message responses are never
 refused), and on the credit counters staying within their totals. The commit
@@ -381,21 +402,33 @@ plus two MTUs, control requests served within 6 cycles and at most
 ``TurnQueueDepth + 3`` data packets committed between a retransmit's
 acceptance and its commit.
 
-What was run: the five tests of ``dv/unit/sched/tests.txt`` in the simulator,
-passing, plus seeds 1 to 10 of the random test and 1 to 5 of the rate test by
-hand; the same testbench built with Verilator (``--binary --timing
---assert``) and run in both modes; lint with Verilator ``-Wall`` and slang on
-both builds; the synthesis elaboration lint. Six deliberate test bugs were
-planted by hand in copies of the RTL, never in the RTL itself (WriteIMM check
-removed, edge check removed, block credit after a release missed, residency
-window widened by eight lines, stop flag ignored, release confirmed without
-the PSN check); the random test caught each on at least one of two seeds, and
-the widened residency window on one seed only. What was not run:
-synthesis timing, formal proofs, coverage measurement.
+What was run on the present RTL: the five regular tests of
+``dv/unit/sched/tests.txt`` in the simulator, passing, and its known-issue
+test, failing as listed, plus seeds 3 to 12 of the random test, 2 to 6 of
+the rate test and 4 to 90 of the small random test by hand; the same
+testbench built with Verilator (``--binary --timing --assert``) and run in
+both modes; lint with Verilator ``-Wall`` and slang on both builds; the
+synthesis elaboration lint; synthesis of the large build
+(``make synth SYNTH_TOPS=lug_sched``). Five seeds of the small random test
+(7, 13, 18, 31 and 32) fail on the configuration answer time, as described
+under known limits, and seed 7 is listed as a known issue. Six deliberate test
+bugs were planted by hand in copies of the RTL before admission was moved to
+the odd cycle, never in the RTL itself (WriteIMM check removed, edge check
+removed, block credit after a release missed, residency window widened by
+eight lines, stop flag ignored, release confirmed without the PSN check); the
+random test caught each on at least one of two seeds, and the widened
+residency window on one seed only. They were not planted again. What was not
+run: formal proofs, coverage measurement, layout.
 
 Known limits
 ------------
 
+* A configuration request can be answered later than 64 cycles. The stages
+  after admission run in order, and a retransmit that waits in C for line
+  credits or pin room holds every operation behind it, whatever its QP. The
+  small random test shows this on 5 of the 88 seeds 3 to 90
+  (``sched_cfg_wait_small`` is listed as a known issue), and the RTL before
+  the timing changes showed it on 4 of the 83 seeds 7 and 9 to 90.
 * The lap is ``LapW`` (4) bits wide, so a retransmit whose lines were
   allocated 16 or more laps ago (16 times ``PbufBytes`` of later allocation)
   aliases and can be taken as resident with lines that were overwritten.
@@ -414,5 +447,7 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* Timing at 425 MHz has not been checked by synthesis. The estimates behind
-  the staging are an add of up to 64 bits or a compare per half slot.
+* The large build meets 425 MHz in the synthesis estimate with 28 ps of
+  slack, on the add of the message's local address and offset in the prepare
+  stage (``make synth SYNTH_TOPS=lug_sched``). The offset is chosen in the
+  read stage and kept beside the turn queue for this add.

@@ -195,10 +195,11 @@ module lug_sched
   assign cfg_row_table = (cfg_req_i.table_id == TblQpc || cfg_req_i.table_id == TblStats) &&
       32'(cfg_req_i.index) < NumQp;
 
-  // admission
+  // admission: the operation of an even cycle is chosen in the odd cycle before it from what the
+  // channels offer then, so every ready comes from a register
   logic admit_ok;
-  logic tq_room;
-  logic msg_req_push_ready;
+  logic tq_room_next;
+  logic msg_req_room_next;
   logic [InFlightSlots-1:0] busy_valid;
   logic [InFlightSlots-1:0][QpW-1:0] busy_qp;
   logic gate_op_ok;
@@ -210,8 +211,12 @@ module lug_sched
   logic release_ok;
   logic turn_ok;
   logic nondata_valid;
+  logic nondata_valid_q;
   logic nondata_ok;
   sel_e sel;
+  sel_e sel_q;
+  logic [QpW-1:0] admit_qp;
+  logic [QpW-1:0] admit_qp_q;
   sched_op_t admit_op;
   logic admit;
 
@@ -225,6 +230,7 @@ module lug_sched
     return hit;
   endfunction
 
+  // busy_valid holds the QPs still in flight in the next cycle
   assign gate_op_ok = gate_op_valid && !is_busy(gate_op.qp, busy_valid, busy_qp);
   assign cfg_ok = cfg_op_pending_q && !is_busy(QpW'(cfg_q.index), busy_valid, busy_qp);
   assign cfg_aged_ok = cfg_ok && 32'(cfg_age_q) >= CfgAgeLimit;
@@ -238,54 +244,65 @@ module lug_sched
   // block turns of other QPs
   assign nondata_ok = gate_op_ok || cfg_ok || retx_ok || edge_ok || imm_ok || release_ok;
   assign turn_ok = turn_valid && !nondata_ok && !is_busy(turn_qp, busy_valid, busy_qp);
-  assign admit_ok = !odd_q && tq_room && msg_req_push_ready;
+  assign admit_ok = odd_q && tq_room_next && msg_req_room_next;
 
   always_comb begin
-    if (gate_op_ok) begin
+    sel = SelNone;
+    admit_qp = turn_qp;
+    if (!admit_ok) begin
+      sel = SelNone;
+    end else if (gate_op_ok) begin
       sel = SelGateOp;
+      admit_qp = gate_op.qp;
     end else if (cfg_aged_ok) begin
       sel = SelCfgAged;
+      admit_qp = QpW'(cfg_q.index);
     end else if (retx_ok) begin
       sel = SelRetx;
+      admit_qp = retx_i.qp;
     end else if (edge_ok) begin
       sel = SelEdge;
+      admit_qp = edge_evt_i.qp;
     end else if (imm_ok) begin
       sel = SelImm;
+      admit_qp = imm_cpl_qp_i;
     end else if (release_ok) begin
       sel = SelRelease;
+      admit_qp = release_i.qp;
     end else if (cfg_ok) begin
       sel = SelCfg;
+      admit_qp = QpW'(cfg_q.index);
     end else if (turn_ok) begin
       sel = SelTurn;
-    end else begin
-      sel = SelNone;
     end
   end
 
-  assign admit = admit_ok && sel != SelNone;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= SelNone;
+      nondata_valid_q <= 1'b0;
+    end else begin
+      sel_q <= sel;
+      nondata_valid_q <= nondata_valid;
+    end
+  end
 
-  // readies look at the other channels only
-  assign gate_op_ready = admit_ok && sel == SelGateOp;
-  assign retx_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !is_busy(
-      retx_i.qp, busy_valid, busy_qp
-  );
-  assign edge_evt_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !retx_ok && !is_busy(
-      edge_evt_i.qp, busy_valid, busy_qp
-  );
-  assign imm_cpl_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !retx_ok && !edge_ok &&
-      !is_busy(
-      imm_cpl_qp_i, busy_valid, busy_qp
-  );
-  assign release_ready_o = admit_ok && !gate_op_ok && !cfg_aged_ok && !retx_ok && !edge_ok &&
-      !imm_ok && !is_busy(
-      release_i.qp, busy_valid, busy_qp
-  );
-  assign turn_ready = admit_ok && sel == SelTurn;
+  always_ff @(posedge clk_i) begin
+    admit_qp_q <= admit_qp;
+  end
+
+  assign admit = sel_q != SelNone;
+  assign gate_op_ready = sel_q == SelGateOp;
+  assign retx_ready_o = sel_q == SelRetx;
+  assign edge_evt_ready_o = sel_q == SelEdge;
+  assign imm_cpl_ready_o = sel_q == SelImm;
+  assign release_ready_o = sel_q == SelRelease;
+  assign turn_ready = sel_q == SelTurn;
 
   always_comb begin
     admit_op = '0;
     admit_op.kind = OpTurn;
-    admit_op.qp = turn_qp;
+    admit_op.qp = admit_qp_q;
     admit_op.retx = retx_i;
     admit_op.psn = edge_evt_i.edge_psn;
     admit_op.imm_limit = edge_evt_i.imm_limit;
@@ -293,30 +310,14 @@ module lug_sched
     admit_op.cfg_write = cfg_q.write;
     admit_op.cfg_stats = cfg_q.table_id == TblStats;
     admit_op.cfg_qpc = cfg_q.qpc;
-    case (sel)
-      SelGateOp: begin
-        admit_op.kind = gate_op.kind;
-        admit_op.qp   = gate_op.qp;
-      end
-      SelCfgAged, SelCfg: begin
-        admit_op.kind = OpCfg;
-        admit_op.qp   = QpW'(cfg_q.index);
-      end
-      SelRetx: begin
-        admit_op.kind = OpRetx;
-        admit_op.qp   = retx_i.qp;
-      end
-      SelEdge: begin
-        admit_op.kind = OpEdge;
-        admit_op.qp   = edge_evt_i.qp;
-      end
-      SelImm: begin
-        admit_op.kind = OpImmCpl;
-        admit_op.qp   = imm_cpl_qp_i;
-      end
+    case (sel_q)
+      SelGateOp: admit_op.kind = gate_op.kind;
+      SelCfgAged, SelCfg: admit_op.kind = OpCfg;
+      SelRetx: admit_op.kind = OpRetx;
+      SelEdge: admit_op.kind = OpEdge;
+      SelImm: admit_op.kind = OpImmCpl;
       SelRelease: begin
         admit_op.kind = OpRelease;
-        admit_op.qp   = release_i.qp;
         admit_op.psn  = release_i.next_psn;
       end
       default: ;
@@ -338,7 +339,7 @@ module lug_sched
       .rst_ni (rst_ni),
       .req_i  (admit || row_we),
       .we_i   (row_we),
-      .addr_i (row_we ? row_write_qp : admit_op.qp),
+      .addr_i (row_we ? row_write_qp : admit_qp_q),
       .wdata_i(row_write),
       .rdata_o(row_rdata)
   );
@@ -358,8 +359,10 @@ module lug_sched
   logic r_stop_q;
   logic r_row_valid_q;
   sched_entry_t r_entry;
+  logic [MsgLenW-1:0] r_offset;
   logic msg_req_push;
   logic [1:0] msg_req_count;
+  logic msg_req_push_ready;
   msg_rd_req_t msg_req_push_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -373,8 +376,8 @@ module lug_sched
   always_ff @(posedge clk_i) begin
     if (admit) begin
       r_op_q <= admit_op;
-      r_stop_q <= (sel == SelTurn && turn_stop) || (close_valid && close_qp == admit_op.qp);
-      r_row_valid_q <= row_valid_q[admit_op.qp];
+      r_stop_q <= (sel_q == SelTurn && turn_stop) || (close_valid && close_qp == admit_qp_q);
+      r_row_valid_q <= row_valid_q[admit_qp_q];
     end
   end
 
@@ -390,11 +393,18 @@ module lug_sched
     endcase
   end
 
+  // the offset the prepare stage starts from, chosen here to keep it off the turn queue output
+  assign r_offset = (r_op_q.kind == OpRetx) ? r_op_q.retx.offset : r_entry.row.offset;
+
   assign msg_req_push = r_valid_q && r_entry.need_msg;
   assign msg_req_push_data = '{
           qp: r_op_q.qp,
           msg: (r_op_q.kind == OpRetx) ? r_op_q.retx.msg : r_entry.row.msg
       };
+
+  // the queue's registered ready as it will be in the next cycle
+  assign msg_req_room_next = 32'(msg_req_count) + 32'(msg_req_push) -
+      32'(msg_req_valid_o && msg_req_ready_i) < 2;
 
   lug_fifo #(
       .Depth(2),
@@ -437,9 +447,12 @@ module lug_sched
 
   // turn queue
   sched_entry_t [TurnQueueDepth-1:0] tq_q;
+  logic [TurnQueueDepth-1:0][MsgLenW-1:0] tq_offset_q;
+  logic [MsgLenW-1:0] tq_head_offset;
   logic [TurnQueueDepth-1:0] tq_valid_q;
   logic [TqW-1:0] tq_head_q;
   logic [TqW-1:0] tq_tail_q;
+  logic tq_room;
   logic tq_push;
   logic tq_pop;
   logic tq_nonturn;
@@ -448,18 +461,49 @@ module lug_sched
 
   assign tq_push = r_valid_q;
 
+  logic [TurnQueueDepth-1:0] tq_valid_d;
+  logic [TqW-1:0] tq_tail_d;
+
   // explicit selects, since the pointers never reach the unused codes
   always_comb begin
-    tq_room = 1'b0;
     tq_head_valid = 1'b0;
     tq_head = tq_q[0];
+    tq_head_offset = tq_offset_q[0];
+    for (int i = 0; i < TurnQueueDepth; i++) begin
+      if (tq_head_q == TqW'(i)) begin
+        tq_head_valid = tq_valid_q[i];
+        tq_head = tq_q[i];
+        tq_head_offset = tq_offset_q[i];
+      end
+    end
+  end
+
+  always_comb begin
+    tq_room = 1'b0;
     for (int i = 0; i < TurnQueueDepth; i++) begin
       if (tq_tail_q == TqW'(i)) begin
         tq_room = !tq_valid_q[i];
       end
-      if (tq_head_q == TqW'(i)) begin
-        tq_head_valid = tq_valid_q[i];
-        tq_head = tq_q[i];
+    end
+  end
+
+  always_comb begin
+    tq_valid_d = tq_valid_q;
+    for (int i = 0; i < TurnQueueDepth; i++) begin
+      if (tq_push && tq_tail_q == TqW'(i)) begin
+        tq_valid_d[i] = 1'b1;
+      end else if (tq_pop && tq_head_q == TqW'(i)) begin
+        tq_valid_d[i] = 1'b0;
+      end
+    end
+    tq_tail_d = tq_tail_q;
+    if (tq_push) begin
+      tq_tail_d = (tq_tail_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_tail_q + 1'b1;
+    end
+    tq_room_next = 1'b0;
+    for (int i = 0; i < TurnQueueDepth; i++) begin
+      if (tq_tail_d == TqW'(i)) begin
+        tq_room_next = !tq_valid_d[i];
       end
     end
   end
@@ -470,16 +514,8 @@ module lug_sched
       tq_head_q  <= '0;
       tq_tail_q  <= '0;
     end else begin
-      for (int i = 0; i < TurnQueueDepth; i++) begin
-        if (tq_push && tq_tail_q == TqW'(i)) begin
-          tq_valid_q[i] <= 1'b1;
-        end else if (tq_pop && tq_head_q == TqW'(i)) begin
-          tq_valid_q[i] <= 1'b0;
-        end
-      end
-      if (tq_push) begin
-        tq_tail_q <= (tq_tail_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_tail_q + 1'b1;
-      end
+      tq_valid_q <= tq_valid_d;
+      tq_tail_q  <= tq_tail_d;
       if (tq_pop) begin
         tq_head_q <= (tq_head_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_head_q + 1'b1;
       end
@@ -490,6 +526,7 @@ module lug_sched
     for (int i = 0; i < TurnQueueDepth; i++) begin
       if (tq_push && tq_tail_q == TqW'(i)) begin
         tq_q[i] <= r_entry;
+        tq_offset_q[i] <= r_offset;
       end else if (tq_valid_q[i] && close_valid && close_qp == tq_q[i].op.qp) begin
         tq_q[i].stop <= 1'b1;
       end
@@ -509,48 +546,49 @@ module lug_sched
   logic slot_taken;
   logic yield;
 
-  assign yield = nondata_valid || tq_nonturn;
+  assign yield = nondata_valid_q || tq_nonturn;
 
   lug_sched_commit u_commit (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .now_i        (now_i),
-      .odd_i        (odd_q),
-      .entry_valid_i(tq_head_valid),
-      .entry_ready_o(tq_pop),
-      .entry_i      (tq_head),
-      .msg_valid_i  (msg_rsp_valid),
-      .msg_ready_o  (msg_rsp_ready),
-      .msg_i        (msg_rsp),
-      .close_valid_i(close_valid),
-      .close_qp_i   (close_qp),
-      .yield_i      (yield),
-      .slot_taken_i (slot_taken),
-      .row_we_o     (row_we),
-      .row_qp_o     (row_write_qp),
-      .row_o        (row_write),
-      .busy_valid_o (commit_busy_valid),
-      .busy_qp_o    (commit_busy_qp),
-      .fb_valid_o   (fb_valid),
-      .fb_ready_i   (fb_ready),
-      .fb_o         (fb),
-      .push_valid_o (push_valid),
-      .push_ready_i (push_ready),
-      .push_qp_o    (push_qp),
-      .cmd_valid_o  (cmd_valid_o),
-      .cmd_ready_i  (cmd_ready_i),
-      .cmd_o        (cmd_o),
-      .done_valid_o (msg_done_valid_o),
-      .done_ready_i (msg_done_ready_i),
-      .done_o       (msg_done_o),
-      .ift_ret_i    (ift_ret_i),
-      .blk_ret_i    (blk_ret_i),
-      .line_ret_i   (line_ret_i),
-      .pin_release_i(pin_release_i),
-      .cfg_done_o   (cfg_done),
-      .cfg_rdata_o  (cfg_done_rdata),
-      .stats_o      (stats),
-      .credits_o    (credits)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .now_i         (now_i),
+      .odd_i         (odd_q),
+      .entry_valid_i (tq_head_valid),
+      .entry_ready_o (tq_pop),
+      .entry_i       (tq_head),
+      .entry_offset_i(tq_head_offset),
+      .msg_valid_i   (msg_rsp_valid),
+      .msg_ready_o   (msg_rsp_ready),
+      .msg_i         (msg_rsp),
+      .close_valid_i (close_valid),
+      .close_qp_i    (close_qp),
+      .yield_i       (yield),
+      .slot_taken_i  (slot_taken),
+      .row_we_o      (row_we),
+      .row_qp_o      (row_write_qp),
+      .row_o         (row_write),
+      .busy_valid_o  (commit_busy_valid),
+      .busy_qp_o     (commit_busy_qp),
+      .fb_valid_o    (fb_valid),
+      .fb_ready_i    (fb_ready),
+      .fb_o          (fb),
+      .push_valid_o  (push_valid),
+      .push_ready_i  (push_ready),
+      .push_qp_o     (push_qp),
+      .cmd_valid_o   (cmd_valid_o),
+      .cmd_ready_i   (cmd_ready_i),
+      .cmd_o         (cmd_o),
+      .done_valid_o  (msg_done_valid_o),
+      .done_ready_i  (msg_done_ready_i),
+      .done_o        (msg_done_o),
+      .ift_ret_i     (ift_ret_i),
+      .blk_ret_i     (blk_ret_i),
+      .line_ret_i    (line_ret_i),
+      .pin_release_i (pin_release_i),
+      .cfg_done_o    (cfg_done),
+      .cfg_rdata_o   (cfg_done_rdata),
+      .stats_o       (stats),
+      .credits_o     (credits)
   );
 
   // in-flight QPs: read stage, turn queue, prepare and commit
@@ -582,7 +620,14 @@ module lug_sched
   assign ctrl_valid = {path_ctrl_valid_i, trk_ctrl_valid_i, fb_ctrl_valid_i};
   assign ctrl_in = {path_ctrl_i, trk_ctrl_i, fb_ctrl_i};
 
-  // round robin from the source after the last winner
+  // round robin from the source after the last winner, granted in the even cycle before the
+  // odd cycle that takes the request, so the readies come from registers
+  logic [CtrlSrcs-1:0] ctrl_grant;
+  logic [CtrlSrcs-1:0] ctrl_grant_q;
+  logic ctrl_room_next;
+
+  assign ctrl_room_next = 32'(ctrl_count) - 32'(ctrl_valid_o && ctrl_ready_i) < 2;
+
   always_comb begin
     for (int i = 0; i < CtrlSrcs; i++) begin
       logic ahead;
@@ -596,18 +641,27 @@ module lug_sched
           ahead |= ctrl_valid[j];
         end
       end
-      ctrl_ready[i] = odd_q && ctrl_push_ready && !ahead;
+      ctrl_grant[i] = !odd_q && ctrl_room_next && ctrl_valid[i] && !ahead;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_grant_q <= '0;
+    end else begin
+      ctrl_grant_q <= ctrl_grant;
+    end
+  end
+
+  assign ctrl_ready = ctrl_grant_q;
   assign {path_ctrl_ready_o, trk_ctrl_ready_o, fb_ctrl_ready_o} = ctrl_ready;
-  assign ctrl_push = |(ctrl_valid & ctrl_ready);
+  assign ctrl_push = |ctrl_grant_q;
   assign slot_taken = ctrl_push;
 
   always_comb begin
     ctrl_push_data = ctrl_in[0];
     for (int i = 0; i < CtrlSrcs; i++) begin
-      if (ctrl_valid[i] && ctrl_ready[i]) begin
+      if (ctrl_grant_q[i]) begin
         ctrl_push_data = ctrl_in[i];
       end
     end
@@ -618,7 +672,7 @@ module lug_sched
       ctrl_last_q <= 2'(CtrlSrcs - 1);
     end else begin
       for (int i = 0; i < CtrlSrcs; i++) begin
-        if (ctrl_valid[i] && ctrl_ready[i]) begin
+        if (ctrl_grant_q[i]) begin
           ctrl_last_q <= 2'(i);
         end
       end
@@ -684,7 +738,7 @@ module lug_sched
       if (cfg_op_pending_q && !odd_q && cfg_age_q != '1) begin
         cfg_age_q <= cfg_age_q + 1'b1;
       end
-      if (admit && (sel == SelCfg || sel == SelCfgAged)) begin
+      if (sel_q == SelCfg || sel_q == SelCfgAged) begin
         cfg_op_pending_q <= 1'b0;
       end
       if (cfg_direct) begin
@@ -703,8 +757,10 @@ module lug_sched
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (cfg_accept) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_q <= '0;
+    end else if (cfg_accept) begin
       cfg_q <= '{
           write: cfg_req_i.write,
           table_id: cfg_req_i.table_id,
@@ -736,6 +792,21 @@ module lug_sched
   `LUG_ASSERT(tq_pointers_in_range,
               32'(tq_head_q) < TurnQueueDepth && 32'(tq_tail_q) < TurnQueueDepth)
   `LUG_ASSERT(row_port_shared, !(admit && row_we))
+  `LUG_ASSERT(granted_retx_offered, sel_q != SelRetx || retx_valid_i)
+  `LUG_ASSERT(granted_edge_offered, sel_q != SelEdge || edge_evt_valid_i)
+  `LUG_ASSERT(granted_imm_offered, sel_q != SelImm || imm_cpl_valid_i)
+  `LUG_ASSERT(granted_release_offered, sel_q != SelRelease || release_valid_i)
+  `LUG_ASSERT(granted_ctrl_offered, (ctrl_grant_q & ~ctrl_valid) == '0)
+  `LUG_ASSERT(granted_op_as_chosen,
+              sel_q != SelGateOp || (gate_op_valid && gate_op.qp == admit_qp_q))
+  `LUG_ASSERT(granted_turn_as_chosen, sel_q != SelTurn || (turn_valid && turn_qp == admit_qp_q))
+  `LUG_ASSERT(tq_room_as_predicted, !admit || tq_room)
+  `LUG_ASSERT(msg_req_room_as_predicted, !admit || msg_req_push_ready)
+  `LUG_ASSERT(ctrl_room_as_predicted, !ctrl_push || ctrl_push_ready)
+  `LUG_ASSERT_HANDSHAKE(retx_offer_held, retx_valid_i, retx_ready_o, retx_i)
+  `LUG_ASSERT_HANDSHAKE(edge_offer_held, edge_evt_valid_i, edge_evt_ready_o, edge_evt_i)
+  `LUG_ASSERT_HANDSHAKE(imm_offer_held, imm_cpl_valid_i, imm_cpl_ready_o, imm_cpl_qp_i)
+  `LUG_ASSERT_HANDSHAKE(release_offer_held, release_valid_i, release_ready_o, release_i)
   `LUG_ASSERT(admit_on_even, !admit || !odd_q)
   `LUG_ASSERT(one_qp_in_flight, !admit || !is_busy(admit_op.qp, busy_valid, busy_qp))
   `LUG_ASSERT(cfg_done_expected, !cfg_done || (cfg_busy_q && !cfg_op_pending_q))
@@ -746,6 +817,6 @@ module lug_sched
   `LUG_ASSERT_HANDSHAKE(msg_done_hold, msg_done_valid_o, msg_done_ready_i, msg_done_o)
   `LUG_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
   `LUG_ASSERT_KNOWN(ctrl_valid_known, ctrl_valid_o)
-  `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ready_o && admit_ok)
+  `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ok && admit_ok)
 
 endmodule

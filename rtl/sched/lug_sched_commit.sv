@@ -10,9 +10,10 @@ module lug_sched_commit
     input logic [TsW-1:0] now_i,
     input logic           odd_i,
 
-    input  logic         entry_valid_i,
-    output logic         entry_ready_o,
-    input  sched_entry_t entry_i,
+    input  logic                       entry_valid_i,
+    output logic                       entry_ready_o,
+    input  sched_entry_t               entry_i,
+    input  logic         [MsgLenW-1:0] entry_offset_i,
 
     input  logic msg_valid_i,
     output logic msg_ready_o,
@@ -168,7 +169,7 @@ module lug_sched_commit
   logic         [ ImmMsnW-1:0]           msg_imm_msn;
 
   // prepare
-  assign entry_offset = (entry_i.op.kind == OpRetx) ? entry_i.op.retx.offset : entry_i.row.offset;
+  assign entry_offset = entry_offset_i;
   assign entry_len_m1 = msg_i.len - 1'b1;
   assign entry_mtu = mtu_bytes(entry_i.row.mtu);
   assign entry_quantum = (entry_i.row.quantum == '0) ? DeficitW'(entry_mtu) :
@@ -255,7 +256,8 @@ module lug_sched_commit
     end
   end
 
-  assign busy_valid_o = {c_valid_q, p_valid_q};
+  // a QP whose commit finishes in this cycle may be admitted in the next
+  assign busy_valid_o = {c_valid_q && !finish, p_valid_q};
   assign busy_qp_o = {c_op_q.qp, p_entry_q.op.qp};
 
   // work other than data waits behind this turn

@@ -78,7 +78,6 @@ module lug_sched_gate
   gate_src_e                              src;
   logic           [              QpW-1:0] src_qp;
   logic                                   pop_first_q;
-  logic                                   event_any;
   logic                                   pop_ok;
   logic                                   op_room;
   logic           [         OpCountW-1:0] op_count;
@@ -155,30 +154,62 @@ module lug_sched_gate
       .count_o     (fb_count)
   );
 
-  // source choice
+  // source choice: an event channel is granted in the cycle before the one that takes it, from
+  // what it offers then, so the readies come from registers; feedback and ring pops fill the
+  // cycles no channel was granted
+  gate_src_e grant;
+  gate_src_e grant_q;
+  logic fb_ok;
+  logic pop_first_d;
+  logic op_room_next;
+  logic turn_room_next;
+  logic pop_next;
+  logic fb_next;
+  logic [1:0] turn_count;
+  logic [OpCountW:0] op_count_next;
+
   assign op_room = 32'(op_count) + 32'(s1_valid_q) < OpQueueDepth;
-  assign event_any = fb_valid || qp_evt_valid_i || work_evt_valid_i || cc_gate_valid_i ||
-      path_gate_valid_i;
-  assign turn_room = 32'(turn_valid_q[0]) + 32'(turn_valid_q[1]) +
-      32'(s1_valid_q && s1_src_q == SrcPop) < TurnSlots;
+  assign turn_count = 2'(turn_valid_q[0]) + 2'(turn_valid_q[1]);
+  assign turn_room = 32'(turn_count) + 32'(s1_valid_q && s1_src_q == SrcPop) < TurnSlots;
   assign pop_ok = ring_pop_valid && turn_room;
+  assign fb_ok = fb_valid && (fb.kind != FbPoll || op_room);
 
   always_comb begin
     src = SrcNone;
-    if (pop_ok && (pop_first_q || !event_any)) begin
+    if (grant_q != SrcNone) begin
+      src = grant_q;
+    end else if (pop_ok && pop_first_q) begin
       src = SrcPop;
-    end else if (fb_valid && (fb.kind != FbPoll || op_room)) begin
+    end else if (fb_ok) begin
       src = SrcFb;
-    end else if (qp_evt_valid_i && op_room) begin
-      src = SrcQp;
-    end else if (work_evt_valid_i && (!work_evt_i.open || op_room)) begin
-      src = SrcWork;
-    end else if (cc_gate_valid_i) begin
-      src = SrcCc;
-    end else if (path_gate_valid_i) begin
-      src = SrcPath;
     end else if (pop_ok) begin
       src = SrcPop;
+    end
+  end
+
+  // the next cycle's room, counting a push by every stage that may still push
+  assign op_count_next = (OpCountW + 1)'(op_count) + (OpCountW + 1)'(s1_valid_q) -
+      (OpCountW + 1)'(op_valid_o && op_ready_i) + (OpCountW + 1)'(src != SrcNone);
+  assign op_room_next = 32'(op_count_next) < OpQueueDepth;
+  assign turn_room_next = 32'(turn_count) - 32'(turn_ready_i && turn_valid_o) +
+      32'(s1_valid_q && s1_src_q == SrcPop) + 32'(src == SrcPop) < TurnSlots;
+  assign pop_first_d = (src == SrcPop) ? 1'b0 : (src != SrcNone || pop_first_q);
+  assign pop_next = pop_first_d && turn_room_next && 32'(ring_count) > 32'(src == SrcPop);
+  assign fb_next = fb_valid && src != SrcFb && (fb.kind != FbPoll || op_room_next);
+
+  // a channel taken in this cycle is not granted again for the next
+  always_comb begin
+    grant = SrcNone;
+    if (pop_next || fb_next) begin
+      grant = SrcNone;
+    end else if (qp_evt_valid_i && grant_q != SrcQp && op_room_next) begin
+      grant = SrcQp;
+    end else if (work_evt_valid_i && grant_q != SrcWork && (!work_evt_i.open || op_room_next)) begin
+      grant = SrcWork;
+    end else if (cc_gate_valid_i && grant_q != SrcCc) begin
+      grant = SrcCc;
+    end else if (path_gate_valid_i && grant_q != SrcPath) begin
+      grant = SrcPath;
     end
   end
 
@@ -194,19 +225,19 @@ module lug_sched_gate
   end
 
   assign fb_ready = src == SrcFb;
-  assign qp_evt_ready_o = src == SrcQp;
-  assign work_evt_ready_o = src == SrcWork;
-  assign cc_gate_ready_o = src == SrcCc;
-  assign path_gate_ready_o = src == SrcPath;
+  assign qp_evt_ready_o = grant_q == SrcQp;
+  assign work_evt_ready_o = grant_q == SrcWork;
+  assign cc_gate_ready_o = grant_q == SrcCc;
+  assign path_gate_ready_o = grant_q == SrcPath;
   assign ring_pop_ready = src == SrcPop;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pop_first_q <= 1'b0;
-    end else if (src == SrcPop) begin
-      pop_first_q <= 1'b0;
-    end else if (src != SrcNone) begin
-      pop_first_q <= 1'b1;
+      grant_q <= SrcNone;
+    end else begin
+      pop_first_q <= pop_first_d;
+      grant_q <= grant;
     end
   end
 
@@ -474,6 +505,16 @@ module lug_sched_gate
   assign ring_count_o = (QpW + 1)'(ring_count);
 
   `LUG_ASSERT(ring_push_taken, !push_now || ring_push_ready)
+  `LUG_ASSERT(granted_qp_offered, grant_q != SrcQp || qp_evt_valid_i)
+  `LUG_ASSERT(granted_work_offered, grant_q != SrcWork || work_evt_valid_i)
+  `LUG_ASSERT(granted_cc_offered, grant_q != SrcCc || cc_gate_valid_i)
+  `LUG_ASSERT(granted_path_offered, grant_q != SrcPath || path_gate_valid_i)
+  `LUG_ASSERT(granted_op_room, !(src == SrcQp || (src == SrcWork && work_evt_i.open)) || op_room)
+  `LUG_ASSERT(pop_has_room, src != SrcPop || pop_ok)
+  `LUG_ASSERT_HANDSHAKE(qp_offer_held, qp_evt_valid_i, qp_evt_ready_o, qp_evt_i)
+  `LUG_ASSERT_HANDSHAKE(work_offer_held, work_evt_valid_i, work_evt_ready_o, work_evt_i)
+  `LUG_ASSERT_HANDSHAKE(cc_offer_held, cc_gate_valid_i, cc_gate_ready_o, cc_gate_i)
+  `LUG_ASSERT_HANDSHAKE(path_offer_held, path_gate_valid_i, path_gate_ready_o, path_gate_i)
   `LUG_ASSERT(op_push_taken, !op_push_valid || op_push_ready)
   `LUG_ASSERT(
       turn_end_in_ring,
