@@ -79,37 +79,62 @@ module lug_cc
   // congestion profiles
   cc_profile_t [NumCcProfiles-1:0] profiles;
 
-  // commit copies, consecutive data commands of one QP merged
+  // commit copies, consecutive data commands of one QP merged; a copy that can neither merge nor
+  // load waits in the hold register, so the ready comes from a register
   logic acc_valid_q;
   logic acc_admit;
   logic acc_free;
-  logic cmd_merge;
-  logic cmd_load;
+  logic hold_valid_q;
+  cc_op_t hold_q;
+  logic cmd_take;
+  logic cmd_counted;
+  cc_op_t cmd_op;
+  logic src_valid;
+  cc_op_t src_op;
+  logic src_merge;
+  logic src_load;
+  logic acc_valid_d;
+  logic [QpW-1:0] acc_qp_d;
 
+  assign cmd_ready_o = !hold_valid_q;
+  assign cmd_take = cmd_valid_i && !hold_valid_q;
+  assign cmd_counted = cmd_i.kind == CmdData || cmd_i.kind == CmdErr;
+
+  always_comb begin
+    cmd_op = '0;
+    cmd_op.kind = (cmd_i.kind == CmdErr) ? CcOpErr : CcOpCmd;
+    cmd_op.qp = cmd_i.qp;
+    cmd_op.bytes = WindowW'(cmd_i.len);
+  end
+
+  // the hold register is older than the port
+  assign src_valid = hold_valid_q || (cmd_take && cmd_counted);
+  assign src_op = hold_valid_q ? hold_q : cmd_op;
   assign acc_free = !acc_valid_q || acc_admit;
-  assign cmd_merge = acc_valid_q && !acc_admit && acc_q.kind == CcOpCmd &&
-      cmd_i.kind == CmdData && cmd_i.qp == acc_q.qp && acc_q.bytes < AccumMax;
-  assign cmd_load = acc_free && (cmd_i.kind == CmdData || cmd_i.kind == CmdErr);
-  assign cmd_ready_o = cmd_i.kind == CmdRtx || cmd_i.kind == CmdRelease || cmd_merge || cmd_load;
+  assign src_merge = src_valid && acc_valid_q && !acc_admit && acc_q.kind == CcOpCmd &&
+      src_op.kind == CcOpCmd && src_op.qp == acc_q.qp && acc_q.bytes < AccumMax;
+  assign src_load = src_valid && !src_merge && acc_free;
+  assign acc_valid_d = src_load || (acc_valid_q && !acc_admit);
+  assign acc_qp_d = src_load ? src_op.qp : acc_q.qp;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_valid_q <= 1'b0;
-    end else if (cmd_valid_i && cmd_load) begin
-      acc_valid_q <= 1'b1;
-    end else if (acc_admit) begin
-      acc_valid_q <= 1'b0;
+      acc_valid_q  <= 1'b0;
+      hold_valid_q <= 1'b0;
+    end else begin
+      acc_valid_q  <= acc_valid_d;
+      hold_valid_q <= src_valid && !src_merge && !src_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (cmd_valid_i && cmd_load) begin
-      acc_q <= '0;
-      acc_q.kind <= (cmd_i.kind == CmdErr) ? CcOpErr : CcOpCmd;
-      acc_q.qp <= cmd_i.qp;
-      acc_q.bytes <= WindowW'(cmd_i.len);
-    end else if (cmd_valid_i && cmd_merge) begin
-      acc_q.bytes <= acc_q.bytes + WindowW'(cmd_i.len);
+    if (src_load) begin
+      acc_q <= src_op;
+    end else if (src_merge) begin
+      acc_q.bytes <= acc_q.bytes + src_op.bytes;
+    end
+    if (!hold_valid_q) begin
+      hold_q <= cmd_op;
     end
   end
 
@@ -125,7 +150,8 @@ module lug_cc
   logic [CfgRowW-1:0] cfg_done_rdata;
   qpc_t qpc_read;
 
-  // admission
+  // admission: the operation of an even cycle is chosen in the odd cycle before it from what the
+  // channels offer then, so every ready comes from a register
   logic admit_ok;
   logic gate_room;
   logic path_room;
@@ -135,17 +161,36 @@ module lug_cc
   logic wheel_valid;
   logic wheel_ready;
   logic [QpW-1:0] wheel_qp;
+  logic wheel_valid_next;
+  logic [QpW-1:0] wheel_qp_next;
   logic ack_first_q;
   logic qp_op;
+  logic qp_free;
   logic qp_ok;
   logic wheel_ok;
   logic acc_ok;
   logic ack_ok;
+  logic cmd_pending_ack;
   logic cfg_ok;
   logic cfg_aged_ok;
   sel_e sel;
+  sel_e sel_q;
+  logic [QpW-1:0] admit_qp;
+  logic [QpW-1:0] admit_qp_q;
+  logic qp_take_q;
   logic admit;
   cc_op_t admit_op;
+
+  // QPs that will be in S1 to S5 in the next cycle
+  function automatic logic in_flight_next(input logic [QpW-1:0] qp, input logic [Stages:1] valid,
+                                          input cc_op_t [Stages:1] ops);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 1; s < Stages; s++) begin
+      hit |= valid[s] && ops[s].qp == qp;
+    end
+    return hit;
+  endfunction
 
   function automatic logic in_flight(input logic [QpW-1:0] qp, input logic [Stages:1] valid,
                                      input cc_op_t [Stages:1] ops);
@@ -164,59 +209,82 @@ module lug_cc
     end
   end
 
-  // every operation may raise two gate events and one path event
+  // every operation may raise two gate events and one path event; counted in the odd cycle, this
+  // still holds in the even one because only S5 pushes
   assign gate_room = 32'(gate_count) + 2 * 32'(ops_in_flight) + 2 <= GateDepth;
   assign path_room = 32'(path_count) + 32'(ops_in_flight) + 1 <= PathDepth;
-  assign admit_ok = !odd_q && gate_room && path_room;
+  assign admit_ok = odd_q && gate_room && path_room;
+
+  // a commit copy taken before an acknowledgment of the same QP is applied first
+  assign cmd_pending_ack = (acc_valid_q && acc_q.qp == ack_evt_i.qp) ||
+      (hold_valid_q && hold_q.qp == ack_evt_i.qp) ||
+      (cmd_take && cmd_counted && cmd_i.qp == ack_evt_i.qp);
 
   assign qp_op = qp_evt_i.state != QpError;
-  assign qp_ok = qp_evt_valid_i && qp_op && !in_flight(qp_evt_i.qp, s_valid_q, s_op_q);
-  assign wheel_ok = wheel_valid && !in_flight(wheel_qp, s_valid_q, s_op_q);
-  assign acc_ok = acc_valid_q && !in_flight(acc_q.qp, s_valid_q, s_op_q);
-  // a commit copy taken before an acknowledgment of the same QP is applied first
-  assign ack_ok = ack_evt_valid_i && !in_flight(
+  assign qp_free = !qp_take_q;
+  assign qp_ok = qp_evt_valid_i && qp_free && qp_op && !in_flight_next(
+      qp_evt_i.qp, s_valid_q, s_op_q
+  );
+  assign wheel_ok = wheel_valid_next && !in_flight_next(wheel_qp_next, s_valid_q, s_op_q);
+  assign acc_ok = acc_valid_d && !in_flight_next(acc_qp_d, s_valid_q, s_op_q);
+  assign ack_ok = ack_evt_valid_i && !in_flight_next(
       ack_evt_i.qp, s_valid_q, s_op_q
-  ) && !(acc_valid_q && acc_q.qp == ack_evt_i.qp);
-  assign cfg_ok = cfg_op_pending && !in_flight(cfg_op_index, s_valid_q, s_op_q);
+  ) && !cmd_pending_ack;
+  assign cfg_ok = cfg_op_pending && !in_flight_next(cfg_op_index, s_valid_q, s_op_q);
   assign cfg_aged_ok = cfg_ok && cfg_op_aged;
 
   always_comb begin
-    if (cfg_aged_ok) begin
+    sel = SelNone;
+    admit_qp = ack_evt_i.qp;
+    if (!admit_ok) begin
+      sel = SelNone;
+    end else if (cfg_aged_ok) begin
       sel = SelCfgAged;
+      admit_qp = cfg_op_index;
     end else if (qp_ok) begin
       sel = SelQp;
+      admit_qp = qp_evt_i.qp;
     end else if (wheel_ok) begin
       sel = SelWheel;
+      admit_qp = wheel_qp_next;
     end else if (acc_ok && (!ack_first_q || !ack_ok)) begin
       sel = SelCmd;
+      admit_qp = acc_qp_d;
     end else if (ack_ok) begin
       sel = SelAck;
     end else if (cfg_ok) begin
       sel = SelCfg;
-    end else begin
-      sel = SelNone;
+      admit_qp = cfg_op_index;
     end
   end
 
-  assign admit = admit_ok && sel != SelNone;
-  assign acc_admit = admit && sel == SelCmd;
-  assign wheel_ready = admit && sel == SelWheel;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= SelNone;
+      qp_take_q <= 1'b0;
+    end else begin
+      sel_q <= sel;
+      // errors wait for the marker on the command copy; the event itself changes nothing
+      qp_take_q <= sel == SelQp || (qp_evt_valid_i && qp_free && !qp_op);
+    end
+  end
 
-  // errors wait for the marker on the command copy; the event itself changes nothing
-  assign qp_evt_ready_o = !qp_op || (admit_ok && !cfg_aged_ok && !in_flight(
-      qp_evt_i.qp, s_valid_q, s_op_q
-  ));
-  assign ack_evt_ready_o = admit_ok && !cfg_aged_ok && !qp_ok && !wheel_ok &&
-      !(acc_ok && !ack_first_q) && !in_flight(
-      ack_evt_i.qp, s_valid_q, s_op_q
-  ) && !(acc_valid_q && acc_q.qp == ack_evt_i.qp);
+  always_ff @(posedge clk_i) begin
+    admit_qp_q <= admit_qp;
+  end
+
+  assign admit = sel_q != SelNone;
+  assign acc_admit = sel_q == SelCmd;
+  assign wheel_ready = sel_q == SelWheel;
+  assign qp_evt_ready_o = qp_take_q;
+  assign ack_evt_ready_o = sel_q == SelAck;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ack_first_q <= 1'b0;
-    end else if (admit && sel == SelCmd) begin
+    end else if (sel_q == SelCmd) begin
       ack_first_q <= 1'b1;
-    end else if (admit && sel == SelAck) begin
+    end else if (sel_q == SelAck) begin
       ack_first_q <= 1'b0;
     end
   end
@@ -224,31 +292,21 @@ module lug_cc
   always_comb begin
     admit_op = '0;
     admit_op.kind = CcOpAck;
-    admit_op.qp = ack_evt_i.qp;
+    admit_op.qp = admit_qp_q;
     admit_op.now = now_i;
     admit_op.ack = ack_evt_i;
     admit_op.cfg_write = cfg_op_write;
     admit_op.cfg_stats = cfg_op_stats;
     admit_op.cfg_profile = cfg_op_profile;
     admit_op.cfg_init_window_kb = cfg_op_init_kb;
-    case (sel)
-      SelQp: begin
-        admit_op.kind = (qp_evt_i.state == QpReady) ? CcOpReady : CcOpReset;
-        admit_op.qp   = qp_evt_i.qp;
-      end
-      SelWheel: begin
-        admit_op.kind = CcOpWheel;
-        admit_op.qp   = wheel_qp;
-      end
+    case (sel_q)
+      SelQp: admit_op.kind = (qp_evt_i.state == QpReady) ? CcOpReady : CcOpReset;
+      SelWheel: admit_op.kind = CcOpWheel;
       SelCmd: begin
-        admit_op.kind = acc_q.kind;
-        admit_op.qp = acc_q.qp;
+        admit_op.kind  = acc_q.kind;
         admit_op.bytes = acc_q.bytes;
       end
-      SelCfg, SelCfgAged: begin
-        admit_op.kind = CcOpCfg;
-        admit_op.qp   = cfg_op_index;
-      end
+      SelCfg, SelCfgAged: admit_op.kind = CcOpCfg;
       default: ;
     endcase
   end
@@ -268,7 +326,7 @@ module lug_cc
       .rst_ni (rst_ni),
       .req_i  (admit || row_we),
       .we_i   (row_we),
-      .addr_i (row_we ? s_op_q[Stages].qp : admit_op.qp),
+      .addr_i (row_we ? s_op_q[Stages].qp : admit_qp_q),
       .wdata_i(row_write),
       .rdata_o(row_rdata)
   );
@@ -282,7 +340,7 @@ module lug_cc
         row_valid_q[s_op_q[Stages].qp] <= 1'b1;
       end
       if (admit) begin
-        s1_row_valid_q <= row_valid_q[admit_op.qp];
+        s1_row_valid_q <= row_valid_q[admit_qp_q];
       end
     end
   end
@@ -315,6 +373,7 @@ module lug_cc
   cc_norm_t s2_target_norm_q;
   cc_norm_t s2_window_norm_q;
   logic [FracW-1:0] s2_bp_frac_q;
+  logic [19:0] s2_pace_bytes_q;
   logic [15:0] target1;
   logic [15:0] bp_product1;
 
@@ -354,6 +413,8 @@ module lug_cc
     s2_target_norm_q <= cc_normalize(32'(target1));
     s2_window_norm_q <= cc_normalize((row1.window == '0) ? 32'd1 : row1.window);
     s2_bp_frac_q <= (bp_product1 > 16'd256) ? FracW'(256) : FracW'(bp_product1);
+    s2_pace_bytes_q <= (s_op_q[1].bytes > WindowW'(PaceBytesMax)) ? PaceBytesMax :
+        20'(s_op_q[1].bytes);
   end
 
   // stage 2: reciprocals and first products
@@ -409,8 +470,7 @@ module lug_cc
     s3_excess_q <= (queue_delay2 > RttW'(s2_prof_q.target_delay)) ?
         queue_delay2 - RttW'(s2_prof_q.target_delay) : '0;
     s3_ai_product_q <= s2_prof_q.ai_step * s_op_q[2].ack.acked_bytes;
-    s3_pace_product_q <= 44'((s_op_q[2].bytes > WindowW'(PaceBytesMax)) ? PaceBytesMax :
-                             20'(s_op_q[2].bytes)) * 44'(s2_srtt_q);
+    s3_pace_product_q <= 44'(s2_pace_bytes_q) * 44'(s2_srtt_q);
     s3_window_md_q <= s2_row_q.window * s2_prof_q.md_factor;
     s3_pkt_recip_q <= pkt_recip;
     s3_target_recip_q <= target_recip;
@@ -439,8 +499,9 @@ module lug_cc
   logic [FracW-1:0] s4_ecn_frac_q;
   logic [FracW-1:0] s4_delay_frac_q;
   logic [FracW-1:0] s4_bp_frac_q;
-  logic [58:0] s4_increase_q;
-  logic [54:0] s4_interval_q;
+  logic [58:0] s4_increase_product_q;
+  logic [54:0] s4_interval_product_q;
+  logic [ExpW-1:0] s4_window_exp_q;
   logic [40:0] s4_bp_cut_q;
   logic s4_can_decrease_q;
 
@@ -463,18 +524,22 @@ module lug_cc
     s4_ecn_frac_q <= ecn_frac3;
     s4_delay_frac_q <= delay_frac3;
     s4_bp_frac_q <= s3_bp_frac_q;
-    s4_increase_q <= (59'(s3_ai_product_q) * s3_window_recip_q) >> (s3_window_exp_q + 10);
-    s4_interval_q <= (55'(s3_pace_product_q) * s3_window_recip_q) >> (s3_window_exp_q + 10);
+    // products here, their shifts in the next stage
+    s4_increase_product_q <= 59'(s3_ai_product_q) * s3_window_recip_q;
+    s4_interval_product_q <= 55'(s3_pace_product_q) * s3_window_recip_q;
+    s4_window_exp_q <= s3_window_exp_q;
     s4_bp_cut_q <= (s3_row_q.window * s3_bp_frac_q) >> 8;
     s4_can_decrease_q <= s3_can_decrease_q;
   end
 
   // stage 4: the window law
+  logic [58:0] increase4;
+  logic [54:0] interval4;
   logic [FracW-1:0] frac4;
   logic [48:0] md_cut4;
   logic [49:0] cut4;
   logic decrease4;
-  logic increase4;
+  logic grow4;
   logic [TsW-1:0] pace_base4;
   cc_row_t s5_row_q;
   logic [15:0] s5_min_kb_q;
@@ -490,11 +555,13 @@ module lug_cc
   logic [TsW-1:0] s5_next_send_q;
   logic [FracW-1:0] s5_ecn_frac_q;
 
+  assign increase4 = s4_increase_product_q >> (s4_window_exp_q + 10);
+  assign interval4 = s4_interval_product_q >> (s4_window_exp_q + 10);
   assign frac4 = (s4_ecn_frac_q > s4_delay_frac_q) ? s4_ecn_frac_q : s4_delay_frac_q;
   assign md_cut4 = (s4_window_md_q * frac4) >> 16;
   assign cut4 = 50'(md_cut4) + 50'(s4_bp_cut_q);
   assign decrease4 = frac4 != '0 || s4_bp_frac_q != '0;
-  assign increase4 = !decrease4 && s_op_q[4].ack.ecn_count == '0 &&
+  assign grow4 = !decrease4 && s_op_q[4].ack.ecn_count == '0 &&
       s4_queue_delay_q < RttW'(s4_prof_q.target_delay);
   assign pace_base4 = psn_like_later(
       s4_row_q.next_send, s_op_q[4].now
@@ -522,14 +589,14 @@ module lug_cc
       if (decrease4 && s4_can_decrease_q) begin
         s5_window_q <= (cut4 >= 50'(s4_row_q.window)) ? '0 : s4_row_q.window - WindowW'(cut4);
         s5_decreased_q <= 1'b1;
-      end else if (increase4) begin
-        s5_window_q <= (59'(s4_row_q.window) + s4_increase_q > 59'({WindowW{1'b1}})) ? '1 :
-            s4_row_q.window + WindowW'(s4_increase_q);
+      end else if (grow4) begin
+        s5_window_q <= (59'(s4_row_q.window) + increase4 > 59'({WindowW{1'b1}})) ? '1 :
+            s4_row_q.window + WindowW'(increase4);
         s5_increased_q <= 1'b1;
       end
     end
-    s5_next_send_q <= pace_base4 + ((s4_interval_q > 55'({TsW{1'b1}} >> 1)) ?
-                                    ({TsW{1'b1}} >> 1) : TsW'(s4_interval_q));
+    s5_next_send_q <= pace_base4 + ((interval4 > 55'({TsW{1'b1}} >> 1)) ? ({TsW{1'b1}} >> 1) :
+                                    TsW'(interval4));
     s5_ecn_frac_q <= s4_ecn_frac_q;
   end
 
@@ -771,7 +838,9 @@ module lug_cc
       .insert_time_i(wheel_time),
       .op_valid_o   (wheel_valid),
       .op_ready_i   (wheel_ready),
-      .op_qp_o      (wheel_qp)
+      .op_qp_o      (wheel_qp),
+      .op_valid_d_o (wheel_valid_next),
+      .op_qp_d_o    (wheel_qp_next)
   );
 
   // configuration bus, profiles and unit counters
@@ -791,7 +860,7 @@ module lug_cc
       .op_stats_o     (cfg_op_stats),
       .op_profile_o   (cfg_op_profile),
       .op_init_kb_o   (cfg_op_init_kb),
-      .op_taken_i     (admit && (sel == SelCfg || sel == SelCfgAged)),
+      .op_taken_i     (sel_q == SelCfg || sel_q == SelCfgAged),
       .done_i         (cfg_done),
       .done_rdata_i   (cfg_done_rdata),
       .profiles_o     (profiles),
@@ -807,6 +876,15 @@ module lug_cc
   logic unused_glb;
   assign unused_glb = ^glb_i;
 
+  `LUG_ASSERT(granted_ack_offered, sel_q != SelAck || ack_evt_valid_i)
+  `LUG_ASSERT(granted_qp_offered, !qp_take_q || qp_evt_valid_i)
+  `LUG_ASSERT(wheel_as_predicted, sel_q != SelWheel || (wheel_valid && wheel_qp == admit_qp_q))
+  `LUG_ASSERT(acc_as_predicted, sel_q != SelCmd || (acc_valid_q && acc_q.qp == admit_qp_q))
+  `LUG_ASSERT(
+      cfg_as_predicted,
+      !(sel_q == SelCfg || sel_q == SelCfgAged) || (cfg_op_pending && cfg_op_index == admit_qp_q))
+  `LUG_ASSERT_HANDSHAKE(ack_offer_held, ack_evt_valid_i, ack_evt_ready_o, ack_evt_i)
+  `LUG_ASSERT_HANDSHAKE(qp_offer_held, qp_evt_valid_i, qp_evt_ready_o, qp_evt_i)
   `LUG_ASSERT(write_on_odd, !row_we || odd_q)
   `LUG_ASSERT(admit_on_even, !admit || !odd_q)
   `LUG_ASSERT(one_op_per_qp, !admit || !in_flight(admit_op.qp, s_valid_q, s_op_q))

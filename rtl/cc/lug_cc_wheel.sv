@@ -15,7 +15,9 @@ module lug_cc_wheel
 
     output logic           op_valid_o,
     input  logic           op_ready_i,
-    output logic [QpW-1:0] op_qp_o
+    output logic [QpW-1:0] op_qp_o,
+    output logic           op_valid_d_o,
+    output logic [QpW-1:0] op_qp_d_o
 );
 
   localparam int unsigned FarTicks = WheelSlots - 2;
@@ -37,11 +39,22 @@ module lug_cc_wheel
   logic link_write;
   logic [QpW-1:0] next_qp;
 
-  assign now_slot = WheelSlotW'(now_i >> WheelTickLog2);
+  // the wheel runs a cycle behind the time input, so the slot choice starts at a register
+  logic [TsW-1:0] now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_i;
+    end
+  end
+
+  assign now_slot = WheelSlotW'(now_q >> WheelTickLog2);
 
   // a deadline that passed while the operation was in flight goes to the current slot, and a far
   // one waits in the last slot and is looked at again
-  assign ahead = insert_time_i - now_i;
+  assign ahead = insert_time_i - now_q;
   always_comb begin
     if (ahead[TsW-1]) begin
       insert_slot = now_slot;
@@ -58,6 +71,27 @@ module lug_cc_wheel
   assign last_node = walk_head_q == walk_tail_q;
   assign link_write = insert_i && slot_valid_q[insert_slot];
 
+  // walk state
+  logic walk_valid_d;
+  logic walk_wait_d;
+  logic [QpW-1:0] walk_head_d;
+
+  always_comb begin
+    walk_valid_d = walk_valid_q;
+    walk_wait_d  = 1'b0;
+    walk_head_d  = walk_head_q;
+    if (detach) begin
+      walk_valid_d = slot_valid_q[serve_q];
+      walk_head_d  = slot_head_q[serve_q];
+    end else if (walk_wait_q) begin
+      walk_head_d = next_qp;
+    end
+    if (advance) begin
+      walk_valid_d = !last_node;
+      walk_wait_d  = !last_node;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_valid_q <= '0;
@@ -65,16 +99,11 @@ module lug_cc_wheel
       walk_valid_q <= 1'b0;
       walk_wait_q <= 1'b0;
     end else begin
+      walk_valid_q <= walk_valid_d;
+      walk_wait_q  <= walk_wait_d;
       if (detach) begin
         serve_q <= serve_q + 1'b1;
-        walk_valid_q <= slot_valid_q[serve_q];
         slot_valid_q[serve_q] <= 1'b0;
-      end
-      if (advance) begin
-        walk_valid_q <= !last_node;
-        walk_wait_q  <= !last_node;
-      end else begin
-        walk_wait_q <= 1'b0;
       end
       if (insert_i) begin
         slot_valid_q[insert_slot] <= 1'b1;
@@ -83,11 +112,9 @@ module lug_cc_wheel
   end
 
   always_ff @(posedge clk_i) begin
+    walk_head_q <= walk_head_d;
     if (detach) begin
-      walk_head_q <= slot_head_q[serve_q];
       walk_tail_q <= slot_tail_q[serve_q];
-    end else if (walk_wait_q) begin
-      walk_head_q <= next_qp;
     end
     if (insert_i) begin
       slot_tail_q[insert_slot] <= insert_qp_i;
@@ -113,10 +140,12 @@ module lug_cc_wheel
 
   assign op_valid_o = walk_valid_q && !walk_wait_q;
   assign op_qp_o = walk_head_q;
+  assign op_valid_d_o = walk_valid_d && !walk_wait_d;
+  assign op_qp_d_o = walk_head_d;
 
   `LUG_ASSERT(walk_on_even, !advance || !odd_i)
   `LUG_ASSERT(insert_on_odd, !insert_i || odd_i)
-  `LUG_ASSERT(insert_not_stale, !insert_i || !ahead[TsW-1] || now_i - insert_time_i < TsW'(16))
+  `LUG_ASSERT(insert_not_stale, !insert_i || !ahead[TsW-1] || now_q - insert_time_i < TsW'(16))
   `LUG_COVER(far_deadline, insert_i && (ahead >> WheelTickLog2) >= TsW'(FarTicks))
 
 endmodule
