@@ -53,7 +53,7 @@ Ports
      - the line, ``BufRdLatency`` (2) cycles after the read
    * - ``buf_query_line_i``, ``buf_query_present_o``
      - in, out
-     - presence of one line, combinational from a register per line
+     - presence of the line queried in the cycle before, from a register
    * - ``err_valid_o``, ``err_ready_i``, ``err_o``
      - out
      - ``ErrPayloadRead`` requests for the control interface
@@ -119,6 +119,11 @@ cycle that leaves the bank free, so the buffer sustains a read and a write per
 cycle whenever reads step through consecutive lines. Presence bits are set as
 a write retires into its bank and cleared by a read with ``free``. Read data
 comes from the bank in the cycle after the read and is registered once more.
+
+The presence query is answered from a register. ``buf_query_present_o`` in
+cycle *t* + 1 is the presence bit of the line queried in cycle *t* as it stands
+in cycle *t* + 1, so it counts the sets and clears of cycle *t*. The framer
+asks for each line a cycle ahead of its read.
 
 Between two uses of a line the sequence is fixed: the framer's freeing read
 returns the line credit in the same cycle as it reads the bank, and the line
@@ -192,6 +197,8 @@ A request is taken when the unit is idle and answered in the next cycle.
    * - 255:192
      - bursts that ended with an error response
 
+The counters count each event one cycle after it happens.
+
 Assertions
 ----------
 
@@ -204,6 +211,7 @@ The modules assert:
 * the error queue always takes the request it was reserved for,
 * a freeing read finds its line present, no line is set and cleared in one
   cycle, and no write lands on a present line,
+* the presence answer is the bit of the line queried in the cycle before,
 * ``lines`` of every data command equals the lines its address range touches.
 
 Verification
@@ -222,8 +230,8 @@ Known limits
 * The memory model marks every beat of a failing burst, so an error on an
   early beat only is not exercised. Such an error is still reported, because
   the flag is kept per tag until ``rlast``.
-* ``buf_query_present_o`` is a 512-to-1 multiplexer on the framer's query
-  line, in the same cycle as the framer's read decision.
+* The large build meets 425 MHz in the synthesis estimate with 2 ps of
+  slack, on ``fr_cmd_o`` from its queue (``make synth SYNTH_TOPS=lug_fetch``).
 * The unit must be reset together with the host interconnect, as AXI
   requires. Read data that arrived after a reset for a read issued before it
   would be written to an arbitrary line.

@@ -148,17 +148,20 @@ module lug_fetch
       .query_present_o(buf_query_present_o)
   );
 
-  // statistics
+  // statistics, counted a cycle after the events
   fetch_stats_t stats_q;
+  logic [3:0] counted_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      stats_q <= '0;
+      counted_q <= '0;
+      stats_q   <= '0;
     end else begin
-      stats_q.commands    <= stats_q.commands + 64'(command_done);
-      stats_q.bursts      <= stats_q.bursts + 64'(burst_done);
-      stats_q.beats       <= stats_q.beats + 64'(beat_done);
-      stats_q.read_errors <= stats_q.read_errors + 64'(error_done);
+      counted_q           <= {error_done, beat_done, burst_done, command_done};
+      stats_q.commands    <= stats_q.commands + 64'(counted_q[0]);
+      stats_q.bursts      <= stats_q.bursts + 64'(counted_q[1]);
+      stats_q.beats       <= stats_q.beats + 64'(counted_q[2]);
+      stats_q.read_errors <= stats_q.read_errors + 64'(counted_q[3]);
     end
   end
 

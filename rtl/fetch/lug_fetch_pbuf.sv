@@ -108,7 +108,29 @@ module lug_fetch_pbuf
     end
   end
 
-  assign query_present_o = present_q[query_line_i];
+  // the answer is registered, so it gives the presence of the line queried in the cycle before
+  logic query_set;
+  logic query_clear;
+  logic query_present_q;
+
+  always_comb begin
+    query_set = 1'b0;
+    for (int unsigned b = 0; b < PbufBanks; b++) begin
+      query_set |= queue_pop[b] && {queue_head[b].addr, 1'(b)} == query_line_i;
+    end
+  end
+
+  assign query_clear = rd_valid_i && rd_free_i && rd_line_i == query_line_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      query_present_q <= 1'b0;
+    end else begin
+      query_present_q <= (present_q[query_line_i] || query_set) && !query_clear;
+    end
+  end
+
+  assign query_present_o = query_present_q;
 
   // read data, registered one cycle after the bank
   logic rd_valid_q;
@@ -141,5 +163,7 @@ module lug_fetch_pbuf
   `LUG_ASSERT_KNOWN(read_known, rd_valid_i)
   `LUG_ASSERT_KNOWN(read_line_known, !rd_valid_i || !$isunknown({rd_line_i, rd_free_i}))
   `LUG_ASSERT_KNOWN(write_known, wr_valid_i)
+  `LUG_ASSERT(query_answers_last_line, $isunknown($past(query_line_i))
+              || query_present_q == present_q[$past(query_line_i)])
 
 endmodule

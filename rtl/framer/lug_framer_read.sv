@@ -48,9 +48,18 @@ module lug_framer_read
   logic done;
   logic [1:0] free_count;
 
+  logic [LineW-1:0] line;
+  logic [LineW-1:0] query_line_q;
+  logic [LineW-1:0] asked_line_q;
+  logic answered;
+  logic present;
+
   assign desc = rd_desc_i;
   assign left = desc.lines - index_q;
-  assign buf_query_line_o = desc.line + index_q[LineW-1:0];
+  assign line = desc.line + index_q[LineW-1:0];
+  assign answered = asked_line_q == line;
+  assign present = answered && buf_query_present_i;
+  assign buf_query_line_o = query_line_q;
   assign slots_after_pop = slots_q - LineCountW'(line_pop_i);
   assign room = 32'(slots_after_pop) < LineFifoDepth;
 
@@ -66,7 +75,7 @@ module lug_framer_read
       end else if (left == '0) begin
         done = 1'b1;
       end else begin
-        issue = (desc.resident || buf_query_present_i) && room;
+        issue = (desc.resident || present) && room;
         done  = issue && left == (LineW + 1)'(1);
       end
     end
@@ -83,6 +92,44 @@ module lug_framer_read
       index_q <= index_q + 1'b1;
     end else if (rd_desc_valid_i && desc.no_path) begin
       index_q <= index_q + (LineW + 1)'(MaxFree);
+    end
+  end
+
+  // the fetch unit answers a query a cycle later, so the line needed next cycle is asked, or the
+  // one after it when the next answer already covers that line. At a packet end the line after
+  // the last non-resident packet is asked, where the next packet most likely starts.
+  logic [LineW-1:0] alloc_end_q;
+  logic [LineW-1:0] alloc_end;
+  logic query_lines;
+  logic [LineW-1:0] line_next;
+  logic [LineW-1:0] query_line_d;
+
+  assign alloc_end = (rd_desc_valid_i && !desc.resident) ? desc.line + LineW'(desc.lines) :
+      alloc_end_q;
+  assign query_lines = rd_desc_valid_i && !desc.no_path && !desc.resident && left != '0;
+  assign line_next = line + LineW'(issue);
+
+  always_comb begin
+    if (query_lines && !done) begin
+      query_line_d = line_next + LineW'(query_line_q == line_next);
+    end else if (done) begin
+      query_line_d = alloc_end + LineW'(query_line_q == alloc_end);
+    end else begin
+      query_line_d = alloc_end;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_end_q  <= '0;
+      query_line_q <= '0;
+      asked_line_q <= '0;
+    end else begin
+      if (done) begin
+        alloc_end_q <= alloc_end;
+      end
+      query_line_q <= query_line_d;
+      asked_line_q <= query_line_q;
     end
   end
 
@@ -115,7 +162,7 @@ module lug_framer_read
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      rd_line_q <= buf_query_line_o;
+      rd_line_q <= line;
     end
   end
 
@@ -186,8 +233,7 @@ module lug_framer_read
   assign line_head_o[0] = line_q[read_ptr_q];
   assign line_head_o[1] = line_q[read_ptr_q+1'b1];
 
-  assign waiting_o = rd_desc_valid_i && !desc.no_path && left != '0 && !desc.resident &&
-      !buf_query_present_i;
+  assign waiting_o = query_lines && !present;
   assign issuing_o = issue;
   assign in_flight_o = token_valid_q != '0;
   assign skipping_o = rd_desc_valid_i && (desc.no_path || left == '0);
@@ -200,5 +246,6 @@ module lug_framer_read
   `LUG_ASSERT(lines_fit_buffer, !rd_desc_valid_i || 32'(desc.lines) <= PbufLines)
   `LUG_ASSERT_KNOWN(read_valid_known, buf_rd_valid_o)
   `LUG_ASSERT_KNOWN(present_known, !rd_desc_valid_i || !$isunknown(buf_query_present_i))
+  `LUG_ASSERT(read_of_answered_line, !issue || desc.resident || answered)
 
 endmodule
