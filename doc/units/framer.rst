@@ -57,7 +57,8 @@ Ports
      - the line, two cycles after the read
    * - ``buf_query_line_o``, ``buf_query_present_i``
      - out, in
-     - presence of the next line to read
+     - presence of a line; the query comes from a register and its answer
+       arrives one cycle later
    * - ``line_ret_o``
      - out
      - lines freed in the cycle (0 to 3)
@@ -229,8 +230,11 @@ cycle without a read, or, if it is resident, ``pin_release_o`` pulses.
 
    * - Cycle
      - Step
+   * - -1
+     - query presence of the line to be read next (the line after the current
+       one, or at a packet end the first line after the last packet's lines)
    * - 0
-     - query presence of the next line, decide the read
+     - decide the read, only when the answer is for the line now needed
    * - 1
      - ``buf_rd_*`` from registers, bank read in the fetch unit
    * - 3
@@ -557,5 +561,7 @@ Known limits
   resident, because no host read filled them.
 * A control frame whose ICRC is still on the way holds its plane idle for up
   to seven cycles at a frame boundary.
-* ``buf_query_present_i`` is used in the same cycle as the read decision,
-  which is a path through the fetch unit's 512-to-1 presence multiplexer.
+* The presence of a line is asked one cycle before the read decision, and a
+  read waits when the answer is for another line. This costs throughput: the
+  256-byte back-to-back test reaches a datapath load of 0.655 and the
+  4,096-byte test 0.915 (``txdp_b2b_256``, ``txdp_b2b_4096``).
