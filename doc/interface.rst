@@ -408,9 +408,9 @@ CC_STATE
    * - byte
      - field
    * - 0-1
-     - ECN-marked data packets since the last SACK
+     - ECN-marked data packets since the last SACK, saturating at 65,535
    * - 2-3
-     - data packets since the last SACK
+     - data packets since the last SACK, saturating at 65,535
    * - 4-7
      - received payload bytes, cumulative, modulo 2^32
    * - 8-9

@@ -36,7 +36,9 @@ Coalescing
 Each QP has a row with the counts since its last SACK (data packets, ECN-marked
 packets, payload bytes), the cumulative received bytes, the next SACK sequence
 number, the entropy value, transmit timestamp and arrival timestamp of the
-newest data packet, and its SACK and NACK counters. Three flops per QP hold
+newest data packet, and its SACK and NACK counters. The data packet and
+ECN-marked counts saturate at 65,535, the limit of their CC_STATE fields.
+Three flops per QP hold
 whether a change is waiting to be reported (dirty), whether the QP has an
 entry in the timeout queue (armed) and whether a change arrived after that
 entry was queued (rearm).
