@@ -136,6 +136,13 @@ module lug_cc_tb;
   int path_events = 0;
   int acks_done = 0;
 
+  // model counts at the last reset of the unit
+  int base_acks = 0;
+  int base_gates = 0;
+  int base_decreases = 0;
+  int base_increases = 0;
+  int base_paths = 0;
+
   function automatic int qidx(input int qp);
     for (int i = 0; i < NumTestQps; i++) if (qps[i] == qp) return i;
     return -1;
@@ -378,6 +385,7 @@ module lug_cc_tb;
                  q_min[i]
                  ));
         end
+        if (kind == 3) check_unit_row(cfg_rsp.rdata, i != 0);
       end
     end
 
@@ -446,6 +454,49 @@ module lug_cc_tb;
         CmdRtx : (($urandom_range(0, 30) == 0) ? CmdRelease : CmdData);
     return c;
   endfunction
+
+  // the data operation count depends on merging, so only its reset value is checked
+  task automatic check_unit_row(input logic [CfgRowW-1:0] rdata, input bit fresh);
+    int unsigned want[6];
+    string names[6];
+    want = '{
+        acks_done - base_acks,
+        0,
+        window_events + pacer_events - base_gates,
+        decreases - base_decreases,
+        increases - base_increases,
+        path_events - base_paths
+    };
+    names = '{
+        "acknowledgments",
+        "data operations",
+        "gate events",
+        "window decreases",
+        "window increases",
+        "path events"
+    };
+    for (int f = 0; f < 6; f++) begin
+      if ((f != 1 || fresh) && rdata[32*f+:32] != want[f])
+        fail($sformatf("unit counter of %s %0d model %0d", names[f], rdata[32*f+:32], want[f]));
+    end
+  endtask
+
+  task automatic read_unit_row(input bit fresh);
+    repeat (60) @(posedge clk);
+    cfg_push(0, TblStats, int'(CcStatsUnitRow), '0, 3, int'(fresh), 0, '0);
+    cfg_wait();
+  endtask
+
+  task automatic unit_reset();
+    rst_n <= 0;
+    repeat (3) @(posedge clk);
+    base_acks = acks_done;
+    base_gates = window_events + pacer_events;
+    base_decreases = decreases;
+    base_increases = increases;
+    base_paths = path_events;
+    rst_n <= 1;
+  endtask
 
   // ---- random traffic: commit copies, and acknowledgments a round trip later
   task automatic stimulus();
@@ -601,11 +652,13 @@ module lug_cc_tb;
     repeat (4) @(posedge clk);
     rst_n <= 1;
     repeat (2) @(posedge clk);
+    read_unit_row(1);
 
     if (mode == "law") begin
       law_mode = 1;
       setup(0);
       law_phase(400);
+      read_unit_row(0);
     end else begin
       // random traffic with pacing, an error marker, then a reset in mid-traffic
       setup(1);
@@ -625,21 +678,22 @@ module lug_cc_tb;
       quiesce();
       repeat (5000) @(posedge clk);
       check_rows();
+      read_unit_row(0);
       final_checks();
-      rst_n <= 0;
-      repeat (3) @(posedge clk);
+      unit_reset();
       cmd_q.delete();
       ack_q.delete();
       expect_path.delete();
       for (int i = 0; i < NumTestQps; i++) q_state[i] = 0;
-      rst_n <= 1;
       @(posedge clk);
+      read_unit_row(1);
       setup(1);
       traffic_on = 1;
       repeat (6000) @(posedge clk);
       quiesce();
       repeat (5000) @(posedge clk);
       check_rows();
+      read_unit_row(0);
     end
     final_checks();
     $display(

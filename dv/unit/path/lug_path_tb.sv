@@ -1521,6 +1521,35 @@ module lug_path_tb;
     final_checks("port_status");
   endtask
 
+  task automatic test_all_planes_down();
+    longint sent_before;
+    bit [NumPlanes-1:0] last_plane = NumPlanes'(1) << (NumPlanes - 1);
+    configure(4, 3);
+    ps_ack_ppm = 1_000_000;
+    quiesce();
+    wait_cycles(200);
+
+    // every local plane fails; the peers stay pending without an update
+    ps_ack_ppm = 0;
+    for (int r = 0; r < 3; r++) ps_count[r] = 0;
+    sent_before = ps_seen;
+    set_planes('0);
+    wait_cycles(400);
+    if (ps_seen != sent_before) begin
+      fail($sformatf(
+           "%0d port status updates sent while no local plane was up", ps_seen - sent_before));
+    end
+
+    // the highest plane returns and carries the update to every peer
+    set_planes(last_plane);
+    wait_cycles(200);
+    for (int r = 0; r < 3; r++) begin
+      if (ps_count[r] == 0) fail($sformatf("peer %0d got no update after a plane came up", r));
+    end
+    set_planes(all_planes());
+    final_checks("all_planes_down");
+  endtask
+
   // ---------------------------------------------------------------------
   // main
 
@@ -1554,6 +1583,7 @@ module lug_path_tb;
       "plane_denied": test_plane_denied();
       "single_plane": test_single_plane();
       "port_status": test_port_status();
+      "all_planes_down": test_all_planes_down();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(

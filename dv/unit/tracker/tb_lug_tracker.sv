@@ -207,6 +207,10 @@ module tb_lug_tracker;
   longint nack_latency;
   bit measure_nack;
 
+  // NACKs taken by the unit, by reason (trimmed, resource, access, remote error)
+  int nacks_qp[MaxQps][4];
+  int nacks_unit[4];
+
   // model resets with the DUT
   task automatic model_reset();
     for (int q = 0; q < MaxQps; q++) begin
@@ -233,6 +237,8 @@ module tb_lug_tracker;
       r_last_sack[q] = 0;
       r_saved[q].delete();
     end
+    nacks_qp   = '{default: 0};
+    nacks_unit = '{default: 0};
     ift_credit = IftEntries;
     blk_credit = NumBlocks;
     cmd_q.delete();
@@ -420,9 +426,10 @@ module tb_lug_tracker;
     do @(negedge clk); while (!qp_evt_ready);
     @(posedge clk);
     qp_evt_valid <= 1'b0;
-    s_ready[q] = 1'b1;
-    s_edge[q]  = 0;
-    s_left[q]  = budget;
+    s_ready[q]  = 1'b1;
+    s_edge[q]   = 0;
+    s_left[q]   = budget;
+    nacks_qp[q] = '{default: 0};
   endtask
 
   // commands from the scheduler model
@@ -642,8 +649,48 @@ module tb_lug_tracker;
     if (verbose && cfg_req_valid && cfg_req_ready) $display("%0d cfg %0d", cycle, cfg_req.index);
     if (verbose && cfg_rsp_valid) $display("%0d cfg rsp", cycle);
     if (hdr_valid && hdr_ready && hdr.opcode == OpNack) begin
+      neth_t neth;
       nack_taken_cycle = cycle;
+      neth = neth_t'(hdr.ext[ExtHdrW-1-:$bits(neth_t)]);
+      if (neth.reason >= NackTrimmed && neth.reason <= NackRemoteErr) begin
+        nacks_qp[int'(hdr.qp)][int'(neth.reason)-1]++;
+        nacks_unit[int'(neth.reason)-1]++;
+      end
     end
+  endtask
+
+  // NACK counters of the per-QP rows and the unit row, at rest
+  task automatic check_nack_stats();
+    cfg_rsp_t rsp;
+    string names[4];
+    names = '{"trimmed", "resource", "access", "remote-error"};
+    for (int q = 0; q < qps; q++) begin
+      if (!s_ready[q]) continue;
+      cfg_read(TblStats, q, rsp);
+      if (rsp.err) fail($sformatf("statistics row of qp %0d answered with an error", q));
+      for (int r = 0; r < 4; r++) begin
+        if (rsp.rdata[64+16*r+:16] != 16'(nacks_qp[q][r])) begin
+          fail($sformatf(
+               "qp %0d counted %0d %s NACKs, %0d taken",
+               q,
+               rsp.rdata[64+16*r+:16],
+               names[r],
+               nacks_qp[q][r]
+               ));
+        end
+      end
+    end
+    cfg_read(TblStats, int'(StatsUnitRow), rsp);
+    for (int r = 0; r < 4; r++) begin
+      if (rsp.rdata[160+32*r+:32] != 32'(nacks_unit[r])) begin
+        fail(
+            $sformatf(
+            "unit counted %0d %s NACKs, %0d taken", rsp.rdata[160+32*r+:32], names[r], nacks_unit[r]
+            ));
+      end
+    end
+    $display("NACKs taken: trimmed %0d resource %0d access %0d remote error %0d", nacks_unit[0],
+             nacks_unit[1], nacks_unit[2], nacks_unit[3]);
   endtask
 
   // drivers
@@ -762,6 +809,7 @@ module tb_lug_tracker;
         fail("no retransmit write-back met a reallocated entry");
       end
     end
+    check_nack_stats();
     cfg_read(8'h77, 0, rsp);
     if (!rsp.err) fail("unknown table answered without an error");
   endtask
@@ -913,6 +961,21 @@ module tb_lug_tracker;
         end
       end
       run_traffic(run_limit);
+    end else if (test_name == "nack_reasons") begin
+      // one NACK of each reason at rest, with a different count per reason
+      run_traffic(run_limit);
+      inject_q.push_back(make_nack(0, 0, NackTrimmed, 0));
+      repeat (2) inject_q.push_back(make_nack(3, 1, NackResource, 0));
+      repeat (3) inject_q.push_back(make_nack(1, 2, NackAccess, 0));
+      inject_q.push_back(make_nack(2, 3, NackRemoteErr, 0));
+      traffic_on = 1'b1;
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      repeat (200) @(posedge clk);
+      run_traffic(run_limit);
+      if (!s_closed[2] || s_code[2] != ErrRemOp) fail("remote-error NACK did not raise ErrRemOp");
+      for (int q = 0; q < qps; q++) begin
+        if (q != 2 && s_closed[q]) fail($sformatf("qp %0d closed by a NACK of an acked psn", q));
+      end
     end else begin
       if (reset_at > 0) begin
         traffic_on = 1'b1;
