@@ -308,8 +308,11 @@ total counters must match.
      - reset with traffic in flight, then traffic again
    * - ``feedback_no_timeout``
      - all thresholds and the timeout at 0
+   * - ``feedback_saturate``
+     - 65,600 CE-marked packets on one QP with the time input held, then a
+       probe; both CC_STATE counts must be 65,535
 
-All 7 tests pass in the simulator, and the testbench builds and runs in
+All 8 tests pass in the simulator, and the testbench builds and runs in
 Verilator (small build checked). Faults put into copies of the RTL outside
 the repository (packet threshold off by one, a return plane that ignores
 the egress mark, a wrong sequence number, no re-arming, a duplicate treated
@@ -320,6 +323,9 @@ Known limits
 ------------
 
 - The backpressure level is always 0.
+- With a free-running ``now_i`` a timeout SACK always comes before the counts
+  can reach 65,535, so ``feedback_saturate`` holds the time input still,
+  which is outside its port contract, to reach the saturation.
 - A timeout SACK can come up to twice the timeout after the first change
   when that change raced an older queue entry.
 - Received headers are processed one at a time.

@@ -12,15 +12,17 @@ module lug_feedback_tb;
   localparam int TotNack = 6;
   localparam int TotEpReply = 7;
   localparam int TotDrop = 15;
+  localparam int CountMax = 65_535;
 
   // clock, reset and time
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic [TsW-1:0] now = '0;
   longint cycle = 0;
+  bit hold_now = 0;
   always #1 clk = !clk;
   always @(posedge clk) begin
-    now   <= now + 1'b1;
+    if (!hold_now) now <= now + 1'b1;
     cycle <= cycle + 1;
   end
 
@@ -116,6 +118,7 @@ module lug_feedback_tb;
   longint sacks[NumQp];
   longint last_sack_at[NumQp];
   longint nacks[NumQp];
+  cc_state_t last_cc[NumQp];
   bit live[NumQp];
   ctrl_req_t exp_nack[NumQp][$];
   ctrl_req_t exp_reply[$];
@@ -480,6 +483,7 @@ module lug_feedback_tb;
     longint req_at;
     s  = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
     st = cc_state_t'(c.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
+    last_cc[q] = st;
     sack_frames++;
     if (snap_sent.size() == 0) begin
       fail("SACK without a snapshot");
@@ -507,9 +511,10 @@ module lug_feedback_tb;
         if (pkt == st.pkt_count && ecn == st.ecn_count && bytes == st.rx_bytes) k = i + 1;
         break;
       end
+      // packet and ECN counts saturate
       if (a.kind == ArrNew || a.kind == ArrDup) begin
-        pkt++;
-        ecn += a.ecn_ce;
+        if (pkt < CountMax) pkt++;
+        if (a.ecn_ce && ecn < CountMax) ecn++;
         ev = a.ev;
         ts = a.tx_ts;
         ats = a.arrival_ts;
@@ -878,6 +883,61 @@ module lug_feedback_tb;
     check_stats();
   endtask
 
+  // more CE-marked packets than the counts hold, then a probe
+  // The time input is held during the stream. At one arrival every two cycles
+  // the timeout, at most twice 65,535 cycles, would otherwise report the QP
+  // before its counts could reach the limit.
+  task automatic test_saturate();
+    int q = 0;
+    int sent = 0;
+    int waited = 0;
+    int expect_count;
+    setup(1);
+    hold_now = 1;
+    for (int i = 0; i < CountMax + 65; i++) begin
+      arrival_t a = make_arrival(q, ArrNew);
+      a.hole = 0;
+      a.len = 13'd64;
+      a.ecn_ce = 1;
+      push_arrival(a);
+      sent++;
+      if (arr_q.size() > 64) @(posedge clk);
+      while (arr_q.size() > 256) @(posedge clk);
+    end
+    while (arr_q.size() > 0 || arr_valid) @(posedge clk);
+    hold_now = 0;
+    if (sack_frames != 0) fail($sformatf("%0d SACKs before the probe", sack_frames));
+
+    // the probe waits until the last arrival has gone through
+    while (cycle < last_arrival_at[q] + 24) @(posedge clk);
+    hdr_q.push_back(make_hdr(OpRprobe, q, EpPathProbe));
+    probes_queued[q]++;
+    while (probe_sacks == 0) begin
+      @(posedge clk);
+      if (++waited > 1000) begin
+        fail("the probe was not answered");
+        break;
+      end
+    end
+
+    expect_count = sent > CountMax ? CountMax : sent;
+    if (sack_frames != 1 || probe_sacks != 1)
+      fail($sformatf("%0d SACKs (%0d probe), expected one probe SACK", sack_frames, probe_sacks));
+    if (int'(last_cc[q].pkt_count) != expect_count || int'(last_cc[q].ecn_count) != expect_count) begin
+      fail($sformatf(
+           "CC_STATE after %0d marked packets: pkt %0d ecn %0d, expected %0d %0d",
+           sent,
+           last_cc[q].pkt_count,
+           last_cc[q].ecn_count,
+           expect_count,
+           expect_count
+           ));
+    end
+    wait_cycles(200);
+    check_drained("saturate");
+    check_stats();
+  endtask
+
   // ---------------------------------------------------------------------
   // main
 
@@ -903,6 +963,7 @@ module lug_feedback_tb;
     case (test_name)
       "random": test_random();
       "directed": test_directed();
+      "saturate": test_saturate();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
