@@ -376,7 +376,8 @@ module lug_deliver_write
 
   logic w_push_ready;
 
-  lug_fifo #(
+  // wide entries go to the RAM wrapper to keep flop arrays under 4,096 bits
+  lug_fifo_ram #(
       .Depth(WDepth),
       .Width($bits(w_t))
   ) u_w (

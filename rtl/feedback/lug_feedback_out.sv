@@ -193,7 +193,8 @@ module lug_feedback_out
     end
   end
 
-  lug_fifo #(
+  // wide entries go to the RAM wrapper to keep flop arrays under 4,096 bits
+  lug_fifo_ram #(
       .Depth(CtrlDepth),
       .Width($bits(ctrl_req_t))
   ) u_ctrl (

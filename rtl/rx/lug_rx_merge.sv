@@ -139,7 +139,8 @@ module lug_rx_merge
 
   assign pushed = (push_want & push_ready) != '0;
 
-  lug_fifo #(
+  // wide entries go to the RAM wrapper to keep flop arrays under 4,096 bits
+  lug_fifo_ram #(
       .Depth(DlDepth),
       .Width($bits(rx_hdr_t))
   ) u_dl_fifo (
