@@ -42,13 +42,13 @@ the clears are timed in layout.
 Synthesis
 ---------
 
-``make synth`` synthesized the large build of every unit that
-``rtl/lug_large.f`` listed. Cells include the macros, and the area is in
-square micrometres. The slack is the synthesis estimate of the layout, which
-adds wires, the clock tree and port buffers. The worst path runs from its
-start point to its end point through the number of cells given as depth. The
-last column compares the macros that the RAM wrappers instantiate with those
-in the netlist. No memory over 4,096 bits was built from flops in any unit.
+``make synth`` synthesizes the large build of every unit that
+``rtl/lug_large.f`` lists, and ``lug_top`` after them. Cells include the
+macros, and the area is in square micrometres. The slack is the synthesis
+estimate of the layout, which adds wires, the clock tree and port buffers.
+The worst path runs from its start point to its end point through the number
+of cells given as depth. The last column compares the macros that the RAM
+wrappers instantiate with those in the netlist.
 
 .. list-table:: Synthesis of the large build (``make synth``)
    :header-rows: 1
@@ -71,113 +71,109 @@ in the netlist. No memory over 4,096 bits was built from flops in any unit.
      - 10
      - 94
      - 2, 2
+   * - ``lug_work``
+     - 116,656
+     - 23,334
+     - 189,955
+     - 49
+     - ``u_cq.u_cq.g_macro.read_row_q[0]`` to ``m_axi_bready_o``
+     - 16
+     - 65
+     - 162, 162
    * - ``lug_sched``
-     - 64,758
-     - 16,185
-     - 77,987
-     - -331
-     - ``release_i[32]`` to ``release_ready_o``
-     - 9
-     - -4
+     - 63,826
+     - 16,401
+     - 77,826
+     - 28
+     - ``tq_head_q[0]`` to ``u_commit.p_local_q[63]``
+     - 49
+     - 28
      - 24, 24
    * - ``lug_cc``
-     - 44,763
-     - 10,772
-     - 54,150
-     - -371
-     - ``ack_evt_i[115]`` to ``cmd_ready_o``
-     - 10
-     - -149
+     - 43,484
+     - 10,848
+     - 54,096
+     - 19
+     - ``s4_ecn_frac_q[1]`` to ``s5_window_q[28]``
+     - 41
+     - 19
      - 14, 14
    * - ``lug_tracker``
-     - 157,110
-     - 31,696
-     - 243,623
-     - 17
+     - 143,752
+     - 31,699
+     - 243,096
+     - 35
      - ``u_walk.u_jobs.read_ptr_q`` to ``u_pool.u_free_list.push_ready_q``
-     - 47
-     - 17
+     - 45
+     - 35
      - 488, 488
    * - ``lug_fetch``
-     - 60,116
-     - 16,782
-     - 31,140
-     - -421
-     - ``buf_query_line_i[4]`` to ``buf_query_present_o``
-     - 9
-     - 26
+     - 60,946
+     - 16,786
+     - 31,162
+     - 2
+     - ``u_issue.u_out_fifo.read_ptr_q`` to ``fr_cmd_o[324]``
+     - 3
+     - 3
      - 8, 8
    * - ``lug_framer``
-     - 161,474
-     - 37,533
-     - 63,590
-     - 73
-     - ``plane_up_i[0]`` to ``g_plane[0].u_egress.stats_q[255]``
+     - 161,073
+     - 37,560
+     - 63,605
+     - 71
+     - ``plane_up_i[1]`` to ``g_plane[1].u_egress.stats_q[63]``
      - 21
-     - 153
+     - 100
      - 113, 113
+   * - ``lug_path``
+     - 175,870
+     - 37,951
+     - 169,132
+     - 3
+     - ``s3_q[51]`` to the write data of the row macro ``u_row.g_macro.g_row[0].g_col[0]``
+     - 38
+     - 3
+     - 57, 57
 
-Three units miss the clock. Their failing paths are listed below, and they
-are to be fixed in the RTL. The estimate shows up to four paths of each kind
-(port to port, port to register, register to register and register to port),
-so a unit may have further failing paths of a kind that is listed.
+Every unit in the table meets the clock, and none of them holds a memory over
+4,096 bits built from flops. The margins of ``lug_fetch`` and ``lug_path``
+are 2 and 3 ps, so these two units must be timed again after layout.
 
-.. list-table:: Failing paths
+Three units and the top level stop in ``make synth`` before any timing,
+because each holds a FIFO (``lug_fifo``) of eight entries whose flops exceed
+the limit of 4,096 bits. Synthesis reports the first such memory of a run
+only, so further ones may follow once these are fixed. After this run the
+three FIFOs were moved to the RAM FIFO (``lug_fifo_ram``), whose storage goes
+through the RAM wrapper; the three units and ``lug_top`` have not been
+synthesized again since, so whether they now pass is not known.
+
+.. list-table:: Units that stop in ``make synth``
    :header-rows: 1
 
    * - unit
-     - path
-     - slack (ps)
-     - cause
-   * - ``lug_cc``
-     - ``ack_evt_i``, ``qp_evt_i`` to ``cmd_ready_o``, ``ack_evt_ready_o``
-       and ``qp_evt_ready_o``
-     - -371 to -256
-     - The readies compare the offered QP with the five pipeline stages and
-       pass the result through the admission priority.
-   * - ``lug_cc``
-     - ``ack_evt_i`` to ``s1_row_valid_q``
-     - -213
-     - Admission selects the QP, which then indexes the 4,096 row valid
-       flops in the same cycle.
-   * - ``lug_cc``
-     - ``s_op_q`` to ``s3_pace_product_q``, ``s3_window_recip_q`` to
-       ``s4_increase_q``
-     - -149 and -127
-     - A 32-bit clamp feeds a 20 by 24 bit product in one stage, and a 48 by
-       11 bit product feeds a variable shift in the next.
-   * - ``lug_cc``
-     - ``now_i`` to the address of the pacer wheel's link macro and to
-       ``u_wheel.slot_head_q``
-     - -93 to -81
-     - The deadline minus ``now_i`` picks the insert slot, whose valid bit
-       and tail then select the macro address in the same cycle.
-   * - ``lug_sched``
-     - ``release_i``, ``retx_i`` and ``edge_evt_i`` to the four event readies
-     - -331 to -281
-     - The readies compare the offered QP with the busy slots and pass the
-       result through the admission priority.
-   * - ``lug_sched``
-     - ``imm_cpl_qp_i`` to ``r_row_valid_q``
-     - -36
-     - Admission selects the QP, which then indexes the 4,096 row valid
-       flops in the same cycle.
-   * - ``lug_sched``
-     - ``tq_head_q`` to ``u_commit.p_local_q``
-     - -4
-     - The turn queue head selects the message whose 64-bit local address is
-       added to the offset.
-   * - ``lug_fetch``
-     - ``buf_query_line_i`` to ``buf_query_present_o``
-     - -421
-     - The query line selects one of 512 present flops with no register
-       between the ports.
+     - memory
+     - bits
+   * - ``lug_feedback``
+     - ``u_out.u_ctrl``, 8 entries of ``ctrl_req_t``
+     - 4,952
+   * - ``lug_rx``
+     - ``u_merge.u_dl_fifo``, 8 entries of ``rx_hdr_t``
+     - 5,424
+   * - ``lug_deliver``
+     - ``u_write.u_w``, 8 entries of ``w_t``
+     - 9,224
+   * - ``lug_top``
+     - ``u_rx.u_merge.u_dl_fifo``, the memory of ``lug_rx``
+     - 5,424
+
+The full-size design has therefore not been synthesized or timed, which the
+sign-off requires.
 
 Layout
 ------
 
 ``make pnr`` takes one unit through synthesis, layout and an equivalence
-check of the routed netlist against the RTL. The large ``lug_cc`` has 44,763
+check of the routed netlist against the RTL. The large ``lug_cc`` has 43,484
 cells, which is past the 40,000-cell limit for a whole block, so it is laid
 out at reduced size as the small build (``LUG_BUILD_SMALL``) from the same
 config and SDC.
@@ -188,42 +184,36 @@ config and SDC.
    * - step
      - result
      - time
-   * - synthesis, 37,653 cells, estimated slack -274 ps
+   * - synthesis, 37,918 cells, estimated slack 4 ps
      - pass
-     - 45 s
-   * - floorplan to GDS, core 16,873 um2 at 54% utilization
+     - 31 s
+   * - floorplan to GDS, core 16,887 um2 at 53% utilization
      - pass
-     - 483 s
+     - 471 s
    * - every net routed
      - pass
      -
    * - router DRC, 0 violations
      - pass
      -
-   * - setup at WC, worst slack -270.8 ps
-     - fail
-     -
-   * - setup at BC, worst slack -132.8 ps
-     - fail
-     -
-   * - hold at WC, worst slack 43.5 ps
+   * - setup at WC, worst slack 145.3 ps
      - pass
      -
-   * - hold at BC, worst slack 15.6 ps
+   * - setup at BC, worst slack 680.0 ps
+     - pass
+     -
+   * - hold at WC, worst slack 47.6 ps
+     - pass
+     -
+   * - hold at BC, worst slack 7.1 ps
      - pass
      -
    * - equivalence of the routed netlist with the RTL
      - pass
-     - 96 s
+     - 236 s
 
-The run took 10 minutes and 29 seconds on two cores of a machine shared with
-other jobs, and an earlier run of the same inputs took 6 minutes and 19
-seconds with the same results. ``make pnr`` exits non-zero because of the
-setup slack. A timing report of the routed layout,
-read after the run, shows that only the three readies of the first failing
-path of ``lug_cc`` miss, at both corners. There, the worst path between
-registers has 1.5 ps of slack at WC, reset recovery 596 ps at WC and reset
-removal 60 ps at BC.
+Every check passes and ``make pnr`` exits 0. The run took 12 minutes and 21
+seconds on two cores of a machine shared with other jobs.
 
 The equivalence check proves that every behaviour of the netlist from
 power-up is one of the RTL (mode ``replace``), where the RTL may power up in
@@ -240,12 +230,25 @@ Known issues
 
    * - issue
      - reason
-   * - ``lug_cc``, ``lug_sched`` and ``lug_fetch`` miss the clock in
-       synthesis.
-     - The paths in the table above are not yet registered in the RTL.
-   * - ``make pnr`` fails on setup at both corners for ``lug_cc``.
-     - The readies of ``lug_cc`` depend on its inputs in the same cycle.
+   * - ``lug_feedback``, ``lug_rx``, ``lug_deliver`` and ``lug_top`` stop
+       in ``make synth``, so the full-size design is not timed.
+     - Each held an eight-entry ``lug_fifo`` of more than 4,096 bits in
+       flops, listed under Synthesis; the FIFOs are now in RAM, and
+       ``make synth`` has not been run on the change.
+   * - ``lug_deliver`` drives ``hdr_ready_o`` from
+       ``glb_i.mpr_idle_ticks`` (through ``sweep_on`` and ``data_slot`` in
+       ``lug_deliver_issue``) with no register between the ports.
+     - The port budget leaves no time for a path from an input to an
+       output, so the unit will miss the clock once its memory is fixed.
+   * - The service time ``now_i - arrival_ts`` (``lug_path_emit`` and
+       ``lug_feedback_out``) is computed in the cycle that writes the control
+       FIFO, and at the top level it starts at ``now_q`` of ``lug_ctrl``.
+     - A synthesis of ``lug_top`` by hand with the memory limit raised, so
+       not by ``make synth``, found these paths just short of the clock.
+   * - ``lug_fetch`` and ``lug_path`` meet the clock by 2 and 3 ps in the
+       synthesis estimate.
+     - Neither has been laid out.
    * - Only ``lug_cc`` has been laid out, and only the small build.
-     - The other units wait for the first to pass.
+     - The other units have not been through ``make pnr`` yet.
    * - The macros are timed with typical Liberty at both corners.
      - The platform has no slow or fast models of them.
