@@ -144,8 +144,11 @@ because each holds a FIFO (``lug_fifo``) of eight entries whose flops exceed
 the limit of 4,096 bits. Synthesis reports the first such memory of a run
 only, so further ones may follow once these are fixed. After this run the
 three FIFOs were moved to the RAM FIFO (``lug_fifo_ram``), whose storage goes
-through the RAM wrapper; the three units and ``lug_top`` have not been
-synthesized again since, so whether they now pass is not known.
+through the RAM wrapper. A second ``make synth`` of the three units then ran
+to the end: ``lug_feedback`` has 96,631 cells and 87 ps of slack,
+``lug_rx`` 178,425 cells and 18 ps, and ``lug_deliver`` 112,491 cells and
+-135 ps, on its path from ``glb_i`` to ``hdr_ready_o`` (register to
+register -37 ps). ``lug_top`` has not been synthesized again.
 
 .. list-table:: Units that stop in ``make synth``
    :header-rows: 1
@@ -233,8 +236,8 @@ Known issues
    * - ``lug_feedback``, ``lug_rx``, ``lug_deliver`` and ``lug_top`` stop
        in ``make synth``, so the full-size design is not timed.
      - Each held an eight-entry ``lug_fifo`` of more than 4,096 bits in
-       flops, listed under Synthesis; the FIFOs are now in RAM, and
-       ``make synth`` has not been run on the change.
+       flops, listed under Synthesis. The FIFOs are now in RAM and the three
+       units synthesize; ``lug_top`` has not been run again.
    * - ``lug_deliver`` drives ``hdr_ready_o`` from
        ``glb_i.mpr_idle_ticks`` (through ``sweep_on`` and ``data_slot`` in
        ``lug_deliver_issue``) with no register between the ports.
