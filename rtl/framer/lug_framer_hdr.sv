@@ -15,6 +15,12 @@ module lug_framer_hdr
     /* verilator lint_on UNUSEDSIGNAL */
     input plane_addr_t [NumPlanes-1:0] local_addr_i,
 
+    // only the fields of the read descriptor are read
+    input logic    rd_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tx_cmd_t rd_cmd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     input logic       data_valid_i,
     input tx_cmd_t    data_cmd_i,
     // the peer was used for the address lookup
@@ -92,7 +98,7 @@ module lug_framer_hdr
     meth.attempt   = cmd.attempt;
     meth.first     = cmd.first;
     meth.last      = cmd.last;
-    meth.imm_msn   = cmd.imm_msn;
+    meth.imm_msn   = cmd.imm ? cmd.imm_msn : '0;
 
     tseth          = '0;
     tseth.ts       = now_i;
@@ -128,12 +134,23 @@ module lug_framer_hdr
   assign frame_end = data_end + FrameLenW'(IcrcBytes - 1);
   assign data_last = data_end - 1'b1;
 
+  // read descriptor, from the command as the lookup slot takes it
+  logic [HdrLenW-1:0] rd_hdr_len;
+  // only the low bits give the rotation
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DpByteW+1:0] rd_shift;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_hdr_len = rd_cmd_i.imm ? HdrLenW'(HdrMaxBytes) : HdrLenW'(DataHdrTsBytes);
+  assign rd_shift = (DpByteW + 2)'(rd_hdr_len) - (DpByteW + 2)'(rd_cmd_i.local_addr[DpByteW-1:0]) +
+      (DpByteW + 2)'(DpBytes);
+
   always_comb begin
-    rd_desc.line             = cmd.line;
-    rd_desc.lines            = cmd.lines;
-    rd_desc.resident         = cmd.resident;
-    rd_desc.no_path          = cmd.no_path;
-    rd_desc.rot              = shift[DpByteW-1:0];
+    rd_desc.line             = rd_cmd_i.line;
+    rd_desc.lines            = rd_cmd_i.lines;
+    rd_desc.resident         = rd_cmd_i.resident;
+    rd_desc.no_path          = rd_cmd_i.no_path;
+    rd_desc.rot              = rd_shift[DpByteW-1:0];
 
     beat_desc.hdr            = lanes;
     beat_desc.hdr_len        = hdr_len;
@@ -159,7 +176,7 @@ module lug_framer_hdr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
-      .push_valid_i(data_valid_i),
+      .push_valid_i(rd_valid_i),
       .push_ready_o(rd_push_ready),
       .push_data_i (rd_desc),
       .pop_valid_o (rd_desc_valid_o),
@@ -188,7 +205,8 @@ module lug_framer_hdr
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  `LUG_ASSERT(rd_push_room, !data_valid_i || rd_push_ready)
+  `LUG_ASSERT(rd_push_room, !rd_valid_i || rd_push_ready)
+  `LUG_ASSERT(rd_kind, !rd_valid_i || rd_cmd_i.kind == CmdData || rd_cmd_i.kind == CmdRtx)
   `LUG_ASSERT(beat_push_room, !data_valid_i || cmd.no_path || beat_push_ready)
   `LUG_ASSERT(data_kind, !data_valid_i || cmd.kind == CmdData || cmd.kind == CmdRtx)
   `LUG_ASSERT(payload_fits, !data_valid_i || 32'(cmd.len) <= MaxMtu)
