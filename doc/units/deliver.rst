@@ -97,7 +97,9 @@ edge base at PSN 0, an empty run, and the advertised MPR equal to the
 context's maximum (0 counts as 1, above 16 as 16). The edge is therefore
 ``64 * MPR``, the same initial edge that the requester assumes. ``QpError``
 releases the run and sets the error bit; ``QpReset`` releases what is left
-and marks the QP not live. Liveness is a flop per QP, so reset touches no RAM.
+and marks the QP not live. ``QpError`` leaves the placed-through row as it
+is, so the placed-through PSN in a later snapshot never moves back, and the
+responses to writes issued before the error still move it. Liveness is a flop per QP, so reset touches no RAM.
 
 Classification
 --------------

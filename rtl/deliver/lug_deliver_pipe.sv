@@ -182,9 +182,11 @@ module lug_deliver_pipe
   logic [SeqW-1:0] mark_count_q;
   logic [SeqW-1:0] write_seq_q;
 
+  // QpError leaves the row alone, so the placed-through PSN that later SACKs report never moves
+  // back
   always_comb begin
-    pl_req_o = issue && s0.op inside {DlSnap, DlStatRead, DlReady, DlClose, DlReset};
-    pl_we_o = s0.op inside {DlReady, DlClose, DlReset};
+    pl_req_o = issue && s0.op inside {DlSnap, DlStatRead, DlReady, DlReset};
+    pl_we_o = s0.op inside {DlReady, DlReset};
     pl_qp_o = s0.qp;
     pl_wdata_o = '0;
     pl_wdata_o.failed = s0.op != DlReady;
