@@ -86,6 +86,9 @@ block, checks that the entry is live and still holds that QP and PSN, and
 offers it on ``retx_o`` with the entry's attempt plus one, its path as
 ``orig_path``, and its line and lap. The pending bit is cleared when the offer
 is built, and the QP goes back to the queue tail if more PSNs are pending.
+The entry takes the offered attempt when the offer is built, so a NACK or a
+per-packet timer of the earlier attempt that arrives while the offer waits
+no longer matches, and no attempt number is sent twice.
 One search runs at a time.
 
 .. list-table:: Loss sources
@@ -136,7 +139,14 @@ transmission when every PSN is acknowledged.
 A retransmit commit (``CmdRtx``) updates the entry's path, plane, entropy
 value, timestamp, attempt, line and lap only when its generation still
 matches, and re-arms the per-packet timer. With ``no_path`` set, a data or
-retransmit commit marks its PSN pending again with the attempt unchanged.
+retransmit commit marks its PSN pending again with the attempt it had before
+the offer (a retransmit gives its attempt back) and parks the QP: the offer search stops at a parked QP and does not queue it
+again, so its pending PSNs wait while its path gate is closed instead of
+being offered in a loop. The next loss of the QP (a NACK, a per-packet timer
+or an ACK timeout) clears the parked bit and queues the QP, and its pending
+PSNs are then offered oldest first. The ACK timer keeps running while PSNs
+are unacknowledged, so a QP whose path gate opens again is served within one
+ACK timeout, and one that never gets a path reaches the retry limit.
 
 Errors and release
 ~~~~~~~~~~~~~~~~~~
@@ -298,8 +308,8 @@ RAMs
      - accesses per packet
      - implementation
    * - QP rows
-     - 4,096 x 584
-     - 256 x 552
+     - 4,096 x 585
+     - 256 x 553
      - one read and one write per engine operation, two to three operations
        per packet
      - one-read-one-write register files, read and written every cycle
@@ -511,8 +521,11 @@ Known limits
 - The PSN wrap tests depend on the QP table's tile layout (128 x 64
   register files) through their back door.
 - The trimmed-NACK path offers its entry ahead of older pending PSNs of the
-  same QP, and a PSN whose offer waits at the output while a second loss is
-  found can be retransmitted twice.
+  same QP, and an ACK timeout that marks a PSN pending while its offer waits
+  at the output sends it twice, with consecutive attempts.
+- A retransmit offer that the scheduler drops leaves its entry at the offered
+  attempt with no per-packet timer armed for it, so that PSN is recovered by
+  the ACK timer.
 - Bitmask bits newly reported by a SACK are applied by the walk a few cycles
   after the SACK's row update, so an offer built in between can retransmit a
   packet that was just acknowledged.

@@ -114,6 +114,7 @@ package lug_tracker_pkg;
     logic [MaxMprBlocks-1:0][BlkW-1:0] blk_map;
     logic [MaxMprBlocks-1:0]           pend_sum;
     logic                              queued;
+    logic                              parked;
     logic                              release_sent;
     // ack timer and retries
     logic                              ack_armed;

@@ -422,6 +422,11 @@ module lug_tracker_exec
         ActCmdRtx: begin
           if (live_i && dyn_i.gen == cmd.gen) begin
             if (cmd.no_path) begin
+              // a retransmit that found no path gives its attempt back
+              if (dyn_i.attempt == cmd.attempt) begin
+                dyn_we_o = 1'b1;
+                dyn.attempt = cmd.attempt - 1'b1;
+              end
               if (row_i.blk_valid[slot]) begin
                 recirc_valid_o = 1'b1;
                 recirc_o.kind = ActPend;
@@ -689,7 +694,7 @@ module lug_tracker_exec
 
         ActOfferQp: begin
           row_we_o = 1'b1;
-          if (!active || row_i.err_raised || !sum_found) begin
+          if (!active || row_i.err_raised || !sum_found || row_i.parked) begin
             row.queued   = 1'b0;
             offer_done_o = 1'b1;
           end else if (!row_i.blk_valid[pick_slot]) begin
@@ -746,7 +751,7 @@ module lug_tracker_exec
                        !bits_i.sacked[offset]) begin
             found_valid_o = 1'b1;
             offer_done_o  = 1'b1;
-            if (row.pend_sum != '0) begin
+            if (row.pend_sum != '0 && !row_i.parked) begin
               join_o = 1'b1;
             end else begin
               row.queued = 1'b0;
@@ -883,14 +888,22 @@ module lug_tracker_exec
 
       // a lost PSN sets its pending bit and its block's summary bit, and the
       // QP joins the retransmit queue once
+      // A PSN that found no path stays pending but parks the QP, which leaves the retransmit
+      // queue until its next loss or ACK timeout. Queueing it again at once would offer it in a
+      // loop while the path gate is closed.
       if (pend) begin
         row_we_o = 1'b1;
         bits_we_o = 1'b1;
         bits.pending[offset] = 1'b1;
         row.pend_sum[slot] = 1'b1;
-        if (!row_i.queued) begin
-          row.queued = 1'b1;
-          join_o = 1'b1;
+        if (op_i.kind == ActPend) begin
+          row.parked = 1'b1;
+        end else begin
+          row.parked = 1'b0;
+          if (!row_i.queued) begin
+            row.queued = 1'b1;
+            join_o = 1'b1;
+          end
         end
       end
 
@@ -934,8 +947,12 @@ module lug_tracker_exec
     row_o = row;
     bits_o = bits;
     dyn_o = dyn;
+    // The entry takes the offered attempt at once, so a NACK or timer of the attempt before,
+    // arriving while the offer waits, no longer matches and cannot offer the PSN a second time.
     if (found_valid_o || fast_valid_o) begin
       retx_o = make_retx(static_i, dyn_i, op_i.ift);
+      dyn_we_o = 1'b1;
+      dyn_o.attempt = dyn_i.attempt + 1'b1;
     end
   end
 
