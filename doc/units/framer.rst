@@ -106,7 +106,9 @@ The slot reads the QP context RAM in its first cycle and the peer address RAM
 in its second, at row ``peer`` x 4 + ``plane``. The peer of a data command is
 the QP context's. A control request uses ``peer`` from the request when
 ``to_peer`` is set and skips the peer RAM when ``swap`` is set. In the third
-cycle the data header or the control frame is built.
+cycle the data header or the control frame is built. The read descriptor of a
+data command needs no lookup and enters its queue in the cycle the slot is
+taken, so the packet's first lines are read while its header is built.
 
 Data frames
 -----------
@@ -345,7 +347,8 @@ every ``tx_*`` output comes from a register.
 At each frame boundary the egress picks:
 
 1. a queued control frame, waiting for its ICRC if it is still on the way,
-2. otherwise the oldest data frame, once its last line is queued.
+2. otherwise the oldest data frame, from the cycle its last line enters the
+   queue.
 
 A frame that has been offered to the plane is finished under the plane's
 handshake. While ``plane_up_i`` is low, frames are not offered: control frames

@@ -68,6 +68,8 @@ module lug_framer
   logic rd_desc_pop;
   logic beat_desc_pop;
   logic [NumPlanes-1:0] ctrl_pop;
+  logic rd_valid;
+  tx_cmd_t rd_cmd;
   logic data_valid;
   tx_cmd_t data_cmd;
   hdr_ctx_t data_ctx;
@@ -95,6 +97,8 @@ module lug_framer
       .rd_desc_pop_i  (rd_desc_pop),
       .beat_desc_pop_i(beat_desc_pop),
       .ctrl_pop_i     (ctrl_pop),
+      .rd_valid_o     (rd_valid),
+      .rd_cmd_o       (rd_cmd),
       .data_valid_o   (data_valid),
       .data_cmd_o     (data_cmd),
       .data_ctx_o     (data_ctx),
@@ -117,6 +121,8 @@ module lug_framer
       .now_i            (now_i),
       .glb_i            (glb_i),
       .local_addr_i     (local_addr_i),
+      .rd_valid_i       (rd_valid),
+      .rd_cmd_i         (rd_cmd),
       .data_valid_i     (data_valid),
       .data_cmd_i       (data_cmd),
       .data_ctx_i       (data_ctx),

@@ -111,7 +111,9 @@ module lug_framer_egress
   logic data_avail;
 
   assign ctrl_avail = ctrl_head_valid && icrc_head_valid;
-  assign data_avail = whole_q != '0;
+  // a frame counts as whole in the cycle its last line is pushed, since its first line is
+  // already at the head
+  assign data_avail = whole_q != '0 || (line_valid_i && line_i.last);
 
   // frame selection, held once offered to the plane. A queued control frame
   // wins the boundary even while its ICRC is still on the way, and waits.

@@ -29,6 +29,9 @@ module lug_framer_lookup
     input logic                 beat_desc_pop_i,
     input logic [NumPlanes-1:0] ctrl_pop_i,
 
+    output logic       rd_valid_o,
+    output tx_cmd_t    rd_cmd_o,
+
     output logic       data_valid_o,
     output tx_cmd_t    data_cmd_o,
     output hdr_ctx_t   data_ctx_o,
@@ -126,6 +129,11 @@ module lug_framer_lookup
 
   // markers never reach the framer's pipeline
   assign cmd_pop = (slot == SlotData) || cmd_marker;
+
+  // The read descriptor leaves with the slot, two cycles ahead of the header, so the first
+  // lines arrive about when the header is built.
+  assign rd_valid_o = slot == SlotData;
+  assign rd_cmd_o = cmd_head;
   assign ctrl_pop = slot == SlotCtrl;
   assign cfg_taken_o = slot == SlotCfg;
 
