@@ -98,6 +98,11 @@ package lug_tb_fabric_pkg;
     endfunction
   endclass
 
+  // a test's own choice of frames to lose, asked before the path's impairments
+  virtual class lug_tb_frame_filter;
+    pure virtual function bit drop(int direction, lug_tb_frame frame);
+  endclass
+
   // frames wait in arrival order per direction and plane and the earliest due
   // leaves first, but a frame overtaken reorder_limit times holds back every
   // later one until it is due, which bounds the reordering
@@ -113,6 +118,7 @@ package lug_tb_fabric_pkg;
     lug_tb_fabric_counters counters[2][];
     lug_tb_mac_sink sinks[2][];
     lug_tb_mac_source sources[2][];
+    lug_tb_frame_filter filters[$];
     local lug_tb_path_cfg path_cfg[int];
     local lug_tb_frame waiting[2][][$];
     local longint serial = 0;
@@ -179,6 +185,11 @@ package lug_tb_fabric_pkg;
 
       if (plane_failed[plane]) begin
         count.blackholed++;
+        return;
+      end
+      foreach (filters[index])
+      if (filters[index].drop(direction, frame)) begin
+        count.dropped++;
         return;
       end
       if (rng.chance(cfg.drop_ppm)) begin

@@ -85,6 +85,7 @@ package lug_tb_mac_pkg;
       beats++;
       bytes += count;
       pacer.charge(count);
+      monitor.add_beat(count, partial.size() <= BthOffset || partial[BthOffset] inside {OpWrite, OpWriteImm});
       if (partial.size() > MaxFrameLength) begin
         log.error($sformatf("frame longer than %0d bytes", MaxFrameLength));
         partial.delete();
@@ -98,7 +99,7 @@ package lug_tb_mac_pkg;
       partial.delete();
       frame.ingress_cycle = now;
       pacer.end_frame(frame.length());
-      monitor.add_frame(frame.length(), frame.is_data());
+      monitor.end_frame(frame.length(), frame.is_data());
       frames++;
       completed.push_back(frame);
     endfunction
@@ -185,10 +186,11 @@ package lug_tb_mac_pkg;
         int count = $countones(keep);
         beats++;
         pacer.charge(count);
+        monitor.add_beat(count, current.is_data());
         offset += count;
         if (last) begin
           pacer.end_frame(current.length());
-          monitor.add_frame(current.length(), current.is_data());
+          monitor.end_frame(current.length(), current.is_data());
           frames++;
           if (keep_sent) sent.push_back(current);
           current = null;

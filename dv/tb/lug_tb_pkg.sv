@@ -136,7 +136,9 @@ package lug_tb_pkg;
     endfunction
   endclass
 
-  // busy time of one plane
+  // Busy time of one plane. Bytes count as their beats pass, so a frame that
+  // straddles the window counts only its share, and the wire overhead counts
+  // at the frame's last beat.
   class lug_tb_busy_monitor;
     string name;
     bit active = 0;
@@ -146,6 +148,8 @@ package lug_tb_pkg;
     longint control_frames = 0;
     longint data_wire_bytes = 0;
     longint control_wire_bytes = 0;
+    longint frame_bytes = 0;
+    bit frame_is_data = 0;
     real capacity_per_cycle;
 
     function new(string name, real capacity_per_cycle);
@@ -161,22 +165,36 @@ package lug_tb_pkg;
       control_frames = 0;
       data_wire_bytes = 0;
       control_wire_bytes = 0;
+      frame_bytes = 0;
     endfunction
 
     function void stop(longint now);
-      if (active) stop_cycle = now;
+      if (active) begin
+        stop_cycle = now;
+        add_bytes(frame_bytes, frame_is_data);
+        frame_bytes = 0;
+      end
       active = 0;
     endfunction
 
-    function void add_frame(int frame_length, bit is_data);
+    // is_data is the kind as far as the frame's bytes so far show it
+    function void add_beat(int bytes, bit is_data);
       if (!active) return;
-      if (is_data) begin
-        data_frames++;
-        data_wire_bytes += wire_bytes(frame_length);
-      end else begin
-        control_frames++;
-        control_wire_bytes += wire_bytes(frame_length);
-      end
+      frame_bytes += bytes;
+      frame_is_data = is_data;
+    endfunction
+
+    function void end_frame(int frame_length, bit is_data);
+      if (!active) return;
+      add_bytes(frame_bytes + wire_bytes(frame_length) - frame_length, is_data);
+      frame_bytes = 0;
+      if (is_data) data_frames++;
+      else control_frames++;
+    endfunction
+
+    local function void add_bytes(longint bytes, bit is_data);
+      if (is_data) data_wire_bytes += bytes;
+      else control_wire_bytes += bytes;
     endfunction
 
     function longint cycles(longint now);

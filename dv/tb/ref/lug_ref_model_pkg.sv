@@ -44,6 +44,14 @@ package lug_ref_model_pkg;
     bit va_known;
   endclass
 
+  class lug_ref_sack_record;
+    longint number;
+    longint cum;
+    longint placed;
+  endclass
+
+  localparam int RecentSacks = 64;
+
   class lug_ref_flow;
     int id;
     lug_ref_qp_cfg cfg;
@@ -65,7 +73,9 @@ package lug_ref_model_pkg;
     bit [15:0] sack_seq;
     bit sacked[longint];
     int attempt[longint];
+    bit [15:0] attempts_seen[longint];
     longint first_sent[longint];
+    bit unsent[longint];
     longint last_progress = 0;
     bit error = 0;
     bit [7:0] error_status;
@@ -97,10 +107,17 @@ package lug_ref_model_pkg;
     longint rsp_failed = 0;
     bit rsp_sack_seen = 0;
     bit [15:0] rsp_last_seq;
+    longint rsp_top_seq = 0;
+    bit rsp_seq_holes[longint];
+    lug_ref_sack_record rsp_recent[$];
     longint rsp_last_cum = 0;
     longint rsp_last_placed = 0;
     longint duplicates = 0;
     longint new_arrivals = 0;
+    int rsp_advertised = 0;
+    longint mpr_grants = 0;
+    longint mpr_shrinks = 0;
+    longint shrinks_past_edge = 0;
 
     // responder, active use only
     longint rsp_placed = 0;
@@ -138,6 +155,7 @@ package lug_ref_model_pkg;
       flow.cfg = cfg;
       flow.mpr = cfg.mpr_max < 1 ? 1 : (cfg.mpr_max > MaxMprBlocks ? MaxMprBlocks : cfg.mpr_max);
       flow.rsp_mpr = flow.mpr;
+      flow.rsp_advertised = flow.mpr;
       flow.edge_seq = block_start(flow, 0) + longint'(BlockSize * flow.mpr);
       flow.rsp_edge = flow.edge_seq;
       flow.imm_limit = 1 << cfg.imm_ring_log2;
@@ -227,6 +245,7 @@ package lug_ref_model_pkg;
     function void check_sent(lug_ref_flow flow, lug_ref_packet packet, longint now);
       longint number = sequence_of(flow, packet.psn, flow.next_new);
       lug_ref_packet expected;
+      bit first_seen;
       string what = packet.text();
 
       if (number < 0 || number >= flow.posted_end) begin
@@ -274,30 +293,29 @@ package lug_ref_model_pkg;
         error(flow, $sformatf(
               "%s: PSN at or beyond the edge %06h", what, psn_of(flow, flow.edge_seq)));
 
-      if (number >= flow.next_new && packet.first && packet.imm_op) begin
+      // Frames on different planes end in any order, so a PSN may appear
+      // after a later one, and a retransmission before the first
+      // transmission that waits on another plane or was drained with a plane
+      // that went down. PSNs not yet seen in any attempt wait in unsent.
+      first_seen = number >= flow.next_new || flow.unsent.exists(number);
+      if (first_seen && packet.first && packet.imm_op) begin
         if (flow.imm_open >= flow.imm_limit)
           error(flow, $sformatf(
                 "%s: WriteIMM message past the limit of %0d in flight", what, flow.imm_limit));
         flow.imm_open++;
       end
-      if (number == flow.next_new) begin
-        if (packet.rtx || packet.attempt != 0)
-          error(flow, {what, ": first transmission marked rtx"});
-        flow.next_new++;
-      end else if (number > flow.next_new) begin
-        if (strict_new_order)
-          error(flow, $sformatf("%s: PSN skipped, expected %06h", what, psn_of(flow, flow.next_new)
-                ));
-        if (packet.rtx || packet.attempt != 0)
-          error(flow, {what, ": first transmission marked rtx"});
-        flow.next_new = number + 1;
-      end else begin
-        flow.retransmits_seen++;
-        if (!packet.rtx || packet.attempt == 0)
-          error(flow, {what, ": retransmission without rtx or attempt"});
-        if (flow.attempt.exists(number) && packet.attempt < flow.attempt[number])
-          error(flow, $sformatf("%s: attempt went back from %0d", what, flow.attempt[number]));
-      end
+      if (number > flow.next_new && strict_new_order)
+        error(flow, $sformatf("%s: PSN skipped, expected %06h", what, psn_of(flow, flow.next_new)));
+      for (longint skipped = flow.next_new; skipped < number; skipped++) flow.unsent[skipped] = 1;
+      flow.unsent.delete(number);
+      if (number >= flow.next_new) flow.next_new = number + 1;
+
+      if (packet.rtx != (packet.attempt != 0))
+        error(flow, {what, ": rtx bit and attempt count disagree"});
+      if (packet.attempt != 0) flow.retransmits_seen++;
+      if (flow.attempts_seen.exists(number) && flow.attempts_seen[number][packet.attempt])
+        error(flow, {what, ": this attempt was sent before"});
+      flow.attempts_seen[number][packet.attempt] = 1'b1;
       if (!flow.attempt.exists(number) || packet.attempt > flow.attempt[number])
         flow.attempt[number] = packet.attempt;
       if (!flow.first_sent.exists(number)) flow.first_sent[number] = now;
@@ -327,6 +345,7 @@ package lug_ref_model_pkg;
           flow.pending.delete(number);
           flow.first_sent.delete(number);
           flow.attempt.delete(number);
+          flow.attempts_seen.delete(number);
         end
         flow.cum = cum;
         flow.last_progress = now;
@@ -379,7 +398,10 @@ package lug_ref_model_pkg;
       cqe.sq_index = msg.sq_index;
       cqe.wr_id = msg.wqe.wr_id;
       cqe.byte_len = msg.wqe.length;
-      cqe.imm = msg.wqe.is_imm() ? msg.wqe.imm : 32'h0;
+      // only the responder's CQE carries the immediate data, as the work
+      // engine chapter lists the requester CQE's fields under Requester
+      // completion
+      cqe.imm = 32'h0;
       return cqe;
     endfunction
 
@@ -546,6 +568,7 @@ package lug_ref_model_pkg;
       longint placed = sequence_of(flow, sack.placed, cum);
       longint base = sequence_of(flow, sack.base, cum);
       string  what = sack.text();
+      bit newest;
 
       if (sack.dest_qpn != flow.cfg.requester_qpn) error(flow, {what, ": destination QP"});
       if (cum > flow.rsp_cum)
@@ -560,12 +583,7 @@ package lug_ref_model_pkg;
                   flow, flow.rsp_failed
               )
               ));
-      if (flow.rsp_sack_seen) begin
-        if (sack.seq != flow.rsp_last_seq + 16'd1)
-          error(flow, $sformatf("%s: number number after %0d", what, flow.rsp_last_seq));
-        if (cum < flow.rsp_last_cum) error(flow, {what, ": cumulative ack moved back"});
-        if (placed < flow.rsp_last_placed) error(flow, {what, ": placed-through PSN moved back"});
-      end
+      newest = check_sack_order(flow, sack, cum, placed);
       for (int bit_index = 0; bit_index < 64; bit_index++) begin
         longint number = base + bit_index;
         if (sack.bitmap[bit_index] && number >= flow.rsp_cum && !flow.received.exists(number)) begin
@@ -580,15 +598,77 @@ package lug_ref_model_pkg;
         error(flow, $sformatf("%s: WriteIMM limit, expected %0d", what, 1 << flow.cfg.imm_ring_log2
               ));
 
-      flow.rsp_sack_seen = 1;
-      flow.rsp_last_seq  = sack.seq;
       if (cum > flow.rsp_last_cum) flow.rsp_last_cum = cum;
       if (placed > flow.rsp_last_placed) flow.rsp_last_placed = placed;
-      if (sack.mpr >= 1 && sack.mpr <= MaxMprBlocks) begin
+      if (newest && sack.mpr > flow.rsp_advertised) flow.mpr_grants++;
+      if (newest && sack.mpr < flow.rsp_advertised) begin
+        flow.mpr_shrinks++;
+        if (flow.next_new > block_start(flow, cum) + BlockSize * sack.mpr) flow.shrinks_past_edge++;
+      end
+      if (newest) flow.rsp_advertised = sack.mpr;
+      if (newest && sack.mpr >= 1 && sack.mpr <= MaxMprBlocks) begin
         flow.rsp_mpr = sack.mpr;
         if (block_start(flow, cum) + BlockSize * sack.mpr > flow.rsp_edge)
           flow.rsp_edge = block_start(flow, cum) + BlockSize * sack.mpr;
       end
+    endfunction
+
+    // SACKs of one QP may leave on different planes and pass each other at
+    // the ports, so the sequence numbers are checked as a set: each seen
+    // once, none missing for long, and the PSNs never lower in a later one.
+    // Returns whether this SACK is the newest so far.
+    local function bit check_sack_order(lug_ref_flow flow, lug_ref_sack sack, longint cum,
+                                        longint placed);
+      lug_ref_sack_record record = new();
+      string what = sack.text();
+      bit newest = 1;
+      record.cum = cum;
+      record.placed = placed;
+      if (!flow.rsp_sack_seen) begin
+        record.number = 0;
+      end else begin
+        bit [15:0] step = sack.seq - flow.rsp_last_seq;
+        record.number = flow.rsp_top_seq + longint'($signed(step));
+        if (record.number > flow.rsp_top_seq) begin
+          for (longint missing = flow.rsp_top_seq + 1; missing < record.number; missing++)
+          flow.rsp_seq_holes[missing] = 1;
+        end else begin
+          newest = 0;
+          if (!flow.rsp_seq_holes.exists(record.number))
+            error(flow, $sformatf("%s: sequence number seen before", what));
+          flow.rsp_seq_holes.delete(record.number);
+        end
+      end
+      foreach (flow.rsp_recent[index]) begin
+        lug_ref_sack_record other = flow.rsp_recent[index];
+        if (other.number < record.number && (other.cum > cum || other.placed > placed))
+          error(flow, $sformatf(
+                "%s: cumulative ack or placed-through PSN below that of sequence number %0d",
+                what,
+                16'(other.number)
+                ));
+        if (other.number > record.number && (other.cum < cum || other.placed < placed))
+          error(flow, $sformatf(
+                "%s: cumulative ack or placed-through PSN above that of sequence number %0d",
+                what,
+                16'(other.number)
+                ));
+      end
+      flow.rsp_recent.push_back(record);
+      if (flow.rsp_recent.size() > RecentSacks) void'(flow.rsp_recent.pop_front());
+      if (newest) begin
+        flow.rsp_sack_seen = 1;
+        flow.rsp_top_seq = record.number;
+        flow.rsp_last_seq = sack.seq;
+      end
+      begin
+        longint missing;
+        while (flow.rsp_seq_holes.first(missing) && missing < flow.rsp_top_seq - RecentSacks) begin
+          error(flow, $sformatf("SACK sequence number %0d never sent", 16'(missing)));
+          flow.rsp_seq_holes.delete(missing);
+        end
+      end
+      return newest;
     endfunction
 
     // responder: a NACK seen at the responder's transmit port

@@ -229,7 +229,7 @@ package lug_ref_sb_pkg;
         counts.data_sent++;
         counts.payload_bytes_sent += packet.payload.size();
         if (packet.rtx) counts.retransmits++;
-        check_path(flow, side, plane, header.ev, where, packet);
+        check_path(flow, side, plane, header.ev, where, packet, frame.ingress_cycle);
         model.check_sent(flow, packet, now);
       end else begin
         counts.data_received++;
@@ -238,11 +238,12 @@ package lug_ref_sb_pkg;
       end
     endfunction
 
-    // only GOOD paths, only planes that are up
+    // Only GOOD paths, only planes that are up. A frame that started before
+    // its plane went down may finish, so the plane is judged at the first beat.
     local function void check_path(lug_ref_flow flow, int side, int plane, bit [15:0] ev,
-                                   string where, lug_ref_packet packet);
+                                   string where, lug_ref_packet packet, longint first_beat);
       int key = (plane << 16) | int'(ev);
-      if (!plane_up[side][plane] && now - plane_down_since[side][plane] > plane_grace)
+      if (!plane_up[side][plane] && first_beat - plane_down_since[side][plane] > plane_grace)
         error($sformatf("%s: %s on a plane that is down", where, packet.text()));
       if (!path_state.exists(flow.id)) return;
       if (!path_state[flow.id].exists(key))
@@ -465,6 +466,21 @@ package lug_ref_sb_pkg;
                 flow.msgs.size() - flow.oldest_open,
                 flow.msgs.size()
                 ));
+        if (flow.rsp_seq_holes.num() != 0)
+          error($sformatf("%s: %0d SACK sequence numbers never sent", name, flow.rsp_seq_holes.num()
+                ));
+        if (!flow.error && flow.unsent.num() != 0) begin
+          longint first;
+          void'(flow.unsent.first(first));
+          error($sformatf(
+                "%s: %0d PSNs passed by later new PSNs never sent, first %06h",
+                name,
+                flow.unsent.num(),
+                model.psn_of(
+                    flow, first
+                )
+                ));
+        end
         if (strict_trim_answers && model.unanswered_trims(flow) != 0)
           error(
               $sformatf(

@@ -231,6 +231,10 @@ package lug_ref_sw_pkg;
       write(RegGlbAckTimeout, {ack_cap, 8'h0, ack_linear});
     endtask
 
+    task set_mpr(bit [7:0] reserve_blocks, bit [15:0] idle_ticks);
+      write(RegGlbMpr, {idle_ticks, 8'h0, reserve_blocks});
+    endtask
+
     task enable(bit tx = 1, bit rx = 1);
       bit [31:0] value = '0;
       value[0] = tx;

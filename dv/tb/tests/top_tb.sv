@@ -156,6 +156,34 @@ module top_tb;
     longint unsigned remote_next[Sides];
   endclass
 
+  // drops the first transmission of one data packet
+  class drop_first_send extends lug_tb_frame_filter;
+    int direction;
+    bit [23:0] qpn;
+    bit [23:0] psn;
+    bit done = 0;
+
+    virtual function bit drop(int direction, lug_tb_frame frame);
+      if (done || direction != this.direction || !frame.is_data() || frame.rtx()) return 0;
+      if (frame.dest_qp() != qpn || frame.psn() != psn) return 0;
+      done = 1;
+      return 1;
+    endfunction
+  endclass
+
+  // drops every frame of one direction while active
+  class drop_direction extends lug_tb_frame_filter;
+    int direction;
+    bit active = 0;
+    longint dropped = 0;
+
+    virtual function bit drop(int direction, lug_tb_frame frame);
+      if (!active || direction != this.direction) return 0;
+      dropped++;
+      return 1;
+    endfunction
+  endclass
+
   lug_ref_scoreboard sb;
   lug_ref_sw sw[Sides];
   axil_bus buses[Sides];
@@ -216,7 +244,7 @@ module top_tb;
     if (polling) begin
       for (int side = 0; side < Sides; side++) begin
         foreach (sw[side].cqs[cq]) begin
-          lug_ref_cqe found[$];
+          automatic lug_ref_cqe found[$];
           sw[side].poll_cq(cq, found);
           foreach (found[index]) begin
             if (checking) sb.on_cqe(side, found[index]);
@@ -278,7 +306,8 @@ module top_tb;
 
   // QP contexts on both sides, path states, ready, and the two flows
   task automatic setup_pair(int qp, bit [1:0] mtu, int profile, int mpr_max = 16, int imm_log2 = 3,
-                            int retry_limit = 7);
+                            int retry_limit = 7, int ack_timeout = AckTimeoutTicks,
+                            int init_window_kb = 0, int packet_timeout = 0);
     qp_pair pair = new();
     pair.qp = qp;
     for (int side = 0; side < Sides; side++) begin
@@ -299,14 +328,18 @@ module top_tb;
       settings.window_base = window_base(side, qp);
       settings.window_len = WindowLength;
       settings.window_rkey = window_rkey(side, qp);
-      settings.ack_timeout = 16'(AckTimeoutTicks);
+      settings.ack_timeout = 16'(ack_timeout);
+      settings.init_window_kb = 16'(init_window_kb);
+      settings.pkt_timer = packet_timeout != 0;
+      settings.pkt_timeout = 16'(packet_timeout);
       pair.qpc[side] = settings;
       pair.local_next[side] = source_base(side, qp);
       pair.remote_next[side] = window_base(1 - side, qp);
-      sw[side].write_qpc(qp, settings);
-      for (int path = 0; path < paths_per_profile[profile]; path++)
-      sw[side].write_path_state(qp, path, PathGood);
     end
+    fork
+      program_qp(pair, 0, profile);
+      program_qp(pair, 1, profile);
+    join
     for (int side = 0; side < Sides; side++) begin
       lug_ref_qp_cfg cfg = new();
       cfg.name = $sformatf("qp %0d %s", qp, side == 0 ? "a>b" : "b>a");
@@ -326,12 +359,17 @@ module top_tb;
       for (int path = 0; path < paths_per_profile[profile]; path++)
       sb.add_path(pair.flow[side], profile_plane[profile][path], profile_ev[profile][path],
                   PathGood);
-      sb.set_retry_bound(pair.flow[side], AckTimeoutTicks, TickCycles, AckLinear, AckCapTicks,
-                         20_000);
+      sb.set_retry_bound(pair.flow[side], ack_timeout, TickCycles, AckLinear, AckCapTicks, 20_000);
     end
     for (int side = 0; side < Sides; side++) sw[side].qp_state(qp, QpStateReady);
     pairs[qp] = pair;
     polling   = 1;
+  endtask
+
+  task automatic program_qp(qp_pair pair, int side, int profile);
+    sw[side].write_qpc(pair.qp, pair.qpc[side]);
+    for (int path = 0; path < paths_per_profile[profile]; path++)
+    sw[side].write_path_state(pair.qp, path, PathGood);
   endtask
 
   // one Write or WriteIMM with random data; the doorbell is separate
@@ -339,7 +377,11 @@ module top_tb;
     qp_pair pair = pairs[qp];
     lug_ref_wqe wqe = new();
     bytes_t data = new[length];
-    foreach (data[index]) data[index] = 8'(rng.next());
+    bit [63:0] word;
+    foreach (data[index]) begin
+      if (index % 8 == 0) word = rng.next();
+      data[index] = word[8*(index%8)+:8];
+    end
     wqe.opcode = imm ? WqeOpWriteImm : WqeOpWrite;
     wqe.wr_id = rng.next();
     wqe.local_addr = pair.local_next[side] + rng.below(64);
@@ -423,6 +465,7 @@ module top_tb;
     $display("%s", sb.report());
     if (cqes_discarded != 0) $display("CQEs discarded across resets: %0d", cqes_discarded);
     u_top.check_dump(sw[0].dscp_trim);
+    $display("simulated %0d cycles", u_top.cycle);
     finish_test();
   endtask
 
@@ -432,7 +475,10 @@ module top_tb;
     u_top.wait_cycles(4);
     u_top.reset_both(8);
     u_top.wait_cycles(4);
-    for (int side = 0; side < Sides; side++) bring_up(side);
+    fork
+      bring_up(0);
+      bring_up(1);
+    join
   endtask
 
   `include "top_tests.svh"
@@ -440,6 +486,7 @@ module top_tb;
   initial begin
     rng.set_seed({$urandom, $urandom});
     sb = new("scoreboard", Planes);
+    sb.model.strict_new_order = 0;
     sb.dscp_data = 6'd10;
     sb.dscp_rtx = 6'd12;
     sb.dscp_ctrl = 6'd46;

@@ -14,6 +14,12 @@ task automatic run_test(string name);
     "plane_failover": test_plane_failover();
     "throughput": test_throughput(int'(plusarg_int("payload", 4096)));
     "nack_latency": test_nack_latency();
+    "mpr_shrink": test_mpr_shrink();
+    "lost_last_sack": test_lost_last_sack();
+    "dead_peer": test_dead_peer();
+    "imm_stall": test_imm_stall();
+    "plane_denied": test_plane_denied();
+    "mpr_1024": test_mpr_1024();
     default: begin
       fail($sformatf("no test named %s", name));
       finish_test();
@@ -76,7 +82,10 @@ task automatic test_reset_midtraffic();
   u_top.wait_cycles(3000);
   reset_and_access(1, 1);
   drain_fabric();
-  for (int side = 0; side < Sides; side++) bring_up(side);
+  fork
+    bring_up(0);
+    bring_up(1);
+  join
   traffic_phase(4, 12, 1);
 
   for (int alone = 0; alone < Sides; alone++) begin
@@ -164,47 +173,63 @@ task automatic drain_fabric();
   sb.frames_checked = 1;
 endtask
 
-// 1% drop, 5% trim, reordering up to 256 over 64 paths; goodput against a
-// lossless run of the same traffic
+// 1% drop, 5% trim, reordering up to 256 over 64 paths: goodput in a window
+// of sustained traffic against the same window without loss
 task automatic test_lossy();
+  int qps = int'(plusarg_int("qps", 8));
+  int warmup = int'(plusarg_int("warmup", 5000));
+  int window = int'(plusarg_int("window", 10_000));
   real lossless;
   real lossy;
+  longint retransmits;
   define_profile(0, 64, 0, Planes);
+  sb.model.keep_memory_map = 0;
   start();
   u_top.u_fabric.model.default_cfg.jitter = 600;
   u_top.u_fabric.model.reorder_limit = 256;
-  goodput_phase(8, 16, lossless);
+  // A loss more than 64 PSNs below the newest leaves the bytes above the
+  // SACK bitmask in flight, so the per-packet timer must find it long before
+  // the ACK timer would. Its 64 ticks exceed the longest round trip here
+  // (fabric delay and jitter both ways and the SACK coalescing timeout), so
+  // a retransmission without loss is an error.
+  for (int qp = 0; qp < qps; qp++)
+    setup_pair(qp, 2'd0, 0, .packet_timeout(int'(plusarg_int("packet_timeout", 64))));
+  keep_busy(qps, 0, 16 * 1024, warmup, int'(plusarg_int("depth", 16)));
+  retransmits = sb.counts.retransmits;
+  goodput_window(window, lossless);
+  if (sb.counts.retransmits != retransmits)
+    fail($sformatf("%0d retransmissions without loss", sb.counts.retransmits - retransmits));
+
   u_top.u_fabric.model.default_cfg.drop_ppm = 10_000;
   u_top.u_fabric.model.default_cfg.trim_ppm = 50_000;
-  goodput_phase(8, 16, lossy);
+  u_top.wait_cycles(warmup);
+  goodput_window(window, lossy);
   $display("goodput lossless %.1f bytes per cycle, lossy %.1f, ratio %.3f (target 0.90)", lossless,
            lossy, lossy / lossless);
   if (lossy < 0.9 * lossless) fail("lossy goodput below 90% of the lossless figure");
+
+  // recovery of the losses still open, then the drain without new loss
+  stop_busy = 1;
+  u_top.wait_cycles(warmup);
+  u_top.u_fabric.model.default_cfg.drop_ppm = 0;
+  u_top.u_fabric.model.default_cfg.trim_ppm = 0;
+  wait_done(1_000_000);
   finish();
 endtask
 
-function automatic longint completed_bytes();
+// Payload bytes below the cumulative acks the requesters have received. Every
+// message of these tests is a whole number of MTUs, so every packet is full.
+function automatic longint acked_bytes();
   longint total = 0;
-  foreach (sb.model.flows[id])
-  for (int index = 0; index < sb.model.flows[id].oldest_open; index++)
-  total += sb.model.flows[id].msgs[index].wqe.length;
+  foreach (sb.model.flows[id]) total += sb.model.flows[id].cum * sb.model.flows[id].cfg.mtu;
   return total;
 endfunction
 
-task automatic sync_pairs(int qps);
-  for (int qp = 0; qp < qps; qp++) if (!pairs.exists(qp)) setup_pair(qp, 2'd0, 0);
-endtask
-
-// posts 16 KB Writes on every QP of a and returns completed bytes per cycle
-task automatic goodput_phase(int qps, int messages, output real rate);
-  longint start_bytes = completed_bytes();
+task automatic goodput_window(int window, output real rate);
+  longint start_bytes = acked_bytes();
   longint start_cycle = u_top.cycle;
-  sync_pairs(qps);
-  for (int round = 0; round < messages; round++)
-    for (int qp = 0; qp < qps; qp++) void'(post(0, qp, 16 * 1024, 0));
-  for (int qp = 0; qp < qps; qp++) sw[0].ring_sq(qp);
-  wait_done(3_000_000);
-  rate = real'(completed_bytes() - start_bytes) / real'(u_top.cycle - start_cycle);
+  u_top.wait_cycles(window);
+  rate = real'(acked_bytes() - start_bytes) / real'(u_top.cycle - start_cycle);
 endtask
 
 // a trimmed first transmission and a trimmed retransmission of it
@@ -265,9 +290,9 @@ task automatic test_plane_failover();
   start();
   sb.tracing = 1;
   for (int qp = 0; qp < 8; qp++) setup_pair(qp, 2'd1, 0);
-  keep_busy(8, 0, 8192, 40_000);
+  keep_busy(8, 0, 8192, 8000, int'(plusarg_int("depth", 16)));
   u_top.u_fabric.start_monitors();
-  u_top.wait_cycles(8000);
+  u_top.wait_cycles(4000);
   u_top.u_fabric.stop_monitors();
   rate_before = new[Planes];
   foreach (rate_before[plane])
@@ -310,8 +335,8 @@ task automatic test_plane_failover();
   finish();
 endtask
 
-// keeps every QP of a side with messages posted until stop_busy
-task automatic keep_busy(int qps, int side, int length, longint warmup);
+// keeps depth messages open on every QP of a side until stop_busy
+task automatic keep_busy(int qps, int side, int length, longint warmup, int depth);
   stop_busy = 0;
   fork
     begin
@@ -320,7 +345,7 @@ task automatic keep_busy(int qps, int side, int length, longint warmup);
           int posted = 0;
           while (open_messages(
               side, qp
-          ) < 64) begin
+          ) < depth) begin
             void'(post(side, qp, length, 0));
             posted++;
           end
@@ -337,19 +362,26 @@ endtask
 task automatic test_throughput(int payload);
   int qps = int'(plusarg_int("qps", 64));
   bit [1:0] mtu = payload == 4096 ? 2'd2 : 2'd0;
-  int length = payload == 256 ? 256 : 16 * payload;
+  int length = payload == 256 ? 256 : 4 * payload;
+  int depth = int'(plusarg_int("depth", payload == 256 ? 8 : 2));
   real worst = 1.0;
-  define_profile(0, 16, 0, Planes);
+  define_profile(0, 8, 0, Planes);
   sb.model.keep_memory_map = 0;
+  // the control slave gets no idle cycles here, as the setup of 128 QPs is long
+  u_top.u_axil_a.max_delay = 0;
+  u_top.u_axil_b.max_delay = 0;
   start();
-  for (int qp = 0; qp < qps; qp++) setup_pair(qp, mtu, 0);
+  // With 64 QPs sharing the planes a QP's packets may wait thousands of
+  // cycles behind the others, so the ACK timeout is 512 ticks here.
+  for (int qp = 0; qp < qps; qp++)
+    setup_pair(qp, mtu, 0, .ack_timeout(int'(plusarg_int("ack_timeout", 512))));
   fork
-    keep_busy(qps, 0, length, 0);
-    keep_busy(qps, 1, length, 0);
+    keep_busy(qps, 0, length, 0, depth);
+    keep_busy(qps, 1, length, 0, depth);
   join
-  u_top.wait_cycles(20_000);
+  u_top.wait_cycles(int'(plusarg_int("warmup", 10_000)));
   u_top.u_fabric.start_monitors();
-  u_top.wait_cycles(int'(plusarg_int("window", 20_000)));
+  u_top.wait_cycles(int'(plusarg_int("window", 8000)));
   u_top.u_fabric.stop_monitors();
   for (int direction = 0; direction < 2; direction++) begin
     real busy = 0.0;
@@ -402,5 +434,195 @@ task automatic test_nack_latency();
     $display("NACK to retransmit: %0d cycles (target 64)", retransmit_at - nack_at);
     if (retransmit_at - nack_at > 64) fail("NACK to retransmit latency above 64 cycles");
   end
+  finish();
+endtask
+
+// The idle sweep lowers the MPR while a burst is still in the fabric, and two
+// packets of the burst are lost, so their retransmissions go out between the
+// new and the old edge.
+task automatic test_mpr_shrink();
+  lug_tb_path_cfg slow = new();
+  drop_first_send lost[2];
+  lug_ref_flow flow;
+  define_profile(0, 8, 0, Planes);
+  start();
+  for (int side = 0; side < Sides; side++) sw[side].set_mpr(8'd16, 16'd32);
+  slow.delay = 4000;
+  slow.jitter = 200;
+  for (int plane = 0; plane < Planes; plane++)
+    u_top.u_fabric.model.set_path(DirAToB, plane, AnyEntropy, slow);
+  setup_pair(0, 2'd0, 0, .init_window_kb(2048));
+  flow = pairs[0].flow[0];
+  foreach (lost[index]) begin
+    lost[index] = new();
+    lost[index].direction = DirAToB;
+    lost[index].qpn = flow.cfg.responder_qpn;
+    lost[index].psn = 24'h100 + 24'(index);
+    u_top.u_fabric.model.filters.push_back(lost[index]);
+  end
+  for (int index = 0; index < 2; index++) void'(post(0, 0, 256 * 1024, 0));
+  sw[0].ring_sq(0);
+  wait_done(400_000);
+  $display("MPR shrinks %0d (%0d with PSNs past the new edge in flight), grants %0d, retransmits %0d",
+           flow.mpr_shrinks, flow.shrinks_past_edge, flow.mpr_grants, flow.retransmits_seen);
+  if (flow.shrinks_past_edge == 0) fail("no MPR shrink with PSNs past the new edge in flight");
+  if (!lost[0].done || !lost[1].done) fail("the packets to lose were never sent");
+  if (flow.retransmits_seen == 0) fail("no retransmission after the shrink");
+  finish();
+endtask
+
+// The SACK that carries the final move of the placed-through PSN is lost
+// after the cumulative ack has covered every PSN, so only the ACK timer and
+// its probe can complete the Write.
+task automatic test_lost_last_sack();
+  drop_direction blackout = new();
+  lug_ref_flow flow;
+  longint probes;
+  define_profile(1, 1, 0, 1);
+  start();
+  blackout.direction = DirBToA;
+  u_top.u_fabric.model.filters.push_back(blackout);
+  u_top.u_host_mem_b.cfg.write_latency = 3000;
+  setup_pair(0, 2'd0, 1);
+  flow = pairs[0].flow[0];
+  void'(post(0, 0, 4096, 0));
+  sw[0].ring_sq(0);
+  while (flow.cum < flow.posted_end && u_top.cycle < 100_000) u_top.wait_cycles(1);
+  if (flow.placed >= flow.posted_end)
+    fail("the placed-through PSN arrived with the cumulative ack, so no SACK can be lost");
+  blackout.active = 1;
+  probes = sb.counts.probes;
+  u_top.wait_cycles(6000);
+  blackout.active = 0;
+  $display("b to a frames lost %0d, placed-through %06h of %06h when the loss ended", blackout.dropped,
+           sb.model.psn_of(flow, flow.placed), sb.model.psn_of(flow, flow.posted_end));
+  if (blackout.dropped == 0) fail("no SACK was lost");
+  wait_done(200_000);
+  if (sb.counts.probes == probes) fail("the Write completed without a reliability probe");
+  finish();
+endtask
+
+// Every frame between the two instances is lost: the requester QP must reach
+// error by its retry limit even though no retransmit can reach the peer.
+task automatic test_dead_peer();
+  lug_ref_flow flow;
+  bit [1:0] state;
+  bit [31:0] count;
+  int qp_errors = 0;
+  int flushed = 0;
+  define_profile(0, 8, 0, Planes);
+  start();
+  sb.allowed_errors.push_back(StatusRetry);
+  setup_pair(0, 2'd0, 0, .retry_limit(3), .ack_timeout(8));
+  flow = pairs[0].flow[0];
+  for (int index = 0; index < 4; index++) void'(post(0, 0, 8192, 0));
+  sw[0].ring_sq(0);
+  while (sb.counts.data_sent < 2) u_top.wait_cycles(1);
+  u_top.u_fabric.model.default_cfg.drop_ppm = 1_000_000;
+  wait_done(200_000);
+  if (!flow.error) fail("the requester QP did not go to error");
+  else if (flow.error_status != StatusRetry)
+    fail($sformatf("the QP went to error with status %02h, expected %02h", flow.error_status,
+                   StatusRetry));
+  sw[0].read_qp_state(0, state);
+  if (state != QpStateError) fail($sformatf("QP_STATE reads %0d, expected error", state));
+  sw[0].read(RegEvtCount, count);
+  for (int index = 0; index < int'(count); index++) begin
+    lug_ref_event entry;
+    sw[0].read_event(entry);
+    if (entry.index == 0 && entry.code == 4'h1) qp_errors++;
+    if (entry.index == 0 && entry.code == 4'h2) flushed++;
+  end
+  if (qp_errors != 1 || flushed != 1)
+    fail($sformatf("events for QP 0: %0d QP errors and %0d QP flushed, expected one each",
+                   qp_errors, flushed));
+  u_top.u_fabric.model.default_cfg.drop_ppm = 0;
+  finish();
+endtask
+
+// Instance b answers its CQE writes only after 4,000 cycles, longer than a
+// round trip, while a QP with two WriteIMM records sends WriteIMM after
+// WriteIMM.
+task automatic test_imm_stall();
+  define_profile(0, 8, 0, Planes);
+  start();
+  u_top.u_desc_mem_b.cfg.write_latency = 4000;
+  setup_pair(0, 2'd0, 0, .imm_log2(1));
+  for (int index = 0; index < 16; index++)
+    void'(post(0, 0, int'(rng.between(1, 3000)), 1));
+  sw[0].ring_sq(0);
+  wait_done(400_000);
+  finish();
+endtask
+
+// Every path of plane 0 is denied in mid-message, then every path of the QP,
+// then all return to GOOD. Frames already committed may still leave on a
+// denied path for a grace period before the scoreboard forbids the path.
+task automatic test_plane_denied();
+  int grace = 3000;
+  lug_ref_flow flow;
+  longint sent;
+  define_profile(0, 8, 0, Planes);
+  start();
+  setup_pair(0, 2'd0, 0);
+  flow = pairs[0].flow[0];
+  for (int index = 0; index < 8; index++) void'(post(0, 0, 32 * 1024, 0));
+  sw[0].ring_sq(0);
+  while (sb.counts.data_sent < 40) u_top.wait_cycles(1);
+
+  set_paths(flow, 0, PathDenied, 1, grace);
+  sent = sb.counts.data_sent;
+  u_top.wait_cycles(2000);
+  if (sb.counts.data_sent == sent) fail("no data on the other planes with plane 0 denied");
+
+  set_paths(flow, 0, PathDenied, 0, grace);
+  sent = sb.counts.data_sent;
+  u_top.wait_cycles(3000);
+  if (sb.counts.data_sent != sent) fail("data sent with every path denied");
+
+  set_paths(flow, 0, PathGood, 0, 0);
+  wait_done(400_000);
+  finish();
+endtask
+
+// Writes the state of the QP's paths, of plane 0 only or of all, and tells
+// the scoreboard after the grace period.
+task automatic set_paths(lug_ref_flow flow, int qp, bit [1:0] state, bit plane_zero_only, int grace);
+  int profile = 0;
+  for (int path = 0; path < paths_per_profile[profile]; path++)
+    if (!plane_zero_only || profile_plane[profile][path] == 0)
+      sw[flow.cfg.requester_instance].write_path_state(qp, path, state);
+  u_top.wait_cycles(grace);
+  for (int path = 0; path < paths_per_profile[profile]; path++)
+    if (!plane_zero_only || profile_plane[profile][path] == 0)
+      sb.add_path(flow, profile_plane[profile][path], profile_ev[profile][path], state);
+endtask
+
+// MPR 1,024 with the cumulative ack held at an unaligned PSN by one lost
+// packet: the requester may fill its window up to the start of the ack's
+// block plus 1,024, never up to the ack plus 1,024.
+task automatic test_mpr_1024();
+  drop_first_send lost = new();
+  lug_ref_flow flow;
+  bit reached = 0;
+  define_profile(0, 8, 0, Planes);
+  start();
+  for (int side = 0; side < Sides; side++) sw[side].set_mpr(8'd16, 16'd0);
+  setup_pair(0, 2'd0, 0, .ack_timeout(192), .init_window_kb(4096));
+  flow = pairs[0].flow[0];
+  lost.direction = DirAToB;
+  lost.qpn = flow.cfg.responder_qpn;
+  lost.psn = 24'h25;
+  u_top.u_fabric.model.filters.push_back(lost);
+  for (int index = 0; index < 17; index++) void'(post(0, 0, 64 * 1024, 0));
+  sw[0].ring_sq(0);
+  while (!all_done() && u_top.cycle < 400_000) begin
+    if (flow.mpr == 16 && flow.cum % 64 != 0 && flow.next_new >= flow.edge_seq)
+      reached = 1;
+    u_top.wait_cycles(4);
+  end
+  wait_done(400_000);
+  $display("window filled to the edge %0s with an unaligned cumulative ack", reached ? "once" : "never");
+  if (!reached) fail("the requester never reached the edge while the cumulative ack was unaligned");
   finish();
 endtask

@@ -417,6 +417,7 @@ module tb_lug_ref;
                   packet, 6'd12, endpoints[requester], endpoints[responder]));
     sb.add_path(passive, 1, 16'h0bad, PathDenied);
     packet.plane = 1;
+    packet.attempt = 4'd14;
     expect_report("state 2", requester, codec.encode_data(
                   packet, 6'd12, endpoints[requester], endpoints[responder]));
 
