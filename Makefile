@@ -79,8 +79,18 @@ mutants:
 	  --build-error '$(SIM_BUILD_ERROR)' --out $(OUT)/mutants --jobs $(JOBS) \
 	  --timeout $(MUTANT_TIMEOUT)
 
-coverage formal:
-	@echo "$@: not yet available"; exit 1
+coverage:
+	@mkdir -p $(OUT)/coverage
+	$(PYTHON) dv/coverage/run_coverage.py --out $(OUT)/coverage --jobs $(JOBS) \
+	  --verilator $(VERILATOR) $(foreach build,$(BUILDS),--rtl-list rtl/lug_$(build).f) \
+	  $(TEST_LISTS)
+
+FORMAL_JOBS ?= 2
+FORMAL_TIMEOUT ?= 600
+
+formal:
+	@mkdir -p $(OUT)/formal
+	$(PYTHON) dv/formal/run.py --out $(OUT)/formal --jobs $(FORMAL_JOBS) --timeout $(FORMAL_TIMEOUT)
 
 versions:
 	@$(TOOL_VERSIONS); $(VERILATOR) --version; $(SLANG) --version
