@@ -137,12 +137,12 @@ bound.
      - unbounded
      - pass
 
-``make formal`` ran the 16 tasks in 3 minutes 44 seconds with two tasks at a
-time, on an 8-core machine that other jobs were also loading, and used 7
-minutes 15 seconds of processor time. Two cores with nothing else running
-therefore need about 4 minutes. The slowest tasks are the RAM FIFO at depth 6
-(about 90 seconds) and the QP state machine at the small build (about 70
-seconds).
+``make formal`` ran the 16 tasks in 4 minutes 43 seconds with two tasks at a
+time, on an 8-core machine that other jobs were also loading, and used 6
+minutes 58 seconds of processor time, so two cores with nothing else running
+need about 4 minutes. The tracker allocators, the RAM FIFO at depth 6 and the
+QP state machine at the small build are the slowest tasks, at one to two and
+a half minutes each, and the abc ``pdr`` times vary with the load.
 
 The commit-stage proof also carries helper assertions that make the
 induction close: the QP's operation is in the prepare or the commit stage at

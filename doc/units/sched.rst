@@ -429,10 +429,10 @@ Known limits
   small random test shows this on 5 of the 88 seeds 3 to 90
   (``sched_cfg_wait_small`` is listed as a known issue), and the RTL before
   the timing changes showed it on 4 of the 83 seeds 7 and 9 to 90.
-* The lap is ``LapW`` (4) bits wide, so a retransmit whose lines were
-  allocated 16 or more laps ago (16 times ``PbufBytes`` of later allocation)
-  aliases and can be taken as resident with lines that were overwritten.
-  The residency check cannot see this without a wider lap in ``retx_t``.
+* The lap is ``LapW`` (12) bits wide, so a retransmit whose lines were
+  allocated 4,096 or more laps ago (4,096 times ``PbufBytes`` of later
+  allocation) aliases and can be taken as resident with lines that were
+  overwritten.
 * A QP whose message list ran empty reads its last message again to find
   the next link. This is safe only while that message has not completed and
   been freed, which takes at least a round trip; the poll runs within a few

@@ -242,9 +242,6 @@ module lug_ctrl_qp
     end
   end
 
-  // one valid serves every unit and stays up until the last unit has shown
-  // its ready, so a unit that was ready earlier sees the event again; a valid
-  // bit per unit, cleared by that unit's ready, would remove the repeat
   // each unit sees the event until it has taken it once
   assign qp_evt_valid_o = {NumUnits{phase_q == Broadcast}} & ~acked_q;
   assign qp_evt_o = '{qp: qp_q, state: target_q};
