@@ -113,7 +113,8 @@ package tb_txdp_pkg;
             cmd.last || ctx.ack_req_all, cmd.kind == CmdRtx, 1'b1}, cmd.psn);
     put(frame, WireMeth, cmd.last_psn, 3);
     frame[WireMeth+3] = {cmd.attempt, cmd.first, cmd.last, 2'b00};
-    put(frame, WireMeth + 4, cmd.imm_msn, 2);
+    // the WriteIMM message number is 0 in a plain Write
+    put(frame, WireMeth + 4, cmd.imm ? cmd.imm_msn : 16'(0), 2);
     put(frame, WireReth, cmd.remote_va, 8);
     put(frame, WireReth + 8, cmd.rkey, 4);
     put(frame, WireReth + 12, cmd.msg_len, 4);
