@@ -9,7 +9,9 @@ ELAB_TOPS ?= $(LINT_TOPS)
 JOBS ?= $(shell nproc)
 TEST_LISTS ?= $(sort $(shell find dv -name tests.txt))
 TESTS ?=
-TEST_TIMEOUT ?= 600
+# a wall-clock limit per test against a stuck simulator; hangs are caught by
+# the testbench cycle watchdogs, and the long top-level tests need minutes
+TEST_TIMEOUT ?= 1800
 OUT ?= build
 
 MACROS := $(sort $(basename $(notdir $(wildcard rtl/macros/*.sv))))
