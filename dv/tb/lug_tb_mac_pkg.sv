@@ -85,7 +85,8 @@ package lug_tb_mac_pkg;
       beats++;
       bytes += count;
       pacer.charge(count);
-      monitor.add_beat(count, partial.size() <= BthOffset || partial[BthOffset] inside {OpWrite, OpWriteImm});
+      monitor.add_beat(
+          count, partial.size() <= BthOffset || partial[BthOffset] inside {OpWrite, OpWriteImm});
       if (partial.size() > MaxFrameLength) begin
         log.error($sformatf("frame longer than %0d bytes", MaxFrameLength));
         partial.delete();

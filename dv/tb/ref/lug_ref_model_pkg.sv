@@ -567,7 +567,7 @@ package lug_ref_model_pkg;
       longint cum = sequence_of(flow, sack.cum_ack, flow.rsp_cum);
       longint placed = sequence_of(flow, sack.placed, cum);
       longint base = sequence_of(flow, sack.base, cum);
-      string  what = sack.text();
+      string what = sack.text();
       bit newest;
 
       if (sack.dest_qpn != flow.cfg.requester_qpn) error(flow, {what, ": destination QP"});
@@ -658,12 +658,14 @@ package lug_ref_model_pkg;
       if (flow.rsp_recent.size() > RecentSacks) void'(flow.rsp_recent.pop_front());
       if (newest) begin
         flow.rsp_sack_seen = 1;
-        flow.rsp_top_seq = record.number;
-        flow.rsp_last_seq = sack.seq;
+        flow.rsp_top_seq   = record.number;
+        flow.rsp_last_seq  = sack.seq;
       end
       begin
         longint missing;
-        while (flow.rsp_seq_holes.first(missing) && missing < flow.rsp_top_seq - RecentSacks) begin
+        while (flow.rsp_seq_holes.first(
+            missing
+        ) && missing < flow.rsp_top_seq - RecentSacks) begin
           error(flow, $sformatf("SACK sequence number %0d never sent", 16'(missing)));
           flow.rsp_seq_holes.delete(missing);
         end

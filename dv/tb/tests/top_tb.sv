@@ -13,7 +13,7 @@ module top_tb;
   localparam int Sides = 2;
   localparam int RequesterCq = 0;
   localparam int ResponderCq = 1;
-  localparam int CqLog2 = 10;
+  localparam int CqLog2 = 12;
   localparam int SqLog2 = 8;
   localparam int TickCycles = 64;
   localparam int AckTimeoutTicks = 64;
@@ -369,7 +369,7 @@ module top_tb;
   task automatic program_qp(qp_pair pair, int side, int profile);
     sw[side].write_qpc(pair.qp, pair.qpc[side]);
     for (int path = 0; path < paths_per_profile[profile]; path++)
-    sw[side].write_path_state(pair.qp, path, PathGood);
+      sw[side].write_path_state(pair.qp, path, PathGood);
   endtask
 
   // one Write or WriteIMM with random data; the doorbell is separate
@@ -457,9 +457,24 @@ module top_tb;
     end
   endtask
 
+  // A CQ error means that a CQE was dropped, which the CQE checks alone may
+  // miss when the dropped CQEs were error or flush CQEs.
+  task automatic check_events(int side);
+    bit [31:0] count;
+    sw[side].read(RegEvtCount, count);
+    for (int index = 0; index < int'(count); index++) begin
+      lug_ref_event entry;
+      sw[side].read_event(entry);
+      if (entry.code == 4'h3)
+        fail($sformatf(
+             "side %0d: CQ error event for CQ %0d, info %0d", side, entry.index, entry.info));
+    end
+  endtask
+
   // the fabric and the memories settle, then every check runs
   task automatic finish(bit expect_all_complete = 1);
     u_top.wait_cycles(2000);
+    for (int side = 0; side < Sides; side++) check_events(side);
     sb.final_check(expect_all_complete);
     u_top.report();
     $display("%s", sb.report());
