@@ -24,7 +24,7 @@ test passes is kept in the known-issues list.
      - high
      - The edge is the start of the cumulative ack's block plus MPR on both
        sides, so a window never spans more than 16 blocks.
-     - ``deliver_mpr_1024``; top level planned
+     - ``deliver_mpr_1024``, ``top_mpr_1024``
    * - DR-2
      - Sprayed arrivals take a QP's later blocks while its cumulative-ack
        block is missing; the pool empties and nothing is ever freed.
@@ -51,7 +51,7 @@ test passes is kept in the known-issues list.
        beyond the new edge.
      - high
      - The edge never moves back; retransmits are checked at commit.
-     - ``tracker_mpr_shrink``, ``deliver_mpr_dynamic``; top level planned
+     - ``tracker_mpr_shrink``, ``deliver_mpr_dynamic``, ``top_mpr_shrink``
    * - DR-6
      - Retransmits bypass the MPR edge.
      - high
@@ -75,7 +75,7 @@ test passes is kept in the known-issues list.
      - high
      - A path gate closes the QP; a command finding no path returns to the
        tracker as pending with its attempt unchanged.
-     - ``path_plane_denied``, ``path_single_plane``
+     - ``path_plane_denied``, ``path_single_plane``, ``top_plane_denied``
    * - DR-10
      - Payload credits held per packet limit 256-byte throughput to about
        10% of the target.
@@ -113,7 +113,7 @@ test passes is kept in the known-issues list.
      - The ACK timer stays armed until the placed-through PSN reaches the
        next PSN and sends a reliability probe on expiry; a remote-error NACK
        applies by PSN even when the entry is freed.
-     - ``tracker_lost_last_sack``; top level planned
+     - ``tracker_lost_last_sack``, ``top_lost_last_sack``
    * - R2-2
      - A dead peer leaves every path ASSUMED_BAD; retransmits wait for a
        path and the attempt count stops below the limit, so the QP never
@@ -121,7 +121,7 @@ test passes is kept in the known-issues list.
      - high
      - Consecutive ACK timeouts without progress count toward the retry
        limit whether or not a retransmit was sent.
-     - ``tracker_dead_peer``; top level planned
+     - ``tracker_dead_peer``, ``top_dead_peer``
    * - R2-3
      - A retransmit's lines are pinned while it waits in the queue; a late
        SACK frees the entry, the pin is never released and the ring stops.
@@ -143,7 +143,7 @@ test passes is kept in the known-issues list.
      - The placed-through PSN passes a WriteIMM only after its record is in
        the CQE write queue; the requester counts a WriteIMM in flight until
        the placed-through PSN passes it.
-     - ``deliver_imm_stall``; top level planned
+     - ``deliver_imm_stall``, ``top_imm_stall``
    * - R2-6
      - A peer keeps a recovered plane masked, because updates are sent only
        on link down and may be lost or reordered.

@@ -16,13 +16,23 @@ Targets
    * - item
      - state and reason
    * - throughput within 3% of the plane rate, 4,096, 1,024 and 256 bytes
-     - missed. The aggregate busy fraction is 0.56 and 0.61 at 4,096 bytes, 0.60 and 0.44 at 1,024 bytes and 0.20 and 0.06 at 256 bytes, a to b and b to a (``top_throughput_*``, marked known issue). The causes have not been traced; the unit tests show the framer's registered presence query and the delivery layer's one header per two cycles as two limits.
+     - missed. With one path per plane the aggregate busy fraction is 0.670
+       and 0.648 at 4,096 bytes, 0.909 and 0.941 at 1,024 bytes and 0.266 and
+       0.474 at 256 bytes, a to b and b to a (``top_throughput_*``, marked
+       known issue). With eight paths per QP, 1,024 bytes measured about 0.60
+       and 0.44. The causes have not been traced; the unit tests show the
+       framer's registered presence query and the delivery layer's one header
+       per two cycles as two limits.
    * - NACK to retransmit within 64 cycles
      - met: 64 cycles (``top_nack_latency``), with no margin.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
-     - met: 0.937 of the lossless figure (``top_lossy``).
+     - missed: 0.864 on the listed seed (``top_lossy``, marked known issue),
+       and 0.766 to 0.974 on other seeds. Every QP pauses about 700 cycles
+       when a retransmitted packet's payload is no longer resident and must
+       be read from host memory again.
    * - surviving planes at 90% within 2,000 cycles of a plane failure
-     - met: 1.000, 0.996 and 0.982 on the surviving planes (``top_plane_failover``).
+     - met: 1.000, 0.996 and 0.982 on the surviving planes
+       (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - ten units meet the clock in the synthesis estimate (``make synth``), ``lug_deliver`` misses it by 135 ps on a port-to-port path from ``glb_i`` to ``hdr_ready_o``, and ``lug_top`` as a whole has not been synthesized since its memories were fixed. The figures predate the last integration fixes in the framer, tracker and delivery layer. Only ``lug_cc`` of the small build has been laid out.
 
@@ -44,11 +54,10 @@ Tests
    * - ``sched_cfg_wait_small``
      - fails: a configuration request waits longer than 64 cycles behind a
        retransmit short of line credits (weaknesses below).
-   * - ``top_mpr_shrink``, ``top_lost_last_sack``, ``top_dead_peer``,
-       ``top_imm_stall``, ``top_plane_denied``, ``top_mpr_1024``,
-       ``top_rtx_pin_race``
-     - not written yet; the cases are covered by unit tests only, as the
-       review table says.
+   * - ``top_lossy``
+     - fails: the goodput target is missed (above).
+   * - ``top_rtx_pin_race``
+     - not written yet; the case is covered by a unit test only.
 
 Sign-off targets
 ----------------

@@ -55,7 +55,7 @@ Targets
      - ``top_nack_latency``
    * - 1% drop, 5% trim, reordering up to 256 packets over 64 paths: goodput
        at least 90% of the lossless figure
-     - ``top_lossy_goodput``
+     - ``top_lossy``
    * - one plane blackholed: no QP errors, survivors at 90% of their rate
        within 2,000 cycles of the port status update
      - ``top_plane_failover``

@@ -48,9 +48,10 @@ dumped frame is checked with scapy's RoCE layer, ICRC included. These
 top-level tests pass: one Write end to end on each build, random Write and
 WriteIMM traffic on several QPs at all three MTUs (both builds), backpressure
 on every AXI channel, reset in mid-traffic, a trimmed retransmission, a
-placement error, loss and trimming with reordering, a plane blackhole with
-failover, and the NACK-to-retransmit latency. The throughput targets are not
-met yet. Every missing or failing item is in
+placement error, a plane blackhole with failover, the NACK-to-retransmit
+latency, an MPR shrink and an MPR of 1,024, a lost last SACK, a dead peer,
+stalled responder completions and every path of one plane denied. The
+throughput and lossy-goodput targets are not met yet. Every missing or failing item is in
 [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
@@ -84,14 +85,14 @@ Figures below come from the make target named beside each.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| aggregate plane busy, 64 QPs each way, 4,096-byte payloads | 0.97 | 0.56 (a to b), 0.61 (b to a) | `make test` (`top_throughput_4096`) |
-| same, 1,024-byte payloads | 0.97 | 0.60, 0.44 | `make test` (`top_throughput_1024`) |
-| same, 256-byte payloads | 0.97 | 0.20, 0.06 | `make test` (`top_throughput_256`) |
+| aggregate plane busy, 64 QPs each way, one path per plane, 4,096-byte payloads | 0.97 | 0.670 (a to b), 0.648 (b to a) | `make test` (`top_throughput_4096`) |
+| same, 1,024-byte payloads | 0.97 | 0.909, 0.941 | `make test` (`top_throughput_1024`) |
+| same, 256-byte payloads | 0.97 | 0.266, 0.474 | `make test` (`top_throughput_256`) |
 | NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 64 cycles | `make test` (`top_nack_latency`) |
-| goodput with 1% drop, 5% trim and reordering, against lossless | at least 0.90 | 0.937 | `make test` (`top_lossy`) |
+| goodput with 1% drop, 5% trim and reordering, against lossless | at least 0.90 | 0.864 (seed 8) | `make test` (`top_lossy`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 0.996, 0.982 | `make test` (`top_plane_failover`) |
 | worst synthesis slack per unit at 2.35 ns, slow corner | 0 ps or more | +2 to +87 ps in ten units, -135 ps in `lug_deliver` | `make synth` |
 | layout of `lug_cc` (small build): setup slack at WC and BC, routing, equivalence | met, clean | +145 ps and +680 ps, 0 DRC, equivalent | `make pnr` |
 
-The throughput targets are missed; the reasons and every other open item
+The throughput and lossy-goodput targets are missed; the reasons and every other open item
 are in the known-issues list.
