@@ -20,16 +20,22 @@ Targets
        and 0.648 at 4,096 bytes, 0.909 and 0.941 at 1,024 bytes and 0.266 and
        0.474 at 256 bytes, a to b and b to a (``top_throughput_*``, marked
        known issue). With eight paths per QP, 1,024 bytes measured about 0.60
-       and 0.44. The causes have not been traced; the unit tests show the
-       framer's registered presence query and the delivery layer's one header
-       per two cycles as two limits.
+       and 0.44. Traced so far: the framer waits for egress room about 60% of
+       the time while the planes are half busy, because one full plane blocks
+       the rest; every QP's path rotation starts at 0, so QPs served in turn
+       fill one plane at a time; the plane is chosen about 550 cycles before
+       the frame reaches its egress, so the egress-full report comes too
+       late; and the reset value of the egress high mark equals the whole
+       egress queue, so plane skipping never triggers.
    * - NACK to retransmit within 64 cycles
      - met: 64 cycles (``top_nack_latency``), with no margin.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
      - missed: 0.864 on the listed seed (``top_lossy``, marked known issue),
        and 0.766 to 0.974 on other seeds. Every QP pauses about 700 cycles
        when a retransmitted packet's payload is no longer resident and must
-       be read from host memory again.
+       be read from host memory again: payload lines are reused after about
+       570 cycles, so a retransmit found by timer is never resident, and its
+       host read holds every later packet behind it in the in-order framer.
    * - surviving planes at 90% within 2,000 cycles of a plane failure
      - met: 1.000, 0.996 and 0.982 on the surviving planes
        (``top_plane_failover``).
@@ -48,9 +54,10 @@ Tests
    * - ``top_throughput_4096``, ``top_throughput_1024``, ``top_throughput_256``
      - fail: the throughput target is missed (above).
    * - ``top_random_init``
-     - fails: from a random initial state, instance b's ready and valid
-       outputs are high while its reset is held, before the first clock edge
-       (a case filed by the top-level verification, not yet resolved).
+     - fails: from a random two-state start the reset synchronizer's output
+       can start low and never make a falling edge, so flops hold random
+       values until the first clock edge, where silicon resets on the level.
+       The harness should raise reset before dropping it; not yet changed.
    * - ``sched_cfg_wait_small``
      - fails: a configuration request waits longer than 64 cycles behind a
        retransmit short of line credits (weaknesses below).
