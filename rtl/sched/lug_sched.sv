@@ -373,10 +373,31 @@ module lug_sched
     end
   end
 
+  // A poll queued before a has-work close is taken is stale until the head of the next chain
+  // has been admitted, since the message it would read may already be freed.
+  logic work_close_taken;
+  logic [NumQp-1:0] poll_stale_q;
+
+  assign work_close_taken = work_evt_valid_i && work_evt_ready_o && !work_evt_i.open;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      poll_stale_q <= '0;
+    end else begin
+      if (admit && admit_op.kind inside {OpHead, OpReset}) begin
+        poll_stale_q[admit_qp_q] <= 1'b0;
+      end
+      if (work_close_taken) begin
+        poll_stale_q[work_evt_i.qp] <= 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (admit) begin
       r_op_q <= admit_op;
-      r_stop_q <= (sel_q == SelTurn && turn_stop) || (close_valid && close_qp == admit_qp_q);
+      r_stop_q <= (sel_q == SelTurn && turn_stop) || (close_valid && close_qp == admit_qp_q) ||
+          (admit_op.kind == OpPoll && poll_stale_q[admit_qp_q]);
       r_row_valid_q <= row_valid_q[admit_qp_q];
     end
   end
@@ -388,7 +409,8 @@ module lug_sched
     // messages of a QP that is not ready may already be freed
     case (r_op_q.kind)
       OpRetx: r_entry.need_msg = r_entry.row.state == QpReady;
-      OpTurn, OpPoll: r_entry.need_msg = r_entry.row.state == QpReady && r_entry.row.msg_valid;
+      OpTurn, OpPoll:
+      r_entry.need_msg = r_entry.row.state == QpReady && r_entry.row.msg_valid && !r_entry.stop;
       default: r_entry.need_msg = 1'b0;
     endcase
   end

@@ -323,12 +323,18 @@ module lug_sched_commit
   end
 
   // second half, on odd cycles
-  assign slot_ok = !slot_taken_i && cmd_push_ready;
+  assign slot_ok   = !slot_taken_i && cmd_push_ready;
   assign queues_ok = push_ready_i && fb_ready_i && done_push_ready;
-  assign lines_ok = line_free_q >= h_lines_q && h_room_ok_q;
-  assign data_ok = ift_free_q != '0 && (blk_free_q != '0 || !h_new_block_q) && lines_ok;
+  assign lines_ok  = line_free_q >= h_lines_q && h_room_ok_q;
+  assign data_ok   = ift_free_q != '0 && (blk_free_q != '0 || !h_new_block_q) && lines_ok;
   assign first_psn = h_first_q ? c_row_q.next_psn : c_row_q.msg_first_psn;
-  assign msg_imm_msn = (c_msg_q.imm && !h_first_q) ? c_row_q.imm_msn - 1'b1 : c_row_q.imm_msn;
+  // a plain Write carries WriteIMM number 0
+  always_comb begin
+    msg_imm_msn = '0;
+    if (c_msg_q.imm) begin
+      msg_imm_msn = h_first_q ? c_row_q.imm_msn : c_row_q.imm_msn - 1'b1;
+    end
+  end
 
   always_comb begin
     finish = 1'b0;
@@ -606,12 +612,14 @@ module lug_sched_commit
         end
 
         OpPoll: begin
-          if (c_has_msg_q && c_row_q.msg_done && c_msg_q.next_valid) begin
+          // a poll stopped by a has-work close ignores its response, which may be of a freed
+          // message
+          if (c_has_msg_q && !c_stop_q && c_row_q.msg_done && c_msg_q.next_valid) begin
             row_next.msg = c_msg_q.next;
             row_next.msg_done = 1'b0;
             row_next.offset = '0;
           end
-          row_next.link_wait = c_has_msg_q && c_row_q.link_wait && row_next.msg_done;
+          row_next.link_wait = c_has_msg_q && !c_stop_q && c_row_q.link_wait && row_next.msg_done;
           if (row_next.link_wait) begin
             fb_push = 1'b1;
             fb.kind = FbPoll;

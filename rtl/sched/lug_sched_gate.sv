@@ -407,8 +407,11 @@ module lug_sched_gate
     write_data[slot*GateBits+:GateBits] = bits_new;
   end
 
-  // closed gates stop work already in flight for the QP
-  assign close_valid_o = s1_valid_q && s1_src_q != SrcPop && open_old && !open_new;
+  // Closed gates stop work already in flight for the QP. A has-work close does so even when
+  // another gate was closed already, because a poll may be in flight behind the hold bit and the
+  // message it reads can be freed once the close is taken.
+  assign close_valid_o = s1_valid_q && s1_src_q != SrcPop &&
+      ((open_old && !open_new) || (s1_src_q == SrcWork && !s1_open_q));
   assign close_qp_o = s1_qp_q;
 
   // pending turns
