@@ -135,22 +135,17 @@ module lug_framer_hdr
   assign data_last = data_end - 1'b1;
 
   // read descriptor, from the command as the lookup slot takes it
-  logic [HdrLenW-1:0] rd_hdr_len;
-  // only the low bits give the rotation
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [DpByteW+1:0] rd_shift;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [DpByteW-1:0] rd_rot;
 
-  assign rd_hdr_len = rd_cmd_i.imm ? HdrLenW'(HdrMaxBytes) : HdrLenW'(DataHdrTsBytes);
-  assign rd_shift = (DpByteW + 2)'(rd_hdr_len) - (DpByteW + 2)'(rd_cmd_i.local_addr[DpByteW-1:0]) +
-      (DpByteW + 2)'(DpBytes);
+  assign rd_rot = (rd_cmd_i.imm ? DpByteW'(HdrMaxBytes) : DpByteW'(DataHdrTsBytes)) -
+      rd_cmd_i.local_addr[DpByteW-1:0];
 
   always_comb begin
     rd_desc.line             = rd_cmd_i.line;
     rd_desc.lines            = rd_cmd_i.lines;
     rd_desc.resident         = rd_cmd_i.resident;
     rd_desc.no_path          = rd_cmd_i.no_path;
-    rd_desc.rot              = rd_shift[DpByteW-1:0];
+    rd_desc.rot              = rd_rot;
 
     beat_desc.hdr            = lanes;
     beat_desc.hdr_len        = hdr_len;

@@ -29,8 +29,8 @@ module lug_framer_lookup
     input logic                 beat_desc_pop_i,
     input logic [NumPlanes-1:0] ctrl_pop_i,
 
-    output logic       rd_valid_o,
-    output tx_cmd_t    rd_cmd_o,
+    output logic    rd_valid_o,
+    output tx_cmd_t rd_cmd_o,
 
     output logic       data_valid_o,
     output tx_cmd_t    data_cmd_o,
