@@ -18,6 +18,11 @@ PSNs, far below half the PSN space, so the comparison is always decided.
 Every QP starts at PSN 0 in both directions when it becomes ready. A window
 that crosses 2^24 is handled by the same arithmetic and needs no special case.
 
+The comparison is also applied to packets, SACKs and NACKs that were delayed
+in the fabric, so each must arrive or be lost before its QP's next PSN has
+moved 2^23 past it. At the full packet rate of all planes this takes more
+than 60 ms, far longer than any packet stays in a fabric.
+
 Blocks and the edge
 -------------------
 
@@ -38,6 +43,15 @@ edge. The scheduler checks this at commit against its own copy of the edge,
 which the tracker updates as SACKs arrive. The initial edge is 64 times the QP
 context's maximum MPR from PSN 0; the responder starts with the same MPR
 advertised.
+
+The requester takes a block by a credit in the scheduler when it commits the
+first PSN of a block, or its first PSN after it gave its last block back. An
+idle QP (cumulative ack equal to the next PSN) gives its last block back
+through a release request that the scheduler confirms only if the QP's next
+PSN still equals the request's and the QP still holds a block. A request that
+a racing commit has overtaken is dropped. The tracker repeats the request on
+every SACK that finds the QP idle with its block, so the block check is what
+keeps a second request from being confirmed.
 
 Responder
 ---------
@@ -69,6 +83,11 @@ Each data packet is classified in this order:
    * - otherwise
      - new: the bit is set, the cumulative ack advances over every received
        PSN, and the payload is written to memory
+
+Because the buffer check comes first, a duplicate that finds no receive
+buffer is answered with a resource NACK, not a SACK, and the requester
+retransmits it once more if the NACK's attempt is still the packet's current
+one.
 
 NACKs carry the packet's attempt count and entropy value.
 
@@ -114,6 +133,16 @@ SACKs harmless:
 - the MPR, the WriteIMM limit and the congestion fields apply only when the
   SACK's sequence number is newer (16-bit serial) than the last applied one.
 
+The responder's cumulative ack never moves back, so a SACK that moves the
+requester's cumulative ack was sent after every SACK already applied and is
+always newer. The sequence rule needs the requester's last applied number to
+stay less than 2^15 behind every SACK it receives. While no SACK of a QP
+reaches the requester, its responder sends at most three SACKs for each PSN
+of the window (its arrival, its placement and an MPR grant) and one for each
+duplicate and probe, and the retry limit bounds the duplicates and probes.
+With 1,024 PSNs and a retry limit of 15 this is under 20,000 SACKs, within
+the bound.
+
 Every newly acknowledged PSN frees its in-flight entry and returns its
 credits. A message completes at the requester only when the placed-through
 PSN passes its last PSN, so a successful CQE means that the data reached the
@@ -142,6 +171,15 @@ pending PSNs are retransmitted lowest first. A retransmit uses a path other
 than the original where one is selectable, carries the rtx bit and the
 retransmit DSCP, and increments the attempt count. A packet reaching the
 QP's retry limit puts the QP in error instead.
+
+A retransmit commit reaches the tracker in commit order with the other
+commits, and it updates its in-flight entry only if the entry's generation
+still equals the one its offer carried. A per-packet timer expiry is matched
+the same way. An entry can be freed and reallocated while a retransmit commit
+or an expiry is on its way, so the generation must count more reallocations
+than can happen in that time. The tracker serves its sources round robin
+and queues at most four expiries, which bounds the wait to a few commits,
+well within its 4-bit generation.
 
 The ACK timer runs while the QP has a PSN not yet acknowledged or a placed-
 through PSN below its next PSN. Its timeout starts at the QP context's value,
@@ -177,7 +215,9 @@ broadcasts it; the scheduler closes the QP and sends an error marker down the
 command path behind every packet already committed. The tracker, congestion
 controller and work engine release the QP's entries, blocks, credits and
 messages only when the marker reaches them, and from then on ignore SACKs,
-NACKs and timers for that QP. The work engine writes an error CQE for the
+NACKs and timers for that QP. This holds for an error that the tracker raises
+itself, because commits of the QP made before the scheduler closed it are
+still on their way to the tracker. The work engine writes an error CQE for the
 oldest uncompleted WQE and flush CQEs for every later posted WQE, then posts
 a QP-flushed event. A later error request for a QP already in error does
 nothing.

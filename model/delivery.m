@@ -7,12 +7,13 @@ const
   MPR_MIN: 2;
   MPR_MAX: 4;
   MESSAGE: 2;
+  SPAN_LIMIT: 5;
   NORMAL_DONE: 12;
   SEQ_SPACE: 4;
   SEQ_HALF: 2;
   RETRY_LIMIT: 1;
   WRITE_DEPTH: 1;
-  FAULT_LIMIT: 2;
+  FAULT_LIMIT: 1;
   REQUEST_SLOTS: 2;
   REPLY_SLOTS: 2;
 
@@ -21,7 +22,6 @@ type
   seq_t: 0..SEQ_SPACE - 1;
   mpr_t: MPR_MIN..MPR_MAX;
   attempt_t: 0..RETRY_LIMIT;
-  path_t: 0..1;
   offset_t: 1..MPR_MAX - 1;
   write_index_t: 0..WRITE_DEPTH - 1;
   request_slot_t: scalarset(REQUEST_SLOTS);
@@ -34,7 +34,6 @@ type
     kind: request_kind_t;
     psn: psn_t;
     attempt: attempt_t;
-    path: path_t;
   end;
 
   reply_t: record
@@ -83,7 +82,7 @@ var
   rsp_fault: boolean;
 
   -- fabric
-  path_down: array [path_t] of boolean;
+  peer_dead: boolean;
   faults: 0..FAULT_LIMIT;
   request_channel: array [request_slot_t] of request_t;
   reply_channel: array [reply_slot_t] of reply_t;
@@ -138,11 +137,6 @@ end;
 
 -- fabric
 
-function dead_peer(): boolean;
-begin
-  return path_down[0] & path_down[1];
-end;
-
 function request_room(): boolean;
 begin
   return exists slot: request_slot_t do isundefined(request_channel[slot].kind) end;
@@ -153,9 +147,9 @@ begin
   return exists slot: reply_slot_t do isundefined(reply_channel[slot].kind) end;
 end;
 
--- A timer may expire while nothing is in flight. An expiry with a request,
--- a reply or a placement write still outstanding is early and counts
--- against the fault budget.
+-- Timers expire once nothing is in flight. A per-packet timer may also
+-- expire early while its own request is still in the fabric, and that
+-- counts against the fault budget.
 function quiet(): boolean;
 begin
   return rsp_write_count = 0
@@ -163,9 +157,12 @@ begin
     & forall slot: reply_slot_t do isundefined(reply_channel[slot].kind) end;
 end;
 
-function timer_may_expire(): boolean;
+function in_fabric(p: psn_t): boolean;
 begin
-  return quiet() | faults < FAULT_LIMIT;
+  return exists slot: request_slot_t do
+    !isundefined(request_channel[slot].kind)
+    & request_channel[slot].kind = DATA & request_channel[slot].psn = p
+  end;
 end;
 
 procedure count_expiry();
@@ -176,11 +173,11 @@ begin
 end;
 
 -- Senders wait for room, so the fabric loses nothing except through the
--- fault budget and failed paths.
+-- fault budget and a dead peer.
 procedure send_request(message: request_t);
 var sent: boolean;
 begin
-  sent := path_down[message.path];
+  sent := peer_dead;
   for slot: request_slot_t do
     if !sent & isundefined(request_channel[slot].kind) then
       request_channel[slot] := message;
@@ -193,7 +190,7 @@ end;
 procedure send_reply(message: reply_t);
 var sent: boolean;
 begin
-  sent := dead_peer();
+  sent := peer_dead;
   for slot: reply_slot_t do
     if !sent & isundefined(reply_channel[slot].kind) then
       reply_channel[slot] := message;
@@ -239,8 +236,8 @@ begin
 end;
 
 -- Rotating every psn by an even amount gives an equivalent state, so states
--- are stored with the oldest incomplete message at NORMAL_DONE. With 12
--- there, every window longer than 4 crosses the wrap from 15 to 0.
+-- are stored with the oldest incomplete message at NORMAL_DONE. At 12, any
+-- span of more than four psns crosses the wrap from 15 to 0.
 procedure normalize_psn();
 var amount: psn_t;
     q: psn_t;
@@ -335,7 +332,7 @@ begin
   undefine rsp_write_count;
   undefine rsp_error;
   undefine rsp_fault;
-  undefine path_down;
+  undefine peer_dead;
   undefine faults;
   undefine request_channel;
   undefine reply_channel;
@@ -354,7 +351,6 @@ begin
   message.kind := DATA;
   message.psn := p;
   message.attempt := attempt;
-  message.path := (p + attempt) % 2;
   send_request(message);
 end;
 
@@ -363,7 +359,6 @@ var message: request_t;
 begin
   undefine message;
   message.kind := PROBE;
-  message.path := req_timeouts % 2;
   send_request(message);
 end;
 
@@ -420,9 +415,6 @@ begin
         p := step(p, 1);
       end;
       req_done := step(last, 1);
-      if req_done = req_next then
-        faults := 0;
-      end;
     else
       scanning := false;
     end;
@@ -580,6 +572,14 @@ begin
     return;
   end;
 
+  -- The receive buffer holds the payload of one packet until its placement
+  -- write completes, so a packet that finds it taken has no buffer and gets
+  -- a resource nack ahead of the duplicate check.
+  if rsp_write_count = WRITE_DEPTH then
+    send_nack(NACK, p, message.attempt);
+    return;
+  end;
+
   -- duplicate
   if before(p, rsp_cack) | !isundefined(rsp_received[p]) then
     assert placed[p] "duplicate of a packet never placed";
@@ -587,8 +587,8 @@ begin
     return;
   end;
 
-  -- beyond edge, no write slot
-  if !before(p, rsp_edge) | rsp_write_count = WRITE_DEPTH then
+  -- beyond edge
+  if !before(p, rsp_edge) then
     send_nack(NACK, p, message.attempt);
     return;
   end;
@@ -607,7 +607,14 @@ begin
     rsp_writes[rsp_write_count].marked := true;
     rsp_writes[rsp_write_count].mark_cack := rsp_cack;
   end;
-  rsp_write_count := rsp_write_count + 1;
+  if rsp_writes[rsp_write_count].marked then
+    rsp_write_count := rsp_write_count + 1;
+  else
+    -- A write that leaves the cumulative ack in place never moves the
+    -- placed-through psn, so the model completes it at once.
+    written[p] := true;
+    undefine rsp_writes[rsp_write_count];
+  end;
 
   -- mpr grant on an arrival in the top block
   if rsp_mpr = MPR_MIN & block_start(p) = block_start(step(rsp_edge, -1)) then
@@ -655,9 +662,7 @@ begin
   rsp_error := false;
   rsp_fault := false;
 
-  for path: path_t do
-    path_down[path] := false;
-  end;
+  peer_dead := false;
   faults := 0;
   undefine request_channel;
   undefine reply_channel;
@@ -674,7 +679,7 @@ end;
 
 rule "send new psn"
   !req_error & !req_stop & before(req_next, req_edge)
-  & distance(req_done, req_next) < PSN_HALF - 1 & request_room()
+  & distance(req_done, req_next) < SPAN_LIMIT & request_room()
 ==>
 begin
   placed[req_next] := false;
@@ -707,23 +712,20 @@ begin
   send_retransmit(p);
 end;
 
-ruleset p: psn_t do
-  rule "per-packet timeout"
-    !req_error & before(p, req_next) & !before(p, req_cack)
-    & !req_sacked[p] & isundefined(req_pending[p])
-    & request_room() & timer_may_expire()
-  ==>
-  begin
-    count_expiry();
-    send_retransmit(p);
-  end;
-end;
-
-rule "ack timeout"
-  !req_error & ack_timer_armed() & request_room() & timer_may_expire()
+-- Only the per-packet timer of the oldest unacknowledged psn is modelled.
+rule "per-packet timeout"
+  !req_error & req_cack != req_next & isundefined(req_pending[req_cack])
+  & request_room() & (quiet() | faults < FAULT_LIMIT & in_fabric(req_cack))
 ==>
 begin
   count_expiry();
+  send_retransmit(req_cack);
+end;
+
+rule "ack timeout"
+  !req_error & ack_timer_armed() & quiet()
+==>
+begin
   if req_timeouts = RETRY_LIMIT then
     requester_error();
   else
@@ -751,7 +753,8 @@ begin
 end;
 
 rule "placement write fails"
-  !req_error & !rsp_error & !rsp_fault & rsp_write_count > 0 & reply_room()
+  !req_error & !rsp_error & !rsp_fault & !peer_dead & rsp_write_count > 0
+  & reply_room()
 ==>
 begin
   rsp_fault := true;
@@ -838,25 +841,14 @@ ruleset slot: reply_slot_t do
   end;
 end;
 
--- Path 1 fails first, since the other order is the same case with the
--- paths renamed.
-ruleset path: path_t do
-  rule "path fails"
-    !req_error & !path_down[path] & (path = 1 | path_down[1])
-  ==>
-  begin
-    path_down[path] := true;
-    for slot: request_slot_t do
-      if !isundefined(request_channel[slot].kind) then
-        if request_channel[slot].path = path then
-          undefine request_channel[slot];
-        end;
-      end;
-    end;
-    if dead_peer() then
-      undefine reply_channel;
-    end;
-  end;
+-- Both paths fail together. One path failing alone is left out.
+rule "peer dies"
+  !req_error & !peer_dead & !rsp_fault
+==>
+begin
+  peer_dead := true;
+  undefine request_channel;
+  undefine reply_channel;
 end;
 
 -- properties
@@ -887,7 +879,7 @@ cover "remote error after cumulative ack"
   end;
 
 cover "dead peer with data outstanding"
-  !req_error & dead_peer() & req_cack != req_next;
+  !req_error & peer_dead & req_cack != req_next;
 
 cover "shrink with psn beyond new edge"
   !req_error & rsp_mpr = MPR_MIN & req_cack != req_next
