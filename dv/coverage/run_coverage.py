@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Line and branch coverage of the RTL, measured with Verilator over every test line.
-
-Tests that share a file list and a top are built once. Every run must pass, the
-data of all runs is merged with verilator_coverage, and the RTL files of the
-build lists (without the macro models) are scored against the target.
-"""
+"""Line and branch coverage of the RTL over every test line, measured with Verilator."""
 
 import argparse
 import collections
@@ -21,21 +16,25 @@ import threading
 import time
 
 FAILURE_TEXT = re.compile(
-    r"^(ERROR|FATAL):|^%(Error|Fatal)|assertion .*failed|TEST FAILED|Segmentation fault|core dumped",
-    re.IGNORECASE)
+    r"^(ERROR|FATAL):|^%(Error|Fatal)|assertion .*failed|TEST FAILED|"
+    r"Segmentation fault|core dumped", re.IGNORECASE)
 
-# --binary without its build step, which make runs below
+# --binary without its build step, which make runs later
 VERILATE_OPTIONS = [
     "--main", "--exe", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "--x-initial", "unique", "-Wno-fatal",
+    "-Wno-fatal",
 ]
 
 # gcc needs minutes to optimize a function this long (a testbench's inlined initial block)
 LONG_FUNCTION = 60000
 
+# source bytes per compiled chunk of a model
+CHUNK_BYTES = 3000000
+
 # decision arms, whichever page Verilator files them under
 ARM_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 EXPRESSION_ARMS = {"cond_then", "cond_else"}
+USER_KINDS = {"user", "covergroup"}
 
 INSERT_CALL = re.compile(
     r'__vlCoverInsert\([^,]+, first, (?:true|false), "([^"]*)", (\d+), (\d+), "[^"]*", '
@@ -45,12 +44,12 @@ INSERT_CALL = re.compile(
 class Test:
     def __init__(self, origin, name, filelist, top, seed, plusargs, random_init):
         self.origin = origin
-        self.random_init = random_init
         self.name = name
         self.filelist = filelist
         self.top = top
         self.seed = seed
         self.plusargs = plusargs
+        self.random_init = random_init
 
 
 def parse_lists(paths):
@@ -99,30 +98,30 @@ def parse_lists(paths):
 
 def list_sources(filelist, seen=None):
     seen = set() if seen is None else seen
-    sources = []
+    words = []
     with open(filelist, encoding="utf-8") as handle:
-        words = handle.read().split()
-    index = 0
+        for line in handle:
+            words += line.split("//", 1)[0].split("#", 1)[0].split()
+    sources, index = [], 0
     while index < len(words):
         word = words[index]
         if word in ("-f", "-F") and index + 1 < len(words):
-            nested = words[index + 1]
-            if nested not in seen:
-                seen.add(nested)
-                sources += list_sources(nested, seen)
+            if words[index + 1] not in seen:
+                seen.add(words[index + 1])
+                sources += list_sources(words[index + 1], seen)
             index += 2
             continue
-        if not word.startswith(("+", "-", "//")):
+        if not word.startswith(("+", "-")):
             sources.append(os.path.normpath(word))
         index += 1
     return sources
 
 
-def run_logged(command, log_path, timeout, cwd=None):
+def run_logged(command, log_path, timeout):
     with open(log_path, "w", encoding="utf-8", errors="replace") as log:
         log.write("# " + " ".join(shlex.quote(word) for word in command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=cwd,
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
         try:
             return process.wait(timeout=timeout)
@@ -137,47 +136,40 @@ def log_lines(log_path):
         return log.read().splitlines()[1:]
 
 
-def build(group_dir, filelist, top, runtime, args):
-    log_path = group_dir + ".build.log"
-    if os.path.isdir(group_dir):
-        shutil.rmtree(group_dir)
-    start = time.monotonic()
-    command = [args.verilator, *VERILATE_OPTIONS, *args.waivers, "-f", filelist,
-               "--top-module", top, "--Mdir", group_dir, "-o", "sim"]
-    code = run_logged(command, log_path, args.build_timeout)
-    prefix = os.path.join(group_dir, "V" + top)
-    if code == 0 and os.path.isfile(prefix + ".mk"):
-        # every model links the same run-time objects, so one compile serves them all
-        names = runtime_objects(prefix + "_classes.mk")
-        runtime.fetch(names, group_dir)
-        optimization = "-O0" if longest_function(group_dir) > LONG_FUNCTION else args.opt_fast
-        command = ["make", "-C", group_dir, "-f", "V" + top + ".mk", f"OPT_FAST={optimization}"]
-        code = run_logged(command, log_path + ".make", args.build_timeout)
-        if code == 0:
-            runtime.store(names, group_dir)
-    seconds = time.monotonic() - start
-
-    binary = os.path.join(group_dir, "sim")
-    if code is None:
-        return f"build timed out after {args.build_timeout} s ({log_path})", seconds
-    if code != 0 or not os.path.isfile(binary):
-        lines = log_lines(log_path)
-        if os.path.isfile(log_path + ".make"):
-            lines += log_lines(log_path + ".make")
-        errors = [line for line in lines if line.startswith("%Error") or " error:" in line]
-        first = errors[0] if errors else f"exit code {code}"
-        return f"build failed: {first} ({log_path})", seconds
-
-    # keep the binary and the generated sources, drop the bulky objects
-    for pattern in ("*.o", "*.gch", "*.a"):
-        for path in glob.glob(os.path.join(group_dir, pattern)):
-            os.remove(path)
-    return None, seconds
+def make_lists(classes_mk):
+    lists, name = collections.defaultdict(list), None
+    with open(classes_mk, encoding="utf-8") as handle:
+        for line in handle:
+            match = re.match(r"(\w+) \+= \\$", line.rstrip())
+            if match:
+                name = match.group(1)
+            elif name and line.rstrip().endswith("\\"):
+                lists[name].append(line.strip().rstrip("\\").strip())
+            else:
+                name = None
+    return lists
 
 
-def longest_function(group_dir):
+def chunks(model_dir, prefix, kind, names):
+    groups, size = [[]], 0
+    for name in names:
+        if size > CHUNK_BYTES:
+            groups.append([])
+            size = 0
+        groups[-1].append(name)
+        size += os.path.getsize(os.path.join(model_dir, name + ".cpp"))
+    chunk_names = []
+    for index, members in enumerate(group for group in groups if group):
+        chunk = f"{prefix}__Chunk_{kind}_{index}"
+        with open(os.path.join(model_dir, chunk + ".cpp"), "w", encoding="utf-8") as handle:
+            handle.writelines(f'#include "{member}.cpp"\n' for member in members)
+        chunk_names.append(chunk)
+    return chunk_names
+
+
+def longest_function(model_dir):
     longest = 0
-    for path in glob.glob(os.path.join(group_dir, "*.cpp")):
+    for path in glob.glob(os.path.join(model_dir, "*.cpp")):
         if path.endswith("__Slow.cpp"):
             continue
         start = None
@@ -191,54 +183,97 @@ def longest_function(group_dir):
     return longest
 
 
-def runtime_objects(classes_mk):
-    names, collecting = [], False
-    with open(classes_mk, encoding="utf-8") as handle:
-        for line in handle:
-            if line.startswith(("VM_GLOBAL_FAST", "VM_GLOBAL_SLOW")):
-                collecting = True
-            elif collecting and line.strip().endswith("\\"):
-                names.append(line.strip().rstrip("\\").strip())
-            else:
-                collecting = False
-    return [name + ".o" for name in names if name]
-
-
 class Runtime:
-    """Run-time library objects shared by the builds of one run."""
+    """Objects of the run-time library, compiled once and linked into every model."""
 
     def __init__(self, folder):
         self.folder = folder
         self.lock = threading.Lock()
-        if os.path.isdir(folder):
-            shutil.rmtree(folder)
+        shutil.rmtree(folder, ignore_errors=True)
         os.makedirs(folder)
 
-    def fetch(self, names, group_dir):
+    def fetch(self, names, model_dir):
         with self.lock:
             for name in names:
-                source = os.path.join(self.folder, name)
-                if os.path.isfile(source):
-                    shutil.copyfile(source, os.path.join(group_dir, name))
+                if os.path.isfile(os.path.join(self.folder, name)):
+                    shutil.copyfile(os.path.join(self.folder, name), os.path.join(model_dir, name))
 
-    def store(self, names, group_dir):
+    def store(self, names, model_dir):
         with self.lock:
             for name in names:
-                source = os.path.join(group_dir, name)
+                source = os.path.join(model_dir, name)
                 if os.path.isfile(source) and not os.path.isfile(os.path.join(self.folder, name)):
                     shutil.copyfile(source, os.path.join(self.folder, name))
+
+
+def build(model_dir, filelist, top, random_init, runtime, args):
+    log_path = model_dir + ".log"
+    shutil.rmtree(model_dir, ignore_errors=True)
+    start = time.monotonic()
+
+    # random initial values need a model of their own, as the option changes every other test
+    initial = ["--x-initial", "unique"] if random_init else []
+    command = [args.verilator, *VERILATE_OPTIONS, *initial, "-f", filelist, "--top-module", top,
+               "--Mdir", model_dir, "-o", "sim"]
+    code = run_logged(command, log_path, args.build_timeout)
+
+    prefix = "V" + top
+    if code == 0 and os.path.isfile(os.path.join(model_dir, prefix + ".mk")):
+        lists = make_lists(os.path.join(model_dir, prefix + "_classes.mk"))
+        objects = [name + ".o" for name in lists["VM_GLOBAL_FAST"] + lists["VM_GLOBAL_SLOW"]]
+        runtime.fetch(objects, model_dir)
+
+        # a large model is hundreds of small files that would each parse the headers
+        # again, so they are compiled in a few chunks
+        fast = chunks(model_dir, prefix, "fast",
+                      lists["VM_CLASSES_FAST"] + lists["VM_SUPPORT_FAST"])
+        slow = chunks(model_dir, prefix, "slow",
+                      lists["VM_CLASSES_SLOW"] + lists["VM_SUPPORT_SLOW"])
+        optimization = "-O0" if longest_function(model_dir) > LONG_FUNCTION else args.opt_fast
+        command = ["make", "-C", model_dir, "-f", prefix + ".mk", f"OPT_FAST={optimization}",
+                   "VM_PARALLEL_BUILDS=1", f"VM_CLASSES_FAST={' '.join(fast)}",
+                   f"VM_CLASSES_SLOW={' '.join(slow)}", "VM_SUPPORT_FAST=", "VM_SUPPORT_SLOW="]
+
+        # a few chunks parse the headers faster than the precompiled header is made,
+        # so its rules are pointed at an empty file
+        if len(fast) + len(slow) <= 4:
+            empty = prefix + "__none.h"
+            open(os.path.join(model_dir, empty), "w", encoding="utf-8").close()
+            command += [f"VK_PCH_H={empty}", "VK_PCH_I_FAST=", "VK_PCH_I_SLOW="]
+
+        code = run_logged(command, log_path + ".make", args.build_timeout)
+        if code == 0:
+            runtime.store(objects, model_dir)
+    seconds = time.monotonic() - start
+
+    if code is None:
+        return f"build timed out after {args.build_timeout} s ({log_path})", seconds
+    if code != 0 or not os.path.isfile(os.path.join(model_dir, "sim")):
+        lines = log_lines(log_path)
+        if os.path.isfile(log_path + ".make"):
+            lines += log_lines(log_path + ".make")
+        errors = [line for line in lines if line.startswith("%Error") or " error:" in line]
+        return f"build failed: {errors[0] if errors else f'exit code {code}'} ({log_path})", seconds
+
+    # the objects are large and never used again
+    for pattern in ("*.o", "*.gch", "*.a"):
+        for path in glob.glob(os.path.join(model_dir, pattern)):
+            os.remove(path)
+    return None, seconds
 
 
 def run(test, binary, args):
     data_path = os.path.join(args.out, "data", f"{test.name}.dat")
     log_path = os.path.join(args.out, "runs", f"{test.name}.log")
+
+    # frame dumps go to this run's folder, not to the simulator's
     run_dir = os.path.join(args.out, "runs", test.name)
     plusargs = [f"+build_dir={run_dir}" if arg.startswith("+build_dir=") else arg
                 for arg in test.plusargs]
-    if os.path.exists(data_path):
-        os.remove(data_path)
+
     # the whole model starts from random values, not only the module the line names
     random_init = ["+verilator+rand+reset+2"] if test.random_init else []
+
     command = [binary, f"+verilator+seed+{test.seed}", *random_init,
                f"+verilator+coverage+file+{data_path}", *plusargs]
     start = time.monotonic()
@@ -261,16 +296,14 @@ def run(test, binary, args):
 
 
 def census(build_list, census_dir, args):
-    """Verilate one build list without a top and return the keys of its coverage points."""
-    if os.path.isdir(census_dir):
-        shutil.rmtree(census_dir)
-    log_path = census_dir + ".log"
-    command = [args.verilator, "--cc", "--timing", "--assert", "--coverage-line",
-               "--coverage-user", "-Wno-fatal", "-Wno-MULTITOP", "-f", build_list,
-               "--Mdir", census_dir]
-    code = run_logged(command, log_path, args.build_timeout)
-    if code != 0:
-        return None, f"verilation of {build_list} failed ({log_path})"
+    """Coverage points of one build list, read from its verilated sources."""
+    if not args.rescore:
+        shutil.rmtree(census_dir, ignore_errors=True)
+        command = [args.verilator, "--cc", "--timing", "--assert", "--coverage-line",
+                   "--coverage-user", "-Wno-fatal", "-Wno-MULTITOP", "-f", build_list,
+                   "--Mdir", census_dir]
+        if run_logged(command, census_dir + ".log", args.build_timeout) != 0:
+            return None, f"verilation of {build_list} failed ({census_dir}.log)"
 
     keys = set()
     for path in glob.glob(os.path.join(census_dir, "*.cpp")):
@@ -284,7 +317,7 @@ def census(build_list, census_dir, args):
                 source, number, column, page, comment, covered = match.groups()
                 keys.add(point_key(source, number, column, page[2:], comment, covered))
     if not keys:
-        return None, f"no coverage points found for {build_list} ({census_dir})"
+        return None, f"no coverage point found for {build_list} ({census_dir})"
     return keys, None
 
 
@@ -307,7 +340,8 @@ def read_data(path):
                     name, _, value = item.partition("\x02")
                     fields[name] = value
             key = point_key(fields.get("f", ""), fields.get("l", "0"), fields.get("n", "0"),
-                            fields.get("t", ""), fields.get("o", ""), fields.get("S", ""))
+                            fields.get("t", ""), fields.get("o") or fields.get("bin", ""),
+                            fields.get("S", ""))
             counts[key] += int(match.group(2))
     return counts
 
@@ -315,10 +349,9 @@ def read_data(path):
 def covered_lines(key):
     lines = []
     for part in key[5].split(","):
-        if not part:
-            continue
-        first, _, last = part.partition("-")
-        lines += range(int(first), int(last or first) + 1)
+        if part:
+            first, _, last = part.partition("-")
+            lines += range(int(first), int(last or first) + 1)
     return lines
 
 
@@ -334,7 +367,11 @@ def function_region(source, name):
 
 
 def read_exclusions(path, rtl_files):
-    """Lines of file, line or region (N, N-M or function:NAME), and reason."""
+    """Lines of file, region and reason.
+
+    A region is N, N-M or function:NAME. N~TEXT also requires TEXT on line N, so
+    that an edit above the line cannot move the exclusion onto other code.
+    """
     exclusions, problems = [], []
     with open(path, encoding="utf-8") as handle:
         for number, line in enumerate(handle, 1):
@@ -346,10 +383,12 @@ def read_exclusions(path, rtl_files):
                 problems.append(f"{origin}: expected file, line or region, and reason")
                 continue
             source, region, reason = words
+            region, _, anchor = region.partition("~")
             source = os.path.normpath(source)
             if source not in rtl_files:
                 problems.append(f"{origin}: {source} is not an RTL file of the build lists")
                 continue
+
             match = re.fullmatch(r"(\d+)(?:-(\d+))?", region)
             if match:
                 bounds = int(match.group(1)), int(match.group(2) or match.group(1))
@@ -361,6 +400,14 @@ def read_exclusions(path, rtl_files):
             else:
                 problems.append(f"{origin}: {region} is not a line or a region")
                 continue
+
+            if anchor:
+                with open(source, encoding="utf-8") as handle_source:
+                    text = handle_source.read().splitlines()
+                if bounds[0] > len(text) or anchor not in text[bounds[0] - 1]:
+                    problems.append(
+                        f"{origin}: line {bounds[0]} of {source} no longer holds {anchor}")
+                    continue
             exclusions.append((origin, source, bounds[0], bounds[1], reason.strip()))
     return exclusions, problems
 
@@ -392,16 +439,15 @@ def unit_of(path):
 
 
 def score(counts, files):
-    """Per file: executed and total lines, taken and total arms, hit and total cover points."""
+    """Per file: line counts, arm counts and cover point counts."""
     per_file = {}
     line_points = collections.defaultdict(list)
     for key, count in counts.items():
-        source = key[0]
+        source, kind, comment = key[0], key[3], key[4]
         if source not in files:
             continue
         entry = per_file.setdefault(source, {"lines": {}, "arms": {}, "user": {}})
-        kind, comment = key[3], key[4]
-        if kind == "user":
+        if kind in USER_KINDS:
             entry["user"][key] = count
             continue
         if kind not in ("line", "branch"):
@@ -418,6 +464,32 @@ def score(counts, files):
     return per_file
 
 
+def apply_exclusions(per_file, exclusions):
+    used, failures = collections.Counter(), []
+    for source, entry in per_file.items():
+        for measure in ("arms", "user"):
+            for key in list(entry[measure]):
+                exclusion = excluded_by(key, exclusions)
+                if exclusion:
+                    used[exclusion[0]] += 1
+                    if entry[measure][key]:
+                        failures.append(f"{exclusion[0]}: excluded {source}:{key[1]} "
+                                        f"({key[4]}) was reached {entry[measure][key]} times")
+                    del entry[measure][key]
+        for line in list(entry["lines"]):
+            for origin, path, first, last, _ in exclusions:
+                if path == source and first <= line <= last:
+                    used[origin] += 1
+                    if entry["lines"][line]:
+                        failures.append(f"{origin}: excluded {source}:{line} was executed")
+                    del entry["lines"][line]
+                    break
+    for origin, *_ in exclusions:
+        if not used[origin]:
+            failures.append(f"{origin}: the exclusion matches no coverage point")
+    return failures
+
+
 def percent(hit, total):
     return f"{100.0 * hit / total:5.1f}" if total else "    -"
 
@@ -428,27 +500,31 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=600, help="seconds per run")
     parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
-    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and arms")
+    parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of arms")
     parser.add_argument("--rtl-list", action="append", default=[],
-                        help="build file list whose RTL is scored (repeat)")
+                        help="build file list whose RTL is scored (repeat for each build)")
     parser.add_argument("--exclude-under", default="rtl/macros",
                         help="folder of simulation models left out of the score")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
-    parser.add_argument("--waiver", dest="waivers", action="append", default=[],
-                        help="extra Verilator warning option for the testbench builds")
-    parser.add_argument("--opt-fast", default="-Og",
-                        help="C++ optimization of the models' hot code")
+    parser.add_argument("--cover-under", default="dv/tb",
+                        help="folder of the top-level testbench, whose covergroups are the plan's")
+    parser.add_argument("--opt-fast", default="-Og", help="C++ optimization of the models")
+    parser.add_argument("--rescore", action="store_true",
+                        help="score the data of an earlier run again while editing exclusions")
     parser.add_argument("--verilator", default="verilator")
     parser.add_argument("--verilator-coverage", default="verilator_coverage")
-    parser.add_argument("lists", nargs="*")
+    parser.add_argument("lists", nargs="*", help="tests.txt files")
     args = parser.parse_args()
 
     start = time.monotonic()
     failures = []
+    if args.rescore:
+        failures.append("rescore only: nothing was built or run")
+    else:
+        for folder in ("build", "runs", "data"):
+            shutil.rmtree(os.path.join(args.out, folder), ignore_errors=True)
     for folder in ("build", "runs", "data", "census"):
         os.makedirs(os.path.join(args.out, folder), exist_ok=True)
-    for path in glob.glob(os.path.join(args.out, "data", "*.dat")):
-        os.remove(path)
 
     tests, known, problems = parse_lists(args.lists)
     failures += problems
@@ -474,11 +550,12 @@ def main():
     if not rtl_files:
         failures.append("no RTL file to score")
 
+    # one model per file list, top and initial state
     groups = collections.OrderedDict()
     for test in tests:
-        groups.setdefault((test.filelist, test.top), []).append(test)
+        groups.setdefault((test.filelist, test.top, bool(test.random_init)), []).append(test)
 
-    def size(group):
+    def source_bytes(group):
         try:
             return sum(os.path.getsize(path) for path in list_sources(group[0])
                        if os.path.isfile(path))
@@ -488,19 +565,19 @@ def main():
     lock = threading.Lock()
     results = {}
     census_keys = set()
-
     runtime = Runtime(os.path.join(args.out, "runtime"))
 
     def build_group(index, group):
-        group_dir = os.path.join(args.out, "build", f"{index:02d}_{group[1]}")
-        reason, seconds = build(group_dir, group[0], group[1], runtime, args)
+        suffix = "_random_init" if group[2] else ""
+        model_dir = os.path.join(args.out, "build", f"{index:02d}_{group[1]}{suffix}")
+        reason, seconds = build(model_dir, group[0], group[1], group[2], runtime, args)
+        label = f"{group[0]} {group[1]}" + (" random initial state" if group[2] else "")
         with lock:
-            label = f"{group[0]} {group[1]}"
             if reason:
                 print(f"FAIL build {label} {seconds:.0f} s: {reason}", flush=True)
             else:
                 print(f"built {label} {seconds:.0f} s", flush=True)
-        return group, group_dir, reason
+        return group, model_dir, reason
 
     def run_test(test, binary):
         reason, seconds = run(test, binary, args)
@@ -522,11 +599,12 @@ def main():
                 census_keys.update(keys)
                 print(f"census {build_list} {len(keys)} points", flush=True)
 
-    # builds, largest first; runs join the queue as their binary appears
-    order = sorted(groups, key=size, reverse=True)
+    # largest models first; runs join the queue as their models appear
+    order = sorted(groups, key=source_bytes, reverse=True)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        pending = {pool.submit(build_group, index, group)
-                   for index, group in enumerate(order)}
+        pending = set()
+        if not args.rescore:
+            pending = {pool.submit(build_group, index, group) for index, group in enumerate(order)}
         pending |= {pool.submit(take_census, build_list) for build_list in args.rtl_list}
         while pending:
             done, pending = concurrent.futures.wait(
@@ -535,14 +613,13 @@ def main():
                 outcome = future.result()
                 if not outcome:
                     continue
-                group, group_dir, reason = outcome
-                if reason:
-                    for test in groups[group]:
-                        results[test.name] = reason
-                        print(f"FAIL {test.name}: not built", flush=True)
-                    continue
+                group, model_dir, reason = outcome
                 for test in groups[group]:
-                    pending.add(pool.submit(run_test, test, os.path.join(group_dir, "sim")))
+                    if reason:
+                        results[test.name] = "not built"
+                        print(f"FAIL {test.name}: not built", flush=True)
+                    else:
+                        pending.add(pool.submit(run_test, test, os.path.join(model_dir, "sim")))
 
     failed_tests = sorted(name for name, reason in results.items() if reason)
     passed = len(results) - len(failed_tests)
@@ -568,60 +645,48 @@ def main():
     else:
         failures.append("no coverage data")
 
-    # points of the build lists that no test built count as never reached
+    # points of the build lists that no test model holds count as never reached
     unregistered = {key for key in census_keys if key not in counts}
     unregistered_lines = {(key[0], line) for key in unregistered for line in covered_lines(key)}
     unregistered_lines -= {(key[0], line) for key in counts for line in covered_lines(key)}
     for key in census_keys:
         counts[key] += 0
 
-    exclusions, problems = read_exclusions(args.exclusions, rtl_files) \
-        if os.path.isfile(args.exclusions) else ([], [f"no exclusion file {args.exclusions}"])
-    failures += problems
+    # the test plan's cover points are the covergroups of the top-level testbench
+    plan_under = os.path.normpath(args.cover_under) + os.sep
+    plan_points = {key: count for key, count in counts.items()
+                   if key[3] in USER_KINDS and key[0].startswith(plan_under)}
+    plan_hit = sum(1 for count in plan_points.values() if count)
+    if not plan_points:
+        failures.append(f"no cover point of the test plan was collected (none under {plan_under})")
+    elif plan_hit < len(plan_points):
+        failures.append(f"{len(plan_points) - plan_hit} cover points of the test plan were missed")
 
+    if os.path.isfile(args.exclusions):
+        exclusions, problems = read_exclusions(args.exclusions, rtl_files)
+    else:
+        exclusions, problems = [], [f"no exclusion file {args.exclusions}"]
+    failures += problems
     per_file = score(counts, rtl_files)
-    used = collections.Counter()
-    for source, entry in per_file.items():
-        for measure in ("arms", "user"):
-            for key in list(entry[measure]):
-                exclusion = excluded_by(key, exclusions)
-                if exclusion:
-                    used[exclusion[0]] += 1
-                    if entry[measure][key]:
-                        failures.append(f"{exclusion[0]}: excluded {source}:{key[1]} "
-                                        f"({key[4]}) was reached {entry[measure][key]} times")
-                    del entry[measure][key]
-        for line in list(entry["lines"]):
-            for origin, path, first, last, _ in exclusions:
-                if path == source and first <= line <= last:
-                    used[origin] += 1
-                    if entry["lines"][line]:
-                        failures.append(f"{origin}: excluded {source}:{line} was executed")
-                    del entry["lines"][line]
-                    break
-    for origin, *_ in exclusions:
-        if not used[origin]:
-            failures.append(f"{origin}: the exclusion matches no coverage point")
+    failures += apply_exclusions(per_file, exclusions)
 
     # modules of instances and continuous assignments only have no point
     pointless = sorted(source for source in rtl_files if source not in per_file)
 
-    # table
-    rows = collections.OrderedDict((unit, [0, 0, 0, 0, 0, 0]) for unit in unit_order)
-    uncovered = []
-    notes = collections.Counter()
-    sources = {}
+    # table and misses
+    rows = collections.OrderedDict((unit, [0] * 6) for unit in unit_order)
+    uncovered, notes, texts = [], collections.Counter(), {}
 
-    def note(key, line=None):
-        if line is not None:
-            if (key, line) in unregistered_lines:
-                notes["lines that no test build registers"] += 1
-                return " (no test build registers it)"
+    def note(source, key=None, line=None):
+        if key is None:
+            if (source, line) in unregistered_lines:
+                notes["lines that no test model holds"] += 1
+                return " (no test model holds it)"
             return ""
         if key in unregistered:
-            notes["arms that no test build registers"] += 1
-            return " (no test build registers it)"
-        text = sources.setdefault(key[0], open(key[0], encoding="utf-8").read().splitlines())
+            notes["arms that no test model holds"] += 1
+            return " (no test model holds it)"
+        text = texts.setdefault(source, open(source, encoding="utf-8").read().splitlines())
         if return_arm(key, text):
             notes["arms of a lone return statement"] += 1
             return " (a lone return statement, which Verilator does not count)"
@@ -629,48 +694,49 @@ def main():
 
     for source in sorted(per_file):
         entry = per_file[source]
-        row = rows.setdefault(unit_of(source), [0, 0, 0, 0, 0, 0])
-        row[0] += sum(1 for count in entry["lines"].values() if count)
-        row[1] += len(entry["lines"])
-        row[2] += sum(1 for count in entry["arms"].values() if count)
-        row[3] += len(entry["arms"])
-        row[4] += sum(1 for count in entry["user"].values() if count)
-        row[5] += len(entry["user"])
+        row = rows.setdefault(unit_of(source), [0] * 6)
+        for index, measure in enumerate(("lines", "arms", "user")):
+            row[2 * index] += sum(1 for count in entry[measure].values() if count)
+            row[2 * index + 1] += len(entry[measure])
         for line, count in sorted(entry["lines"].items()):
             if not count:
-                uncovered.append(f"{source}:{line}: line{note(source, line)}")
+                uncovered.append(f"{source}:{line}: line{note(source, line=line)}")
         for key, count in sorted(entry["arms"].items()):
             if not count:
-                uncovered.append(f"{source}:{key[1]}: {key[4]} arm (column {key[2]}){note(key)}")
+                uncovered.append(f"{source}:{key[1]}: {key[4]} arm, column {key[2]}"
+                                 f"{note(source, key=key)}")
         for key, count in sorted(entry["user"].items()):
             if not count:
                 uncovered.append(f"{source}:{key[1]}: cover {key[4]}")
+    for key, count in sorted(plan_points.items()):
+        if not count:
+            uncovered.append(f"{key[0]}:{key[1]}: test plan cover point {key[4]}")
     total = [sum(row[index] for row in rows.values()) for index in range(6)]
+    with open(os.path.join(args.out, "uncovered.txt"), "w", encoding="utf-8") as handle:
+        handle.write("".join(line + "\n" for line in uncovered))
 
     table = [f"{'unit':<10} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6} {'covers':>9}"]
     for unit, row in list(rows.items()) + [("total", total)]:
         table.append(f"{unit:<10} {row[0]:>6}/{row[1]:<6} {percent(row[0], row[1]):>6} "
                      f"{row[2]:>6}/{row[3]:<6} {percent(row[2], row[3]):>6} "
                      f"{row[4]:>4}/{row[5]:<4}")
-    with open(os.path.join(args.out, "uncovered.txt"), "w", encoding="utf-8") as handle:
-        handle.write("\n".join(uncovered) + "\n")
 
-    line_share = 100.0 * total[0] / total[1] if total[1] else 0.0
-    arm_share = 100.0 * total[2] / total[3] if total[3] else 0.0
-    if line_share < args.target:
-        failures.append(f"line coverage {line_share:.1f}% is below {args.target:.0f}%")
-    if arm_share < args.target:
-        failures.append(f"branch coverage {arm_share:.1f}% is below {args.target:.0f}%")
+    for name, hit, points in (("line", total[0], total[1]), ("branch", total[2], total[3])):
+        share = 100.0 * hit / points if points else 0.0
+        if share < args.target:
+            failures.append(f"{name} coverage {share:.1f}% is below {args.target:.0f}%")
 
-    minutes = (time.monotonic() - start) / 60.0
+    times = os.times()
     report = table + [
         "",
-        f"{len(groups)} builds, {passed} runs passed, {len(failed_tests)} failed, "
+        f"{len(groups)} models, {passed} runs passed, {len(failed_tests)} failed, "
         f"{len(known)} known issues not run, {len(exclusions)} exclusions",
+        f"cover points of the test plan: {plan_hit}/{len(plan_points)}",
         f"files without a coverage point: {' '.join(pointless) or 'none'}",
         *[f"missed {name}: {count}" for name, count in sorted(notes.items())],
         f"uncovered lines, arms and covers: {os.path.join(args.out, 'uncovered.txt')}",
-        f"{minutes:.1f} minutes on {args.jobs} jobs",
+        f"{(time.monotonic() - start) / 60.0:.1f} minutes on {args.jobs} jobs, "
+        f"{(times.children_user + times.children_system) / 60.0:.1f} processor minutes",
     ]
     print("\n".join(report))
     with open(os.path.join(args.out, "summary.txt"), "w", encoding="utf-8") as handle:
