@@ -50,7 +50,9 @@ PSN's slot (entry index and length) and advances the QP's next PSN. It arms
 the entry's per-packet timer when the QP context enables it, and the QP's ACK
 timer when that is not armed. The scheduler's credits guarantee that an entry
 and a block are free; the engine holds the commit at issue if the free lists
-have not yet caught up.
+have not yet caught up. ``ift_ret_o`` and ``blk_ret_o`` give back one credit
+each for an entry or block freed, as a count that is at most 1 in any cycle,
+one cycle after the free.
 
 A SACK moves the cumulative ack and the placed-through PSN forward only, and
 applies MPR, WriteIMM limit and congestion fields only when its 16-bit
@@ -84,7 +86,9 @@ the queue head, picks the oldest pending window slot counting from the
 cumulative ack's slot, then the lowest pending and not SACKed PSN of that
 block, checks that the entry is live and still holds that QP and PSN, and
 offers it on ``retx_o`` with the entry's attempt plus one, its path as
-``orig_path``, and its line and lap. The pending bit is cleared when the offer
+``orig_path``, and its line and lap. A data commit with ``no_path`` records
+its lap one lap back, because its lines were never filled, so the offer
+fails the scheduler's residency check. The pending bit is cleared when the offer
 is built, and the QP goes back to the queue tail if more PSNs are pending.
 The entry takes the offered attempt when the offer is built, so a NACK or a
 per-packet timer of the earlier attempt that arrives while the offer waits
@@ -113,12 +117,26 @@ One search runs at a time.
      - PSN below the next PSN, entry state not needed
      - ``ErrRemOp``
    * - per-packet timer
-     - node's generation and attempt match the entry
+     - node's generation and attempt match the entry, PSN below the end of
+       the cumulative ack's block
      - ``path_evt_o`` timeout, PSN pending
+   * - per-packet timer
+     - as above, PSN at or past the end of the cumulative ack's block
+     - timer re-armed for a quarter of the per-packet timeout
    * - ACK timer
      - QP has a PSN not acknowledged or not yet placed
      - reliability probe and, if a PSN is unacknowledged, the cumulative ack
        PSN pending
+
+The delivery layer's SACK bitmask covers only the block of its cumulative
+ack, so while a hole holds the cumulative ack, no SACK can report a PSN at or
+past the end of that block. The expiry of such a PSN's per-packet timer
+therefore says nothing about loss. The timer is re-armed for a quarter of the
+per-packet timeout instead of marking the PSN pending, with no timeout
+counted and no path event, and each later expiry is judged the same way, as
+a loss once the PSN lies inside the cumulative ack's block. Without this rule
+every packet sent in the time a hole takes to repair would be retransmitted,
+and each of those retransmits reads host memory again.
 
 A loss other than a resource NACK counts against the entry's loss count, and
 a loss that finds the count at the context's retry limit raises
@@ -127,14 +145,27 @@ progress counts too, whether or not a retransmit follows, and an expiry that
 finds the count at the retry limit raises ``ErrRetryExc``. Progress (a move
 of the cumulative ack or of the placed-through PSN) clears the ACK timeout
 and resource retry counts and restarts the ACK timer at the context's value.
-The ACK timeout grows by the context's value for ``glb.ack_timeout_linear``
-expiries, then doubles up to ``glb.ack_timeout_cap`` (0 means 65,535 ticks).
-The ACK timer stays armed until the placed-through PSN reaches the next PSN.
+With a context timeout *T* and ``glb.ack_timeout_linear`` = *L*, the *n*-th
+expiry without progress sets the next interval to (*n* + 1) *T* while *n* is
+at most *L*, and later expiries double it, up to ``glb.ack_timeout_cap``
+(0 means 65,535 ticks). The ACK timer stays armed until the placed-through
+PSN reaches the next PSN. A SACK that leaves the QP idle (cumulative ack and
+placed-through PSN both at the next PSN) disarms it and changes the ACK
+generation, so the old node is dropped and the next data commit arms a full
+timeout from its own time.
+
+A resource NACK that finds the resource retry count already at the limit
+raises ``ErrRnrExc``, so the limit counts the NACKs that are retried. Its
+backoff is a quarter of the context's ACK timeout, never of the grown
+interval. Expiries come at or after their deadline tick, later by up to the
+wheel's walk of the slot.
 
 A probe is a ``CtrlRprobe`` request whose ``ext`` holds PETH (probe sequence,
 then ``now`` as timestamp) in its most significant bytes, sent on the plane
 and entropy value of the oldest unacknowledged entry, or of the last
-transmission when every PSN is acknowledged.
+transmission when every PSN is acknowledged. An entry whose only commit had
+``no_path`` set holds the plane and entropy value of the QP's last
+transmission instead of the command's.
 
 A retransmit commit (``CmdRtx``) updates the entry's path, plane, entropy
 value, timestamp, attempt, line and lap only when its generation still
@@ -394,9 +425,11 @@ counters wrap.
    * - bits
      - counter
    * - 31:0
-     - packets acknowledged
+     - packets acknowledged by SACKs (entries freed by an error job are not
+       counted)
    * - 47:32
-     - retransmits committed
+     - retransmits committed whose write-back found the entry's generation
+       (stale ones count in the unit row)
    * - 63:48
      - timeouts (per-packet and ACK)
    * - 79:64
@@ -440,7 +473,7 @@ Row 0x80000 holds the unit totals, 32-bit counters that wrap.
    * - 351:320
      - retransmits committed
    * - 383:352
-     - packets acknowledged
+     - packets acknowledged by SACKs
 
 Every other table or index answers with ``err``. Requests go through the
 engine in order with the rest of its work and are answered three to four
@@ -469,6 +502,8 @@ that no edge moves back, no retransmit is offered for an unsent PSN or past
 the edge, credits never exceed the table sizes and return to full at rest,
 acknowledged bytes equal committed bytes per QP, the placed-through PSN
 reaches the next PSN, each errored QP is flushed once with the raised code,
+no PSN that arrived before its timer could expire and lies 64 or more PSNs
+past the responder's cumulative ack is retransmitted,
 and the context and statistics read back. Outputs see random backpressure.
 
 .. list-table::
@@ -501,17 +536,23 @@ and the context and statistics read back. Outputs see random backpressure.
        (8 measured)
    * - ``tracker_reset_midtraffic``
      - reset under traffic, then bring-up and a full run
+   * - ``tracker_beyond_reach``
+     - per-packet timer at 40 ticks, 3% drop, two QPs with MPR 16; no PSN
+       that arrived before its timer could expire and lies 64 or more PSNs
+       past the responder's cumulative ack may be retransmitted
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 15 tests pass in the simulator, and the 12 small-build tests also pass
-when built with Verilator (``--binary --timing --assert``). ``tracker_random``
-also passed by hand from two random initial states of the unit
-(``--two-state=random:N`` on ``lug_tracker``); that run is not in the test
-list. Verilator ``-Wall`` and
-slang are clean on the unit for both builds, apart from unused parameters of
+All 18 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator. The
+small-build tests passed when built with Verilator (``--binary --timing
+--assert``) before the timer rule for PSNs past the cumulative ack's block,
+the idle disarm of the ACK timer and the probe plane of unsent entries were
+added, and that build has not been repeated since. ``tracker_random`` also
+passed by hand from two random initial states of the unit
+(``--two-state=random:N`` on ``lug_tracker``) before those changes; that run
+is not in the test list. Verilator ``-Wall`` and slang are clean on the unit for both builds, apart from unused parameters of
 the shared packages. Synthesis, timing and formal proofs have not been run on
 the unit.
 
@@ -520,15 +561,27 @@ Known limits
 
 - The PSN wrap tests depend on the QP table's tile layout (128 x 64
   register files) through their back door.
+- A real loss past the end of the cumulative ack's block is found only after
+  the holes below it are repaired, up to a quarter of the per-packet timeout
+  after its block comes into reach, so several losses of one QP are repaired
+  one after another. In ``tracker_beyond_reach`` this makes the run take
+  about 10,700 cycles where retransmitting every expired PSN took about
+  5,700, with 50 retransmits against 208.
 - The trimmed-NACK path offers its entry ahead of older pending PSNs of the
   same QP, and an ACK timeout that marks a PSN pending while its offer waits
   at the output sends it twice, with consecutive attempts.
 - A retransmit offer that the scheduler drops leaves its entry at the offered
   attempt with no per-packet timer armed for it, so that PSN is recovered by
   the ACK timer.
-- Bitmask bits newly reported by a SACK are applied by the walk a few cycles
-  after the SACK's row update, so an offer built in between can retransmit a
-  packet that was just acknowledged.
+- Bitmask bits newly reported by a SACK are applied by the walk after the
+  SACK's row update and behind every walk job queued before it, so an offer
+  built in between can retransmit a packet that was just acknowledged. The
+  delay has no bound in the design. The independent testbench saw 181 cycles
+  under output backpressure.
+- A SACK costs the engine one cycle for its row, one per window block the walk
+  visits and one per freed PSN. No SACK rate is specified for the unit, and
+  none was measured beyond the independent testbench's 16 QPs (about one
+  header every 12 cycles while headers were waiting).
 - A QP reset without an error marker (a QP made ready again while it still
   holds entries) leaks its entries and blocks.
 - A retransmit offered before an error marker reaches the tracker is still

@@ -205,7 +205,8 @@ module lug_tracker_engine
       ActLoss: begin
         mask[QCtrl] = 1'b1;
         mask[QPath] = 1'b1;
-        mask[QErr]  = 1'b1;
+        mask[QErr] = 1'b1;
+        mask[QPktArm] = 1'b1;
       end
       ActFree: begin
         mask[QRelease] = 1'b1;

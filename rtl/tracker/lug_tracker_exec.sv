@@ -119,6 +119,7 @@ module lug_tracker_exec
   logic [BlockPsnW-1:0] offset;
   logic [PsnW-1:0] start;
   logic in_window;
+  logic beyond_reach;
   logic entry_ok;
   logic active;
   logic outstanding;
@@ -127,11 +128,13 @@ module lug_tracker_exec
   logic [TickW-1:0] pkt_deadline;
   logic [TickW-1:0] ack_deadline;
   logic [TickW-1:0] backoff_deadline;
+  logic [TickW-1:0] recheck_deadline;
 
   assign slot = op_i.psn[BlockPsnW+:WinSlotW];
   assign offset = op_i.psn[BlockPsnW-1:0];
   assign start = psn_block_start(op_i.psn);
   assign in_window = psn_le(row_i.cum_ack, op_i.psn) && psn_lt(op_i.psn, row_i.next_psn);
+  assign beyond_reach = !psn_lt(op_i.psn, psn_block_start(row_i.cum_ack) + PsnW'(BlockPsns));
   assign entry_ok = live_i && static_i.qp == op_i.qp && static_i.psn == op_i.psn;
   assign active = qp_valid_i && !row_i.closed;
   assign outstanding = row_i.cum_ack != row_i.next_psn || row_i.placed != row_i.next_psn;
@@ -149,6 +152,7 @@ module lug_tracker_exec
   assign ack_deadline = deadline(tick_i, row_i.ack_timeout);
   // a resource NACK waits a quarter of the ACK timeout
   assign backoff_deadline = deadline(tick_i, {2'b00, row_i.ack_timeout[15:2]});
+  assign recheck_deadline = deadline(tick_i, {2'b00, row_i.pkt_timeout[15:2]});
 
   // ACK timeout growth: linear for the set number of expiries, then doubling
   logic [16:0] grown;
@@ -374,8 +378,9 @@ module lug_tracker_exec
           dyn.attempt = cmd.attempt;
           dyn.losses = '0;
           dyn.path = cmd.path;
-          dyn.plane = cmd.plane;
-          dyn.ev = cmd.ev;
+          // a packet never sent takes the last sent one's plane for probes
+          dyn.plane = cmd.no_path ? row_i.last_plane : cmd.plane;
+          dyn.ev = cmd.no_path ? row_i.last_ev : cmd.ev;
           dyn.ts = cmd.ts;
           dyn.line = cmd.line;
           // a packet that found no path never filled its lines, so its
@@ -515,18 +520,17 @@ module lug_tracker_exec
             placed_valid_o = placed_move;
             placed_o.placed_psn = seth.placed_psn;
 
-            // progress restarts the ACK timer and the retry counts
+            // Progress restarts the ACK timer and the retry counts. A QP left idle disarms it and
+            // drops the old node by its generation, so its next commit arms a fresh deadline.
             progress = sack_cum != row_i.cum_ack || placed_move;
             if (progress) begin
               row.expiries = '0;
               row.rnr_count = '0;
               row.ack_interval = row_i.ack_timeout;
-              if (row.cum_ack != row_i.next_psn || row.placed != row_i.next_psn) begin
-                row.ack_armed = 1'b1;
-                row.ack_gen = row_i.ack_gen + 1'b1;
-                ack_arm_valid_o = 1'b1;
-                ack_arm_o.tag = row.ack_gen;
-              end
+              row.ack_gen = row_i.ack_gen + 1'b1;
+              row.ack_armed = row.cum_ack != row_i.next_psn || row.placed != row_i.next_psn;
+              ack_arm_valid_o = row.ack_armed;
+              ack_arm_o.tag = row.ack_gen;
             end
 
             job_valid_o = 1'b1;
@@ -665,6 +669,12 @@ module lug_tracker_exec
               (op_i.sub == LossProbe || op_i.tag == {dyn_i.gen, dyn_i.attempt})) begin
             if (op_i.sub == LossBackoff) begin
               pend = 1'b1;
+            end else if (op_i.sub == LossTimeout && beyond_reach) begin
+              // A SACK reports only the cumulative ack's block, so a PSN past it is not known to
+              // be lost while a hole below holds the ack. It is looked at again after a quarter
+              // of the timeout.
+              pkt_arm_valid_o = 1'b1;
+              pkt_arm_o.deadline = recheck_deadline;
             end else begin
               if (op_i.sub == LossTimeout) begin
                 path_valid_o = 1'b1;
@@ -782,9 +792,11 @@ module lug_tracker_exec
         ActFree: begin
           if (free.has_entry && live_i) begin
             ift_free_o = 1'b1;
-            row_we_o = 1'b1;
-            row.st_acked = row_i.st_acked + 1'b1;
-            inc_acked_o = 1'b1;
+            row_we_o   = 1'b1;
+            if (job_i.kind == JobSack) begin
+              row.st_acked = row_i.st_acked + 1'b1;
+              inc_acked_o  = 1'b1;
+            end
             acc_o.bytes = acc_i.bytes + 32'(slot_i.len);
             acc_o.path_valid = 1'b1;
             acc_o.path = dyn_i.path;

@@ -174,6 +174,9 @@ module tb_lug_tracker;
 
   // responder side
   bit r_rx[MaxQps][int];
+  longint r_rx_at[MaxQps][int];
+  bit r_trimmed[MaxQps][int];
+  longint s_sent_at[MaxQps][int];
   int r_cum[MaxQps];
   int r_placed[MaxQps];
   int r_seq[MaxQps];
@@ -227,6 +230,9 @@ module tb_lug_tracker;
       s_acked[q] = 0;
       s_commits[q] = 0;
       r_rx[q].delete();
+      r_rx_at[q].delete();
+      r_trimmed[q].delete();
+      s_sent_at[q].delete();
       r_cum[q] = 0;
       r_placed[q] = 0;
       r_seq[q] = 0;
@@ -462,6 +468,7 @@ module tb_lug_tracker;
     p.psn = psn;
     p.attempt = attempt;
     data_q.push_back(p);
+    s_sent_at[q][psn] = cycle;
   endtask
 
   // one scheduler decision per cycle
@@ -521,10 +528,13 @@ module tb_lug_tracker;
         data_q.delete(i);
         i--;
         if (dead_qp == p.qp || rng.chance(drop_ppm)) continue;
+        r_trimmed[p.qp][p.psn] = 1'b0;
         if (rng.chance(trim_ppm)) begin
+          r_trimmed[p.qp][p.psn] = 1'b1;
           send_ack(make_nack(p.qp, p.psn, NackTrimmed, p.attempt), 0);
           continue;
         end
+        if (!r_rx_at[p.qp].exists(p.psn)) r_rx_at[p.qp][p.psn] = cycle;
         r_rx[p.qp][p.psn] = 1'b1;
         while (r_rx[p.qp].exists(
             r_cum[p.qp]
@@ -548,6 +558,26 @@ module tb_lug_tracker;
         r_mpr[q]   = 1;
         r_dirty[q] = 1'b1;
       end
+    end
+  endtask
+
+  // A PSN that arrived before its timer could expire, beyond the reach of every
+  // SACK bitmask while the hole below it holds the cumulative ack, is not lost
+  // and must not be retransmitted.
+  task automatic check_reach(int q, int psn);
+    longint expiry;
+    if (!r_rx_at[q].exists(psn) || !s_sent_at[q].exists(psn)) return;
+    if (r_trimmed[q].exists(psn) && r_trimmed[q][psn]) return;
+    if (psn_before(psn, step(r_cum[q], 64))) return;
+    expiry = s_sent_at[q][psn] + longint'(pkt_timeout - 1) * longint'(tick_cycles);
+    if (r_rx_at[q][psn] < expiry) begin
+      fail($sformatf(
+           "qp %0d retransmit of psn %0d, received at %0d, beyond the SACK reach of %0d",
+           q,
+           psn,
+           r_rx_at[q][psn],
+           r_cum[q]
+           ));
     end
   endtask
 
@@ -575,6 +605,7 @@ module tb_lug_tracker;
       if (!psn_before(int'(retx.psn), s_edge[q])) begin
         fail($sformatf("qp %0d retransmit of psn %0d at or beyond the edge", q, retx.psn));
       end
+      check_reach(q, int'(retx.psn));
       retx_log_qp.push_back(q);
       retx_log_psn.push_back(int'(retx.psn));
       if (measure_nack) begin
