@@ -24,7 +24,8 @@ no row is ever read stale.
      - contents
    * - ``lug_sched``
      - admission, cursor table, read stage, turn queue, message request and
-       response queues, control frame arbitration, configuration bus
+       response queues, control frame arbitration, configuration bus and
+       lane
    * - ``lug_sched_gate``
      - gate store, active ring, pending turns, operations raised by gate
        events
@@ -52,23 +53,25 @@ The ring is a FIFO of QP numbers as deep as there are QPs, and the in-ring
 bit keeps every QP in it at most once, so nothing is ever searched.
 
 Popping the ring head makes a turn. Admission takes one operation per even
-cycle in this order: operations raised by the gate stage (head, init, error,
-reset, poll), a configuration request that has waited eight slots,
+cycle in this order: a configuration request that has waited eight slots,
+operations raised by the gate stage (head, init, error, reset, poll),
 retransmits, edge events, WriteIMM completions, release requests, a
-configuration request, and last a data turn. A data turn is admitted only
-when no other operation can go in that slot. The operation is chosen in the
-odd cycle before, from what the channels offer then and the QPs that will
-still be in flight, and the readies of the retransmit, edge, WriteIMM
-completion and release channels are that registered choice. An offer is
-therefore taken two cycles after it first appears in an odd cycle at the
-earliest, and operations the gate stage raises in the odd cycle wait for the
-next slot. The read stage reads the QP's
-row, sends a message read (``msg_req_o``) for the QP's current message or
-for the retransmitted one, and queues the operation in the six-entry turn
-queue. Message responses come back in order and pair with the oldest entry
-that asked for one. The prepare stage adds the message offset to the local
-and remote addresses, computes the remaining length, the message's packet
-count and the effective deficit, and the commit stage then works on the
+configuration request, and last a data turn. A data turn is admitted only when
+no other operation can go in that slot. A configuration request does not enter
+the pipeline. It takes the slot's cursor table port for the configuration lane
+(below), and it also takes a slot in which the turn queue or the message
+request queue has no room for an operation. The operation is chosen in the odd
+cycle before, from what the channels offer then and the QPs that will still be
+in flight, and the readies of the retransmit, edge, WriteIMM completion and
+release channels are that registered choice. An offer is therefore taken two
+cycles after it first appears in an odd cycle at the earliest, and operations
+the gate stage raises in the odd cycle wait for the next slot. The read stage
+reads the QP's row, sends a message read (``msg_req_o``) for the QP's current
+message or for the retransmitted one, and queues the operation in the
+six-entry turn queue. Message responses come back in order and pair with the
+oldest entry that asked for one. The prepare stage adds the message offset to
+the local and remote addresses, computes the remaining length, the message's
+packet count and the effective deficit, and the commit stage then works on the
 operation two cycles per packet.
 
 .. list-table:: Pipeline
@@ -106,6 +109,13 @@ operation two cycles per packet.
    * - C2
      - odd
      - credit checks, commit, row write-back, feedback to the gate stage
+   * - L1
+     - even
+     - configuration lane: read the QP's row in a slot that admits nothing
+   * - L2
+     - odd
+     - answer, and for a ``TblQpc`` write, write the row and the in-flight
+       copies of the QP's row; C2 waits for the next slot
 
 Deficit round robin
 ~~~~~~~~~~~~~~~~~~~
@@ -252,6 +262,14 @@ Per-QP hazards
      - C2 to G0
      - ordered: turn ends, holds, releases and polls of a QP travel in one
        queue, so a release never overtakes the hold it clears
+   * - context fields (``mtu``, ``quantum``, ``mpr_max_blocks``,
+       ``imm_ring_log2``)
+     - read in L1, written in L2
+     - forward: L2 writes the new fields into the row copy of every
+       operation of the QP in the turn queue, P and C (and into one entering
+       P or C in that cycle), since that copy is written back later. R is
+       empty in L2 because L1 took the slot's read. An operation already past
+       A keeps using the fields it read, and the next one uses the new ones
 
 RAMs
 ----
@@ -267,7 +285,8 @@ RAMs
    * - cursor rows
      - ``NumQp`` x 336 (334 small)
      - single port; one read and one write per operation, reads on even and
-       writes on odd cycles
+       writes on odd cycles; a configuration request takes one even cycle
+       and, for a write, the odd cycle after it
      - 18 x ``fakeram7_2048x39``
      - 2 x ``fakeram7_256x256``
    * - gate store
@@ -289,10 +308,21 @@ RAM is cleared at reset.
 Configuration tables
 --------------------
 
-``TblQpc`` rows are written and read through the pipeline. The scheduler
-keeps ``mtu``, ``quantum``, ``mpr_max_blocks`` and ``imm_ring_log2``, and a
-read returns those fields in the ``qpc_t`` layout with zeros elsewhere. The
-context is expected before ``QpReady``, which uses it.
+Requests to rows of the cursor table are served by the configuration lane,
+which shares only the table's port with the pipeline. In an even cycle that
+admission leaves to it, the lane reads the QP's row. In the odd cycle after
+it, the lane answers, and a ``TblQpc`` write writes the row back with the new
+fields. The commit stage writes nothing in that cycle and finishes its
+operation one slot later. A configuration request never waits for the
+operation of its QP or for a commit that waits for credits. It is answered
+at most 22 cycles after it is accepted, because it takes the port of every
+slot once it has waited eight slots. A per-QP statistics read returns the
+counts as the QP's last finished operation wrote them back.
+
+The scheduler keeps ``mtu``, ``quantum``, ``mpr_max_blocks`` and
+``imm_ring_log2``, and a ``TblQpc`` read returns those fields in the
+``qpc_t`` layout with zeros elsewhere. The context is expected before
+``QpReady``, which uses it.
 
 .. list-table:: ``TblStats`` rows
    :header-rows: 1
@@ -353,10 +383,9 @@ context is expected before ``QpReady``, which uses it.
      - QPs in the active ring
 
 Requests are served one at a time. Any other table or index is answered with
-``err``, as is a write to rows 0x10000 and 0x10001. A write to a per-QP
-statistics row is ignored and answered without error. A configuration
-request gets priority after it has waited eight slots, so it is answered
-well within 64 cycles unless its QP is in a long wait for credits.
+``err`` in the cycle after it is accepted, as is a write to rows 0x10000 and
+0x10001. A write to a per-QP statistics row is ignored and answered without
+error.
 
 Assertions
 ----------
@@ -366,11 +395,12 @@ The unit carries concurrent assertions on its output handshakes
 being held until taken, on every granted channel still offering when it is
 taken and every chosen operation still waiting with the chosen QP, on the
 queue room predicted in A0 and in the control grant, on the single port
-of the cursor table, on admission only in even cycles and only of QPs not
-in flight, on every queue push having room (message responses are never
+of the cursor table (admission, write-back and the configuration lane), on
+the lane reading only in even cycles and writing only while R is empty, on
+admission only in even cycles and only of QPs not in flight, on every queue push having room (message responses are never
 refused), and on the credit counters staying within their totals. The commit
-stage asserts that every data commit and every retransmit is below the
-edge, that the first packet of a WriteIMM message is within the limit, that
+stage asserts that it leaves the port to a context write, that every data
+commit and every retransmit is below the edge, that the first packet of a WriteIMM message is within the limit, that
 no command is committed in a slot taken by a control frame, and that pin
 releases match held pins. The gate stage asserts that pops and turn ends
 find their QP in the ring and that the ring never refuses a push. Covers
@@ -400,35 +430,77 @@ two cycles over 2,000 cycles (decisions counted as data commits, retransmits
 and admitted events), byte fairness of deficit round robin within one quantum
 plus two MTUs, control requests served within 6 cycles and at most
 ``TurnQueueDepth + 3`` data packets committed between a retransmit's
-acceptance and its commit.
+acceptance and its commit, with configuration reads under the full data load.
+Every mode checks that each configuration request is answered within 64
+cycles of its acceptance.
 
-What was run on the present RTL: the five regular tests of
-``dv/unit/sched/tests.txt`` in the simulator, passing, and its known-issue
-test, failing as listed, plus seeds 3 to 12 of the random test, 2 to 6 of
-the rate test and 4 to 90 of the small random test by hand; the same
-testbench built with Verilator (``--binary --timing --assert``) and run in
-both modes; lint with Verilator ``-Wall`` and slang on both builds; the
-synthesis elaboration lint; synthesis of the large build
-(``make synth SYNTH_TOPS=lug_sched``). Five seeds of the small random test
-(7, 13, 18, 31 and 32) fail on the configuration answer time, as described
-under known limits, and seed 7 is listed as a known issue. Six deliberate test
-bugs were planted by hand in copies of the RTL before admission was moved to
-the odd cycle, never in the RTL itself (WriteIMM check removed, edge check
-removed, block credit after a release missed, residency window widened by
-eight lines, stop flag ignored, release confirmed without the PSN check); the
-random test caught each on at least one of two seeds, and the widened
-residency window on one seed only. They were not planted again. What was not
-run: formal proofs, coverage measurement, layout.
+The work engine model follows the scheduler contract of the work engine
+chapter: a message posted while the has-work gate is closed starts a new
+chain and is never linked from the old tail. In the close test, a read of
+the old tail accepted more than four cycles after the close was taken is
+answered as the entry would be once it is freed and reused, with a link to a
+message of another QP (the decoy), so following it fails the message checks.
+
+The close test (``+mode=close``) gives QPs a quantum of 64,000 bytes and
+16-packet messages, so one turn covers the whole message when nothing else
+waits. It closes the window, pacer or path gate, or puts the QP in error,
+after one to seven of the message's packets have left, and checks that at
+most one data packet of the QP is committed after the close is taken and that
+the message was cut short. It then reopens the gate or resets the QP and
+checks the rest of the message. Its second part runs 60 rounds in which a
+QP's only message is sent, its ``msg_done`` is held back 0 to 11 cycles so
+that the has-work close meets the poll of the finished message at different
+points, and the next message is posted as a new chain 0 to 14 cycles later.
+It checks that no data of the QP is committed after the close and that the
+decoy is never read or sent.
+
+The configuration stall test (``+mode=cfgstall``) stops line returns until
+the line credits run out, then offers a retransmit whose lines are no longer
+resident, so it waits in C for line credits. Two other QPs get new heads that
+queue behind it. While it waits, the test writes ``TblQpc`` of the
+retransmit's QP and of both other QPs (which are in P and the turn queue),
+reads them back and reads statistics rows, and checks every answer time. After
+line returns resume and traffic drains, it reads the three contexts again, so
+a write lost to a later write-back of an in-flight copy is caught.
+
+What was run on the present RTL: the ten tests of ``dv/unit/sched/tests.txt``
+in the simulator, all passing, plus seeds 1 to 40 of the random test, 3 to
+120 of the small random test, 1 to 3 of the rate test on both builds and 1 to
+6 of the close test and 1 to 3 of the configuration stall test on both
+builds, all passing. The largest configuration answer time seen is 9 cycles.
+Seed 18 of the small random test (``sched_cfg_wait_small``) and the
+configuration stall test fail on the RTL before the configuration lane, with
+answers later than 64 cycles. The small build's testbench, built with
+Verilator (``--binary --timing --assert``), passes in all four modes. Lint
+with Verilator ``-Wall`` and slang on both builds (``make lint``) is clean.
+The top-level tests ``top_smoke``, ``top_random_writes`` and
+``top_nack_latency`` (64 cycles) pass with this RTL, and ``top_lossy`` gives
+the same goodput ratio as before the configuration lane (0.864).
+
+Deliberate test bugs, each planted in a copy of the repository and never in
+the RTL itself: the mutant table's row that ignores a close arriving while a
+turn is in C is caught by the close test (data committed after the close).
+Its rows on the gate store forwarding and the last-packet flag are caught by
+the random test. In the configuration lane, dropping the write into the C
+copy, the P copy or the turn queue copies is each caught by the configuration
+stall test on every seed tried (1 to 3, both builds).
+
+The large build was synthesized (``make synth SYNTH_TOPS=lug_sched``), as
+listed under known limits. What was not run: formal proofs, coverage
+measurement, layout, and synthesis of the small build.
 
 Known limits
 ------------
 
-* A configuration request can be answered later than 64 cycles. The stages
-  after admission run in order, and a retransmit that waits in C for line
-  credits or pin room holds every operation behind it, whatever its QP. The
-  small random test shows this on 5 of the 88 seeds 3 to 90
-  (``sched_cfg_wait_small`` is listed as a known issue), and the RTL before
-  the timing changes showed it on 4 of the 83 seeds 7 and 9 to 90.
+* Under the work engine's contract, a has-work close can meet only a poll
+  or a link check of the QP's finished message in C, and that message's
+  response was read while it was still the chain's tail. Ignoring the close
+  there changes nothing visible but one extra poll, so that fault cannot be
+  caught through the has-work gate alone. The close test catches it through
+  the window, pacer and path gates.
+* A ``TblQpc`` write does not change an operation of the QP that is already
+  past admission. That operation keeps the MTU and quantum it read, and the
+  next operation uses the new ones.
 * The lap is ``LapW`` (12) bits wide, so a retransmit whose lines were
   allocated 4,096 or more laps ago (4,096 times ``PbufBytes`` of later
   allocation) aliases and can be taken as resident with lines that were
@@ -447,7 +519,9 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* The large build meets 425 MHz in the synthesis estimate with 28 ps of
+* The large build meets 425 MHz in the synthesis estimate with 3 ps of
   slack, on the add of the message's local address and offset in the prepare
-  stage (``make synth SYNTH_TOPS=lug_sched``). The offset is chosen in the
-  read stage and kept beside the turn queue for this add.
+  stage (``make synth SYNTH_TOPS=lug_sched``), with 24 macros and an area of
+  81,084 um2. The RTL before the configuration lane gave 13 ps on the
+  remaining-length subtract of the same stage. The offset is chosen in the
+  read stage and kept beside the turn queue for these operations.

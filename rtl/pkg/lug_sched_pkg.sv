@@ -44,8 +44,7 @@ package lug_sched_pkg;
     OpInit    = 4'd6,
     OpError   = 4'd7,
     OpReset   = 4'd8,
-    OpPoll    = 4'd9,
-    OpCfg     = 4'd10
+    OpPoll    = 4'd9
   } sched_op_e;
 
   // per-QP row of the cursor table
@@ -93,9 +92,6 @@ package lug_sched_pkg;
     logic [PsnW-1:0] psn;
     logic [15:0]     imm_limit;
     logic [MsgW-1:0] head;
-    logic            cfg_write;
-    logic            cfg_stats;
-    sched_qpc_t      cfg_qpc;
   } sched_op_t;
 
   // operation raised by the gate stage

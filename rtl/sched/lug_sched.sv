@@ -183,8 +183,15 @@ module lug_sched
   logic cfg_direct_q;
   logic cfg_rsp_valid_q;
   cfg_rsp_t cfg_rsp_q;
-  logic cfg_done;
-  logic [CfgRowW-1:0] cfg_done_rdata;
+  logic cfg_read;
+  logic cfg_lane_q;
+  logic cfg_lane_row_valid_q;
+  logic cfg_write;
+  logic [QpW-1:0] cfg_qp;
+  sched_row_t cfg_row;
+  sched_row_t cfg_row_new;
+  qpc_t cfg_qpc_read;
+  logic [CfgRowW-1:0] cfg_lane_rdata;
   sched_stats_t stats;
   sched_credits_t credits;
   logic [CfgRowW-1:0] unit_row;
@@ -198,13 +205,13 @@ module lug_sched
   // admission: the operation of an even cycle is chosen in the odd cycle before it from what the
   // channels offer then, so every ready comes from a register
   logic admit_ok;
+  logic admit_room;
   logic tq_room_next;
   logic msg_req_room_next;
   logic [InFlightSlots-1:0] busy_valid;
   logic [InFlightSlots-1:0][QpW-1:0] busy_qp;
   logic gate_op_ok;
-  logic cfg_ok;
-  logic cfg_aged_ok;
+  logic cfg_aged;
   logic retx_ok;
   logic edge_ok;
   logic imm_ok;
@@ -232,31 +239,35 @@ module lug_sched
 
   // busy_valid holds the QPs still in flight in the next cycle
   assign gate_op_ok = gate_op_valid && !is_busy(gate_op.qp, busy_valid, busy_qp);
-  assign cfg_ok = cfg_op_pending_q && !is_busy(QpW'(cfg_q.index), busy_valid, busy_qp);
-  assign cfg_aged_ok = cfg_ok && 32'(cfg_age_q) >= CfgAgeLimit;
+  assign cfg_aged = cfg_op_pending_q && 32'(cfg_age_q) >= CfgAgeLimit;
   assign retx_ok = retx_valid_i && !is_busy(retx_i.qp, busy_valid, busy_qp);
   assign edge_ok = edge_evt_valid_i && !is_busy(edge_evt_i.qp, busy_valid, busy_qp);
   assign imm_ok = imm_cpl_valid_i && !is_busy(imm_cpl_qp_i, busy_valid, busy_qp);
   assign release_ok = release_valid_i && !is_busy(release_i.qp, busy_valid, busy_qp);
-  assign nondata_valid = gate_op_valid || cfg_op_pending_q || retx_valid_i || edge_evt_valid_i ||
-      imm_cpl_valid_i || release_valid_i;
+  assign nondata_valid = gate_op_valid || retx_valid_i || edge_evt_valid_i || imm_cpl_valid_i ||
+      release_valid_i;
   // data waits for any other operation that can go now; one held back by a busy QP does not
   // block turns of other QPs
-  assign nondata_ok = gate_op_ok || cfg_ok || retx_ok || edge_ok || imm_ok || release_ok;
+  assign nondata_ok = gate_op_ok || retx_ok || edge_ok || imm_ok || release_ok;
   assign turn_ok = turn_valid && !nondata_ok && !is_busy(turn_qp, busy_valid, busy_qp);
-  assign admit_ok = odd_q && tq_room_next && msg_req_room_next;
+  assign admit_room = tq_room_next && msg_req_room_next;
+  assign admit_ok = odd_q && admit_room;
 
+  // A configuration request takes the cursor table port of a slot that admission leaves free,
+  // or of any slot once it has waited CfgAgeLimit slots. It never enters the pipeline, so a
+  // commit that waits for credits cannot hold it.
   always_comb begin
     sel = SelNone;
     admit_qp = turn_qp;
-    if (!admit_ok) begin
+    if (!odd_q) begin
       sel = SelNone;
+    end else if (cfg_aged) begin
+      sel = SelCfgAged;
+    end else if (!admit_room) begin
+      sel = cfg_op_pending_q ? SelCfg : SelNone;
     end else if (gate_op_ok) begin
       sel = SelGateOp;
       admit_qp = gate_op.qp;
-    end else if (cfg_aged_ok) begin
-      sel = SelCfgAged;
-      admit_qp = QpW'(cfg_q.index);
     end else if (retx_ok) begin
       sel = SelRetx;
       admit_qp = retx_i.qp;
@@ -269,9 +280,8 @@ module lug_sched
     end else if (release_ok) begin
       sel = SelRelease;
       admit_qp = release_i.qp;
-    end else if (cfg_ok) begin
+    end else if (cfg_op_pending_q) begin
       sel = SelCfg;
-      admit_qp = QpW'(cfg_q.index);
     end else if (turn_ok) begin
       sel = SelTurn;
     end
@@ -291,7 +301,8 @@ module lug_sched
     admit_qp_q <= admit_qp;
   end
 
-  assign admit = sel_q != SelNone;
+  assign admit = !(sel_q inside {SelNone, SelCfg, SelCfgAged});
+  assign cfg_read = sel_q inside {SelCfg, SelCfgAged};
   assign gate_op_ready = sel_q == SelGateOp;
   assign retx_ready_o = sel_q == SelRetx;
   assign edge_evt_ready_o = sel_q == SelEdge;
@@ -307,12 +318,8 @@ module lug_sched
     admit_op.psn = edge_evt_i.edge_psn;
     admit_op.imm_limit = edge_evt_i.imm_limit;
     admit_op.head = gate_op.head;
-    admit_op.cfg_write = cfg_q.write;
-    admit_op.cfg_stats = cfg_q.table_id == TblStats;
-    admit_op.cfg_qpc = cfg_q.qpc;
     case (sel_q)
       SelGateOp: admit_op.kind = gate_op.kind;
-      SelCfgAged, SelCfg: admit_op.kind = OpCfg;
       SelRetx: admit_op.kind = OpRetx;
       SelEdge: admit_op.kind = OpEdge;
       SelImm: admit_op.kind = OpImmCpl;
@@ -324,12 +331,16 @@ module lug_sched
     endcase
   end
 
-  // cursor table, single port: reads on even cycles, write-backs on odd cycles
+  // cursor table, single port: reads on even cycles, write-backs on odd cycles; the
+  // configuration lane reads in an even cycle and writes in the odd cycle after it
   logic row_we;
   logic [QpW-1:0] row_write_qp;
   sched_row_t row_write;
   logic [RowW-1:0] row_rdata;
   logic [NumQp-1:0] row_valid_q;
+  logic [QpW-1:0] row_port_qp;
+
+  assign row_port_qp = (cfg_read || cfg_write) ? cfg_qp : (row_we ? row_write_qp : admit_qp_q);
 
   lug_ram_sp #(
       .Depth(NumQp),
@@ -337,10 +348,10 @@ module lug_sched
   ) u_rows (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .req_i  (admit || row_we),
-      .we_i   (row_we),
-      .addr_i (row_we ? row_write_qp : admit_qp_q),
-      .wdata_i(row_write),
+      .req_i  (admit || row_we || cfg_read || cfg_write),
+      .we_i   (row_we || cfg_write),
+      .addr_i (row_port_qp),
+      .wdata_i(cfg_write ? cfg_row_new : row_write),
       .rdata_o(row_rdata)
   );
 
@@ -348,8 +359,8 @@ module lug_sched
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       row_valid_q <= '0;
-    end else if (row_we) begin
-      row_valid_q[row_write_qp] <= 1'b1;
+    end else if (row_we || cfg_write) begin
+      row_valid_q[row_port_qp] <= 1'b1;
     end
   end
 
@@ -552,6 +563,12 @@ module lug_sched
       end else if (tq_valid_q[i] && close_valid && close_qp == tq_q[i].op.qp) begin
         tq_q[i].stop <= 1'b1;
       end
+      if (cfg_write && tq_valid_q[i] && tq_q[i].op.qp == cfg_qp) begin
+        tq_q[i].row.mtu <= cfg_q.qpc.mtu;
+        tq_q[i].row.quantum <= cfg_q.qpc.quantum;
+        tq_q[i].row.mpr_max_blocks <= cfg_q.qpc.mpr_max_blocks;
+        tq_q[i].row.imm_ring_log2 <= cfg_q.qpc.imm_ring_log2;
+      end
     end
   end
 
@@ -586,6 +603,9 @@ module lug_sched
       .close_qp_i    (close_qp),
       .yield_i       (yield),
       .slot_taken_i  (slot_taken),
+      .cfg_write_i   (cfg_write),
+      .cfg_qp_i      (cfg_qp),
+      .cfg_qpc_i     (cfg_q.qpc),
       .row_we_o      (row_we),
       .row_qp_o      (row_write_qp),
       .row_o         (row_write),
@@ -607,8 +627,6 @@ module lug_sched
       .blk_ret_i     (blk_ret_i),
       .line_ret_i    (line_ret_i),
       .pin_release_i (pin_release_i),
-      .cfg_done_o    (cfg_done),
-      .cfg_rdata_o   (cfg_done_rdata),
       .stats_o       (stats),
       .credits_o     (credits)
   );
@@ -741,6 +759,52 @@ module lug_sched
 
   assign cfg_direct = cfg_direct_q;
 
+  // configuration lane: the row read in the even cycle is answered, and for a context write
+  // written back, in the odd cycle after it
+  assign cfg_qp = QpW'(cfg_q.index);
+  assign cfg_row = cfg_lane_row_valid_q ? sched_row_t'(row_rdata) : '0;
+  assign cfg_write = cfg_lane_q && cfg_q.write && cfg_q.table_id == TblQpc;
+
+  always_comb begin
+    cfg_row_new = cfg_row;
+    cfg_row_new.mtu = cfg_q.qpc.mtu;
+    cfg_row_new.quantum = cfg_q.qpc.quantum;
+    cfg_row_new.mpr_max_blocks = cfg_q.qpc.mpr_max_blocks;
+    cfg_row_new.imm_ring_log2 = cfg_q.qpc.imm_ring_log2;
+  end
+
+  always_comb begin
+    cfg_qpc_read = '0;
+    cfg_qpc_read.mtu = cfg_row.mtu;
+    cfg_qpc_read.quantum = cfg_row.quantum;
+    cfg_qpc_read.mpr_max_blocks = cfg_row.mpr_max_blocks;
+    cfg_qpc_read.imm_ring_log2 = cfg_row.imm_ring_log2;
+    cfg_lane_rdata = '0;
+    if (cfg_q.write) begin
+      cfg_lane_rdata = '0;
+    end else if (cfg_q.table_id == TblStats) begin
+      cfg_lane_rdata[31:0]   = cfg_row.stat_pkts;
+      cfg_lane_rdata[95:32]  = 64'(cfg_row.stat_bytes);
+      cfg_lane_rdata[127:96] = cfg_row.stat_retx;
+    end else begin
+      cfg_lane_rdata[$bits(qpc_t)-1:0] = cfg_qpc_read;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_lane_q <= 1'b0;
+    end else begin
+      cfg_lane_q <= cfg_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cfg_read) begin
+      cfg_lane_row_valid_q <= row_valid_q[cfg_qp];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_busy_q <= 1'b0;
@@ -770,11 +834,11 @@ module lug_sched
         cfg_rsp_q.err <= !(cfg_q.table_id == TblStats && !cfg_q.write &&
                            (cfg_q.index == StatsUnitRow || cfg_q.index == StatsCreditRow));
         cfg_rsp_q.rdata <= cfg_q.write ? '0 : unit_row;
-      end else if (cfg_done) begin
+      end else if (cfg_lane_q) begin
         cfg_busy_q <= 1'b0;
         cfg_rsp_valid_q <= 1'b1;
         cfg_rsp_q.err <= 1'b0;
-        cfg_rsp_q.rdata <= cfg_done_rdata;
+        cfg_rsp_q.rdata <= cfg_lane_rdata;
       end
     end
   end
@@ -813,7 +877,8 @@ module lug_sched
   `LUG_ASSERT(tq_push_taken, !tq_push || tq_room)
   `LUG_ASSERT(tq_pointers_in_range,
               32'(tq_head_q) < TurnQueueDepth && 32'(tq_tail_q) < TurnQueueDepth)
-  `LUG_ASSERT(row_port_shared, !(admit && row_we))
+  `LUG_ASSERT_ONEHOT0(row_port_shared, {admit, row_we, cfg_read, cfg_write})
+  `LUG_ASSERT(cfg_write_after_lane_read, !cfg_write || !r_valid_q)
   `LUG_ASSERT(granted_retx_offered, sel_q != SelRetx || retx_valid_i)
   `LUG_ASSERT(granted_edge_offered, sel_q != SelEdge || edge_evt_valid_i)
   `LUG_ASSERT(granted_imm_offered, sel_q != SelImm || imm_cpl_valid_i)
@@ -831,7 +896,8 @@ module lug_sched
   `LUG_ASSERT_HANDSHAKE(release_offer_held, release_valid_i, release_ready_o, release_i)
   `LUG_ASSERT(admit_on_even, !admit || !odd_q)
   `LUG_ASSERT(one_qp_in_flight, !admit || !is_busy(admit_op.qp, busy_valid, busy_qp))
-  `LUG_ASSERT(cfg_done_expected, !cfg_done || (cfg_busy_q && !cfg_op_pending_q))
+  `LUG_ASSERT(cfg_lane_expected, !cfg_lane_q || (cfg_busy_q && !cfg_op_pending_q))
+  `LUG_ASSERT(cfg_read_on_even, !cfg_read || !odd_q)
   `LUG_ASSERT_ONEHOT0(one_ctrl_grant, ctrl_valid & ctrl_ready)
   `LUG_ASSERT_HANDSHAKE(cmd_hold, cmd_valid_o, cmd_ready_i, cmd_o)
   `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)

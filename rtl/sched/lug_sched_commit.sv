@@ -24,6 +24,10 @@ module lug_sched_commit
     input logic           yield_i,
     input logic           slot_taken_i,
 
+    input logic                 cfg_write_i,
+    input logic       [QpW-1:0] cfg_qp_i,
+    input sched_qpc_t           cfg_qpc_i,
+
     output logic                          row_we_o,
     output logic       [QpW-1:0]          row_qp_o,
     output sched_row_t                    row_o,
@@ -50,9 +54,6 @@ module lug_sched_commit
     input logic [1:0] blk_ret_i,
     input logic [1:0] line_ret_i,
     input logic       pin_release_i,
-
-    output logic               cfg_done_o,
-    output logic [CfgRowW-1:0] cfg_rdata_o,
 
     output sched_stats_t   stats_o,
     output sched_credits_t credits_o
@@ -153,13 +154,13 @@ module lug_sched_commit
   logic                                  lines_ok;
   logic                                  step;
   logic                                  yield_eff;
-  qpc_t                                  qpc_read;
   logic                                  cmd_push_ready;
   logic         [         1:0]           cmd_count;
   logic         [         2:0]           done_count;
   logic                                  done_push_ready;
-  logic                                  cfg_done;
-  logic         [ CfgRowW-1:0]           cfg_rdata;
+  logic                                  cfg_hit_entry;
+  logic                                  cfg_hit_p;
+  logic                                  cfg_hit_c;
   logic                                  count_release;
   logic                                  count_release_drop;
   logic                                  count_err;
@@ -174,6 +175,12 @@ module lug_sched_commit
   assign entry_mtu = mtu_bytes(entry_i.row.mtu);
   assign entry_quantum = (entry_i.row.quantum == '0) ? DeficitW'(entry_mtu) :
       DeficitW'({entry_i.row.quantum, 6'b0});
+
+  // a context write also lands in every copy of the row still in flight, since that copy is
+  // written back later
+  assign cfg_hit_entry = cfg_write_i && entry_i.op.qp == cfg_qp_i;
+  assign cfg_hit_p = cfg_write_i && p_valid_q && p_entry_q.op.qp == cfg_qp_i;
+  assign cfg_hit_c = cfg_write_i && c_valid_q && c_op_q.qp == cfg_qp_i;
 
   assign c_load = odd_i && p_valid_q && (!c_valid_q || finish);
   assign p_load = entry_valid_i && (!entry_i.need_msg || msg_valid_i) && (!p_valid_q || c_load);
@@ -215,6 +222,12 @@ module lug_sched_commit
     end else if (p_valid_q && close_valid_i && close_qp_i == p_entry_q.op.qp) begin
       p_entry_q.stop <= 1'b1;
     end
+    if (p_load ? cfg_hit_entry : cfg_hit_p) begin
+      p_entry_q.row.mtu <= cfg_qpc_i.mtu;
+      p_entry_q.row.quantum <= cfg_qpc_i.quantum;
+      p_entry_q.row.mpr_max_blocks <= cfg_qpc_i.mpr_max_blocks;
+      p_entry_q.row.imm_ring_log2 <= cfg_qpc_i.imm_ring_log2;
+    end
   end
 
   // commit registers
@@ -253,6 +266,12 @@ module lug_sched_commit
       if (close_valid_i && close_qp_i == c_op_q.qp) begin
         c_stop_q <= 1'b1;
       end
+    end
+    if (c_load ? cfg_hit_p : cfg_hit_c) begin
+      c_row_q.mtu <= cfg_qpc_i.mtu;
+      c_row_q.quantum <= cfg_qpc_i.quantum;
+      c_row_q.mpr_max_blocks <= cfg_qpc_i.mpr_max_blocks;
+      c_row_q.imm_ring_log2 <= cfg_qpc_i.imm_ring_log2;
     end
   end
 
@@ -313,15 +332,6 @@ module lug_sched_commit
     h_last_psn_q <= (h_first ? c_row_q.next_psn : c_row_q.msg_first_psn) + c_span_q;
   end
 
-  // fields this unit keeps from the QP context
-  always_comb begin
-    qpc_read = '0;
-    qpc_read.mtu = c_row_q.mtu;
-    qpc_read.quantum = c_row_q.quantum;
-    qpc_read.mpr_max_blocks = c_row_q.mpr_max_blocks;
-    qpc_read.imm_ring_log2 = c_row_q.imm_ring_log2;
-  end
-
   // second half, on odd cycles
   assign slot_ok   = !slot_taken_i && cmd_push_ready;
   assign queues_ok = push_ready_i && fb_ready_i && done_push_ready;
@@ -354,14 +364,13 @@ module lug_sched_commit
     take_lines = 1'b0;
     take_pin = 1'b0;
     step = 1'b0;
-    cfg_done = 1'b0;
-    cfg_rdata = '0;
     count_release = 1'b0;
     count_release_drop = 1'b0;
     count_err = 1'b0;
     count_retx_drop = 1'b0;
 
-    if (c_valid_q && odd_i && h_valid_q) begin
+    // the cursor table port belongs to a context write in its cycle, so nothing finishes then
+    if (c_valid_q && odd_i && h_valid_q && !cfg_write_i) begin
       case (c_op_q.kind)
         OpTurn: begin
           if (!queues_ok) begin
@@ -636,21 +645,7 @@ module lug_sched_commit
         end
 
         default: begin
-          finish   = 1'b1;
-          cfg_done = 1'b1;
-          if (c_op_q.cfg_stats) begin
-            cfg_rdata[31:0]   = c_row_q.stat_pkts;
-            cfg_rdata[95:32]  = 64'(c_row_q.stat_bytes);
-            cfg_rdata[127:96] = c_row_q.stat_retx;
-          end else if (c_op_q.cfg_write) begin
-            row_next.mtu = c_op_q.cfg_qpc.mtu;
-            row_next.quantum = c_op_q.cfg_qpc.quantum;
-            row_next.mpr_max_blocks = c_op_q.cfg_qpc.mpr_max_blocks;
-            row_next.imm_ring_log2 = c_op_q.cfg_qpc.imm_ring_log2;
-            write_back = 1'b1;
-          end else begin
-            cfg_rdata[$bits(qpc_t)-1:0] = qpc_read;
-          end
+          finish = 1'b1;
         end
       endcase
     end
@@ -659,8 +654,6 @@ module lug_sched_commit
   assign row_we_o = write_back;
   assign row_qp_o = c_op_q.qp;
   assign row_o = row_next;
-  assign cfg_done_o = cfg_done;
-  assign cfg_rdata_o = cfg_rdata;
 
   assign fb_valid_o = fb_push;
   assign fb_o = fb;
@@ -793,6 +786,7 @@ module lug_sched_commit
       imm_limit_kept,
       !(emit && cmd.kind == CmdData && cmd.first && cmd.imm) || imm_in_flight < c_row_q.imm_limit)
   `LUG_ASSERT(commit_on_odd, !(emit || write_back) || odd_i)
+  `LUG_ASSERT(port_left_to_cfg, !(write_back && cfg_write_i))
   `LUG_ASSERT(no_commit_on_control_slot, !(emit && slot_taken_i))
   `LUG_ASSERT(cmd_count_in_range, 32'(cmd_count) <= CmdQueueDepth)
   `LUG_ASSERT(done_count_in_range, 32'(done_count) <= DoneQueueDepth)

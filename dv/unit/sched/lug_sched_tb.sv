@@ -146,6 +146,8 @@ module lug_sched_tb;
   bit stimulus_on = 0;
   bit post_on = 0;
   bit rate_mode = 0;
+  bit close_mode = 0;
+  bit release_on = 1;
   int bp_pct = 25;
   int ack_pct = 8;
   int retx_pct = 4;
@@ -308,37 +310,62 @@ module lug_sched_tb;
   int dr4_races = 0;
   int release_asks = 0;
 
+  // closes during a turn
+  int q_work_close_time[NumTestQps];
+  int q_after_close[NumTestQps];
+  int q_retired_msg[NumTestQps];
+  int q_retired_time[NumTestQps];
+  int q_closing_msg[NumTestQps];
+  int decoy_msg = -1;
+  int retired_reads = 0;
+  int done_delay = 0;
+  int done_waited = 0;
+  bit framer_hold = 0;
+  int cfg_max_wait = 0;
+
   // ---- message posting, work engine rules
   task automatic post_message(input int i);
-    int h;
     int unsigned len;
     int pick;
+    int h;
     if (free_msgs.size() == 0) return;
-    h = free_msgs.pop_front();
     pick = $urandom_range(0, 99);
     if (rate_mode) len = $urandom_range(64, 200);
     else if (pick < 10) len = 0;
     else if (pick < 65) len = $urandom_range(1, 300);
     else if (pick < 93) len = $urandom_range(1, 2 * mtu_of(i));
     else len = $urandom_range(1, 12000);
+    post_sized(i, len, !rate_mode && (i % 2 == 1), h);
+  endtask
+
+  // imm_draw gives the message a 40% chance of being a WriteIMM
+  task automatic post_sized(input int i, input int unsigned len, input bit imm_draw, output int h);
+    h = -1;
+    if (free_msgs.size() == 0) return;
+    h = free_msgs.pop_front();
     msgs[h].alloc = 1;
     msgs[h].qp = qps[i];
     msgs[h].local_addr = {$urandom(), $urandom()} & 64'h0000_ffff_ffff_ffff;
     msgs[h].remote_va = {$urandom(), $urandom()};
     msgs[h].rkey = $urandom();
     msgs[h].len = len;
-    msgs[h].imm = !rate_mode && (i % 2 == 1) && ($urandom_range(0, 99) < 40);
+    msgs[h].imm = imm_draw && ($urandom_range(0, 99) < 40);
     msgs[h].imm_data = $urandom();
     msgs[h].next_valid = 0;
     msgs[h].next = 0;
     msgs[h].done = 0;
     msgs[h].reported = 0;
-    if (q_list[i].size() != 0) begin
+    // a message posted while the gate is closed starts a new chain, so the old tail never links it
+    if (q_list[i].size() != 0 && q_gate_open[i]) begin
       msgs[q_list[i][$]].next_valid = 1;
       msgs[q_list[i][$]].next = h;
     end
     q_list[i].push_back(h);
     if (q_cur[i] < 0) q_cur[i] = h;
+    if (qps[i] == trace_qp)
+      $display(
+          "%0d: post msg %0d len %0d gate %0d cur %0d", cycle, h, len, q_gate_open[i], q_cur[i]
+      );
     if (!q_gate_open[i]) begin
       q_gate_open[i] = 1;
       work_evt_q.push_back('{qp: QpW'(qps[i]), open: 1'b1, head: MsgW'(h)});
@@ -347,6 +374,10 @@ module lug_sched_tb;
 
   task automatic free_message(input int h);
     msgs[h].alloc = 0;
+    for (int i = 0; i < NumTestQps; i++) begin
+      if (q_retired_msg[i] == h) q_retired_msg[i] = -1;
+      if (q_closing_msg[i] == h) q_closing_msg[i] = -1;
+    end
     free_msgs.push_back(h);
   endtask
 
@@ -442,6 +473,12 @@ module lug_sched_tb;
     if (rate_mode) q_mpr[i] = 16;
     q_imm_log2[i] = $urandom_range(1, 2);
     if (rate_mode) q_mtu[i] = Mtu1024;
+    // long turns: one quantum covers many packets
+    if (close_mode) begin
+      q_mtu[i] = Mtu1024;
+      q_quantum[i] = 1000;
+      q_mpr[i] = 16;
+    end
     cfg_push(1, TblQpc, qps[i], CfgRowW'(make_qpc(i)), 0, 0, '0);
     cfg_push(0, TblQpc, qps[i], '0, 0, 1, CfgRowW'(own_qpc(i)));
     q_gate_open[i] = 0;
@@ -451,6 +488,10 @@ module lug_sched_tb;
       q_gate_timer[i][g] = 0;
     end
     q_close_time[i] = -1;
+    q_work_close_time[i] = -1;
+    q_after_close[i] = 0;
+    q_retired_msg[i] = -1;
+    q_closing_msg[i] = -1;
   endtask
 
   // ---- reset of every model structure
@@ -469,6 +510,10 @@ module lug_sched_tb;
       q_cur[i] = -1;
       q_posts_left[i] = 0;
       q_ack_stall[i] = 0;
+      q_work_close_time[i] = -1;
+      q_retired_msg[i] = -1;
+      q_closing_msg[i] = -1;
+      q_after_close[i] = 0;
     end
     qp_evt_q.delete();
     work_evt_q.delete();
@@ -562,6 +607,14 @@ module lug_sched_tb;
            q_close_time[i]
            ));
     end
+    if (q_close_time[i] >= 0 && int'(c.ts) > q_close_time[i]) q_after_close[i]++;
+    if (q_work_close_time[i] >= 0 && int'(c.ts) > q_work_close_time[i] + CloseBound)
+      fail($sformatf(
+           "data for qp %0d committed at %0d after its has-work gate closed at %0d",
+           c.qp,
+           c.ts,
+           q_work_close_time[i]
+           ));
     h = q_cur[i];
     if (h < 0 || !msgs[h].alloc) begin
       fail($sformatf("data for qp %0d with no message expected", c.qp));
@@ -636,7 +689,10 @@ module lug_sched_tb;
       msgs[h].done_seen_link = c.last && msgs[h].next_valid;
       if (msgs[h].reported) compare_done(h);
       q_offset[i] = 0;
-      q_cur[i] = msgs[h].next_valid ? msgs[h].next : -1;
+      // the next message in send order, linked or the head of a new chain
+      q_cur[i] = -1;
+      for (int k = 0; k + 1 < q_list[i].size(); k++)
+      if (q_list[i][k] == h) q_cur[i] = q_list[i][k+1];
     end
   endtask
 
@@ -738,7 +794,8 @@ module lug_sched_tb;
     while (q_list[i].size() != 0) free_message(q_list[i].pop_front());
     q_cur[i] = -1;
     if (q_gate_open[i]) begin
-      q_gate_open[i] = 0;
+      q_gate_open[i]   = 0;
+      q_closing_msg[i] = -1;
       work_evt_q.push_back('{qp: QpW'(qps[i]), open: 1'b0, head: '0});
     end
   endtask
@@ -759,7 +816,8 @@ module lug_sched_tb;
     // close only if it is still the last message; a later post racing the last packet keeps it open
     if (msgs[h].next_valid && !msgs[h].done_seen_link) dr4_races++;
     if (q_gate_open[i] && q_list[i].size() != 0 && q_list[i][$] == h && q_state[i] == 1) begin
-      q_gate_open[i] = 0;
+      q_gate_open[i]   = 0;
+      q_closing_msg[i] = h;
       work_evt_q.push_back('{qp: QpW'(qps[i]), open: 1'b0, head: '0});
     end
   endtask
@@ -813,6 +871,8 @@ module lug_sched_tb;
         );
       if (msg_done_valid && msg_done_ready && int'(msg_done.qp) == trace_qp)
         $display("%0d: done msg %0d", cycle, msg_done.msg);
+      if (cc_gate_valid && cc_gate_ready && int'(cc_gate.qp) == trace_qp)
+        $display("%0d: cc gate %0d open %0d", cycle, cc_gate.gate, cc_gate.open);
       if (work_evt_valid && work_evt_ready && int'(work_evt.qp) == trace_qp)
         $display("%0d: work open %0d head %0d", cycle, work_evt.open, work_evt.head);
       if (msg_rsp_valid)
@@ -844,6 +904,21 @@ module lug_sched_tb;
           next_valid: msgs[h].next_valid,
           next: MsgW'(msgs[h].next)
       };
+      // a tail read after the close has been taken may find the entry freed and reused
+      if (qidx(
+              int'(msg_req.qp)
+          ) >= 0 && h == q_retired_msg[qidx(
+              int'(msg_req.qp)
+          )] && cycle > q_retired_time[qidx(
+              int'(msg_req.qp)
+          )] + 4) begin
+        retired_reads++;
+        if (decoy_msg >= 0) begin
+          r.data.next_valid = 1'b1;
+          r.data.next = MsgW'(decoy_msg);
+          r.data.len = MsgLenW'(msgs[decoy_msg].len);
+        end
+      end
       r.time_due = cycle + $urandom_range(1, 5);
       if (r.time_due <= last_rsp_time) r.time_due = last_rsp_time + 1;
       last_rsp_time = r.time_due;
@@ -867,10 +942,10 @@ module lug_sched_tb;
         kind = cfg_expect_kind.pop_front();
         want_data = cfg_expect_data.pop_front();
         cfg_outstanding--;
+        if (cycle - cfg_sent_time > cfg_max_wait) cfg_max_wait = cycle - cfg_sent_time;
         if (cfg_rsp.err != err) fail("configuration response error flag");
         if (kind == 1 && cfg_rsp.rdata != want_data)
-          fail($sformatf(
-               "configuration read data %h expected %h", cfg_rsp.rdata[63:0], want_data[63:0]));
+          fail($sformatf("configuration read data %h expected %h", cfg_rsp.rdata, want_data));
         if (kind == 2 && cfg_rsp.rdata[127:0] != want_data[127:0])
           fail($sformatf("statistics %h expected %h", cfg_rsp.rdata[127:0], want_data[127:0]));
         if (kind == 3 && cfg_rsp.rdata[47:0] != want_data[47:0])
@@ -894,7 +969,20 @@ module lug_sched_tb;
         q_close_time[i] = cycle;
       end
     end
-    if (work_evt_valid && work_evt_ready) void'(work_evt_q.pop_front());
+    if (work_evt_valid && work_evt_ready) begin
+      int i;
+      i = qidx(int'(work_evt.qp));
+      void'(work_evt_q.pop_front());
+      if (i >= 0 && !work_evt.open) begin
+        q_work_close_time[i] = cycle;
+        q_retired_msg[i] = q_closing_msg[i];
+        q_retired_time[i] = cycle;
+      end else if (i >= 0) begin
+        q_work_close_time[i] = -1;
+      end
+    end
+    if (msg_done_valid && !msg_done_ready) done_waited++;
+    else done_waited = 0;
     if (cc_gate_valid && cc_gate_ready) gate_taken(cc_gate_q.pop_front());
     if (path_gate_valid && path_gate_ready) gate_taken(path_gate_q.pop_front());
     if (edge_evt_valid && edge_evt_ready) begin
@@ -1027,7 +1115,7 @@ module lug_sched_tb;
                          imm_msn: ImmMsnW'(p.imm_msn)});
       end
       // idle release
-      if (q_state[i] == 1 && q_sent[i].size() == 0 && q_blocks[i].size() == 1 &&
+      if (release_on && q_state[i] == 1 && q_sent[i].size() == 0 && q_blocks[i].size() == 1 &&
           q_cum_ack[i] == q_next_psn[i] && !q_need_block[i] && q_release_wait[i] == 0 &&
           release_q.size() == 0) begin
         q_release_asked[i] = 1;
@@ -1037,8 +1125,8 @@ module lug_sched_tb;
         release_asks++;
       end
       if (q_release_wait[i] > 0) q_release_wait[i]--;
-      // window, pacer and path gates
-      for (int g = 0; g < 3; g++) begin
+      // window, pacer and path gates, driven by the directed cases in close mode
+      for (int g = 0; g < 3 && !close_mode; g++) begin
         bit flip;
         if (q_gate_timer[i][g] > 0) q_gate_timer[i][g]--;
         // short closures now and then
@@ -1079,7 +1167,8 @@ module lug_sched_tb;
     blk_ret <= 2'(n);
     blk_ret_q -= n;
     pin_release <= 0;
-    if (framer_q.size() != 0 && framer_q[0].time_due <= cycle && line_ret_pending == 0) begin
+    if (!framer_hold && framer_q.size() != 0 && framer_q[0].time_due <= cycle &&
+        line_ret_pending == 0) begin
       tb_fr_t f;
       f = framer_q.pop_front();
       if (f.pin) begin
@@ -1123,13 +1212,22 @@ module lug_sched_tb;
     end
     cmd_ready <= $urandom_range(0, 99) >= bp_pct;
     msg_req_ready <= $urandom_range(0, 99) >= bp_pct;
-    msg_done_ready <= $urandom_range(0, 99) >= bp_pct;
+    msg_done_ready <= done_waited >= done_delay && $urandom_range(0, 99) >= bp_pct;
     ctrl_ready <= $urandom_range(0, 99) >= bp_pct;
   endtask
 
   // ---- phases
   task automatic cfg_wait();
-    while (cfg_q.size() != 0 || cfg_outstanding != 0) @(posedge clk);
+    int spins;
+    spins = 0;
+    while ((cfg_q.size() != 0 || cfg_outstanding != 0) && spins < 5000) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (spins >= 5000) begin
+      fail("configuration requests not answered");
+      $finish;
+    end
   endtask
 
   task automatic make_ready(input int i);
@@ -1280,15 +1378,252 @@ module lug_sched_tb;
     $display("fairness: bytes per qp from %0d to %0d", lo, hi);
     if (spread > 16 * 64 + 2 * 1024)
       fail($sformatf("deficit round robin spread %0d bytes", spread));
-    // control and retransmits under full data load
+    // control, retransmits and configuration reads under full data load
     ctrl_pct = 5;
     retx_pct = 1;
-    repeat (2000) @(posedge clk);
+    for (int n = 0; n < 20; n++) begin
+      cfg_push(0, TblQpc, qps[n%NumTestQps], '0, 0, 1, CfgRowW'(own_qpc(n % NumTestQps)));
+      cfg_push(0, TblStats, int'(StatsUnitRow), '0, 0, 0, '0);
+      repeat (100) @(posedge clk);
+    end
     $display("control wait max %0d cycles, retransmit latency max %0d cycles, data ahead max %0d",
              ctrl_max_wait, retx_max_latency, retx_max_data_after);
     if (ctrl_max_wait > 6) fail("control request waited behind data");
     if (retx_max_data_after > TurnQueueDepth + 3) fail("retransmit waited behind too much data");
     ctrl_pct = 0;
+    drain();
+    check_quiet();
+  endtask
+
+  // ---- closes that meet a turn in the commit stage
+  task automatic wait_pkts(input int i, input int unsigned target, input string what);
+    int spins;
+    spins = 0;
+    while (q_pkts[i] < target && spins < 3000) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (q_pkts[i] < target)
+      fail($sformatf("qp %0d sent %0d of %0d packets %s", qps[i], q_pkts[i], target, what));
+  endtask
+
+  task automatic settle();
+    int spins;
+    bit busy;
+    // acknowledge everything sent so far, then stop acknowledging so no edge event makes a turn
+    // yield
+    ack_pct = 100;
+    spins = 0;
+    busy = 1;
+    while (busy && spins < 5000) begin
+      busy = edge_q.size() != 0 || imm_cpl_q.size() != 0 || work_evt_q.size() != 0 ||
+          qp_evt_q.size() != 0 || cc_gate_q.size() != 0 || path_gate_q.size() != 0;
+      for (int i = 0; i < NumTestQps; i++) if (q_state[i] == 1 && q_sent[i].size() != 0) busy = 1;
+      @(posedge clk);
+      spins++;
+    end
+    if (busy) fail("acknowledgments did not settle");
+    ack_pct = 0;
+    repeat (20) @(posedge clk);
+  endtask
+
+  task automatic close_mid_turn(input int i, input int kind, input int after);
+    int unsigned base;
+    int unsigned total;
+    int h;
+    int spins;
+    int g;
+    total = 16;
+    base = q_pkts[i];
+    q_after_close[i] = 0;
+    post_sized(i, total * 1024, 0, h);
+    wait_pkts(i, base + after, "before the close");
+    g = kind;
+    if (kind == 3) begin
+      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError});
+    end else if (kind == 2) begin
+      path_gate_q.push_back('{qp: QpW'(qps[i]), gate: GatePath, open: 1'b0});
+    end else begin
+      cc_gate_q.push_back('{qp: QpW'(qps[i]), gate: (kind == 0) ? GateWindow : GatePacer,
+                          open: 1'b0});
+    end
+    if (kind != 3) q_gate_req[i][g] = 1;
+    spins = 0;
+    while (q_close_time[i] < 0 && spins < 200) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (q_close_time[i] < 0) fail("close event not taken");
+    repeat (80) @(posedge clk);
+    // the turn must have been cut short, or the case tested nothing
+    if (q_pkts[i] - base >= total)
+      fail($sformatf("qp %0d sent its whole message across a close (kind %0d)", qps[i], kind));
+    if (q_after_close[i] > 1)
+      fail($sformatf(
+           "qp %0d committed %0d packets after a close was taken (kind %0d)",
+           qps[i],
+           q_after_close[i],
+           kind
+           ));
+    $display("close kind %0d on qp %0d after %0d packets: %0d sent before, %0d after the close",
+             kind, qps[i], after, q_pkts[i] - base - q_after_close[i], q_after_close[i]);
+    if (kind == 3) begin
+      if (q_err_markers[i] != 1) fail("no error marker after a close");
+      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReset});
+      q_state[i] = 0;
+      repeat (20) @(posedge clk);
+      setup_qp(i);
+      cfg_wait();
+      make_ready(i);
+      repeat (20) @(posedge clk);
+    end else begin
+      if (kind == 2) path_gate_q.push_back('{qp: QpW'(qps[i]), gate: GatePath, open: 1'b1});
+      else
+        cc_gate_q.push_back('{qp: QpW'(qps[i]), gate: (kind == 0) ? GateWindow : GatePacer,
+                            open: 1'b1});
+      q_gate_req[i][g] = 0;
+      wait_pkts(i, base + total, "after the gate reopened");
+    end
+    settle();
+  endtask
+
+  // a has-work close taken while the qp's last message is read again for its link
+  task automatic work_close_race(input int i, input int rounds);
+    int h;
+    int other;
+    other = (i + 1) % NumTestQps;
+    post_sized(other, 4096, 0, decoy_msg);
+    // the decoy belongs to another qp and is never linked into any list
+    for (int n = 0; n < rounds; n++) begin
+      int unsigned base;
+      int spins;
+      base = q_pkts[i];
+      done_delay = n % 12;
+      post_sized(i, $urandom_range(0, 300), 0, h);
+      wait_pkts(i, base + 1, "in a has-work round");
+      spins = 0;
+      while (q_gate_open[i] && spins < 400) begin
+        @(posedge clk);
+        spins++;
+      end
+      if (q_gate_open[i]) fail("has-work gate did not close");
+      repeat ($urandom_range(0, 14)) @(posedge clk);
+    end
+    done_delay = 0;
+    repeat (100) @(posedge clk);
+    $display("has-work rounds %0d on qp %0d, reads of a retired tail %0d", rounds, qps[i],
+             retired_reads);
+    msgs[decoy_msg].alloc = 0;
+    free_msgs.push_back(decoy_msg);
+    decoy_msg = -1;
+    settle();
+  endtask
+
+  // configuration requests while a retransmit waits in the commit stage for line credits
+  task automatic cfg_wait_phase();
+    int h;
+    int a;
+    int b;
+    int spins;
+    tb_pkt_t p;
+    qpc_t want_a;
+    qpc_t want_b;
+    qpc_t want_c;
+    int c;
+    close_mode = 1;
+    release_on = 0;
+    bp_pct = 0;
+    ack_pct = 0;
+    retx_pct = 0;
+    gate_pct = 0;
+    ctrl_pct = 0;
+    bring_up();
+    post_on = 0;
+    stimulus_on = 1;
+    a = 2;
+    b = 9;
+    for (int round = 0; round < 3; round++) begin
+      // the framer stops returning lines, so data runs the line credits out
+      framer_hold = 1;
+      post_sized(a, 64 * 1024, 0, h);
+      spins = 0;
+      while (line_out + 3 * mtu_of(
+          a
+      ) / DpBytes < PbufLines && spins < 4000) begin
+        @(posedge clk);
+        spins++;
+      end
+      repeat (40) @(posedge clk);
+      if (line_out + 3 * mtu_of(a) / DpBytes < PbufLines) fail("line credits did not run out");
+      // a retransmit of the first packet sent, with its lines given up as overwritten
+      p = q_sent[a][0];
+      retx_offer[a] = p;
+      retx_q.push_back('{qp: QpW'(qps[a]), psn: PsnW'(p.psn), last_psn: PsnW'(p.last_psn),
+                       first: p.first, last: p.last, ift: IftW'($urandom()),
+                       gen: IftGenW'($urandom()), msg: MsgW'(p.msg), offset: p.offset,
+                       len: PktLenW'(p.len), attempt: AttemptW'(p.attempt + 1),
+                       orig_path: PathW'($urandom()), line: LineW'(p.line),
+                       lap: LapW'(p.lap - 1), imm_msn: ImmMsnW'(p.imm_msn)});
+      spins = 0;
+      while (retx_q.size() != 0 && spins < 400) begin
+        @(posedge clk);
+        spins++;
+      end
+      if (retx_q.size() != 0) fail("retransmit not taken");
+      // new heads of two more qps queue behind the waiting retransmit
+      c = (b + 4) % NumTestQps;
+      post_sized(b, 2048, 0, h);
+      post_sized(c, 2048, 0, h);
+      repeat (20) @(posedge clk);
+      // context writes to the qp of the waiting retransmit and to another, reads and statistics
+      q_quantum[a] = 100 + round;
+      want_a = own_qpc(a);
+      cfg_push(1, TblQpc, qps[a], CfgRowW'(make_qpc(a)), 0, 0, '0);
+      cfg_push(0, TblQpc, qps[a], '0, 0, 1, CfgRowW'(want_a));
+      q_quantum[b] = 200 + round;
+      want_b = own_qpc(b);
+      cfg_push(1, TblQpc, qps[b], CfgRowW'(make_qpc(b)), 0, 0, '0);
+      cfg_push(0, TblQpc, qps[b], '0, 0, 1, CfgRowW'(want_b));
+      q_quantum[c] = 300 + round;
+      want_c = own_qpc(c);
+      cfg_push(1, TblQpc, qps[c], CfgRowW'(make_qpc(c)), 0, 0, '0);
+      cfg_push(0, TblQpc, qps[c], '0, 0, 1, CfgRowW'(want_c));
+      cfg_push(0, TblStats, qps[b], '0, 0, 0, '0);
+      cfg_push(0, TblStats, int'(StatsUnitRow), '0, 0, 0, '0);
+      cfg_push(0, TblStats, qps[a], '0, 0, 0, '0);
+      cfg_wait();
+      if (retx_watch.size() == 0) fail("retransmit committed before the configuration requests");
+      repeat (100) @(posedge clk);
+      framer_hold = 0;
+      wait_pkts(a, 64, "after the line credits came back");
+      settle();
+      // the values written while the qp was in flight must survive its write-back
+      cfg_push(0, TblQpc, qps[a], '0, 0, 1, CfgRowW'(want_a));
+      cfg_push(0, TblQpc, qps[b], '0, 0, 1, CfgRowW'(want_b));
+      cfg_push(0, TblQpc, qps[c], '0, 0, 1, CfgRowW'(want_c));
+      cfg_wait();
+      a = (a + 5) % NumTestQps;
+      b = (b + 3) % NumTestQps;
+    end
+    release_on = 1;
+    drain();
+    check_quiet();
+  endtask
+
+  task automatic close_phase();
+    close_mode = 1;
+    release_on = 0;
+    bp_pct = 0;
+    ack_pct = 0;
+    retx_pct = 0;
+    gate_pct = 0;
+    ctrl_pct = 0;
+    bring_up();
+    post_on = 0;
+    stimulus_on = 1;
+    for (int n = 0; n < 16; n++) close_mid_turn(n % NumTestQps, n % 4, 1 + (n * 3) % 7);
+    work_close_race(5, 60);
+    release_on = 1;
     drain();
     check_quiet();
   endtask
@@ -1335,11 +1670,14 @@ module lug_sched_tb;
     rst_n <= 1;
     repeat (2) @(posedge clk);
     if (mode == "rate") rate_phase();
+    else if (mode == "close") close_phase();
+    else if (mode == "cfgstall") cfg_wait_phase();
     else random_phase();
     $display(
         "commands %0d: data %0d, retransmits %0d (resident %0d), releases %0d of %0d asked, edge reached %0d, posts racing a last packet %0d",
         cmd_count, data_count, rtx_count, resident_count, rel_count, release_asks, hold_count,
         dr4_races);
+    $display("configuration answers within %0d cycles", cfg_max_wait);
     if (errors == 0 && cmd_count > 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
     $finish;
