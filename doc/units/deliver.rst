@@ -49,8 +49,8 @@ Ports
      - Description
    * - ``hdr_*``
      - in
-     - data headers (``rx_hdr_t``) from the receive parser; ready does not
-       depend on valid
+     - data headers (``rx_hdr_t``) from the receive parser; ready is driven
+       by a flop
    * - ``rxb_rd_valid_o``, ``rxb_rd_plane_o``, ``rxb_rd_line_o``,
        ``rxb_rd_data_i``
      - out/in
@@ -161,6 +161,16 @@ after any record clearing), a snapshot, a data header, and the idle sweep.
 Data headers and sweeps are issued only while the command, mark, arrival and
 release queues can take everything the operations in flight may produce, so
 no stage ever stalls.
+
+The header ready is registered, so it depends on no input and on none of the
+issue logic. While the ready is asserted the unit takes a header whether or
+not a data slot is free. A header taken in a free data slot issues in the
+same cycle, and any other waits in a one-entry buffer that issues ahead of
+the input. The ready is deasserted while the buffer is full, so a steady
+stream still issues one header every two cycles. The idle sweep takes a slot
+only when neither the buffer nor the input holds a header, or when it is
+forced. ``glb_i.mpr_idle_ticks`` enables the sweep one cycle after it is
+written.
 
 .. list-table::
    :header-rows: 1
@@ -426,16 +436,16 @@ Assertions
 ----------
 
 The pipeline checks that operations issue on even cycles only and one at a
-time, that state writes fall on odd cycles, that the two bitmap reads never
-meet, that every allocation fits the stash and every new PSN its window, that
-the edge never exceeds 16 blocks above the cumulative ack's block, and that a
-completed block is never followed by a full one in the ack scan. The pool
-checks its counts and that the free list never overflows. The write engine
-checks that bursts fit a 4 KB page, that the data FIFO never overflows and
-that at most one plane gets lines back per cycle. The placed engine checks
-the cycle parity of its RAM use, that every response has its burst, and that
-one fail pass runs at a time. Every output channel carries a handshake
-assertion.
+time, that a header is taken only while the header buffer is empty, that state
+writes fall on odd cycles, that the two bitmap reads never meet, that every
+allocation fits the stash and every new PSN its window, that the edge never
+exceeds 16 blocks above the cumulative ack's block, and that a completed block
+is never followed by a full one in the ack scan. The pool checks its counts
+and that the free list never overflows. The write engine checks that bursts
+fit a 4 KB page, that the data FIFO never overflows and that at most one plane
+gets lines back per cycle. The placed engine checks the cycle parity of its
+RAM use, that every response has its burst, and that one fail pass runs at a
+time. Every output channel carries a handshake assertion.
 
 Verification
 ------------
@@ -493,14 +503,25 @@ snapshot, counters and block count and the unit row against the models.
      - an idle spell shrinks every QP to MPR 1 and releases its blocks, then
        traffic past the old edge earns grants
 
-All 18 tests pass in the simulator (``make test``); 64 further runs of the
-small build and 24 of the large one on other seeds passed by hand. The
-testbench also builds with Verilator (``--binary --timing --assert``) in both
-builds, and every test passed there by hand on the seed of its line. Runs by hand from a random initial state of
-``lug_deliver`` (``--two-state=random:5``) passed and are not in the test
-list. Verilator ``-Wall`` and slang are clean on ``lug_deliver`` in both
-builds. Synthesis and timing have not been run, and the stage 3 and 4 logic
-is the likely critical path.
+All 18 tests pass in the simulator (``make test``) with the registered
+header ready. Earlier, with the ready taken straight from the issue logic, 64
+further runs of the small build and 24 of the large one on other seeds passed
+by hand, as did every test in Verilator (``--binary --timing --assert``) on
+the seed of its line and runs from a random initial state of ``lug_deliver``
+(``--two-state=random:5``). Since the header buffer was added, the
+testbench has been built again in Verilator for the large build only, where
+``deliver_back_to_back`` and ``deliver_mpr_dynamic`` pass. The other runs
+have not been repeated. Verilator ``-Wall`` and slang are clean on
+``lug_deliver`` in both builds.
+
+``deliver_mpr_dynamic`` assumes that no header is dropped at the receive
+parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run
+with the committed testbench, seed 2 drops one header there and fails, and it
+dropped two before the header buffer was added. The listed seed 1 passes.
+
+``make synth`` of the large build meets the clock with 62 ps of slack. The
+worst path runs from stage 3 to the bitmap write address, and no path leads
+from an input to an output.
 
 Known limits
 ------------

@@ -84,9 +84,15 @@ module lug_deliver_issue
   logic [15:0] tick_q;
   logic [QpW-1:0] sweep_qp_q;
   logic [3:0] starve_q;
-  logic sweep_on;
+  logic sweep_on_q;
 
-  assign sweep_on = glb_i.mpr_idle_ticks != '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_on_q <= 1'b0;
+    end else begin
+      sweep_on_q <= glb_i.mpr_idle_ticks != '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,18 +117,52 @@ module lug_deliver_issue
   logic sweep_forced;
   logic data_slot;
 
+  // header buffer
+  // The ready leaves the unit from a flop, so no input or issue logic reaches
+  // it. A header taken while no data slot is free waits in a one-entry
+  // buffer, and a header taken in a free slot issues at once.
+  logic hdr_full_q;
+  logic hdr_ready_q;
+  logic hdr_take;
+  logic hdr_present;
+  logic hdr_full_d;
+  logic [QpW-1:0] hdr_qp_q;
+  dl_pkt_t hdr_pkt;
+  dl_pkt_t hdr_pkt_q;
+
+  assign hdr_take = hdr_valid_i && hdr_ready_q;
+  assign hdr_present = hdr_full_q || hdr_take;
+  assign hdr_full_d = hdr_present && !issue_data;
+  assign hdr_ready_o = hdr_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hdr_full_q  <= 1'b0;
+      hdr_ready_q <= 1'b0;
+    end else begin
+      hdr_full_q  <= hdr_full_d;
+      hdr_ready_q <= !hdr_full_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_take && !issue_data) begin
+      hdr_qp_q  <= hdr_i.qp;
+      hdr_pkt_q <= hdr_pkt;
+    end
+  end
+
   assign room = room_i;
-  assign sweep_forced = sweep_on && starve_q == '1;
+  assign sweep_forced = sweep_on_q && starve_q == '1;
   assign issue_cfg = !phase_q && cfg_pend_q;
   assign issue_evt = !phase_q && !cfg_pend_q && evt_pend_q && pipe_empty_i && !walk_busy_i && room;
   assign issue_snap = !phase_q && !cfg_pend_q && !evt_pend_q && snap_pend_q;
   assign data_slot = !phase_q && !cfg_pend_q && !evt_pend_q && !snap_pend_q && !sweep_forced &&
       room && started_q;
-  assign issue_data = data_slot && hdr_valid_i;
+  assign issue_data = data_slot && hdr_present;
   assign issue_sweep = !phase_q && !cfg_pend_q && !evt_pend_q && !snap_pend_q && room &&
-      sweep_on && (sweep_forced || !hdr_valid_i) && started_q;
+      sweep_on_q && (sweep_forced || !hdr_present) && started_q;
   assign issue = issue_cfg || issue_evt || issue_snap || issue_data || issue_sweep;
-  assign hdr_ready_o = data_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,7 +195,7 @@ module lug_deliver_issue
       if (issue_sweep) begin
         sweep_qp_q <= (32'(sweep_qp_q) == NumQp - 1) ? '0 : sweep_qp_q + 1'b1;
         starve_q   <= '0;
-      end else if (issue_data && sweep_on) begin
+      end else if (issue_data && sweep_on_q) begin
         starve_q <= starve_q + 1'b1;
       end
     end
@@ -193,6 +233,27 @@ module lug_deliver_issue
       imm_data = hdr_i.ext[ExtHdrW-8*(MethBytes+RethBytes)-1-:32];
     end
   end
+
+  assign hdr_pkt = '{
+          plane: hdr_i.plane,
+          trimmed: hdr_i.trimmed,
+          no_buf: hdr_i.no_buf,
+          imm: hdr_i.opcode == OpWriteImm,
+          psn: hdr_i.psn,
+          ev: hdr_i.ev,
+          ecn_ce: hdr_i.ecn == 2'b11,
+          len: hdr_i.len,
+          buf_line: hdr_i.buf_line,
+          arrival_ts: hdr_i.arrival_ts,
+          tx_ts: hdr_i.tsh ? tseth.ts : '0,
+          attempt: meth.attempt,
+          last_psn: meth.last_psn,
+          imm_msn: meth.imm_msn,
+          va: reth.va,
+          rkey: reth.rkey,
+          dma_len: reth.dma_len,
+          imm_data: imm_data
+      };
 
   // QP liveness, in flops so that reset needs no pass over the rows
   logic [NumQp-1:0] live_q;
@@ -244,28 +305,9 @@ module lug_deliver_issue
       s0.op = DlSnap;
       s0.qp = snap_qp_q;
     end else if (issue_data) begin
-      s0.op = DlData;
-      s0.qp = hdr_i.qp;
-      s0.pkt = '{
-          plane: hdr_i.plane,
-          trimmed: hdr_i.trimmed,
-          no_buf: hdr_i.no_buf,
-          imm: hdr_i.opcode == OpWriteImm,
-          psn: hdr_i.psn,
-          ev: hdr_i.ev,
-          ecn_ce: hdr_i.ecn == 2'b11,
-          len: hdr_i.len,
-          buf_line: hdr_i.buf_line,
-          arrival_ts: hdr_i.arrival_ts,
-          tx_ts: hdr_i.tsh ? tseth.ts : '0,
-          attempt: meth.attempt,
-          last_psn: meth.last_psn,
-          imm_msn: meth.imm_msn,
-          va: reth.va,
-          rkey: reth.rkey,
-          dma_len: reth.dma_len,
-          imm_data: imm_data
-      };
+      s0.op  = DlData;
+      s0.qp  = hdr_full_q ? hdr_qp_q : hdr_i.qp;
+      s0.pkt = hdr_full_q ? hdr_pkt_q : hdr_pkt;
     end else if (issue_sweep) begin
       s0.op = DlSweep;
       s0.qp = sweep_qp_q;
@@ -291,7 +333,8 @@ module lug_deliver_issue
   `LUG_ASSERT_KNOWN(inputs_known, {cfg_req_valid_i, qp_evt_valid_i, hdr_valid_i, snap_req_valid_i})
   `LUG_ASSERT(one_issue, $onehot0({issue_cfg, issue_evt, issue_snap, issue_data, issue_sweep}))
   `LUG_ASSERT(issue_on_even, !issue || !phase_q)
-  `LUG_ASSERT(data_has_qp, !issue_data || hdr_i.qp_valid)
+  `LUG_ASSERT(data_has_qp, !hdr_take || hdr_i.qp_valid)
+  `LUG_ASSERT(take_when_empty, !hdr_take || !hdr_full_q)
   `LUG_ASSERT(evt_alone, !issue_evt || pipe_empty_i)
   `LUG_ASSERT_HANDSHAKE(hdr_hold, hdr_valid_i, hdr_ready_o, hdr_i)
 
