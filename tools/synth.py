@@ -13,6 +13,7 @@ from pathlib import Path
 
 MEMORY_LIMIT_BITS = 4096
 SKIPPED_FOLDERS = {"common", "macros", "pkg"}
+UNREAD_MACROS = Path("syn/unread_macros.txt")
 
 
 class ReportError(Exception):
@@ -141,6 +142,40 @@ def is_register_pin(name):
     return "/" in name
 
 
+def unread_macros(top):
+    prefixes = []
+    for number, line in enumerate(read_text(UNREAD_MACROS).splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if len(words) != 2:
+            raise ReportError(f"{UNREAD_MACROS}:{number}: expected a top and an instance prefix")
+        if words[0] == top:
+            prefixes.append(words[1])
+    return prefixes
+
+
+def read_macros(out, top):
+    path = out / "macros.txt"
+    counts = read_fields(path, ["rtl", "netlist"])
+    names = {"rtl_cell": [], "netlist_cell": []}
+    for line in read_text(path).splitlines():
+        words = line.split()
+        if words and words[0] in names:
+            if len(words) != 2:
+                raise ReportError(f"{path}: cannot read '{line}'")
+            names[words[0]].append(words[1])
+    rtl, netlist = set(names["rtl_cell"]), set(names["netlist_cell"])
+    if len(rtl) != int(counts["rtl"]) or len(netlist) != int(counts["netlist"]):
+        raise ReportError(f"{path}: the macro names do not add up to the counts")
+    prefixes = unread_macros(top)
+    missing = sorted(rtl - netlist)
+    removed = [name for name in missing if any(name.startswith(prefix) for prefix in prefixes)]
+    lost = [name for name in missing if name not in removed]
+    return {"rtl": len(rtl), "netlist": len(netlist), "removed": removed, "lost": lost,
+            "extra": sorted(netlist - rtl)}
+
+
 def read_unit(out, top):
     log = read_text(out / "synth.log")
     lines = log.splitlines()
@@ -165,7 +200,7 @@ def read_unit(out, top):
     internal = [path for path in paths if is_register_pin(path["start"]) and is_register_pin(path["end"])]
     worst_internal = min(internal, key=lambda path: path["slack"]) if internal else None
 
-    macros = read_fields(out / "macros.txt", ["rtl", "netlist"])
+    macros = read_macros(out, top)
     large_memories = []
     for line in read_text(out / "memories.txt").splitlines():
         match = MEMORY_LINE.match(line)
@@ -187,10 +222,13 @@ def read_unit(out, top):
         "worst": worst,
         "worst_internal": worst_internal,
         "paths": paths,
-        "macros_rtl": int(macros["rtl"]),
-        "macros_netlist": int(macros["netlist"]),
+        "macros_rtl": macros["rtl"],
+        "macros_netlist": macros["netlist"],
+        "macros_removed": macros["removed"],
+        "macros_lost": macros["lost"],
+        "macros_extra": macros["extra"],
         "large_memories": large_memories,
-        "macros_ok": int(macros["rtl"]) == int(macros["netlist"]) and not large_memories,
+        "macros_ok": not macros["lost"] and not macros["extra"] and not large_memories,
     }
 
 
@@ -212,6 +250,8 @@ def summary_table(units):
         worst = unit["worst"]
         internal = unit["worst_internal"]
         macros = f"{unit['macros_rtl']}/{unit['macros_netlist']}"
+        if unit["macros_removed"]:
+            macros += f" ({len(unit['macros_removed'])} unread)"
         if not unit["macros_ok"]:
             macros += " MISMATCH"
         rows.append([
@@ -260,10 +300,16 @@ def command_units(args):
         if unit["slack"] < 0:
             print(f"negative slack: {unit['top']} {unit['slack']:.0f} ps, "
                   f"{unit['worst']['start']} -> {unit['worst']['end']}")
+        for name in unit["macros_removed"]:
+            print(f"unread macro removed: {unit['top']} {name} (listed in {UNREAD_MACROS})")
         if not unit["macros_ok"]:
             print(f"macro mismatch: {unit['top']} has {unit['macros_rtl']} in the RTL and "
                   f"{unit['macros_netlist']} in the netlist, large flop memories: "
                   f"{', '.join(unit['large_memories']) or 'none'}")
+            for name in unit["macros_lost"]:
+                print(f"  missing from the netlist: {name}")
+            for name in unit["macros_extra"]:
+                print(f"  not in the RTL: {name}")
     for failure in failures:
         print(f"failed: {failure}")
     bad_macros = [unit for unit in units if not unit["macros_ok"]]

@@ -77,7 +77,10 @@ set_reset_inputs rst_ni
 set_design_rules -same_polarity
 read_sdc $option(sdc)
 file mkdir $option(out)
-set macro_count [llength [get_cells -hierarchical -filter "is_macro == true" *]]
+set rtl_macros {}
+foreach cell [get_cells -hierarchical -filter "is_macro == true" *] {
+  lappend rtl_macros [get_full_name $cell]
+}
 
 # reference and inner stages for the equivalence check
 set build_options {}
@@ -94,8 +97,18 @@ report_memories > $option(out)/memories.txt
 report_estimate -path_count 4 > $option(out)/estimate.txt
 report_checks -path_count 10 -digits 1 > $option(out)/paths.txt
 report_self_check > $option(out)/self_check.txt
+set netlist_macros {}
+foreach cell [get_cells -filter "is_macro == true" *] {
+  lappend netlist_macros [get_full_name $cell]
+}
 set macros [open $option(out)/macros.txt w]
-puts $macros "rtl $macro_count"
-puts $macros "netlist [llength [get_cells -filter "is_macro == true" *]]"
+puts $macros "rtl [llength $rtl_macros]"
+puts $macros "netlist [llength $netlist_macros]"
+foreach name $rtl_macros {
+  puts $macros "rtl_cell $name"
+}
+foreach name $netlist_macros {
+  puts $macros "netlist_cell $name"
+}
 close $macros
 write_netlist $option(out)/$option(top).v

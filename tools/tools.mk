@@ -35,3 +35,17 @@ SYNTH_RUN = $(PYTHON) tools/synth.py --synth '$(SYNTH_SCRIPT)' --flow '$(LAYOUT_
 SYNTH_UNITS = $(SYNTH_RUN) --build $(SYNTH_BUILD) --out $(OUT)/synth units $(if $(SYNTH_TOPS),--tops '$(SYNTH_TOPS)')
 PNR_RUN = $(SYNTH_RUN) --build $(PNR_BUILD) --out $(OUT)/synth/pnr pnr --unit $(PNR_UNIT) \
   --router '$(shell command -v $(ROUTER))' --equiv '$(EQUIV)'
+
+# gate-level run of one unit test on a unit's netlist, from X
+# The netlist is that of make synth unless GATESIM_NETLIST names another one,
+# such as the routed 6_final.v of make pnr.
+GATESIM_UNIT ?= $(PNR_UNIT)
+GATESIM_BUILD ?= $(PNR_BUILD)
+GATESIM_TEST ?= cc_random_small
+GATESIM_NETLIST ?= $(OUT)/synth/$(GATESIM_BUILD)/$(GATESIM_UNIT)/$(GATESIM_UNIT).v
+GATESIM_CELLS ?= $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATESIM_SIM = $(SIM) sim -f {filelist} --top {top} --seed {seed} -nospecify --threads 1 {extra} {plusargs}
+GATESIM_RUN = $(PYTHON) tools/gatesim.py --sim '$(GATESIM_SIM)' --unit $(GATESIM_UNIT) \
+  --build $(GATESIM_BUILD) --test $(GATESIM_TEST) --netlist $(GATESIM_NETLIST) \
+  --cells '$(GATESIM_CELLS)' --out $(OUT)/gatesim
