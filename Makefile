@@ -21,7 +21,7 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(wildcard rtl/lint.vlt)
 SLANG ?= slang
 SLANG_LINT = $(SLANG) -Werror --quiet
 
-.PHONY: all lint test elab model coverage formal mutants synth pnr versions clean
+.PHONY: all lint test elab model coverage formal mutants synth pnr gatesim versions clean
 
 all: lint test elab
 
@@ -72,6 +72,10 @@ synth:
 pnr:
 	@mkdir -p $(OUT)/synth/pnr
 	$(PNR_RUN)
+
+gatesim:
+	@mkdir -p $(OUT)/gatesim
+	$(GATESIM_RUN)
 
 MUTANT_TIMEOUT ?= $(TEST_TIMEOUT)
 
