@@ -43,134 +43,137 @@ Synthesis
 ---------
 
 ``make synth`` synthesizes the large build of every unit that
-``rtl/lug_large.f`` lists, and ``lug_top`` after them. Cells include the
-macros, and the area is in square micrometres. The slack is the synthesis
-estimate of the layout, which adds wires, the clock tree and port buffers.
-The worst path runs from its start point to its end point through the number
-of cells given as depth. The last column compares the macros that the RAM
-wrappers instantiate with those in the netlist.
+``rtl/lug_large.f`` lists, and ``lug_top`` after them. The slack is the
+synthesis estimate of the layout at the slow corner, which adds wires, the
+clock tree and port buffers. The area is in square micrometres and includes
+the macros, and the macro column counts the SRAM macros in the netlist. In
+every unit that count equals the number that the RAM wrappers instantiate,
+and ``lug_top`` is described below the table. No unit holds a memory over
+4,096 bits built from flops. Register names are given without the cell's
+pin.
 
 .. list-table:: Synthesis of the large build (``make synth``)
    :header-rows: 1
 
    * - unit
-     - cells
-     - registers
-     - area
      - slack (ps)
-     - worst path
-     - depth
-     - register to register slack (ps)
-     - macros (RTL, netlist)
+     - area (um2)
+     - cells
+     - macros
+     - worst path from
+     - to
    * - ``lug_ctrl``
-     - 20,854
-     - 4,497
+     - 41
      - 3,687
-     - 41
-     - ``cfg_rsp_valid_i[1]`` to ``u_tbl.stage_q[126]``
-     - 10
-     - 94
-     - 2, 2
-   * - ``lug_work``
-     - 116,656
-     - 23,334
-     - 189,955
-     - 49
-     - ``u_cq.u_cq.g_macro.read_row_q[0]`` to ``m_axi_bready_o``
-     - 16
-     - 65
-     - 162, 162
-   * - ``lug_sched``
-     - 63,826
-     - 16,401
-     - 77,826
-     - 28
-     - ``tq_head_q[0]`` to ``u_commit.p_local_q[63]``
-     - 49
-     - 28
-     - 24, 24
-   * - ``lug_cc``
-     - 43,484
-     - 10,848
-     - 54,096
-     - 19
-     - ``s4_ecn_frac_q[1]`` to ``s5_window_q[28]``
-     - 41
-     - 19
-     - 14, 14
-   * - ``lug_tracker``
-     - 143,752
-     - 31,699
-     - 243,096
-     - 35
-     - ``u_walk.u_jobs.read_ptr_q`` to ``u_pool.u_free_list.push_ready_q``
-     - 45
-     - 35
-     - 488, 488
-   * - ``lug_fetch``
-     - 60,946
-     - 16,786
-     - 31,162
+     - 20,854
      - 2
-     - ``u_issue.u_out_fifo.read_ptr_q`` to ``fr_cmd_o[324]``
+     - ``cfg_rsp_valid_i[1]``
+     - ``u_tbl.stage_q[126]``
+   * - ``lug_work``
+     - 49
+     - 189,955
+     - 116,656
+     - 162
+     - ``u_cq.u_cq.g_macro.read_row_q[0]``
+     - ``m_axi_bready_o``
+   * - ``lug_sched``
      - 3
-     - 3
-     - 8, 8
+     - 81,084
+     - 84,297
+     - 24
+     - ``u_msg_rsp.read_ptr_q[1]``
+     - ``u_commit.p_local_q[63]``
+   * - ``lug_cc``
+     - 19
+     - 54,096
+     - 43,484
+     - 14
+     - ``s4_ecn_frac_q[1]``
+     - ``s5_window_q[28]``
+   * - ``lug_tracker``
+     - 47
+     - 243,040
+     - 143,591
+     - 488
+     - ``u_walk.u_jobs.read_ptr_q``
+     - ``u_ift.u_free_list.push_ready_q``
+   * - ``lug_fetch``
+     - 2
+     - 31,162
+     - 60,946
+     - 8
+     - ``u_issue.u_out_fifo.read_ptr_q``
+     - ``fr_cmd_o[324]``
    * - ``lug_framer``
-     - 161,073
-     - 37,560
-     - 63,605
-     - 71
-     - ``plane_up_i[1]`` to ``g_plane[1].u_egress.stats_q[63]``
-     - 21
-     - 100
-     - 113, 113
+     - 56
+     - 63,774
+     - 161,890
+     - 113
+     - ``plane_up_i[1]``
+     - ``g_plane[1].u_egress.stats_q[127]``
    * - ``lug_path``
-     - 175,870
-     - 37,951
-     - 169,132
-     - 3
-     - ``s3_q[51]`` to the write data of the row macro ``u_row.g_macro.g_row[0].g_col[0]``
-     - 38
-     - 3
-     - 57, 57
-
-Every unit in the table meets the clock, and none of them holds a memory over
-4,096 bits built from flops. The margins of ``lug_fetch`` and ``lug_path``
-are 2 and 3 ps, so these two units must be timed again after layout.
-
-Three units and the top level stop in ``make synth`` before any timing,
-because each holds a FIFO (``lug_fifo``) of eight entries whose flops exceed
-the limit of 4,096 bits. Synthesis reports the first such memory of a run
-only, so further ones may follow once these are fixed. After this run the
-three FIFOs were moved to the RAM FIFO (``lug_fifo_ram``), whose storage goes
-through the RAM wrapper. A second ``make synth`` of the three units then ran
-to the end: ``lug_feedback`` has 96,631 cells and 87 ps of slack,
-``lug_rx`` 178,425 cells and 18 ps, and ``lug_deliver`` 112,491 cells and
--135 ps, on its path from ``glb_i`` to ``hdr_ready_o`` (register to
-register -37 ps). ``lug_top`` has not been synthesized again.
-
-.. list-table:: Units that stop in ``make synth``
-   :header-rows: 1
-
-   * - unit
-     - memory
-     - bits
+     - 5
+     - 171,944
+     - 193,100
+     - 57
+     - ``s3_q[54]``
+     - ``u_seq.g_flop.rdata_q[1]``
    * - ``lug_feedback``
-     - ``u_out.u_ctrl``, 8 entries of ``ctrl_req_t``
-     - 4,952
+     - 87
+     - 76,085
+     - 96,631
+     - 32
+     - ``now_i[24]``
+     - ``u_timeout.push_ready_q``
    * - ``lug_rx``
-     - ``u_merge.u_dl_fifo``, 8 entries of ``rx_hdr_t``
-     - 5,424
+     - 18
+     - 45,886
+     - 178,425
+     - 79
+     - ``rx_tkeep_i[14]``
+     - ``g_plane[0].u_parse.dec_icrc_q[9]``
    * - ``lug_deliver``
-     - ``u_write.u_w``, 8 entries of ``w_t``
-     - 9,224
+     - 62
+     - 146,572
+     - 114,127
+     - 79
+     - ``u_pipe.s3_q[442]``
+     - ``u_pipe.bits_waddr_q[8]``
    * - ``lug_top``
-     - ``u_rx.u_merge.u_dl_fifo``, the memory of ``lug_rx``
-     - 5,424
+     - -46
+     - 1,102,935
+     - 1,168,104
+     - 1,053
+     - ``u_work.u_cq.u_cq.g_macro.read_row_q[0]``
+     - ``m_axi_desc_bready_o``
 
-The full-size design has therefore not been synthesized or timed, which the
-sign-off requires.
+Every unit meets the clock. The margins of ``lug_fetch``, ``lug_sched`` and
+``lug_path`` are 2, 3 and 5 ps, so these three units must be timed again
+after layout.
+
+``lug_top`` as a whole (1,168,104 cells, 271,244 of them registers) misses
+the clock by 46 ps on a path from a register to an output port, from the
+completion queue's read register in ``lug_work`` to ``m_axi_desc_bready_o``.
+Every path from register to register meets the clock, by 60 ps at least. The
+same path has 49 ps of slack when ``lug_work`` is synthesized alone. An
+earlier ``make synth`` of ``lug_top``, with the same ``lug_work`` and older
+files of the units that were being changed, met the clock on this path with
+3 ps to spare, so the top-level estimate of a path moves by about 50 ps with
+changes elsewhere in the design. The run took 19 minutes on two threads of a machine
+shared with other jobs, in 3.6 GB of memory.
+
+The RTL of ``lug_top`` instantiates 1,058 macros and its netlist holds 1,053.
+Synthesis removes five tiles of the receive parser's dispatch queue to the
+delivery layer (``u_rx.u_merge.u_dl_fifo``), because they hold only the
+source MAC, GID and QPN and the low extension bytes of the header, which the
+delivery layer never reads. ``make synth`` accepts a missing macro only where
+``syn/unread_macros.txt`` names its memory, and lists each one. Before that
+list existed, these five tiles failed the macro check, so ``lug_top`` had not
+passed ``make synth`` since the wide FIFOs were moved into ``lug_fifo_ram``.
+
+The path manager, framer, fetch unit, tracker and scheduler were measured
+from their working files while their designers were still changing them, so
+their rows can differ from the RTL that is finally committed with this table.
 
 Layout
 ------
@@ -225,6 +228,40 @@ macro is compared at its pins only. The checker looks at the function of the
 RTL's clock and reset logic but not at its form, and it signs off no clock
 crossing, which a unit with one clock does not have.
 
+Gate-level simulation
+---------------------
+
+``make gatesim`` runs one unit test on a unit's netlist in place of its RTL,
+with the cell models of the ASAP7 platform and the project's own models of the
+macros. The cells have no delays, and every flop and macro word starts at X
+until reset or a write sets it. The test passes by the same rule as in
+``make test``.
+
+.. list-table:: Gate-level runs (``make gatesim``)
+   :header-rows: 1
+
+   * - netlist
+     - test
+     - result
+   * - ``lug_cc``, small build, synthesized
+     - ``cc_random_small``
+     - pass
+   * - ``lug_cc``, small build, routed (``6_final.v`` of the ``make pnr`` run
+       above)
+     - ``cc_random_small``
+     - pass
+   * - ``lug_cc``, large build, synthesized
+     - ``cc_random``
+     - pass
+   * - ``lug_cc``, large build, synthesized
+     - ``cc_law``
+     - pass
+
+A copy of the small synthesized netlist in which the inverter driving
+``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small`` with
+262 errors, so the run does compare the netlist's outputs. No other unit has
+been simulated at gate level.
+
 Known issues
 ------------
 
@@ -233,25 +270,24 @@ Known issues
 
    * - issue
      - reason
-   * - ``lug_feedback``, ``lug_rx``, ``lug_deliver`` and ``lug_top`` stop
-       in ``make synth``, so the full-size design is not timed.
-     - Each held an eight-entry ``lug_fifo`` of more than 4,096 bits in
-       flops, listed under Synthesis. The FIFOs are now in RAM and the three
-       units synthesize; ``lug_top`` has not been run again.
-   * - ``lug_deliver`` drives ``hdr_ready_o`` from
-       ``glb_i.mpr_idle_ticks`` (through ``sweep_on`` and ``data_slot`` in
-       ``lug_deliver_issue``) with no register between the ports.
-     - The port budget leaves no time for a path from an input to an
-       output, so the unit will miss the clock once its memory is fixed.
-   * - The service time ``now_i - arrival_ts`` (``lug_path_emit`` and
-       ``lug_feedback_out``) is computed in the cycle that writes the control
-       FIFO, and at the top level it starts at ``now_q`` of ``lug_ctrl``.
-     - A synthesis of ``lug_top`` by hand with the memory limit raised, so
-       not by ``make synth``, found these paths just short of the clock.
-   * - ``lug_fetch`` and ``lug_path`` meet the clock by 2 and 3 ps in the
-       synthesis estimate.
-     - Neither has been laid out.
+   * - ``lug_top`` misses the clock by 46 ps, from the completion queue's
+       read register in ``lug_work`` to ``m_axi_desc_bready_o``.
+     - ``m_axi_bready_o`` of ``lug_work_cq`` depends through ``late_room``
+       on logic after the completion queue's RAM read, and an output port
+       leaves only half the period for it. A registered ready in
+       ``lug_work`` would remove the path.
+   * - ``lug_fetch``, ``lug_sched`` and ``lug_path`` meet the clock by 2, 3
+       and 5 ps in the synthesis estimate.
+     - None of them has been laid out.
+   * - The rows of ``lug_path``, ``lug_framer``, ``lug_fetch``,
+       ``lug_tracker`` and ``lug_sched`` come from files that were being
+       changed.
+     - Their designers were editing them during the run, so the table must
+       be measured again once their changes are committed.
    * - Only ``lug_cc`` has been laid out, and only the small build.
      - The other units have not been through ``make pnr`` yet.
+   * - Only ``lug_cc`` has been simulated at gate level.
+     - ``make gatesim`` takes one unit and test at a time, and no other unit
+       has been run.
    * - The macros are timed with typical Liberty at both corners.
      - The platform has no slow or fast models of them.
