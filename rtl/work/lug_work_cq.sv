@@ -672,9 +672,28 @@ module lug_work_cq
   logic late_room;
 
   assign late_room = 32'(evt_count) <= OutDepth - 3 && !c_new_error;
-  assign m_axi_bready_o = b_valid && !b_head.marker && late_room;
-  assign b_pop = b_valid && late_room && (b_head.marker || m_axi_bvalid_i);
-  assign write_error_o = m_axi_bvalid_i && m_axi_bready_o && m_axi_bresp_i[1];
+
+  // write responses enter through a skid so that bready leaves a flop
+  logic rsp_valid;
+  logic rsp_ready;
+  logic rsp_error;
+
+  lug_skid #(
+      .Width(1)
+  ) u_rsp_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_bvalid_i),
+      .in_ready_o (m_axi_bready_o),
+      .in_data_i  (m_axi_bresp_i[1]),
+      .out_valid_o(rsp_valid),
+      .out_ready_i(rsp_ready),
+      .out_data_o (rsp_error)
+  );
+
+  assign rsp_ready = b_valid && !b_head.marker && late_room;
+  assign b_pop = b_valid && late_room && (b_head.marker || rsp_valid);
+  assign write_error_o = rsp_valid && rsp_ready && rsp_error;
 
   always_comb begin
     evt_push = 1'b0;
@@ -699,7 +718,7 @@ module lug_work_cq
   `LUG_ASSERT(evt_has_room, !evt_push || evt_push_ready)
   `LUG_ASSERT(err_has_room, !err_push || err_push_ready)
   `LUG_ASSERT(b_has_room, !b_push || b_push_ready || write_head.marker)
-  `LUG_ASSERT(response_expected, !m_axi_bvalid_i || b_valid)
+  `LUG_ASSERT(response_expected, !rsp_valid || b_valid)
   `LUG_ASSERT(single_id, !m_axi_bvalid_i || m_axi_bid_i == '0)
   `LUG_ASSERT(alternate_slots, !(start && b_valid_q))
   `LUG_ASSERT(ram_stages_apart, !(b_valid_q && c_valid_q))
