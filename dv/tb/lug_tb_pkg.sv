@@ -180,13 +180,13 @@ package lug_tb_pkg;
     // is_data is the kind as far as the frame's bytes so far show it
     function void add_beat(int bytes, bit is_data);
       if (!active) return;
-      frame_bytes += bytes;
+      frame_bytes += longint'(bytes);
       frame_is_data = is_data;
     endfunction
 
     function void end_frame(int frame_length, bit is_data);
       if (!active) return;
-      add_bytes(frame_bytes + wire_bytes(frame_length) - frame_length, is_data);
+      add_bytes(frame_bytes + longint'(wire_bytes(frame_length)) - longint'(frame_length), is_data);
       frame_bytes = 0;
       if (is_data) data_frames++;
       else control_frames++;

@@ -10,15 +10,39 @@ module tb_top
   logic clk = 1'b0;
   always #1 clk = ~clk;
 
-  // each instance has its own reset, and both fall by a nonblocking assignment
-  // at time zero, after every process waits on them, so the asynchronous reset
-  // acts before the first edge
-  logic rst_a_n = 1'b1;
-  logic rst_b_n = 1'b1;
+  // Each instance has its own reset. The models see rst_a_n and rst_b_n, which
+  // are low from time zero. The blocks' rst_ni is held high for the first
+  // +power_up_cycles (4 by default) and only then follows them, so its fall
+  // makes an asynchronous reset edge even when a block starts from a random
+  // state whose synchronizer output is already low. With 0 it falls at time
+  // zero, after every process waits on it.
+  logic rst_a_n = 1'b0;
+  logic rst_b_n = 1'b0;
+  logic power_up = 1'b1;
+  logic dut_rst_a_n;
+  logic dut_rst_b_n;
+  assign dut_rst_a_n = rst_a_n | power_up;
+  assign dut_rst_b_n = rst_b_n | power_up;
+
+  // The blocks run from their start state while power_up is high, so the
+  // models skip their quiet-in-reset checks and the blocks' assertions are
+  // off until the reset edge has passed.
   initial begin
-    rst_a_n <= 1'b0;
-    rst_b_n <= 1'b0;
+    automatic int power_up_cycles = int'(plusarg_int("power_up_cycles", 4));
+    if (power_up_cycles == 0) power_up <= 1'b0;
+    else begin
+      quiet_checks(1'b0);
+      $assertoff(0, u_dut_a);
+      $assertoff(0, u_dut_b);
+      repeat (power_up_cycles) @(posedge clk);
+      power_up <= 1'b0;
+      repeat (2) @(posedge clk);
+      $asserton(0, u_dut_a);
+      $asserton(0, u_dut_b);
+      quiet_checks(1'b1);
+    end
   end
+
   longint cycle = 0;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -102,7 +126,7 @@ module tb_top
 
   lug_top u_dut_a (
       .clk_i(clk),
-      .rst_ni(rst_a_n),
+      .rst_ni(dut_rst_a_n),
       .s_axil_awaddr_i(a_axil_awaddr),
       .s_axil_awprot_i(a_axil_awprot),
       .s_axil_awvalid_i(a_axil_awvalid),
@@ -352,7 +376,7 @@ module tb_top
 
   lug_top u_dut_b (
       .clk_i(clk),
-      .rst_ni(rst_b_n),
+      .rst_ni(dut_rst_b_n),
       .s_axil_awaddr_i(b_axil_awaddr),
       .s_axil_awprot_i(b_axil_awprot),
       .s_axil_awvalid_i(b_axil_awvalid),
@@ -613,6 +637,7 @@ module tb_top
   end
 
   task automatic reset_a(int cycles = 8);
+    wait (!power_up);
     @(posedge clk);
     rst_a_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -620,6 +645,7 @@ module tb_top
   endtask
 
   task automatic reset_b(int cycles = 8);
+    wait (!power_up);
     @(posedge clk);
     rst_b_n <= 1'b0;
     repeat (cycles) @(posedge clk);
@@ -627,6 +653,7 @@ module tb_top
   endtask
 
   task automatic reset_both(int cycles = 8);
+    wait (!power_up);
     @(posedge clk);
     rst_a_n <= 1'b0;
     rst_b_n <= 1'b0;
@@ -634,6 +661,20 @@ module tb_top
     rst_a_n <= 1'b1;
     rst_b_n <= 1'b1;
   endtask
+
+  function automatic void quiet_checks(bit on);
+    u_axil_a.check_reset_quiet = on;
+    u_axil_b.check_reset_quiet = on;
+    u_desc_mem_a.check_reset_quiet = on;
+    u_desc_mem_b.check_reset_quiet = on;
+    u_host_mem_a.check_reset_quiet = on;
+    u_host_mem_b.check_reset_quiet = on;
+    for (int direction = 0; direction < 2; direction++)
+    for (int plane = 0; plane < Planes; plane++) begin
+      u_fabric.model.sinks[direction][plane].check_reset_quiet   = on;
+      u_fabric.model.sources[direction][plane].check_reset_quiet = on;
+    end
+  endfunction
 
   task automatic wait_cycles(int cycles);
     repeat (cycles) @(posedge clk);

@@ -20,6 +20,7 @@ task automatic run_test(string name);
     "imm_stall": test_imm_stall();
     "plane_denied": test_plane_denied();
     "mpr_1024": test_mpr_1024();
+    "rtx_pin_race": test_rtx_pin_race();
     default: begin
       fail($sformatf("no test named %s", name));
       finish_test();
@@ -640,5 +641,85 @@ task automatic test_mpr_1024();
   $display("window filled to the edge %0s with an unaligned cumulative ack",
            reached ? "once" : "never");
   if (!reached) fail("the requester never reached the edge while the cumulative ack was unaligned");
+  finish();
+endtask
+
+// Retransmits found by the per-packet timer race the SACKs of their packets:
+// the b to a delay is swept in steps across the timer deadline, so SACKs
+// arrive shortly before and shortly after the timer fires, and some arrive
+// after the retransmit was queued. Sustained traffic without the added delay
+// must then wrap the payload ring many times at a goodput above the floor,
+// and every slice of it must move payload.
+task automatic test_rtx_pin_race();
+  int qps = int'(plusarg_int("qps", 8));
+  int step_cycles = int'(plusarg_int("step", 1000));
+  int window = int'(plusarg_int("window", 20_000));
+  int slices = 10;
+  // Without loss, top_random_writes (seed 3, small build) carries 663,721
+  // payload bytes both ways in the 8,078 cycles from its first data frame to
+  // its last, 41 bytes per cycle per direction. The floor is half of that,
+  // low enough for this traffic to pass with room to spare and high enough to
+  // catch a ring that stops for most of the window.
+  real goodput_floor = 20.5;
+  longint retransmits;
+  longint duplicates = 0;
+  int qps_raced = 0;
+  longint sent_bytes;
+  real rate;
+  real laps;
+  lug_tb_path_cfg late = new();
+  define_profile(0, 8, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+
+  // The timer fires 48 ticks (3,072 cycles) after a send, above the round
+  // trip of the sustained phase with 128 KB in flight, so only the added
+  // delay makes it fire.
+  for (int qp = 0; qp < qps; qp++) setup_pair(qp, 2'd0, 0, .packet_timeout(48));
+  keep_busy(qps, 0, 8 * 1024, 3000, 2);
+
+  // race phase
+  retransmits = sb.counts.retransmits;
+  for (int delay = 400; delay <= 2400; delay += 50) begin
+    late.delay  = delay;
+    late.jitter = 200;
+    for (int plane = 0; plane < Planes; plane++)
+    u_top.u_fabric.model.set_path(DirBToA, plane, AnyEntropy, late);
+    u_top.wait_cycles(step_cycles);
+  end
+  u_top.u_fabric.model.clear_paths();
+  foreach (sb.model.flows[id]) begin
+    duplicates += sb.model.flows[id].duplicates;
+    if (sb.model.flows[id].duplicates != 0) qps_raced++;
+  end
+  $display("race phase: %0d retransmits, %0d duplicate arrivals at the responder on %0d QPs",
+           sb.counts.retransmits - retransmits, duplicates, qps_raced);
+  if (duplicates < 100 || qps_raced < qps / 2)
+    fail($sformatf(
+         "only %0d retransmits on %0d QPs arrived after their packet, too few races",
+         duplicates,
+         qps_raced
+         ));
+
+  // sustained phase
+  u_top.wait_cycles(5000);
+  sent_bytes = sb.counts.payload_bytes_sent;
+  retransmits = sb.counts.retransmits;
+  rate = 0.0;
+  for (int slice = 0; slice < slices; slice++) begin
+    real slice_rate;
+    goodput_window(window / slices, slice_rate);
+    if (slice_rate == 0.0) fail($sformatf("no payload acknowledged in slice %0d", slice));
+    rate += slice_rate / slices;
+  end
+  laps = real'(sb.counts.payload_bytes_sent - sent_bytes) / real'(lug_cfg_pkg::PbufBytes);
+  $display("sustained goodput %.1f bytes per cycle (floor %.1f), %0d retransmits, ring laps %.1f",
+           rate, goodput_floor, sb.counts.retransmits - retransmits, laps);
+  if (rate < goodput_floor) fail("sustained goodput below the floor");
+  if (laps < 10.0) fail("the payload ring wrapped fewer than 10 times");
+
+  stop_busy = 1;
+  wait_done(400_000);
   finish();
 endtask
