@@ -5,6 +5,8 @@ module lug_cc_tb;
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_cc_pkg::*;
+  import lug_tb_pkg::*;
+  import lug_tb_cfg_pkg::*;
 
   localparam int NumTestQps = 8;
   localparam int RoundTrip = 60;
@@ -22,9 +24,9 @@ module lug_cc_tb;
 
   // ---- dut ports
   glb_cfg_t glb = '0;
-  logic cfg_req_valid = 0;
+  logic cfg_req_valid;
   logic cfg_req_ready;
-  cfg_req_t cfg_req = '0;
+  cfg_req_t cfg_req;
   logic cfg_rsp_valid;
   cfg_rsp_t cfg_rsp;
   logic qp_evt_valid = 0;
@@ -42,6 +44,21 @@ module lug_cc_tb;
   logic path_valid;
   logic path_ready = 0;
   path_evt_t path;
+
+  lug_tb_cfg_driver #(
+      .Name       ("cfg"),
+      .SelfClocked(1'b0)
+  ) u_cfg (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_req_valid_o(cfg_req_valid),
+      .cfg_req_ready_i(cfg_req_ready),
+      .cfg_req_o      (cfg_req),
+      .cfg_rsp_valid_i(cfg_rsp_valid),
+      .cfg_rsp_i      (cfg_rsp)
+  );
+
+  lug_tb_watchdog #(.DefaultCycles(1_500_000)) u_watchdog (.clk_i(clk));
 
   lug_cc dut (
       .clk_i           (clk),
@@ -70,13 +87,7 @@ module lug_cc_tb;
       .path_evt_o      (path)
   );
 
-  int errors = 0;
   int bp_pct = 30;
-
-  task automatic fail(input string what);
-    errors++;
-    $error("%0t: %s", $time, what);
-  endtask
 
   // ---- fixed-point model of the law, written from the unit chapter
   function automatic longint unsigned recip_entry(input int idx);
@@ -266,12 +277,10 @@ module lug_cc_tb;
   qp_state_evt_t qp_q[$];
   tx_cmd_t cmd_q[$];
   ack_evt_t ack_q[$];
-  cfg_req_t cfg_q[$];
   int cfg_kind[$];
   int cfg_qidx[$];
   bit cfg_want_err[$];
   logic [CfgRowW-1:0] cfg_want[$];
-  int cfg_outstanding = 0;
   bit traffic_on = 0;
   bit law_mode = 0;
   bit pacing_seen_close = 0;
@@ -286,7 +295,7 @@ module lug_cc_tb;
     r.table_id = table_id;
     r.index = CfgIndexW'(index);
     r.wdata = wdata;
-    cfg_q.push_back(r);
+    u_cfg.post(0, r, 0);
     cfg_kind.push_back(kind);
     cfg_qidx.push_back(i);
     cfg_want_err.push_back(err);
@@ -294,8 +303,53 @@ module lug_cc_tb;
   endtask
 
   task automatic cfg_wait();
-    while (cfg_q.size() != 0 || cfg_outstanding != 0) @(posedge clk);
+    u_cfg.wait_idle();
   endtask
+
+  // answers in request order, checked against the model as it stands in the
+  // cycle of the answer
+  function automatic void cfg_answer(cfg_rsp_t rsp);
+    int kind;
+    int i;
+    bit err;
+    logic [CfgRowW-1:0] want;
+    kind = cfg_kind.pop_front();
+    i = cfg_qidx.pop_front();
+    err = cfg_want_err.pop_front();
+    want = cfg_want.pop_front();
+    if (rsp.err != err) fail("configuration error flag");
+    if (kind == 1 && rsp.rdata != want) fail("configuration read data");
+    if (kind == 2) begin
+      if (rsp.rdata[31:0] != 32'(q_window[i]))
+        fail($sformatf("qp %0d window %0d model %0d", qps[i], rsp.rdata[31:0], q_window[i]));
+      if (rsp.rdata[63:32] != 32'(q_bif[i]))
+        fail($sformatf("qp %0d bytes in flight %0d model %0d", qps[i], rsp.rdata[63:32], q_bif[i]));
+      if (rsp.rdata[95:64] != q_srtt[i] || rsp.rdata[127:96] != q_min[i])
+        fail($sformatf(
+             "qp %0d rtt %0d/%0d model %0d/%0d",
+             qps[i],
+             rsp.rdata[95:64],
+             rsp.rdata[127:96],
+             q_srtt[i],
+             q_min[i]
+             ));
+    end
+    if (kind == 3) check_unit_row(rsp.rdata, i != 0);
+  endfunction
+
+  class cfg_check extends lug_tb_cfg_listener;
+    virtual function void answer(int port, int tag, cfg_rsp_t rsp);
+      cfg_answer(rsp);
+    endfunction
+  endclass
+
+  // The unit chapter sets no reset rule on the configuration port, and this
+  // unit raises cfg_req_ready in reset, so the driver does not check it.
+  cfg_check cfg_checker = new();
+  initial begin
+    u_cfg.listener = cfg_checker;
+    u_cfg.check_reset_quiet = 0;
+  end
 
   function automatic logic [CfgRowW-1:0] prof_row(input tb_prof_t p);
     cc_profile_t r;
@@ -313,7 +367,7 @@ module lug_cc_tb;
   // ---- the clocked bench
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_req_valid <= 0;
+      u_cfg.step();
       qp_evt_valid <= 0;
       cmd_valid <= 0;
       ack_valid <= 0;
@@ -354,40 +408,7 @@ module lug_cc_tb;
         fail($sformatf("path event qp %0d weight %0d differs from the model", path.qp, path.weight
              ));
     end
-    if (cfg_rsp_valid) begin
-      if (cfg_outstanding == 0) fail("configuration response with no request");
-      else begin
-        int kind;
-        int i;
-        bit err;
-        logic [CfgRowW-1:0] want;
-        kind = cfg_kind.pop_front();
-        i = cfg_qidx.pop_front();
-        err = cfg_want_err.pop_front();
-        want = cfg_want.pop_front();
-        cfg_outstanding--;
-        if (cfg_rsp.err != err) fail("configuration error flag");
-        if (kind == 1 && cfg_rsp.rdata != want) fail("configuration read data");
-        if (kind == 2) begin
-          if (cfg_rsp.rdata[31:0] != 32'(q_window[i]))
-            fail($sformatf("qp %0d window %0d model %0d", qps[i], cfg_rsp.rdata[31:0], q_window[i]
-                 ));
-          if (cfg_rsp.rdata[63:32] != 32'(q_bif[i]))
-            fail($sformatf(
-                 "qp %0d bytes in flight %0d model %0d", qps[i], cfg_rsp.rdata[63:32], q_bif[i]));
-          if (cfg_rsp.rdata[95:64] != q_srtt[i] || cfg_rsp.rdata[127:96] != q_min[i])
-            fail($sformatf(
-                 "qp %0d rtt %0d/%0d model %0d/%0d",
-                 qps[i],
-                 cfg_rsp.rdata[95:64],
-                 cfg_rsp.rdata[127:96],
-                 q_srtt[i],
-                 q_min[i]
-                 ));
-        end
-        if (kind == 3) check_unit_row(cfg_rsp.rdata, i != 0);
-      end
-    end
+    u_cfg.step();
 
     // inputs taken this edge: acknowledgments ahead of commit copies
     if (ack_valid && ack_ready) begin
@@ -408,10 +429,6 @@ module lug_cc_tb;
       if (e.state == QpReady) model_ready(i, now);
       else if (e.state == QpReset) q_state[i] = 0;
     end
-    if (cfg_req_valid && cfg_req_ready) begin
-      void'(cfg_q.pop_front());
-      cfg_outstanding++;
-    end
 
     if (traffic_on) stimulus();
 
@@ -421,8 +438,6 @@ module lug_cc_tb;
     if (cmd_q.size() != 0) cmd <= cmd_q[0];
     ack_valid <= ack_q.size() != 0;
     if (ack_q.size() != 0) ack <= ack_q[0];
-    cfg_req_valid <= cfg_q.size() != 0 && cfg_outstanding == 0;
-    if (cfg_q.size() != 0) cfg_req <= cfg_q[0];
     gate_ready <= $urandom_range(0, 99) >= bp_pct;
     path_ready <= $urandom_range(0, 99) >= bp_pct;
   endtask
@@ -456,7 +471,7 @@ module lug_cc_tb;
   endfunction
 
   // the data operation count depends on merging, so only its reset value is checked
-  task automatic check_unit_row(input logic [CfgRowW-1:0] rdata, input bit fresh);
+  function automatic void check_unit_row(input logic [CfgRowW-1:0] rdata, input bit fresh);
     int unsigned want[6];
     string names[6];
     want = '{
@@ -479,7 +494,7 @@ module lug_cc_tb;
       if ((f != 1 || fresh) && rdata[32*f+:32] != want[f])
         fail($sformatf("unit counter of %s %0d model %0d", names[f], rdata[32*f+:32], want[f]));
     end
-  endtask
+  endfunction
 
   task automatic read_unit_row(input bit fresh);
     repeat (60) @(posedge clk);
@@ -633,14 +648,6 @@ module lug_cc_tb;
     if (expect_path.size() != 0) fail($sformatf("%0d path events missing", expect_path.size()));
   endtask
 
-  // ---- watchdog
-  always @(posedge clk) begin
-    if (cycle > 1500000) begin
-      $error("watchdog: test ran past its cycle budget");
-      $finish;
-    end
-  end
-
   initial begin
     string mode;
     mode = "random";
@@ -700,9 +707,8 @@ module lug_cc_tb;
         "acks %0d (decreases %0d, increases %0d), window events %0d, pacer events %0d, path events %0d",
         acks_done, decreases, increases, window_events, pacer_events, path_events);
     if (mode != "law" && !pacing_seen_close) fail("the pacer never closed");
-    if (errors == 0 && acks_done > 0 && window_events > 0) $display("TEST PASSED");
-    else $error("TEST FAILED with %0d errors", errors);
-    $finish;
+    if (acks_done == 0 || window_events == 0) fail("no acknowledgment or no window event");
+    finish_test();
   end
 
 endmodule

@@ -1,6 +1,7 @@
 module lug_ctrl_tb;
   import lug_cfg_pkg::*;
   import lug_pkg::*;
+  import lug_tb_pkg::*;
 
   // register map as documented
   localparam logic [15:0] AddrId = 16'h0000;
@@ -63,7 +64,6 @@ module lug_ctrl_tb;
   logic rst_n;
   longint cycle = 0;
   longint since_reset = 0;
-  int errors = 0;
   bit abort = 1'b0;
 
   always #5 clk = ~clk;
@@ -71,11 +71,9 @@ module lug_ctrl_tb;
   always @(posedge clk) begin
     cycle <= cycle + 1;
     since_reset <= rst_n ? since_reset + 1 : 0;
-    if (cycle > Watchdog) begin
-      $error("watchdog: %0d cycles", cycle);
-      $finish;
-    end
   end
+
+  lug_tb_watchdog #(.DefaultCycles(Watchdog)) u_watchdog (.clk_i(clk));
 
   // dut ports
   logic [15:0] awaddr;
@@ -175,8 +173,7 @@ module lug_ctrl_tb;
   );
 
   function automatic void fail(input string msg);
-    $error("%0d: %s", cycle, msg);
-    errors++;
+    lug_tb_pkg::fail($sformatf("%0d: %s", cycle, msg));
   endfunction
 
   // register model
@@ -469,6 +466,28 @@ module lug_ctrl_tb;
   longint total_r = 0;
   longint total_qp_events = 0;
 
+  lug_tb_reset_quiet #(
+      .Width(9 + NumUnits + NumErrSrcs + NumEvtSrcs),
+      .Name ("reset")
+  ) u_reset_quiet (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .quiet_i({
+        awready,
+        wready,
+        arready,
+        bvalid,
+        rvalid,
+        cfg_req_valid,
+        qp_evt_valid,
+        err_ready,
+        evt_ready,
+        sq_db_valid,
+        cq_db_valid,
+        irq
+      })
+  );
+
   // handshake order and the one-in-flight rule
   always @(posedge clk) begin
     total_b <= total_b + longint'(bvalid && bready);
@@ -480,11 +499,6 @@ module lug_ctrl_tb;
       b_count  <= 0;
       ar_count <= 0;
       r_count  <= 0;
-      if (awready || wready || arready || bvalid || rvalid || cfg_req_valid != '0 ||
-          qp_evt_valid || err_ready != '0 || evt_ready != '0 || sq_db_valid || cq_db_valid ||
-          irq) begin
-        fail("a ready or valid output is high in reset");
-      end
     end else begin
       aw_count <= aw_count + 32'(awvalid && awready);
       w_count  <= w_count + 32'(wvalid && wready);
@@ -613,8 +627,10 @@ module lug_ctrl_tb;
       if (evt_acked != '0 && !qp_evt_valid) fail("state event dropped before every unit took it");
       if (evt_acked != '0 && qp_evt !== evt_held) fail("state event changed while offered");
       if (qp_evt_valid) begin
-        if ((qp_evt_valid_vec & evt_acked) != '0) fail("state event offered again to a unit that took it");
-        if ((qp_evt_valid_vec | evt_acked) != '1) fail("state event not offered to a unit that has not taken it");
+        if ((qp_evt_valid_vec & evt_acked) != '0)
+          fail("state event offered again to a unit that took it");
+        if ((qp_evt_valid_vec | evt_acked) != '1)
+          fail("state event not offered to a unit that has not taken it");
         for (int u = 0; u < NumUnits; u++) begin
           if (qp_evt_ready[u] && !evt_acked[u]) qp_taken[u]++;
         end
@@ -1627,9 +1643,7 @@ module lug_ctrl_tb;
 
     $display("cycles %0d, writes %0d, reads %0d, state events %0d, table requests %0d", cycle,
              total_b, total_r, total_qp_events, total_requests());
-    if (errors == 0) $display("TEST PASSED");
-    else $display("TEST FAILED: %0d errors", errors);
-    $finish;
+    finish_test();
   end
 
 endmodule

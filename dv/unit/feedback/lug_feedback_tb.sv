@@ -6,7 +6,6 @@ module lug_feedback_tb;
   import lug_pkg::*;
   import lug_tb_pkg::*;
 
-  localparam int CfgTimeout = 64;
   localparam int TotNew = 0;
   localparam int TotSack = 5;
   localparam int TotNack = 6;
@@ -54,6 +53,29 @@ module lug_feedback_tb;
   logic ctrl_valid;
   logic ctrl_ready = 1'b0;
   ctrl_req_t ctrl;
+
+  lug_tb_cfg_driver #(
+      .Name("cfg")
+  ) u_cfg (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_req_valid_o(cfg_req_valid),
+      .cfg_req_ready_i(cfg_req_ready),
+      .cfg_req_o      (cfg_req),
+      .cfg_rsp_valid_i(cfg_rsp_valid),
+      .cfg_rsp_i      (cfg_rsp)
+  );
+
+  lug_tb_reset_quiet #(
+      .Width(7),
+      .Name ("reset")
+  ) u_reset_quiet (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .quiet_i({
+        cfg_req_ready, qp_evt_ready, hdr_ready, arr_ready, snap_req_valid, ctrl_valid, cfg_rsp_valid
+      })
+  );
 
   lug_feedback dut (
       .clk_i           (clk),
@@ -150,35 +172,19 @@ module lug_feedback_tb;
   // ---------------------------------------------------------------------
   // configuration bus
 
-  // requests and state events go through clocked drivers, so no task samples
-  // an output right after a clock edge
-  cfg_req_t cfg_reqs[$];
-  cfg_rsp_t cfg_rsps[$];
-  longint cfg_sent_at;
+  // state events go through a clocked driver, so no task samples an output
+  // right after a clock edge
   qp_state_evt_t qp_reqs[$];
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      cfg_req_valid <= 1'b0;
-      qp_evt_valid  <= 1'b0;
-    end else begin
-      if (cfg_req_valid && cfg_req_ready) cfg_sent_at = cycle;
-      if (!cfg_req_valid || cfg_req_ready) begin
-        if (cfg_reqs.size() > 0) begin
-          cfg_req <= cfg_reqs.pop_front();
-          cfg_req_valid <= 1'b1;
-        end else begin
-          cfg_req_valid <= 1'b0;
-        end
-      end
-      if (cfg_rsp_valid) cfg_rsps.push_back(cfg_rsp);
-      if (!qp_evt_valid || qp_evt_ready) begin
-        if (qp_reqs.size() > 0) begin
-          qp_evt <= qp_reqs.pop_front();
-          qp_evt_valid <= 1'b1;
-        end else begin
-          qp_evt_valid <= 1'b0;
-        end
+      qp_evt_valid <= 1'b0;
+    end else if (!qp_evt_valid || qp_evt_ready) begin
+      if (qp_reqs.size() > 0) begin
+        qp_evt <= qp_reqs.pop_front();
+        qp_evt_valid <= 1'b1;
+      end else begin
+        qp_evt_valid <= 1'b0;
       end
     end
   end
@@ -186,36 +192,9 @@ module lug_feedback_tb;
   task automatic cfg_access(input bit write, input bit [CfgTableW-1:0] table_id, input int index,
                             input bit [CfgRowW-1:0] wdata, output bit err,
                             output bit [CfgRowW-1:0] rdata);
-    cfg_req_t r;
-    cfg_rsp_t a;
-    int waited = 0;
-    r = '0;
-    r.unit = UnitFeedback;
-    r.write = write;
-    r.table_id = table_id;
-    r.index = CfgIndexW'(index);
-    r.wdata = wdata;
-    cfg_rsps.delete();
-    cfg_sent_at = -1;
-    cfg_reqs.push_back(r);
-    while (cfg_rsps.size() == 0) begin
-      @(posedge clk);
-      if (++waited > CfgTimeout + 16) begin
-        fail($sformatf("cfg table %0h index %0d: no answer", table_id, index));
-        err   = 1;
-        rdata = '0;
-        return;
-      end
-    end
-    if (cycle - cfg_sent_at > CfgTimeout) begin
-      fail(
-          $sformatf(
-          "cfg table %0h index %0d: answered after %0d cycles", table_id, index, cycle - cfg_sent_at
-          ));
-    end
-    a = cfg_rsps.pop_front();
-    err = a.err;
-    rdata = a.rdata;
+    logic [CfgRowW-1:0] row;
+    u_cfg.access(0, UnitFeedback, write, table_id, index, wdata, err, row);
+    rdata = row;
   endtask
 
   task automatic qp_state(int q, qp_state_e s);
@@ -481,7 +460,7 @@ module lug_feedback_tb;
     bit trig[$];
     longint first_change = -1;
     longint req_at;
-    s  = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
+    s = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
     st = cc_state_t'(c.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
     last_cc[q] = st;
     sack_frames++;
@@ -644,12 +623,6 @@ module lug_feedback_tb;
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n && (cfg_req_ready || qp_evt_ready || hdr_ready || arr_ready || snap_req_valid ||
-                   ctrl_valid || cfg_rsp_valid)) begin
-      fail("a ready or valid output is high in reset");
-    end
-  end
 
   // ---------------------------------------------------------------------
   // sequencing
@@ -730,8 +703,6 @@ module lug_feedback_tb;
 
   task automatic reset_dut();
     rst_n <= 1'b0;
-    cfg_reqs.delete();
-    cfg_rsps.delete();
     qp_reqs.delete();
     wait_cycles(4);
     arr_q.delete();

@@ -276,6 +276,19 @@ module tb_lug_rxdl;
 
   lug_tb_watchdog #(.DefaultCycles(400_000)) u_watchdog (.clk_i(clk));
 
+  lug_tb_cfg_driver #(
+      .Ports(2),
+      .Name ("cfg")
+  ) u_cfg (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_req_valid_o(cfg_req_valid),
+      .cfg_req_ready_i(cfg_req_ready),
+      .cfg_req_o      (cfg_req),
+      .cfg_rsp_valid_i(cfg_rsp_valid),
+      .cfg_rsp_i      (cfg_rsp)
+  );
+
   // ---------------------------------------------------------------------------
   // reference state
   // ---------------------------------------------------------------------------
@@ -340,7 +353,6 @@ module tb_lug_rxdl;
   bit traffic_on;
   bit sender_on = 1;
   bit snaps_on;
-  bit cfg_busy;
   bit snap_busy;
   int frames_queued;
   int frames_sent;
@@ -1226,25 +1238,10 @@ module tb_lug_rxdl;
   task automatic cfg_access(int unit, bit write, bit [7:0] table_id, int index,
                             bit [CfgRowW-1:0] wdata, output bit [CfgRowW-1:0] rdata,
                             output bit error);
-    wait (!cfg_busy);
-    cfg_busy = 1;
-    @(posedge clk);
-    cfg_req.unit <= (unit == TbUnitRx) ? UnitRx : UnitDeliver;
-    cfg_req.write <= write;
-    cfg_req.table_id <= table_id;
-    cfg_req.index <= CfgIndexW'(index);
-    cfg_req.wdata <= wdata;
-    cfg_req_valid[unit] <= 1'b1;
-    do @(posedge clk); while (!cfg_req_ready[unit]);
-    cfg_req_valid[unit] <= 1'b0;
-    repeat (64) begin
-      if (cfg_rsp_valid[unit]) break;
-      @(posedge clk);
-    end
-    if (!cfg_rsp_valid[unit]) fail($sformatf("unit %0d: no answer within 64 cycles", unit));
-    rdata = cfg_rsp[unit].rdata;
-    error = cfg_rsp[unit].err;
-    cfg_busy = 0;
+    logic [CfgRowW-1:0] row;
+    u_cfg.access(unit, unit == TbUnitRx ? UnitRx : UnitDeliver, write, table_id, index, wdata,
+                 error, row);
+    rdata = row;
   endtask
 
   task automatic qp_event(int q, qp_state_e state);
@@ -1421,10 +1418,10 @@ module tb_lug_rxdl;
         end
       end
       cfg_access(TbUnitRx, 0, TblStats, p, '0, row, error);
-      $display("plane %0d: frames %0d dispatched %0d trimmed %0d no buffer %0d, drops: MAC %0d form %0d ICRC %0d opcode %0d trimmed control %0d QP %0d full %0d queue %0d",
-               p, row[31:0], row[95:64], row[127:96], row[159:128], row[191:160], row[223:192],
-               row[255:224], row[287:256], row[319:288], row[351:320], row[383:352],
-               row[415:384]);
+      $display(
+          "plane %0d: frames %0d dispatched %0d trimmed %0d no buffer %0d, drops: MAC %0d form %0d ICRC %0d opcode %0d trimmed control %0d QP %0d full %0d queue %0d",
+          p, row[31:0], row[95:64], row[127:96], row[159:128], row[191:160], row[223:192],
+          row[255:224], row[287:256], row[319:288], row[351:320], row[383:352], row[415:384]);
       for (int c = 0; c < NumCnt; c++) begin
         longint want = exp_cnt[p][c];
         if (loose && (c == CntFull || c == CntQueue || c == CntTrimmed || c == CntNoBuf)) continue;
@@ -1669,8 +1666,6 @@ module tb_lug_rxdl;
              NumBlocks);
 
     init_glb();
-    cfg_req_valid = '0;
-    cfg_req = '0;
     qp_evt_valid = 1'b0;
     qp_evt = '0;
     snap_req_valid = 1'b0;

@@ -29,28 +29,6 @@ package tb_lug_rxdl_pkg;
   localparam int CntQueue = 12;
   localparam int NumCnt = 13;
 
-  // reflected CRC-32 one bit at a time, as the ICRC is defined
-  function automatic bit [31:0] crc_bits(bit [31:0] crc, byte unsigned value);
-    for (int k = 0; k < 8; k++) begin
-      if ((crc[0] ^ value[k]) == 1'b1) crc = (crc >> 1) ^ 32'hEDB8_8320;
-      else crc = crc >> 1;
-    end
-    return crc;
-  endfunction
-
-  // ICRC over the frame without its last four bytes
-  function automatic bit [31:0] icrc(const ref bytes_t frame, input int covered);
-    bit [31:0] crc = 32'hFFFF_FFFF;
-    for (int i = 0; i < 8; i++) crc = crc_bits(crc, 8'hFF);
-    for (int i = 14; i < covered; i++) begin
-      byte unsigned value = frame[i];
-      if (i == 14) value = value | 8'h0F;
-      if (i == 15 || i == 16 || i == 17 || i == 21 || i == 60 || i == 61 || i == 66) value = 8'hFF;
-      crc = crc_bits(crc, value);
-    end
-    return ~crc;
-  endfunction
-
   function automatic void put(ref bytes_t frame, input bit [127:0] value, input int count);
     for (int i = count - 1; i >= 0; i--) frame.push_back(byte'(value >> (8 * i)));
   endfunction
@@ -106,6 +84,7 @@ package tb_lug_rxdl_pkg;
     function void build();
       int plen;
       bit [31:0] crc;
+      byte unsigned covered[];
       bytes = {};
       plen  = UdpBytes + BthBytes + ext.size() + payload.size() + IcrcBytes;
       put(bytes, 48'h02_00_00_00_00_01, 6);
@@ -130,7 +109,8 @@ package tb_lug_rxdl_pkg;
       put(bytes, psn, 3);
       foreach (ext[i]) bytes.push_back(ext[i]);
       foreach (payload[i]) bytes.push_back(payload[i]);
-      crc = icrc(bytes, bytes.size());
+      covered = bytes;
+      crc = lug_tb_frame_pkg::icrc_of(covered, covered.size());
       if (bad_icrc) crc = crc ^ 32'h0000_0100;
       put(bytes, {crc[7:0], crc[15:8], crc[23:16], crc[31:24]}, 4);
     endfunction

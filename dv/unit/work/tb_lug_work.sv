@@ -4,6 +4,7 @@ module tb_lug_work;
   import lug_pkg::*;
   import lug_tb_pkg::*;
   import lug_tb_axi_pkg::*;
+  import lug_tb_cfg_pkg::*;
 
   localparam int MaxSlots = 64;
   localparam int NumTbCqs = 4;
@@ -244,14 +245,48 @@ module tb_lug_work;
 
   lug_tb_watchdog #(.DefaultCycles(400_000)) u_watchdog (.clk_i(clk));
 
+  lug_tb_cfg_driver #(
+      .Name("cfg")
+  ) u_cfg (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .cfg_req_valid_o(cfg_req_valid),
+      .cfg_req_ready_i(cfg_req_ready),
+      .cfg_req_o      (cfg_req),
+      .cfg_rsp_valid_i(cfg_rsp_valid),
+      .cfg_rsp_i      (cfg_rsp)
+  );
+
   // no port takes or offers a transfer in reset
-  always @(posedge clk) begin
-    if (!rst_n && {cfg_req_ready, qp_evt_ready, sq_db_ready, cq_db_ready, msg_req_ready,
-                   msg_done_ready, placed_ready, resp_ready, cfg_rsp_valid, work_evt_valid,
-                   msg_rsp_valid, imm_cpl_valid, err_valid, evt_valid, awvalid, wvalid, bready,
-                   arvalid, rready} !== '0)
-      fail("a ready or valid output is not low in reset");
-  end
+  lug_tb_reset_quiet #(
+      .Width       (19),
+      .Name        ("reset"),
+      .UnknownFails(1'b1)
+  ) u_reset_quiet (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .quiet_i({
+        cfg_req_ready,
+        qp_evt_ready,
+        sq_db_ready,
+        cq_db_ready,
+        msg_req_ready,
+        msg_done_ready,
+        placed_ready,
+        resp_ready,
+        cfg_rsp_valid,
+        work_evt_valid,
+        msg_rsp_valid,
+        imm_cpl_valid,
+        err_valid,
+        evt_valid,
+        awvalid,
+        wvalid,
+        bready,
+        arvalid,
+        rready
+      })
+  );
 
   // ---- reference state ----
   typedef struct {
@@ -358,15 +393,11 @@ module tb_lug_work;
   placed_evt_t placed_q[$];
   resp_cpl_t resp_q[$];
   qp_state_evt_t qp_evt_q[$];
-  cfg_req_t cfg_q[$];
-  int cfg_tag_q[$];
-  int cfg_out_q[$];
   longint aw_q[$];
   logic [DescDataW-1:0] w_q[$];
 
   // counters since the last reset
   int cfg_done_count;
-  longint cfg_taken_at;
   bit cfg_read_done;
   cfg_rsp_t cfg_read_rsp;
   int cfg_reads_in_traffic;
@@ -419,9 +450,7 @@ module tb_lug_work;
     placed_q.delete();
     resp_q.delete();
     qp_evt_q.delete();
-    cfg_q.delete();
-    cfg_tag_q.delete();
-    cfg_out_q.delete();
+    u_cfg.flush();
     aw_q.delete();
     w_q.delete();
     for (int s = 0; s < MaxSlots; s++) begin
@@ -525,9 +554,22 @@ module tb_lug_work;
   endfunction
 
   function automatic void cfg_push(cfg_req_t r, int tag);
-    cfg_q.push_back(r);
-    cfg_tag_q.push_back(tag);
+    u_cfg.post(0, r, tag);
   endfunction
+
+  class cfg_answers extends lug_tb_cfg_listener;
+    virtual function void answer(int port, int tag, cfg_rsp_t rsp);
+      cfg_last_rsp = rsp;
+      cfg_done_count++;
+      cfg_response(tag, rsp);
+    endfunction
+  endclass
+
+  cfg_answers cfg_listener = new();
+  initial u_cfg.listener = cfg_listener;
+
+  // the driver offers a queued request half of the time unless forced
+  always @(force_offer) u_cfg.offer_ppm = force_offer ? 1_000_000 : 500_000;
 
   // ---- input drivers, each offers the head of its queue ----
   always @(posedge clk) begin
@@ -646,41 +688,6 @@ module tb_lug_work;
         qp_evt <= qp_evt_q[0];
       end else begin
         qp_evt_valid <= 1'b0;
-      end
-    end
-  end
-
-  // one configuration request at a time
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      cfg_req_valid <= 1'b0;
-    end else begin
-      if (cfg_rsp_valid) begin
-        if (cfg_out_q.size() == 0) fail("configuration response without a request");
-        else begin
-          cfg_last_rsp = cfg_rsp;
-          cfg_done_count++;
-          if (cycle - cfg_taken_at > 64)
-            fail($sformatf(
-                 "configuration answered %0d cycles after it was taken", cycle - cfg_taken_at));
-          cfg_response(cfg_out_q.pop_front(), cfg_rsp);
-        end
-      end
-      if (!(cfg_req_valid && !cfg_req_ready)) begin
-        if (cfg_req_valid) begin
-          cfg_taken_at = cycle;
-          void'(cfg_q.pop_front());
-          cfg_out_q.push_back(cfg_tag_q.pop_front());
-        end
-        if (!cfg_req_valid && cfg_q.size() > 0 && cfg_out_q.size() == 0 &&
-            (force_offer || rng.chance(
-                500_000
-            ))) begin
-          cfg_req_valid <= 1'b1;
-          cfg_req <= cfg_q[0];
-        end else begin
-          cfg_req_valid <= 1'b0;
-        end
       end
     end
   end
@@ -967,7 +974,7 @@ module tb_lug_work;
 
   // ---- table reads while traffic runs ----
   always @(posedge clk) begin
-    if (rst_n && traffic_on && cfg_q.size() == 0 && rng.chance(2_000)) begin
+    if (rst_n && traffic_on && u_cfg.queued() == 0 && rng.chance(2_000)) begin
       automatic int pick = int'(rng.below(4));
       automatic int s = int'(rng.below(slots));
       cfg_reads_in_traffic++;
@@ -1345,7 +1352,7 @@ module tb_lug_work;
   endtask
 
   task automatic cfg_wait_all();
-    while (cfg_q.size() != 0 || cfg_out_q.size() != 0 || cfg_req_valid) @(posedge clk);
+    while (u_cfg.outstanding() != 0 || cfg_req_valid) @(posedge clk);
   endtask
 
   task automatic cfg_read(cfg_req_t r, output cfg_rsp_t rsp);
@@ -1396,7 +1403,7 @@ module tb_lug_work;
 
   function automatic bit quiet();
     if (db_q.size() || cq_db_q.size() || mreq_q.size() || mout_q.size() || done_q.size() ||
-        placed_q.size() || resp_q.size() || qp_evt_q.size() || cfg_q.size() || cfg_out_q.size())
+        placed_q.size() || resp_q.size() || qp_evt_q.size() || u_cfg.outstanding() != 0)
       return 0;
     for (int s = 0; s < slots; s++) begin
       if (state[s] != QpReadyState) return 0;
@@ -1410,7 +1417,7 @@ module tb_lug_work;
 
   function automatic bit quiet_overflow();
     if (db_q.size() || mreq_q.size() || mout_q.size() || done_q.size() || placed_q.size() ||
-        resp_q.size() || qp_evt_q.size() || cfg_q.size() || cfg_out_q.size())
+        resp_q.size() || qp_evt_q.size() || u_cfg.outstanding() != 0)
       return 0;
     for (int s = 0; s < slots; s++) begin
       if (cq_failed[req_cq[s]] || cq_failed[resp_cq[s]]) begin
@@ -1534,8 +1541,8 @@ module tb_lug_work;
       fail("traffic did not drain");
       $display(
           "queues: db %0d cqdb %0d mreq %0d mout %0d done %0d placed %0d resp %0d qpevt %0d cfg %0d/%0d",
-          db_q.size(), cq_db_q.size(), mreq_q.size(), mout_q.size(), done_q.size(),
-          placed_q.size(), resp_q.size(), qp_evt_q.size(), cfg_q.size(), cfg_out_q.size());
+          db_q.size(), cq_db_q.size(), mreq_q.size(), mout_q.size(), done_q.size(), placed_q.size(),
+          resp_q.size(), qp_evt_q.size(), u_cfg.queued(), u_cfg.outstanding() - u_cfg.queued());
       for (int s = 0; s < slots; s++)
       $display(
           "qp %0d state %0d dbq %0d donep %0d posted %0d rung %0d commit %0d psn %0d placed %0d cpl %0d resp %0d gate %0d wait %0d",
@@ -1573,6 +1580,7 @@ module tb_lug_work;
     glb = '0;
     glb.qpn_base = 24'h000100;
     force_offer = 0;
+    u_cfg.offer_ppm = 500_000;
     for (int s = 0; s < MaxSlots; s++) incarnation[s] = 0;
     if (slots > MaxSlots) slots = MaxSlots;
     if (race_test) slots = 1;
@@ -1590,6 +1598,7 @@ module tb_lug_work;
     u_mem.cfg.interleave = 1;
     u_mem.cfg.backpressure(mem_ready_ppm);
     u_mem.rng.set_seed(rng.next());
+    u_cfg.rng.set_seed(rng.next());
 
     // distinct QPs, the first and last index among them
     for (int s = 0; s < MaxSlots; s++) begin
