@@ -38,6 +38,7 @@ module lug_cc_cfg
 
   localparam int unsigned AgeLimit = 8;
 
+  logic live_q;
   logic busy_q;
   logic op_pending_q;
   logic direct_q;
@@ -59,8 +60,8 @@ module lug_cc_cfg
   cc_profile_t [NumCcProfiles-1:0] profile_q;
 
   assign qpc = wdata_q[$bits(qpc_t)-1:0];
-  assign cfg_req_ready_o = !busy_q;
-  assign accept = cfg_req_valid_i && !busy_q;
+  assign cfg_req_ready_o = live_q && !busy_q;
+  assign accept = cfg_req_valid_i && cfg_req_ready_o;
   assign row_table = (cfg_req_i.table_id == TblQpc || cfg_req_i.table_id == TblStats) &&
       32'(cfg_req_i.index) < NumQp;
 
@@ -73,6 +74,15 @@ module lug_cc_cfg
   assign op_profile_o = qpc.cc_profile;
   assign op_init_kb_o = qpc.init_window_kb;
   assign profiles_o = profile_q;
+
+  // no request is taken in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= 1'b0;
+    end else begin
+      live_q <= 1'b1;
+    end
+  end
 
   // unit counters
   logic [31:0] stat_acks_q;

@@ -343,12 +343,9 @@ module lug_cc_tb;
     endfunction
   endclass
 
-  // The unit chapter sets no reset rule on the configuration port, and this
-  // unit raises cfg_req_ready in reset, so the driver does not check it.
   cfg_check cfg_checker = new();
   initial begin
     u_cfg.listener = cfg_checker;
-    u_cfg.check_reset_quiet = 0;
   end
 
   function automatic logic [CfgRowW-1:0] prof_row(input tb_prof_t p);
