@@ -54,7 +54,7 @@ valid and its plane is up both locally (``plane_up_i`` and the plane enable)
 and in the peer's mask. Among the usable GOOD paths the manager prefers, in
 this order:
 
-#. paths whose plane egress is not above the high mark (``egress_high_i``)
+#. paths whose plane the framer does not report as high (``egress_high_i``)
    and that are not the command's original path,
 #. paths that are not the original path,
 #. any usable GOOD path.
@@ -63,7 +63,13 @@ Only a retransmit (``CmdRtx`` with ``avoid_valid``) has an original path,
 which the scheduler copies from the tracker's retransmit offer. Within the
 first non-empty class the pick is the lowest path index at or after the QP's
 rotation pointer, or the lowest index when none lies after it. The pointer
-then moves to the pick plus one, modulo 64. A rotation ends when the pick
+then moves to the pick plus one, modulo 64. ``QpReady`` sets the pointer to
+the QP index modulo *S*, where *S* is the smallest power of two above the
+highest valid entry of the QP's profile (*S* is 1 when only entry 0 is valid
+or none is). QPs that the scheduler serves in turn therefore start on
+different planes instead of all on the plane of entry 0. A QP whose context
+(``TblQpc``) has not been written since reset has no defined profile, and
+``QpReady`` sets its pointer to 0. A rotation ends when the pick
 wrapped past the pointer or is path 63. At the end of a rotation every GOOD
 path's score drops by one (not below zero) and every SKIP path's score drops
 by one, and a SKIP path whose score was 1 or 0 returns to GOOD with score 0.
@@ -108,7 +114,8 @@ counts only fall when a path leaves ASSUMED_BAD or is written by software.
 
 DENIED is set and cleared only through ``TblPathState``. The QP state event
 ``QpReady`` returns every path of the QP to GOOD with loss count and score
-zero, so software writes DENIED after the QP becomes ready.
+zero and sets its probe pointer to 0, so software writes DENIED after the QP
+becomes ready.
 
 Probes
 ------
@@ -118,8 +125,8 @@ When the head is due, its operation picks the next ASSUMED_BAD path of the
 profile on a usable plane, rotating from the QP's probe pointer, sends an EV
 probe and queues the QP again for one probe interval later. A QP whose bad
 paths all sit on unusable planes is queued again without a probe, and a QP
-with no ASSUMED_BAD path left leaves the queue. Each probe interval therefore
-probes one path per QP.
+with no ASSUMED_BAD path left, or that is not ready, leaves the queue
+without a probe. Each probe interval therefore probes one path per QP.
 
 .. list-table:: EV probe request (``ctrl_o``)
    :header-rows: 1
@@ -140,7 +147,9 @@ A reply (``hdr_i``, ``OpEpReply`` with EETH op ``EpPathProbe``) is matched by
 its request ID alone. A reply whose ID names a QP beyond the build or has
 bits set above the QP field is dropped. If the path is still ASSUMED_BAD it
 returns to GOOD with loss count and score zero and the manager posts
-``EvtPathGood``.
+``EvtPathGood``. A reply for a QP that is not ready (after ``QpReset`` and
+before ``QpReady``) changes nothing, because ``QpReady`` returns every path
+to GOOD anyway.
 
 Path gate
 ---------
@@ -267,10 +276,12 @@ the peer's mask are read in stage 1 from the unforwarded meta row, which is
 safe because only a configuration write changes a QP's profile or peer or a
 profile row, and every configuration write leaves the next slot empty. The
 empty slot also keeps the profile RAM's stage-1 read and stage-3 write apart.
-Configuration requests and received headers are held one at a time until
-their operation completes. Per-QP flags (live, listed for the gate, listed
-for probing) and peer records are flops written in stage 3 and read in stage
-3, so the next slot sees them.
+A QP whose context has not been written since reset reads profile 0, because
+its meta row is undefined. Configuration requests and received headers are
+held one at a time until their operation completes. Per-QP flags (live,
+context written, listed for the gate, listed for probing) and peer records
+are flops written in stage 3 and read in stage 3 (the context flag also in
+stage 1), so the next slot sees them.
 
 Memories
 --------
@@ -324,8 +335,8 @@ which maps arrays over 4,096 bits onto the SRAM macros. Reads and writes of
 the single-port RAMs fall in different cycles by construction, and the
 pipeline asserts it. A profile row and a GID set read as empty until their
 first write after reset, from a flag per row, because RAM contents are not
-reset. The per-QP flags (live, listed for the gate, listed for probing) are
-flops, so reset leaves the lists consistent.
+reset. The per-QP flags (live, context written, listed for the gate, listed for
+probing) are flops, so reset leaves the lists consistent.
 
 Configuration tables
 --------------------
@@ -447,13 +458,14 @@ peer is unchanged. A write with valid clear removes the peer.
    * - 63:48
      - local sequence
 
-A write is answered with ``err``.
+A write is answered with ``err``. A removed peer keeps bits 8 and 31:16
+until it is inserted again, which clears them.
 
 Statistics
 ~~~~~~~~~~
 
 ``TblStats`` rows 0 to ``NumQp`` - 1 hold a QP's counters and row ``NumQp``
-the unit totals. A write loads the counters from the row, so software can
+the unit totals. ``QpReady`` clears the QP's row. A write loads the counters from the row, so software can
 clear them. Every counter is 32 bits and saturates; the per-QP selections
 wrap.
 
@@ -465,8 +477,8 @@ wrap.
    * - 0 to ``NumPlanes`` - 1
      - commands sent on plane p
    * - 4 to 7
-     - paths of the QP's profile in state GOOD, SKIP, DENIED, ASSUMED_BAD
-       (read only)
+     - valid entries of the QP's profile whose path is in state GOOD, SKIP,
+       DENIED, ASSUMED_BAD (read only)
 
 .. list-table:: ``TblStats`` totals row
    :header-rows: 1

@@ -82,6 +82,7 @@ module lug_path
   logic [TickW-1:0] probe_interval_q;
   logic [TickW-1:0] ps_interval_q;
   logic [NumQp-1:0] live_q;
+  logic [NumQp-1:0] known_q;
   logic [NumQp-1:0] gate_listed_q;
   logic [NumQp-1:0] probe_listed_q;
   logic [15:0] tick_div_q;
@@ -397,7 +398,9 @@ module lug_path
   // a QP context write needs no profile
   assign profile_read = s1_valid_q && ((s1_q.rows && !(s1_cfg && cfg_q.table_id == TblQpc)) ||
                                        (s1_cfg && cfg_profile_read));
-  assign profile_addr = (profile_we || (s1_cfg && !s1_q.rows)) ? cfg_profile : meta_rdata.profile;
+  // a QP whose context was never written reads profile 0, since its meta row is undefined
+  assign profile_addr = (profile_we || (s1_cfg && !s1_q.rows)) ? cfg_profile :
+      known_q[s1_q.qp] ? meta_rdata.profile : '0;
 
   lug_ram_sp #(
       .Depth(NumPathProfiles),
@@ -608,6 +611,7 @@ module lug_path
   logic x_probe_listed_clr;
   logic x_live_set;
   logic x_live_clr;
+  logic x_known_set;
   logic x_evt_push;
   evt_t x_evt;
   logic x_ctrl_push;
@@ -623,6 +627,7 @@ module lug_path
       .valid_i           (s3_valid_q),
       .op_i              (s3_q),
       .live_i            (live_q[s3_q.qp]),
+      .known_i           (known_q[s3_q.qp]),
       .gate_listed_i     (gate_listed_q[s3_q.qp]),
       .probe_listed_i    (probe_listed_q[s3_q.qp]),
       .row_i             (s3_row_q),
@@ -666,6 +671,7 @@ module lug_path
       .probe_listed_clr_o(x_probe_listed_clr),
       .live_set_o        (x_live_set),
       .live_clr_o        (x_live_clr),
+      .known_set_o       (x_known_set),
       .evt_push_o        (x_evt_push),
       .evt_o             (x_evt),
       .ctrl_push_o       (x_ctrl_push),
@@ -776,6 +782,7 @@ module lug_path
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q           <= '0;
+      known_q          <= '0;
       profile_init_q   <= '0;
       set_init_q       <= '0;
       gate_listed_q    <= '0;
@@ -789,6 +796,9 @@ module lug_path
       end
       if (hash_we) begin
         set_init_q[s3_set_q] <= 1'b1;
+      end
+      if (x_known_set) begin
+        known_q[s3_q.qp] <= 1'b1;
       end
       if (x_live_set) begin
         live_q[s3_q.qp] <= 1'b1;

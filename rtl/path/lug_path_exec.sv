@@ -8,6 +8,7 @@ module lug_path_exec
     input logic     valid_i,
     input path_op_t op_i,
     input logic     live_i,
+    input logic     known_i,
     input logic     gate_listed_i,
     input logic     probe_listed_i,
 
@@ -59,6 +60,7 @@ module lug_path_exec
     output logic probe_listed_clr_o,
     output logic live_set_o,
     output logic live_clr_o,
+    output logic known_set_o,
 
     output logic evt_push_o,
     output evt_t evt_o,
@@ -113,6 +115,18 @@ module lug_path_exec
       if (masks_i[k][pick]) begin
         plane_o = PlaneIdxW'(k);
       end
+    end
+  end
+
+  // Rotations of a new QP start at its index modulo the profile's span, so
+  // QPs served in turn spread over the planes from their first packet. A QP
+  // whose context was never written starts at 0, because its meta row and
+  // so its profile are not yet defined.
+  logic [PathW-1:0] start_span;
+
+  always_comb begin
+    for (int unsigned b = 0; b < PathW; b++) begin
+      start_span[b] = |(valid_mask_i >> (1 << b));
     end
   end
 
@@ -214,6 +228,7 @@ module lug_path_exec
     probe_listed_clr_o = 1'b0;
     live_set_o = 1'b0;
     live_clr_o = 1'b0;
+    known_set_o = 1'b0;
     evt_push_o = 1'b0;
     evt_o = '{code: EvtPathBad, info: 12'(op_i.path), index: 16'(op_i.qp)};
     ctrl_push_o = 1'b0;
@@ -346,7 +361,7 @@ module lug_path_exec
               row_we_o = 1'b1;
               row_o = {PathsPerProfile{PathReset}};
               meta_we_o = 1'b1;
-              meta_o.ptr = '0;
+              meta_o.ptr = known_i ? op_i.qp[PathW-1:0] & start_span : '0;
               meta_o.probe_ptr = '0;
               meta_o.closed = 1'b0;
               stats_we_o = 1'b1;
@@ -392,6 +407,7 @@ module lug_path_exec
         PopCfg: begin
           if (cfg_write_i && op_i.rows) begin
             if (cfg_table_i == TblQpc) begin
+              known_set_o = 1'b1;
               meta_we_o = 1'b1;
               meta_o.profile = qpc_written.path_profile;
               meta_o.peer = qpc_written.peer;

@@ -159,7 +159,8 @@ module lug_path_peer
   assign mask_peer = mask_peer_i[PeerW-1:0];
   assign mask_o = (32'(mask_peer_i) < NumPeers && valid_q[mask_peer]) ? mask_q[mask_peer] : AllPlanes;
 
-  assign loc_set_o = set_q[loc_peer_i];
+  // set records are not reset, so a peer never inserted reads set 0
+  assign loc_set_o = valid_q[loc_peer_i] ? set_q[loc_peer_i] : '0;
   assign info_valid_o = valid_q[info_peer_i];
   assign info_way_o = way_q[info_peer_i];
   assign info_mask_o = mask_q[info_peer_i];

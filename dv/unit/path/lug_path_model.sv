@@ -36,6 +36,7 @@ package lug_path_model_pkg;
 
     // QPs
     bit live[NumQp];
+    bit known[NumQp];
     int profile[NumQp];
     int peer[NumQp];
     int ptr[NumQp];
@@ -78,6 +79,7 @@ package lug_path_model_pkg;
       end
       for (int q = 0; q < NumQp; q++) begin
         live[q] = 0;
+        known[q] = 0;
         closed[q] = 0;
         profile[q] = 0;
         peer[q] = 0;
@@ -95,9 +97,21 @@ package lug_path_model_pkg;
       bads = 0;
     endfunction
 
+    // the rotation starts at the QP index modulo the smallest power of two
+    // above the profile's highest valid entry, or at 0 before the first
+    // context write
+    function int start_ptr(int q);
+      int top = 0;
+      int span = 1;
+      if (!known[q]) return 0;
+      for (int e = 0; e < Paths; e++) if (pvalid[profile[q]][e]) top = e;
+      while (span <= top) span *= 2;
+      return q % span;
+    endfunction
+
     function void qp_ready(int q);
       live[q] = 1;
-      ptr[q] = 0;
+      ptr[q] = start_ptr(q);
       probe_ptr[q] = 0;
       closed[q] = 0;
       for (int e = 0; e < Paths; e++) begin

@@ -372,6 +372,7 @@ module lug_path_tb;
     ctx.peer = 16'(peer);
     cfg_write(TblQpc, q, CfgRowW'(ctx));
     m.profile[q] = prof;
+    m.known[q] = 1;
     m.peer[q] = peer;
     qp_state(q, QpReady);
     wait_cycles(8);
