@@ -861,8 +861,9 @@ The global settings are plain RW registers. Each field drives the
      - ``GLB_EGRESS``
      - 7:0
      - ``egress_high_mark``
-     - 128
-     - as defined by the framer
+     - 16
+     - 64-byte units of plane backlog above the least loaded plane (Header
+       builder and framer, Plane backlog)
    * - 0x0124
      - ``GLB_HOP_LIMIT``
      - 7:0

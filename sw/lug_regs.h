@@ -94,7 +94,7 @@
 
 /* egress high mark */
 #define LUG_GLB_EGRESS              0x0120u
-#define LUG_GLB_EGRESS_RESET        0x00000080u
+#define LUG_GLB_EGRESS_RESET        0x00000010u
 #define LUG_GLB_EGRESS_HIGH_SHIFT   0
 #define LUG_GLB_EGRESS_HIGH_MASK    0x000000FFu
 

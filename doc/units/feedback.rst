@@ -144,7 +144,7 @@ Return plane and entropy value
 ------------------------------
 
 SACKs and NACKs rotate over the candidate planes: the planes that are up and
-whose egress is not above the high mark, else the planes that are up, else
+that the framer does not report high, else the planes that are up, else
 all planes. A frame takes the lowest candidate at or after a pointer, or the
 lowest candidate, and the pointer moves past it. The frame's entropy value
 (UDP source port and flow label) is a 16-bit count of the engine's SACK and

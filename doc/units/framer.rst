@@ -30,6 +30,8 @@ and are built whole in one word by a separate builder.
    * - ``lug_framer_egress``
      - one per plane: frame queues, frame selection, width conversion, drops,
        statistics
+   * - ``lug_framer_backlog``
+     - plane backlogs and the high flags for the path manager
    * - ``lug_framer``
      - configuration bus, statistics rows
 
@@ -67,7 +69,8 @@ Ports
      - one pulse per resident retransmit, once all its lines are read
    * - ``egress_high_o``
      - out
-     - per plane, data queue above ``glb.egress_high_mark``
+     - per plane, backlog ahead of the least loaded plane by more than
+       ``glb.egress_high_mark`` (Plane backlog)
    * - ``tx_tdata_o``, ``tx_tkeep_o``, ``tx_tlast_o``, ``tx_tvalid_o``, ``tx_tready_i``
      - out
      - one AXI4-Stream master of 256 bits per plane, from registers
@@ -357,9 +360,54 @@ frame still arriving, and each dropped frame is counted. The shared pipeline
 therefore never waits on a plane that is down, unless a frame was already
 offered when the link went down and the MAC stops taking it.
 
-``egress_high_o`` is set when the data queue holds more than
-``glb.egress_high_mark`` units of 64 bytes (two units per line in the large
-build, one in the small build), and follows the queue one cycle late.
+Plane backlog
+~~~~~~~~~~~~~
+
+The path manager picks a command's plane about one host read time before
+its frame reaches the plane queue, so the fill of that queue tells it too
+late which plane is behind. The framer therefore keeps a backlog per plane
+in datapath lines. A data command without ``no_path`` adds its frame's lines
+(*H* + *len* + 4 bytes rounded up to whole lines) in the cycle after it is
+taken from ``cmd_i``, and every line that leaves the plane data queue, sent
+or dropped, takes one away. Markers and commands with ``no_path`` add
+nothing, so the backlog returns to zero when the framer is empty.
+
+The floor is the smallest backlog of the planes whose ``plane_up_i`` is
+high, registered. ``egress_high_o[p]`` is set when plane *p*'s backlog
+exceeds the floor by more than ``glb.egress_high_mark`` units of 64 bytes
+(two units per line in the large build, one in the small build), and is low
+on every plane while no plane is up. It is registered and reflects a command
+three cycles after the command is taken (the floor one cycle later). With
+the reset value of the mark, 16 units (1 KB), a plane that has taken one
+frame of 1,024 bytes or more beyond the least loaded plane is skipped by the
+path manager wherever the QP has a path on another plane, so large frames
+reach the planes in turn. Small frames may run up to three deep on one plane,
+which its data queue absorbs.
+
+.. list-table:: Aggregate plane busy fraction, one path per plane (``make test``, ``dv/top/tests.txt``)
+   :header-rows: 1
+
+   * - Test
+     - Without backlog (egress fill, mark 128)
+     - With backlog (mark 16)
+   * - ``top_throughput_4096``
+     - 0.670, 0.648
+     - 0.989, 0.996
+   * - ``top_throughput_1024``
+     - 0.899, 0.938
+     - 0.991, 0.991
+   * - ``top_throughput_256``
+     - 0.541, 0.529
+     - 0.558, 0.509
+
+The figures are a to b and b to a against the target of 0.97. The right-hand
+column also contains the rotation start of the path manager. The 256-byte
+case is limited outside the framer: the work engine accepts a finished
+message from the scheduler about once every eight cycles, which holds the
+scheduler's commit stage back for most cycles. ``top_throughput_4096``
+passes. ``top_throughput_1024`` meets the rate but fails, because 11
+messages were still without their completion 5,000 cycles after the traffic
+stopped (Known issues).
 
 RAMs
 ----
@@ -400,7 +448,8 @@ RAMs
 
 Both single-port RAMs see one access per lookup slot, and configuration
 accesses take slots of their own. The line queue (4 x ``DpW``), beat
-descriptors (4 x 949 bits), the carry and the stage registers are flops.
+descriptors (4 x 949 bits), the carry, the plane backlogs and the stage
+registers are flops.
 
 Per-QP state
 ------------
@@ -470,7 +519,8 @@ Besides the held payload of every output channel, the framer asserts:
   presence or a descriptor being skipped (``reads_keep_up``),
 * the CRC result arrives with the frame's last data beat, for data and
   control frames alike,
-* queues never overflow and every credit counter stays in range,
+* queues never overflow, every credit counter stays in range and no plane
+  backlog passes zero or its maximum,
 * a data frame is never chosen while a control frame is queued
   (``ctrl_first``), and a data frame on the plane has no gap,
 * command and control planes and control kinds are in range,
@@ -550,12 +600,20 @@ In every run the datapath had no cycle without a beat while a frame had its
 lines and room. With the memory limited to eight bursts in flight (less
 reordering) the 256-byte case reached 0.92 in a run by hand.
 
-Not run: synthesis, timing, formal proofs and coverage. ``egress_high_o`` and
-the QP events are not checked by the testbench beyond their handshakes.
+Not run: synthesis, timing, formal proofs and coverage. The testbench checks
+``egress_high_o`` only at the end of each test, where every plane backlog
+must be zero and no flag set. The QP events are not checked beyond their
+handshakes. The effect of the backlog flags on plane choice is measured only
+by the top-level throughput tests.
 
 Known limits
 ------------
 
+* The backlog floor takes every plane that is up locally. A plane that no QP
+  can use (every path on it DENIED, or masked by every peer) keeps the floor
+  at zero, so every other plane with a backlog is reported high and the path
+  manager no longer balances the planes. Control frames are not counted in
+  the backlog.
 * A plane that goes down while a frame is offered finishes that frame under
   the MAC's handshake. A MAC that then holds ``tready`` low stalls the plane's
   queue and, once it is full, the shared datapath.

@@ -227,7 +227,6 @@ module lug_framer
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .plane_up_i  (plane_up_i[p]),
-        .high_mark_i (glb_i.egress_high_mark),
         .line_valid_i(beat_valid && beat_plane == PlaneIdxW'(p)),
         .line_i      (beat_line),
         .ctrl_valid_i(ctrl_frame_valid && ctrl_frame_plane == PlaneIdxW'(p)),
@@ -241,10 +240,25 @@ module lug_framer
         .tx_tready_i (tx_tready_i[p]),
         .line_pop_o  (egress_line_pop[p]),
         .ctrl_pop_o  (ctrl_pop[p]),
-        .high_o      (egress_high_o[p]),
         .stats_o     (stats[p])
     );
   end
+
+  // plane backlog for the path choice
+  lug_framer_backlog u_backlog (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmd_take_i   (cmd_valid_i && cmd_ready_o),
+      .cmd_kind_i   (cmd_i.kind),
+      .cmd_no_path_i(cmd_i.no_path),
+      .cmd_imm_i    (cmd_i.imm),
+      .cmd_len_i    (cmd_i.len),
+      .cmd_plane_i  (cmd_i.plane),
+      .egress_pop_i (egress_line_pop),
+      .plane_up_i   (plane_up_i),
+      .high_mark_i  (glb_i.egress_high_mark),
+      .high_o       (egress_high_o)
+  );
 
   // configuration bus: one request at a time
   framer_cfg_state_e cfg_state_q;

@@ -10,8 +10,7 @@ module lug_framer_egress
     input logic clk_i,
     input logic rst_ni,
 
-    input logic       plane_up_i,
-    input logic [7:0] high_mark_i,
+    input logic plane_up_i,
 
     input logic         line_valid_i,
     input egress_line_t line_i,
@@ -30,13 +29,9 @@ module lug_framer_egress
 
     output logic line_pop_o,
     output logic ctrl_pop_o,
-    output logic high_o,
 
     output plane_stats_t stats_o
 );
-
-  localparam int unsigned UnitsPerLine = DpBytes / HighMarkUnit;
-  localparam int unsigned FillW = EgressCountW + $clog2(UnitsPerLine) + 1;
 
   // queues
   logic line_ready;
@@ -257,20 +252,14 @@ module lug_framer_egress
     end
   end
 
-  // credit returns and fill mark
-  logic [FillW-1:0] fill;
-
-  assign fill = FillW'(line_count) * FillW'(UnitsPerLine);
-
+  // credit returns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       line_pop_o <= 1'b0;
       ctrl_pop_o <= 1'b0;
-      high_o     <= 1'b0;
     end else begin
       line_pop_o <= line_pop;
       ctrl_pop_o <= ctrl_pop;
-      high_o     <= fill > FillW'(high_mark_i);
     end
   end
 

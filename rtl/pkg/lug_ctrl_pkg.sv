@@ -83,7 +83,7 @@ package lug_ctrl_pkg;
   localparam logic [15:0] AckTimeoutCapReset = 16'd1024;
   localparam logic [7:0] MprReserveBlocksReset = 8'd16;
   localparam logic [15:0] MprIdleTicksReset = 16'd64;
-  localparam logic [7:0] EgressHighMarkReset = 8'd128;
+  localparam logic [7:0] EgressHighMarkReset = 8'd16;
   localparam logic [7:0] HopLimitReset = 8'd64;
 
   // table command word

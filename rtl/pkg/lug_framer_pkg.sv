@@ -33,6 +33,7 @@ package lug_framer_pkg;
   localparam int unsigned EgressLines = EgressBytes / DpBytes;
   localparam int unsigned EgressCountW = $clog2(EgressLines + 1);
   localparam int unsigned HighMarkUnit = 64;
+  localparam int unsigned BacklogW = $clog2((CmdQueueDepth + 16) * MaxBeats + EgressLines + 1);
   localparam int unsigned CtrlQueueDepth = 2;
   localparam int unsigned CtrlCountW = $clog2(CtrlQueueDepth + 1);
   localparam int unsigned RdDescDepth = 4;

@@ -213,7 +213,7 @@ module lug_ctrl_tb;
     model_mask[glb_addr(6)]  = 32'hFFFF_00FF;
     model_value[glb_addr(7)] = {16'd64, 8'd0, 8'd16};
     model_mask[glb_addr(7)]  = 32'hFFFF_00FF;
-    model_value[glb_addr(8)] = 128;
+    model_value[glb_addr(8)] = 16;
     model_mask[glb_addr(8)]  = 32'hFF;
     model_value[glb_addr(9)] = 64;
     model_mask[glb_addr(9)]  = 32'hFF;

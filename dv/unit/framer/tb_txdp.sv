@@ -936,6 +936,13 @@ module tb_txdp;
       fail($sformatf("%0d of %0d payload lines not returned", PbufLines - free_lines, PbufLines));
     if (pins_seen != pins_expected)
       fail($sformatf("%0d pin releases for %0d resident retransmits", pins_seen, pins_expected));
+    // an empty framer has no plane backlog left
+    for (int p = 0; p < NumPlanes; p++) begin
+      if (u_framer.u_backlog.backlog_q[p] !== '0)
+        fail($sformatf("plane %0d: backlog of %0d lines left after the drain", p,
+                       u_framer.u_backlog.backlog_q[p]));
+    end
+    if (egress_high !== '0) fail($sformatf("egress high %b after the drain", egress_high));
     foreach (err_expected[q]) begin
       if (!err_seen.exists(q) || err_seen[q] != err_expected[q])
         fail($sformatf(
