@@ -60,8 +60,20 @@ The tracker and the scheduler are too large for a proof as a whole. Ownership
 of entries and blocks is proved on the allocators (``lug_tracker_ift`` and
 ``lug_tracker_pool``), and PSN order, the edge and the credits on the commit
 stage (``lug_sched_commit``). In the commit-stage proof the cursor table is
-modelled by the rows the stage writes back, and the admission rule, the edge
-events and the credit returns are assumptions.
+modelled by the rows the stage writes back and by the context fields (MTU,
+quantum, maximum MPR and WriteIMM ring size) of the configuration lane's
+writes. The admission rule, the edge events and the credit returns are
+assumptions, and a context write may come in any odd cycle for any QP.
+
+A context write must also reach every copy of the row in flight. The copy in
+the prepare stage must equal the model's row (``sched_row_in_prepare``), and
+the copy in the commit stage must carry the model's context fields, and its
+next PSN and edge once the QP is initialized (``sched_row_in_commit``). The
+stage must leave the table port to the context write in its cycle
+(``sched_port_left_to_cfg``). Copies in the turn queue lie outside the stage
+and reach it as entries, whose row is assumed current
+(``sched_env_row_current``). That rule is checked as an assertion in the
+scheduler's unit test with the properties bound.
 
 Results
 -------
@@ -123,7 +135,11 @@ bound.
        edge events (``sched_data_below_edge``, ``sched_retx_below_edge``).
        Free in-flight, block and line credits plus those held by committed
        commands equal the totals, and held pins equal resident retransmits
-       not yet released (``sched_*_conserved``), so no counter goes negative
+       not yet released (``sched_*_conserved``), so no counter goes negative.
+       Context writes reach the rows held in the stage
+       (``sched_row_in_prepare``, ``sched_row_in_commit``), and the stage
+       writes nothing back in a context write's cycle
+       (``sched_port_left_to_cfg``)
      - ``lug_sched_commit``, small and large builds
      - smtbmc yices
      - k-induction, depth 12

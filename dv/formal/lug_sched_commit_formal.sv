@@ -15,6 +15,9 @@ module lug_sched_commit_formal
     input logic         [    QpW-1:0] close_qp_i,
     input logic                       yield_i,
     input logic                       slot_taken_i,
+    input logic                       cfg_write_i,
+    input logic         [    QpW-1:0] cfg_qp_i,
+    input sched_qpc_t                 cfg_qpc_i,
     input logic                       fb_ready_i,
     input logic                       push_ready_i,
     input logic                       cmd_ready_i,
@@ -47,6 +50,13 @@ module lug_sched_commit_formal
     end
   end
 
+  // the configuration lane writes only in odd cycles
+  always_comb begin
+    if (!odd_q) begin
+      assume (!cfg_write_i);
+    end
+  end
+
   // outputs are observed by the bound properties
   lug_sched_commit u_commit (
       .clk_i         (clk_i),
@@ -64,6 +74,9 @@ module lug_sched_commit_formal
       .close_qp_i    (close_qp_i),
       .yield_i       (yield_i),
       .slot_taken_i  (slot_taken_i),
+      .cfg_write_i   (cfg_write_i),
+      .cfg_qp_i      (cfg_qp_i),
+      .cfg_qpc_i     (cfg_qpc_i),
       .row_we_o      (),
       .row_qp_o      (),
       .row_o         (),
@@ -85,8 +98,6 @@ module lug_sched_commit_formal
       .blk_ret_i     (blk_ret_i),
       .line_ret_i    (line_ret_i),
       .pin_release_i (pin_release_i),
-      .cfg_done_o    (),
-      .cfg_rdata_o   (),
       .stats_o       (),
       .credits_o     ()
   );

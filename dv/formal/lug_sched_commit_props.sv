@@ -1,7 +1,8 @@
 `include "lug_formal.svh"
 
 // Bound into lug_sched_commit. The cursor table is modelled by the rows the
-// stage writes back, so a QP's entry must carry the row last written for it.
+// stage writes back and the context fields of configuration writes, so a
+// QP's entry must carry the row last written for it.
 // In the solver one free QP is watched; in simulation every QP is.
 module lug_sched_commit_props
   import lug_cfg_pkg::*;
@@ -15,6 +16,9 @@ module lug_sched_commit_props
     input logic                            entry_valid_i,
     input logic                            entry_ready_o,
     input sched_entry_t                    entry_i,
+    input logic                            cfg_write_i,
+    input logic         [QpW-1:0]          cfg_qp_i,
+    input sched_qpc_t                      cfg_qpc_i,
     input logic                            p_valid_q,
     input logic                            c_valid_q,
     input logic         [    1:0][QpW-1:0] busy_qp_o,
@@ -59,6 +63,8 @@ module lug_sched_commit_props
   logic [SlotW-1:0] entry_slot;
   logic row_watched;
   logic [SlotW-1:0] row_slot;
+  logic cfg_watched;
+  logic [SlotW-1:0] cfg_slot;
   logic cmd_watched;
   logic [SlotW-1:0] cmd_slot;
   logic prepare_watched;
@@ -86,22 +92,26 @@ module lug_sched_commit_props
 
   assign entry_watched = entry_i.op.qp == watch_q;
   assign row_watched = row_qp_o == watch_q;
+  assign cfg_watched = cfg_qp_i == watch_q;
   assign cmd_watched = cmd.qp == watch_q;
   assign prepare_watched = busy_qp_o[0] == watch_q;
   assign commit_watched = busy_qp_o[1] == watch_q;
   assign entry_slot = '0;
   assign row_slot = '0;
+  assign cfg_slot = '0;
   assign cmd_slot = '0;
   assign prepare_slot = '0;
   assign commit_slot = '0;
 `else
   assign entry_watched = 1'b1;
   assign row_watched = 1'b1;
+  assign cfg_watched = 1'b1;
   assign cmd_watched = 1'b1;
   assign prepare_watched = 1'b1;
   assign commit_watched = 1'b1;
   assign entry_slot = SlotW'(entry_i.op.qp);
   assign row_slot = SlotW'(row_qp_o);
+  assign cfg_slot = SlotW'(cfg_qp_i);
   assign cmd_slot = SlotW'(cmd.qp);
   assign prepare_slot = SlotW'(busy_qp_o[0]);
   assign commit_slot = SlotW'(busy_qp_o[1]);
@@ -135,6 +145,14 @@ module lug_sched_commit_props
         if (op_kind_q[row_slot] == OpInit) begin
           known_q[row_slot] <= 1'b1;
         end
+      end
+
+      // context write into the table row
+      if (cfg_write_i && cfg_watched) begin
+        row_q[cfg_slot].mtu <= cfg_qpc_i.mtu;
+        row_q[cfg_slot].quantum <= cfg_qpc_i.quantum;
+        row_q[cfg_slot].mpr_max_blocks <= cfg_qpc_i.mpr_max_blocks;
+        row_q[cfg_slot].imm_ring_log2 <= cfg_qpc_i.imm_ring_log2;
       end
     end
   end
@@ -185,7 +203,10 @@ module lug_sched_commit_props
       op_psn_q[prepare_slot] == p_entry_q.op.psn;
   assign commit_op_matches = op_kind_q[commit_slot] == c_op_q.kind &&
       op_psn_q[commit_slot] == c_op_q.psn;
-  assign commit_row_matches = c_row_q.mpr_max_blocks == row_q[commit_slot].mpr_max_blocks &&
+  assign commit_row_matches = c_row_q.mtu == row_q[commit_slot].mtu &&
+      c_row_q.quantum == row_q[commit_slot].quantum &&
+      c_row_q.mpr_max_blocks == row_q[commit_slot].mpr_max_blocks &&
+      c_row_q.imm_ring_log2 == row_q[commit_slot].imm_ring_log2 &&
       (!known_q[commit_slot] || (c_row_q.next_psn == next_psn_q[commit_slot] &&
                                  c_row_q.edge_psn == edge_q[commit_slot]));
 
@@ -206,6 +227,9 @@ module lug_sched_commit_props
   `LUG_PROP_ASSUME(sched_env_lines_returned, (LineW + 1)'(line_ret_i) <= line_out_q)
   `LUG_PROP_ASSUME(sched_env_pin_released, !pin_release_i || pins_out_q != '0)
 
+  // a context write owns the table port in its cycle
+  `LUG_PROP_ASSERT(sched_port_left_to_cfg, !(row_we_o && cfg_write_i))
+
   // PSNs and the edge
   `LUG_PROP_ASSERT(sched_psn_in_order,
                    !(data && cmd_watched && known_q[cmd_slot]) || cmd.psn == next_psn_q[cmd_slot])
@@ -224,9 +248,11 @@ module lug_sched_commit_props
   `LUG_PROP_ASSERT(sched_row_in_commit, !(c_valid_q && commit_watched) || commit_row_matches)
 
 `ifdef FORMAL
-  // induction helpers for the watched QP: the edge, and an edge event on its
-  // way, lead the next PSN by at most 16 blocks, and outside the commit stage
-  // the table row matches the model
+  // Induction helpers for the watched QP. The edge, and an edge event on its
+  // way, lead the next PSN by at most 16 blocks. The table row matches the
+  // model except during a turn in the commit stage, since a turn moves the
+  // next PSN before its write-back and every other operation may end without
+  // one.
   logic pending_edge_ok;
   logic table_row_matches;
 
@@ -238,8 +264,9 @@ module lug_sched_commit_props
   `LUG_PROP_ASSERT(sched_edge_lead, !known_q[0] || edge_q[0] - next_psn_q[0] <= MaxEdgeLead)
   `LUG_PROP_ASSERT(sched_edge_event_lead,
                    !(known_q[0] && op_kind_q[0] == OpEdge) || pending_edge_ok)
-  `LUG_PROP_ASSERT(sched_row_in_table,
-                   !(known_q[0] && !(c_valid_q && commit_watched)) || table_row_matches)
+  `LUG_PROP_ASSERT(
+      sched_row_in_table,
+      !(known_q[0] && !(c_valid_q && commit_watched && op_kind_q[0] == OpTurn)) || table_row_matches)
 `endif
 
   // credits
@@ -256,6 +283,9 @@ bind lug_sched_commit lug_sched_commit_props u_sched_commit_props (
     .entry_valid_i(entry_valid_i),
     .entry_ready_o(entry_ready_o),
     .entry_i      (entry_i),
+    .cfg_write_i  (cfg_write_i),
+    .cfg_qp_i     (cfg_qp_i),
+    .cfg_qpc_i    (cfg_qpc_i),
     .p_valid_q    (p_valid_q),
     .c_valid_q    (c_valid_q),
     .busy_qp_o    (busy_qp_o),
