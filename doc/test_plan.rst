@@ -119,9 +119,125 @@ Directed cases
 Cover points
 ------------
 
-The top-level tests collect these cover points: each opcode sent and
-received, each NACK reason, each DSCP class, each MTU, retransmit attempt
-counts 1 to the retry limit, resident and non-resident retransmits, each path
-state, SACKs applied and ignored as stale, MPR grant and shrink, PSN wrap,
-pool empty, every credit counter at zero, every plane down, the event queue
-full, and every error code.
+The testbench cover points sit in ``lug_tb_cover``, which is bound to every
+``lug_top`` instance and sees only its ports. It decodes each frame on the
+transmit and receive planes (opcode, DSCP, IPv6 payload length, BTH rtx bit
+and PSN, the METH attempt count, the NACK reason and the SETH MPR and SACK
+sequence number), every CQE written on the descriptor master, the reads of
+the event queue registers on the control slave and ``plane_up_i``. It follows
+writes of the DSCP codepoints, the QPN base and QP commands, so the decode
+uses the values that software programmed. Each point is one ``cover
+property`` on a registered decode result, which Verilator counts with
+``--coverage-user`` in ``make coverage``.
+
+A SACK counts as applied when its sequence number is newer than the last one
+applied to its QP (or is the first since the QP became ready), and as stale
+when it is older. A grant or a shrink is a change of the advertised MPR
+between two applied SACKs of one QP, where a QP made ready starts from the
+maximum MPR of its last context write. A packet counts for an MTU when its
+payload equals that MTU, and PSN wrap is a data packet sent at PSN
+0xFFFFFF. A plane is down when its ``plane_up_i`` falls, and the event queue
+is full when ``EVT_COUNT`` reads 64 or ``EVT_STATUS`` reads with its overflow
+bit set. Points that no port shows are taken from the design's own cover
+points where one exists, and are otherwise listed as not collected.
+
+The last column names the tests that hit each point in ``make coverage``,
+which runs every test line except those marked as known issues. A point that
+no test hits is marked "none" and stays in the testbench, so the target fails
+until a test reaches it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - point
+     - collected by
+     - top-level test that hits it
+   * - each opcode sent (Write, Write with immediate, SACK, NACK, probe,
+       endpoint request and reply)
+     - ``sent_write``, ``sent_write_imm``, ``sent_sack``, ``sent_nack``,
+       ``sent_probe``, ``sent_endpoint_req``, ``sent_endpoint_rep``
+     - ``top_backpressure`` (data and SACK), ``top_trimmed_retransmit`` and
+       ``top_placement_error`` (NACK), ``top_lost_last_sack`` (probe),
+       ``top_smoke`` (endpoint operations)
+   * - each opcode received
+     - ``received_write`` to ``received_endpoint_rep``, the same seven
+     - as for the opcodes sent
+   * - NACK reason trimmed
+     - ``nack_trimmed``
+     - ``top_trimmed_retransmit``, ``top_nack_latency``
+   * - NACK reason resource
+     - ``nack_resource``
+     - none
+   * - NACK reason access
+     - ``nack_access``
+     - none
+   * - NACK reason remote error
+     - ``nack_remote_error``
+     - ``top_placement_error``
+   * - DSCP classes data, retransmit and control sent, trimmed received
+     - ``dscp_data``, ``dscp_retransmit``, ``dscp_control``, ``dscp_trimmed``
+     - ``top_smoke`` (data, control), ``top_trimmed_retransmit`` (retransmit,
+       trimmed)
+   * - a full packet at each MTU (1,024, 2,048 and 4,096 bytes of payload)
+     - ``mtu_1024``, ``mtu_2048``, ``mtu_4096``
+     - ``top_backpressure``, ``top_random_writes_large``
+   * - retransmit attempt counts 1 to 3
+     - ``attempt_1``, ``attempt_2``, ``attempt_3``
+     - ``top_trimmed_retransmit`` (1 and 2), ``top_dead_peer`` (1 to 3)
+   * - retransmit attempt counts 4 to 7, the retry limit that the top-level
+       tests program
+     - ``attempt_4`` to ``attempt_7``
+     - none
+   * - resident retransmit
+     - design point ``resident_retx`` of the scheduler's commit stage
+     - ``top_trimmed_retransmit``, ``top_nack_latency``, ``top_dead_peer``
+   * - non-resident retransmit
+     - not collected, because no port shows it and the design has no cover
+       point for it
+     - none measured
+   * - each path state (GOOD, SKIP, DENIED, ASSUMED_BAD)
+     - not collected, because no port shows it and the design has no cover
+       point for it
+     - none measured
+   * - SACK applied, and SACK ignored as stale
+     - ``sack_applied``, ``sack_stale``
+     - ``top_smoke`` (applied), ``top_backpressure`` and ``top_rtx_pin_race``
+       (stale)
+   * - MPR shrink
+     - ``mpr_shrink``
+     - ``top_mpr_shrink``, ``top_backpressure``
+   * - MPR grant
+     - ``mpr_grant``
+     - none
+   * - PSN wrap
+     - ``psn_wrap``
+     - none, because top-level PSNs start at 0
+   * - pool empty
+     - not collected, because no port shows it and the design has no cover
+       point for it
+     - none measured
+   * - every credit counter at zero
+     - not collected, because no port shows it and the design has no cover
+       point for it
+     - none measured
+   * - every plane down
+     - ``plane_0_down`` to ``plane_3_down`` (only the first two in the small
+       build)
+     - ``top_plane_failover`` (plane 3 only)
+   * - event queue full
+     - ``event_queue_full``, and design point ``queue_full`` of the event
+       queue
+     - ``top_rtx_pin_race``
+   * - CQE status success, retry limit exceeded, remote operation error and
+       flushed
+     - ``status_success``, ``status_retry``, ``status_remote_op``,
+       ``status_flushed``
+     - ``top_smoke`` (success), ``top_dead_peer`` (retry limit, flushed),
+       ``top_placement_error`` (remote operation, flushed)
+   * - CQE status resource retry limit exceeded, remote access error,
+       malformed WQE, local read error, local write error and CQ overflow
+     - ``status_resource_retry``, ``status_remote_access``,
+       ``status_malformed_wqe``, ``status_local_read``,
+       ``status_local_write``, ``status_cq_overflow``
+     - none

@@ -2,3 +2,6 @@
 -f dv/tb/ref/lug_ref.f
 +incdir+dv/tb/tests
 dv/tb/tests/top_tb.sv
+dv/tb/lug_tb_cover_frame.sv
+dv/tb/lug_tb_cover.sv
+dv/tb/lug_tb_cover_bind.sv
