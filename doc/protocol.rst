@@ -122,7 +122,12 @@ not yet reported (an arrival or a move of the placed-through PSN), and at
 once on a duplicate, a reliability probe, a new hole or an MPR change. A SACK
 carries the cumulative ack, the placed-through PSN, a 64-bit bitmask with its
 base, the advertised MPR, the WriteIMM limit, a per-QP sequence number and
-the congestion state.
+the congestion state. The sequence number of a QP starts at 0 when the QP
+becomes ready and counts every SACK sent. SACKs of one QP can leave on
+different planes and pass each other, so the first SACK that the requester
+receives after the QP became ready may carry a later number than 0; the
+requester applies the fields of the first SACK it receives whatever its
+number.
 
 The requester applies a SACK by these rules, which make stale and reordered
 SACKs harmless:

@@ -105,9 +105,9 @@ package lug_ref_model_pkg;
     byte unsigned expected_memory[longint unsigned];
     bit rsp_error = 0;
     longint rsp_failed = 0;
-    bit rsp_sack_seen = 0;
-    bit [15:0] rsp_last_seq;
-    longint rsp_top_seq = 0;
+    // the first SACK after QpReady carries 0
+    bit [15:0] rsp_last_seq = 16'hffff;
+    longint rsp_top_seq = -1;
     bit rsp_seq_holes[longint];
     lug_ref_sack_record rsp_recent[$];
     longint rsp_last_cum = 0;
@@ -624,9 +624,7 @@ package lug_ref_model_pkg;
       bit newest = 1;
       record.cum = cum;
       record.placed = placed;
-      if (!flow.rsp_sack_seen) begin
-        record.number = 0;
-      end else begin
+      begin
         bit [15:0] step = sack.seq - flow.rsp_last_seq;
         record.number = flow.rsp_top_seq + longint'($signed(step));
         if (record.number > flow.rsp_top_seq) begin
@@ -657,9 +655,8 @@ package lug_ref_model_pkg;
       flow.rsp_recent.push_back(record);
       if (flow.rsp_recent.size() > RecentSacks) void'(flow.rsp_recent.pop_front());
       if (newest) begin
-        flow.rsp_sack_seen = 1;
-        flow.rsp_top_seq   = record.number;
-        flow.rsp_last_seq  = sack.seq;
+        flow.rsp_top_seq  = record.number;
+        flow.rsp_last_seq = sack.seq;
       end
       begin
         longint missing;
