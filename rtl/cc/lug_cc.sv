@@ -899,5 +899,6 @@ module lug_cc
   `LUG_ASSERT_KNOWN(gate_valid_known, gate_valid_o)
   `LUG_COVER(window_decrease, count_ack && s5_decreased_q)
   `LUG_COVER(pacer_closes, gate_push_pacer && !gate_pacer.open)
+  `LUG_COVER(window_closes, gate_push_window && !gate_window.open)
 
 endmodule

@@ -1120,5 +1120,9 @@ module lug_path
   `LUG_ASSERT_KNOWN(outputs_known, {fetch_cmd_valid_o, trk_cmd_valid_o, cc_cmd_valid_o,
                                     gate_valid_o, ctrl_valid_o, evt_valid_o, cfg_rsp_valid_o})
   `LUG_ASSERT(cfg_answered_once, !(cfg_rsp_valid_o && $past(cfg_rsp_valid_o)))
+  `LUG_COVER(path_good_picked, x_count[TotCmd] && s3_row_q[x_pick].state == PathGood)
+  `LUG_COVER(path_skip_picked, x_count[TotCmd] && s3_row_q[x_pick].state == PathSkip)
+  `LUG_COVER(path_denied_written, row_we && s3_cfg && row_wdata[s3_q.path].state == PathDenied)
+  `LUG_COVER(path_assumed_bad_written, x_count[TotAssumedBad])
 
 endmodule

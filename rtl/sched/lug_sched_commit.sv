@@ -791,6 +791,10 @@ module lug_sched_commit
   `LUG_ASSERT(cmd_count_in_range, 32'(cmd_count) <= CmdQueueDepth)
   `LUG_ASSERT(done_count_in_range, 32'(done_count) <= DoneQueueDepth)
   `LUG_COVER(resident_retx, take_pin)
+  `LUG_COVER(non_resident_retx, c_op_q.kind == OpRetx && take_lines)
+  `LUG_COVER(ift_credits_zero, ift_free_q == '0)
+  `LUG_COVER(line_credits_zero, line_free_q == '0)
+  `LUG_COVER(block_credits_zero, blk_free_q == '0)
   `LUG_COVER(turn_yields, c_valid_q && c_op_q.kind == OpTurn && yield_eff && finish && push)
   `LUG_COVER(edge_hold, fb_push && fb.hold)
 
