@@ -128,7 +128,7 @@ test passes is kept in the known-issues list.
      - high
      - No pin while queued; residency is checked at commit and lines are
        pinned only from commit to framing, otherwise read again from host.
-     - ``sched_random`` (residency window); top level planned
+     - ``sched_random`` (residency window); ``top_rtx_pin_race``
    * - R2-4
      - Every path of a QP enters SKIP; rotations pass only on selection, so
        SKIP never ends and the QP hangs.

@@ -70,12 +70,12 @@ pin.
      - ``cfg_rsp_valid_i[1]``
      - ``u_tbl.stage_q[126]``
    * - ``lug_work``
-     - 49
-     - 189,955
-     - 116,656
+     - 26
+     - 190,009
+     - 117,312
      - 162
-     - ``u_cq.u_cq.g_macro.read_row_q[0]``
-     - ``m_axi_bready_o``
+     - ``m_axi_rid_i[0]``
+     - ``u_rd.u_flush.mem_q[0][147]``
    * - ``lug_sched``
      - 3
      - 81,084
@@ -84,12 +84,12 @@ pin.
      - ``u_msg_rsp.read_ptr_q[1]``
      - ``u_commit.p_local_q[63]``
    * - ``lug_cc``
-     - 19
-     - 54,096
-     - 43,484
+     - 38
+     - 54,076
+     - 42,204
      - 14
-     - ``s4_ecn_frac_q[1]``
-     - ``s5_window_q[28]``
+     - ``s3_window_recip_q[1]``
+     - ``s4_interval_product_q[54]``
    * - ``lug_tracker``
      - 47
      - 243,040
@@ -140,46 +140,36 @@ pin.
      - ``u_pipe.s3_q[442]``
      - ``u_pipe.bits_waddr_q[8]``
    * - ``lug_top``
-     - -46
-     - 1,102,935
-     - 1,168,104
+     - 11
+     - 1,103,302
+     - 1,174,213
      - 1,053
-     - ``u_work.u_cq.u_cq.g_macro.read_row_q[0]``
-     - ``m_axi_desc_bready_o``
+     - ``u_ctrl.u_regs.now_q[0]``
+     - ``u_path.u_out.u_ctrl.mem_q[4][255]``
 
-Every unit meets the clock. The margins of ``lug_fetch``, ``lug_sched`` and
-``lug_path`` are 2, 3 and 5 ps, so these three units must be timed again
-after layout.
-
-``lug_top`` as a whole (1,168,104 cells, 271,244 of them registers) misses
-the clock by 46 ps on a path from a register to an output port, from the
-completion queue's read register in ``lug_work`` to ``m_axi_desc_bready_o``.
-Every path from register to register meets the clock, by 60 ps at least. The
-same path has 49 ps of slack when ``lug_work`` is synthesized alone. An
-earlier ``make synth`` of ``lug_top``, with the same ``lug_work`` and older
-files of the units that were being changed, met the clock on this path with
-3 ps to spare, so the top-level estimate of a path moves by about 50 ps with
-changes elsewhere in the design. The run took 19 minutes on two threads of a machine
-shared with other jobs, in 3.6 GB of memory.
+Every unit and ``lug_top`` as a whole meet the clock. The margins of
+``lug_fetch``, ``lug_sched`` and ``lug_path`` are 2, 3 and 5 ps, and that of
+``lug_top`` is 11 ps, so these must be timed again after layout. The table
+was measured in one ``make synth`` run of a clean copy of the repository,
+after the work engine's write-response ready was taken from a skid buffer
+(an earlier run of ``lug_top`` missed the clock by 46 ps on the path from the
+completion queue's read register to ``m_axi_desc_bready_o``), and before the
+design cover points and the later receive-side changes, which the run did
+not include. ``lug_top`` has 1,174,213 cells, 271,249 of them registers; its
+run took 6 minutes on two threads.
 
 The RTL of ``lug_top`` instantiates 1,058 macros and its netlist holds 1,053.
 Synthesis removes five tiles of the receive parser's dispatch queue to the
 delivery layer (``u_rx.u_merge.u_dl_fifo``), because they hold only the
 source MAC, GID and QPN and the low extension bytes of the header, which the
 delivery layer never reads. ``make synth`` accepts a missing macro only where
-``syn/unread_macros.txt`` names its memory, and lists each one. Before that
-list existed, these five tiles failed the macro check, so ``lug_top`` had not
-passed ``make synth`` since the wide FIFOs were moved into ``lug_fifo_ram``.
-
-The path manager, framer, fetch unit, tracker and scheduler were measured
-from their working files while their designers were still changing them, so
-their rows can differ from the RTL that is finally committed with this table.
+``syn/unread_macros.txt`` names its memory, and lists each one.
 
 Layout
 ------
 
 ``make pnr`` takes one unit through synthesis, layout and an equivalence
-check of the routed netlist against the RTL. The large ``lug_cc`` has 43,484
+check of the routed netlist against the RTL. The large ``lug_cc`` has 42,204
 cells, which is past the 40,000-cell limit for a whole block, so it is laid
 out at reduced size as the small build (``LUG_BUILD_SMALL``) from the same
 config and SDC.
