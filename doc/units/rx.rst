@@ -152,9 +152,13 @@ QP-addressed kind goes on only when the index is below ``NumQp``, the QP is
 ready (a flop per QP, set by ``QpReady`` and cleared by ``QpError`` and
 ``QpReset``) and the QPN is not 0x000002; ``qp_valid`` is then set. Endpoint
 requests and replies go on only when addressed to 0x000002, with
-``qp_valid`` clear. The header is pushed into its destination's FIFO (eight
-entries for the delivery layer, four for the others), or dropped and counted
-when that FIFO is full, so one slow unit never holds up a plane.
+``qp_valid`` clear. The header is pushed into its destination's FIFO, or
+dropped and counted when that FIFO is full, so one slow unit never holds up a
+plane. The delivery layer's FIFO holds eight headers, the tracker's 32, and
+those of the feedback engine and the path manager four each. The tracker
+spends a cycle on a SACK's row, one per window block and one per freed PSN,
+and can hold its input for many cycles while SACKs keep arriving on every
+plane.
 
 The unloaded latency from the first beat of a three-beat NACK at the port to
 its header at the tracker's input is 12 cycles (``make test``, test
@@ -204,6 +208,11 @@ presented.
    * - QP ready bits
      - ``NumQp``
      - flops, one set for all planes
+   * - dispatch FIFOs
+     - 8 and 32 headers (delivery layer, tracker), 4 each (feedback engine,
+       path manager)
+     - ``lug_fifo_ram`` for the first two, flops for the others; one set for
+       all planes
 
 Configuration tables
 --------------------
@@ -313,6 +322,15 @@ Known limits
   is recovered by the requester's timers. The same happens when host write
   backpressure holds the delivery layer for long, unless the packets are large
   enough to fill the receive buffer first, in which case they are NACKed.
+- A SACK or NACK that finds the tracker's FIFO full is dropped like any
+  other header. When it was the last SACK of a transfer, the requester's
+  packets wait for the ACK timeout. No SACK rate is specified for the
+  tracker, so no depth is proven to suffice. A monitor bound in by hand, not
+  kept in the repository, measured the runs of ``top_throughput_1024`` and
+  ``top_throughput_256`` (``make test``). At 1,024 bytes the tracker held its
+  input for up to 57 cycles and at most 13 headers waited, with no drop. At
+  256 bytes it held its input for up to 123 cycles and the FIFO overflowed,
+  dropping 22 and 33 SACKs (a to b and b to a).
 - A frame whose beats started before a reset ended arrives partly and is
   dropped as malformed.
 - Frames longer than 8,160 bytes are miscounted in length and are dropped.

@@ -45,6 +45,7 @@ module lug_rx_merge
 );
 
   localparam int unsigned DlDepth = 8;
+  localparam int unsigned TrkDepth = 32;
   localparam int unsigned CtrlDepth = 4;
 
   // qp readiness, from the state events
@@ -158,8 +159,10 @@ module lug_rx_merge
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  lug_fifo #(
-      .Depth(CtrlDepth),
+  // deep enough for the tracker to fall behind SACKs from every plane, since
+  // it spends a cycle per window block and per freed PSN on each one
+  lug_fifo_ram #(
+      .Depth(TrkDepth),
       .Width($bits(rx_hdr_t))
   ) u_trk_fifo (
       .clk_i       (clk_i),
