@@ -174,5 +174,6 @@ module lug_deliver_pool
   `LUG_ASSERT(list_never_full, !list_push || list_push_ready)
   `LUG_ASSERT(used_in_range, 32'(used_q) <= NumBlocks)
   `LUG_ASSERT(stash_in_range, 32'(count_q) <= WinSlots)
+  `LUG_COVER(pool_empty, 32'(used_q) == NumBlocks)
 
 endmodule
