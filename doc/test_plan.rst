@@ -171,7 +171,7 @@ until a test reaches it.
      - none
    * - NACK reason access
      - ``nack_access``
-     - none
+     - ``top_remote_access``
    * - NACK reason remote error
      - ``nack_remote_error``
      - ``top_placement_error``
@@ -188,18 +188,18 @@ until a test reaches it.
    * - retransmit attempt counts 4 to 7, the retry limit that the top-level
        tests program
      - ``attempt_4`` to ``attempt_7``
-     - none
+     - ``top_retry_limit_7``
    * - resident retransmit
      - design point ``resident_retx`` of the scheduler's commit stage
      - ``top_trimmed_retransmit``, ``top_nack_latency``, ``top_dead_peer``
    * - non-resident retransmit
-     - not collected, because no port shows it and the design has no cover
-       point for it
-     - none measured
+     - design point ``non_resident_retx`` of the scheduler's commit stage
+     - expected
    * - each path state (GOOD, SKIP, DENIED, ASSUMED_BAD)
-     - not collected, because no port shows it and the design has no cover
-       point for it
-     - none measured
+     - design points ``path_good_picked`` and ``path_skip_picked`` (taken by
+       a selection), ``path_denied_written`` and ``path_assumed_bad_written``
+       (taken by a state write) of the path manager
+     - expected
    * - SACK applied, and SACK ignored as stale
      - ``sack_applied``, ``sack_stale``
      - ``top_smoke`` (applied), ``top_backpressure`` and ``top_rtx_pin_race``
@@ -209,22 +209,24 @@ until a test reaches it.
      - ``top_mpr_shrink``, ``top_backpressure``
    * - MPR grant
      - ``mpr_grant``
-     - none
+     - ``top_mpr_grant``
    * - PSN wrap
      - ``psn_wrap``
      - none, because top-level PSNs start at 0
    * - pool empty
-     - not collected, because no port shows it and the design has no cover
-       point for it
-     - none measured
+     - design point ``pool_empty`` of the delivery layer's block pool
+     - expected: ``top_resource_retry``, whose stimulus does not yet exhaust
+       the pool
    * - every credit counter at zero
-     - not collected, because no port shows it and the design has no cover
-       point for it
-     - none measured
+     - design points ``ift_credits_zero``, ``line_credits_zero`` and
+       ``block_credits_zero`` of the scheduler's commit stage, and
+       ``window_closes`` of the congestion controller
+     - expected
    * - every plane down
      - ``plane_0_down`` to ``plane_3_down`` (only the first two in the small
        build)
-     - ``top_plane_failover`` (plane 3 only)
+     - ``top_plane_failover`` (plane 3), ``top_plane_down_0`` and
+       ``top_plane_down_1`` (planes 0 and 1)
    * - event queue full
      - ``event_queue_full``, and design point ``queue_full`` of the event
        queue
@@ -240,4 +242,10 @@ until a test reaches it.
      - ``status_resource_retry``, ``status_remote_access``,
        ``status_malformed_wqe``, ``status_local_read``,
        ``status_local_write``, ``status_cq_overflow``
-     - none
+     - ``top_remote_access`` (remote access). The known issues
+       ``top_malformed_wqe``, ``top_payload_read_error``,
+       ``top_local_write_error`` and ``top_cq_overflow`` aim at the malformed
+       WQE, local read, local write and CQ overflow statuses, but the design
+       writes the flushed status there, so none hits them. None for the
+       resource retry limit, which the known issue ``top_resource_retry``
+       does not yet reach.

@@ -2,6 +2,12 @@
 
 bit stop_busy = 0;
 
+typedef enum int {
+  ErrorCaseRkey,
+  ErrorCaseOpcode,
+  ErrorCasePayloadRead
+} error_case_e;
+
 task automatic run_test(string name);
   case (name)
     "smoke": test_smoke();
@@ -21,6 +27,15 @@ task automatic run_test(string name);
     "plane_denied": test_plane_denied();
     "mpr_1024": test_mpr_1024();
     "rtx_pin_race": test_rtx_pin_race();
+    "retry_limit_7": test_retry_limit_7();
+    "remote_access": test_error_wqe(ErrorCaseRkey);
+    "malformed_wqe": test_error_wqe(ErrorCaseOpcode);
+    "payload_read_error": test_error_wqe(ErrorCasePayloadRead);
+    "local_write_error": test_local_write_error();
+    "plane_down": test_plane_down(int'(plusarg_int("plane", 0)));
+    "mpr_grant": test_mpr_grant();
+    "cq_overflow": test_cq_overflow();
+    "resource_retry": test_resource_retry();
     default: begin
       fail($sformatf("no test named %s", name));
       finish_test();
@@ -721,5 +736,324 @@ task automatic test_rtx_pin_race();
 
   stop_busy = 1;
   wait_done(400_000);
+  finish();
+endtask
+
+// The dead peer with the largest retry limit: every attempt count up to 7 is
+// sent before the QP goes to error.
+task automatic test_retry_limit_7();
+  lug_ref_flow flow;
+  bit [1:0] state;
+  bit [31:0] count;
+  int qp_errors = 0;
+  bit [15:0] attempts = '0;
+  define_profile(0, 8, 0, Planes);
+  start();
+  sb.allowed_errors.push_back(StatusRetry);
+  setup_pair(0, 2'd0, 0, .retry_limit(7), .ack_timeout(8));
+  flow = pairs[0].flow[0];
+  for (int index = 0; index < 2; index++) void'(post(0, 0, 4096, 0));
+  sw[0].ring_sq(0);
+  while (sb.counts.data_sent < 2) u_top.wait_cycles(1);
+  u_top.u_fabric.model.default_cfg.drop_ppm = 1_000_000;
+  wait_done(300_000);
+  foreach (flow.attempts_seen[number]) attempts |= flow.attempts_seen[number];
+  $display("attempt counts sent %b", attempts);
+  if (attempts[7:1] != 7'h7f) fail("not every attempt count from 1 to 7 was sent");
+  if (attempts[15:8] != 0) fail("an attempt count above the retry limit was sent");
+  if (!flow.error) fail("the requester QP did not go to error");
+  else if (flow.error_status != StatusRetry)
+    fail($sformatf(
+         "the QP went to error with status %02h, expected %02h", flow.error_status, StatusRetry));
+  sw[0].read_qp_state(0, state);
+  if (state != QpStateError) fail($sformatf("QP_STATE reads %0d, expected error", state));
+  sw[0].read(RegEvtCount, count);
+  for (int index = 0; index < int'(count); index++) begin
+    lug_ref_event entry;
+    sw[0].read_event(entry);
+    if (entry.index == 0 && entry.code == 4'h1) qp_errors++;
+  end
+  if (qp_errors != 1) fail($sformatf("%0d QP error events for QP 0, expected one", qp_errors));
+  u_top.u_fabric.model.default_cfg.drop_ppm = 0;
+  finish();
+endtask
+
+// a Write from a to b on QP 0 with one field spoiled as the case asks
+function automatic lug_ref_msg post_spoiled(int length, error_case_e error_case);
+  qp_pair pair = pairs[0];
+  lug_ref_wqe wqe = new();
+  bytes_t data = new[length];
+  foreach (data[index]) data[index] = 8'(rng.next());
+  wqe.opcode = error_case == ErrorCaseOpcode ? 8'h03 : WqeOpWrite;
+  wqe.wr_id = rng.next();
+  wqe.local_addr = pair.local_next[0];
+  wqe.length = length;
+  wqe.remote_va = pair.remote_next[0];
+  wqe.rkey = window_rkey(1, 0) ^ (error_case == ErrorCaseRkey ? 32'h0000_8000 : 32'h0);
+  pair.local_next[0] = wqe.local_addr + length;
+  pair.remote_next[0] = wqe.remote_va + length;
+  sw[0].host.write(wqe.local_addr, data);
+  sw[0].post_wqe(0, wqe);
+  if (error_case == ErrorCasePayloadRead)
+    u_top.u_host_mem_a.add_error(1'b0, wqe.local_addr, wqe.local_addr + length - 1, 1);
+  return sb.model.post(pair.flow[0], wqe, data);
+endfunction
+
+// Two Writes complete, then a spoiled WQE and two more are posted: the spoiled
+// one must complete with the error status of its case, the two after it
+// flushed, and the QP must be in error with one QP error event.
+task automatic test_error_wqe(error_case_e error_case);
+  bit [7:0] status;
+  lug_ref_msg target;
+  lug_ref_msg later[2];
+  lug_ref_flow flow;
+  bit [1:0] state;
+  bit [31:0] count;
+  int qp_errors = 0;
+  case (error_case)
+    ErrorCaseRkey: status = StatusRemoteAccess;
+    ErrorCaseOpcode: status = StatusMalformed;
+    default: status = StatusLocalRead;
+  endcase
+  define_profile(0, 8, 0, Planes);
+  start();
+  sb.allowed_errors.push_back(status);
+  setup_pair(0, 2'd0, 0);
+  flow = pairs[0].flow[0];
+  for (int index = 0; index < 2; index++) void'(post(0, 0, 3000, 0));
+  sw[0].ring_sq(0);
+  wait_done(100_000);
+  if (flow.error) fail("the QP went to error before the spoiled WQE was posted");
+
+  target = post_spoiled(3000, error_case);
+  foreach (later[index]) later[index] = post(0, 0, 3000, 0);
+  sw[0].ring_sq(0);
+  wait_done(200_000);
+  if (!flow.error) fail("the spoiled WQE did not put the requester QP in error");
+  else if (flow.error_status != status)
+    fail($sformatf("the QP went to error with status %02h, expected %02h", flow.error_status, status
+         ));
+  if (!target.completed || target.status != status)
+    fail($sformatf(
+         "the spoiled WQE completed %0d with status %02h, expected %02h",
+         target.completed,
+         target.status,
+         status
+         ));
+  foreach (later[index])
+    if (!later[index].completed || later[index].status != StatusFlushed)
+      fail($sformatf("WQE %0d after the spoiled one was not flushed", index));
+  if (error_case == ErrorCaseRkey && sb.counts.nacks_sent[ReasonAccess] == 0)
+    fail("no access NACK from the responder");
+  sw[0].read_qp_state(0, state);
+  if (state != QpStateError) fail($sformatf("QP_STATE reads %0d, expected error", state));
+  sw[0].read(RegEvtCount, count);
+  for (int index = 0; index < int'(count); index++) begin
+    lug_ref_event entry;
+    sw[0].read_event(entry);
+    if (entry.index == 0 && entry.code == 4'h1) qp_errors++;
+  end
+  if (qp_errors != 1) fail($sformatf("%0d QP error events for QP 0, expected one", qp_errors));
+  finish();
+endtask
+
+// SLVERR on the placement of the first a to b Write puts the responder QP at
+// b in error, so the Writes that b itself has open on that QP must end with a
+// local write error and flushes. The b to a Writes are paced by a slow
+// payload read at b so that they are still open then.
+task automatic test_local_write_error();
+  lug_ref_msg target;
+  lug_ref_msg own[$];
+  lug_ref_flow flow_ab;
+  lug_ref_flow flow_ba;
+  define_profile(0, 8, 0, Planes);
+  start();
+  sb.allowed_errors.push_back(StatusRemoteOp);
+  sb.allowed_errors.push_back(StatusLocalWrite);
+  sb.strict_trim_answers = 0;
+  u_top.u_host_mem_b.cfg.read_latency = 3000;
+  setup_pair(0, 2'd0, 0);
+  flow_ab = pairs[0].flow[0];
+  flow_ba = pairs[0].flow[1];
+  for (int index = 0; index < 4; index++) own.push_back(post(1, 0, 16 * 1024, 0));
+  sw[1].ring_sq(0);
+  target = post(0, 0, 3000, 0);
+  void'(post(0, 0, 3000, 0));
+  u_top.u_host_mem_b.add_error(1'b1, target.wqe.remote_va,
+                               target.wqe.remote_va + target.wqe.length - 1, 1);
+  sw[0].ring_sq(0);
+  wait_done(400_000);
+  if (!flow_ab.error || flow_ab.error_status != StatusRemoteOp)
+    fail("the placement error did not end the a to b Writes with a remote operation error");
+  if (!flow_ba.error) fail("the responder QP's own Writes were not ended by the placement error");
+  else if (flow_ba.error_status != StatusLocalWrite)
+    fail($sformatf(
+         "b's Writes ended with status %02h, expected %02h", flow_ba.error_status, StatusLocalWrite
+         ));
+  foreach (own[index])
+    if (!own[index].completed) fail($sformatf("b's Write %0d has no completion", index));
+  finish(0);
+endtask
+
+// Plane p fails with its link status low on both sides while four QPs send
+// both ways: every Write must still complete, with no QP in error.
+task automatic test_plane_down(int plane);
+  define_profile(0, 8, 0, Planes);
+  start();
+  for (int qp = 0; qp < 4; qp++) setup_pair(qp, 2'd0, 0);
+  for (int qp = 0; qp < 4; qp++)
+    for (int side = 0; side < Sides; side++) begin
+      for (int index = 0; index < 6; index++) void'(post(side, qp, 16 * 1024, 0));
+      sw[side].ring_sq(qp);
+    end
+  while (sb.counts.data_sent < 100) u_top.wait_cycles(1);
+  u_top.u_fabric.fail_plane(plane, 1'b1, 1'b1);
+  wait_done(400_000);
+  foreach (sb.model.flows[id])
+    if (sb.model.flows[id].error) fail($sformatf("%s went to error", sb.model.flows[id].cfg.name));
+  finish();
+endtask
+
+// A QP with MPR 16 is left idle for twice the idle time, so the sweep lowers
+// its MPR, then Writes must earn the MPR back while the pool has room. The
+// edge never moves back, so the Writes run past the edge of the first MPR
+// before the top block of the window is reached.
+task automatic test_mpr_grant();
+  lug_ref_flow flow;
+  int shrinks;
+  localparam int BlockPsns = int'(lug_cfg_pkg::BlockPsns);
+  int lowest;
+  bit filled = 0;
+  define_profile(0, 8, 0, Planes);
+  start();
+  for (int side = 0; side < Sides; side++) sw[side].set_mpr(8'd16, 16'd48);
+  setup_pair(0, 2'd0, 0, .mpr_max(16), .init_window_kb(2048));
+  flow = pairs[0].flow[0];
+  void'(post(0, 0, 4096, 0));
+  sw[0].ring_sq(0);
+  wait_done(100_000);
+  u_top.wait_cycles(2 * 48 * TickCycles);
+
+  shrinks = flow.mpr_shrinks;
+  lowest  = flow.rsp_advertised;
+  for (int index = 0; index < 3; index++) void'(post(0, 0, 1024 * 1024, 0));
+  sw[0].ring_sq(0);
+  while (!all_done() && u_top.cycle < 400_000) begin
+    if (flow.next_new > flow.edge_seq - BlockPsns && flow.next_new < flow.posted_end) filled = 1;
+    u_top.wait_cycles(4);
+  end
+  wait_done(400_000);
+  $display("MPR shrinks %0d (%0d after the idle time), grants %0d, MPR %0d before the Write",
+           flow.mpr_shrinks, flow.mpr_shrinks - shrinks, flow.mpr_grants, lowest);
+  if (lowest >= 16) fail("the idle QP's MPR was never lowered");
+  if (!filled) fail("the long Write never reached the top block of the window");
+  if (flow.mpr_grants == 0) fail("no MPR grant while the long Write filled the window");
+  finish();
+endtask
+
+// Instance b's responder CQ holds three CQEs and is never freed, so the
+// fourth WriteIMM from a overflows it. The overflow puts b's QP in error, and
+// the Writes that b has open on that QP (paced by a slow payload read) must
+// end on b's requester CQ, the first with the CQ overflow status.
+task automatic test_cq_overflow();
+  lug_ref_flow flow_ab;
+  lug_ref_flow flow_ba;
+  lug_ref_msg own[$];
+  bit [31:0] count;
+  int cq_errors = 0;
+  int qp_errors = 0;
+  define_profile(0, 8, 0, Planes);
+  start();
+  sb.allowed_errors.push_back(StatusCqOverflow);
+  sw[1].write_cq(ResponderCq, cq_base(ResponderCq), 2);
+  // software never frees this ring: the doorbell is held back for good
+  sw[1].cqs[ResponderCq].rung = 64'sh4000_0000_0000_0000;
+  u_top.u_host_mem_b.cfg.read_latency = 3000;
+  setup_pair(0, 2'd0, 0);
+  flow_ab = pairs[0].flow[0];
+  flow_ba = pairs[0].flow[1];
+  for (int index = 0; index < 4; index++) own.push_back(post(1, 0, 16 * 1024, 0));
+  sw[1].ring_sq(0);
+  for (int index = 0; index < 4; index++) void'(post(0, 0, 1000, 1));
+  sw[0].ring_sq(0);
+  while ((flow_ab.oldest_open != flow_ab.msgs.size() || !flow_ba.error) && u_top.cycle < 200_000)
+    u_top.wait_cycles(16);
+  u_top.wait_cycles(2000);
+
+  if (flow_ab.error) fail("the a to b WriteIMMs did not complete");
+  if (flow_ab.responder_cqes.size() != 1)
+    fail($sformatf(
+         "%0d responder CQEs missing at b, expected the one dropped", flow_ab.responder_cqes.size()
+         ));
+  // the dropped CQE is not expected any more
+  while (flow_ab.responder_cqes.size() != 0) begin
+    void'(flow_ab.responder_cqes.pop_front());
+    void'(flow_ab.responder_ranges.pop_front());
+  end
+  if (!flow_ba.error) fail("the overflow did not put b's QP in error");
+  else if (flow_ba.error_status != StatusCqOverflow)
+    fail($sformatf(
+         "b's Writes ended with status %02h, expected %02h", flow_ba.error_status, StatusCqOverflow
+         ));
+  wait_done(20_000);
+  foreach (own[index])
+    if (!own[index].completed) fail($sformatf("b's Write %0d has no completion", index));
+
+  sw[1].read(RegEvtCount, count);
+  for (int index = 0; index < int'(count); index++) begin
+    lug_ref_event entry;
+    sw[1].read_event(entry);
+    if (entry.code == 4'h3 && entry.index == ResponderCq && entry.info == 1) cq_errors++;
+    if (entry.code == 4'h1 && entry.index == 0) qp_errors++;
+  end
+  if (cq_errors != 1) fail($sformatf("%0d CQ full events at b, expected one", cq_errors));
+  if (qp_errors != 1) fail($sformatf("%0d QP error events at b, expected one", qp_errors));
+  finish(0);
+endtask
+
+// Instance b answers its placement writes only after 4,000 cycles, so the
+// receive buffer fills and later frames are refused with resource NACKs. The
+// requester QPs allow one resource retry, so a packet refused twice ends its
+// QP with the resource retry status. The writes then speed up and every
+// other Write must complete.
+task automatic test_resource_retry();
+  int qps = int'(plusarg_int("qps", 4));
+  int refused = 0;
+  define_profile(0, 8, 0, Planes);
+  quick_setup();
+  start();
+  sb.allowed_errors.push_back(StatusResourceRetry);
+  sb.strict_trim_answers = 0;
+  for (int qp = 0; qp < qps; qp++) begin
+    setup_pair(qp, 2'd0, 0);
+    // The context is written again with one resource retry before any
+    // traffic. A ready QP can only be reset by way of error.
+    pairs[qp].qpc[0].resource_retry_limit = 8'd1;
+    sw[0].qp_state(qp, QpStateError);
+    u_top.wait_cycles(200);
+    sw[0].qp_state(qp, QpStateReset);
+    program_qp(pairs[qp], 0, 0);
+    sw[0].qp_state(qp, QpStateReady);
+  end
+  u_top.u_host_mem_b.cfg.write_latency = 4000;
+  for (int qp = 0; qp < qps; qp++) begin
+    for (int index = 0; index < 4; index++) void'(post(0, qp, 64 * 1024, 0));
+    sw[0].ring_sq(qp);
+  end
+  while (sb.counts.nacks_sent[ReasonResource] == 0 && u_top.cycle < 150_000) u_top.wait_cycles(16);
+  u_top.wait_cycles(4000);
+  u_top.u_host_mem_b.cfg.write_latency = 20;
+  wait_done(300_000);
+
+  $display("resource NACKs %0d", sb.counts.nacks_sent[ReasonResource]);
+  if (sb.counts.nacks_sent[ReasonResource] == 0) fail("no resource NACK from the responder");
+  foreach (pairs[qp]) begin
+    lug_ref_flow flow = pairs[qp].flow[0];
+    if (!flow.error) continue;
+    if (flow.error_status == StatusResourceRetry) refused++;
+    else fail($sformatf("%s went to error with status %02h", flow.cfg.name, flow.error_status));
+  end
+  $display("%0d of %0d QPs ended by the resource retry limit", refused, qps);
+  if (refused == 0) fail("no QP reached the resource retry limit");
   finish();
 endtask
