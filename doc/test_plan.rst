@@ -7,8 +7,9 @@ RTL, and on a scoreboard that checks placed data, every CQE and the four
 invariants. Two ``lug_top`` instances run back to back through a fabric model
 with per-path delay, drop, trim, ECN marking and plane failure, over AXI
 memory models with backpressure and configurable latency. The tracker and the
-path manager have testbenches of their own; the other units have short smoke
-testbenches used while they are built. Frames dumped by the tests are checked
+path manager each have a second, independent testbench written from their
+chapters alone (``dv/unit/tracker_ind``, ``dv/unit/path_ind``), beside the
+testbench of every unit written with its design. Frames dumped by the tests are checked
 with scapy's RoCE layer, which parses the headers and recomputes the ICRC.
 
 Every test runs on a fixed seed with assertions on, prints ``TEST PASSED``
@@ -81,7 +82,8 @@ Directed cases
    * - random initial state
      - ``top_random_init``
    * - PSN wrap at 2^24 inside a window
-     - ``tracker_psn_wrap``, ``top_psn_wrap``
+     - ``tracker_psn_wrap``; no top-level test, because top-level PSNs start
+       at 0
    * - MPR shrink with packets past the new edge in flight (DR-5, DR-6)
      - ``tracker_mpr_shrink``, ``top_mpr_shrink``
    * - stale SACKs arriving after newer ones
@@ -115,6 +117,24 @@ Directed cases
    * - plane down and up with a lost and a reordered port status update
        (R2-6)
      - ``path_port_status``
+   * - every retransmit attempt up to a retry limit of 7
+     - ``top_retry_limit_7``
+   * - a remote access error, then a malformed WQE, a payload read error, a
+       placement error at a QP with Writes of its own open, and a responder
+       CQ overflow, each ending in its own CQE status
+     - ``top_remote_access``, ``top_malformed_wqe``,
+       ``top_payload_read_error``, ``top_local_write_error``,
+       ``top_cq_overflow``
+   * - each plane down in turn
+     - ``top_plane_down_0``, ``top_plane_down_1``, ``top_plane_failover``
+       (plane 3)
+   * - an MPR grant after an idle shrink
+     - ``top_mpr_grant``
+   * - resource NACKs up to the resource retry limit
+     - ``top_resource_retry``
+   * - the model-checking findings: a probe not counted, a SACK in the cycles
+       after a commit of its QP, and a stale per-packet expiry
+     - ``trk_ind_probe_count``, ``trk_ind_forward``, ``trk_ind_stale_expiry``
 
 Cover points
 ------------
