@@ -153,7 +153,9 @@ Each error source feeds a two-entry queue whose ready comes from a register.
 The four queue heads and the software command are served round robin, one
 request at a time. A served request reads the QP's state in one cycle, checks
 the transition in the next, and if it is allowed writes the new state and
-broadcasts ``qp_evt_o`` with the QP and the new state. For a move to error the
+broadcasts ``qp_evt_o`` with the QP, the new state and an error code. The code
+is that of the served request for a move to error and ``ErrNone`` for any other
+move. For a move to error the
 controller then posts an ``EvtQpError`` event (info bits 4:0 the error code,
 ``ErrNone`` for a software request, index the QP). The software write is
 answered once the event has been accepted, or at once with SLVERR if refused.

@@ -207,7 +207,8 @@ WriteIMM counters 0, WriteIMM limit ``1 << imm_ring_log2``, edge
 the first commit. It keeps the message cursor, so a head that the work engine
 sent just before the ready event is not lost. ``QpError`` clears the ready
 gate and, if the row is not in error yet, sends one ``CmdErr`` marker for the
-QP behind every packet of it already committed. Later retransmits and turns of
+QP behind every packet of it already committed. The marker carries the event's
+error code in ``imm_msn``, which a marker does not otherwise use. Later retransmits and turns of
 the QP are dropped. ``QpReset`` returns every gate bit of the QP to its reset
 value except ring membership, which stays until the QP leaves the ring, and
 clears the message cursor. Reset values: window, pacer and path open;

@@ -187,8 +187,8 @@ retransmits and acting on timers for it. The error marker (``CmdErr``) closes
 the QP: the engine starts an error job that frees every unSACKed PSN from the
 cumulative ack to the next PSN and every block the QP holds, with credits
 returned as each is freed, and then sends ``placed_evt_o`` with ``flush`` set
-and the code the tracker raised (``ErrNone`` when another unit raised the
-error). SACKs, NACKs and timers of a closed QP are ignored until the QP is
+and an error code. The code is the one the tracker raised, or the one the
+marker carries in ``imm_msn`` when another unit raised the error. SACKs, NACKs and timers of a closed QP are ignored until the QP is
 reset and made ready again. A release commit (``CmdRelease``) of an idle QP
 starts a job that returns its last block. Because every job runs behind the
 jobs before it, a block is never returned while a walk still reads its

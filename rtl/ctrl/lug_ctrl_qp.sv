@@ -27,7 +27,7 @@ module lug_ctrl_qp
     output qp_state_e           state_rd_o,
 
     // broadcast to every unit
-    output logic [NumUnits-1:0]          qp_evt_valid_o,
+    output logic          [NumUnits-1:0] qp_evt_valid_o,
     input  logic          [NumUnits-1:0] qp_evt_ready_i,
     output qp_state_evt_t                qp_evt_o,
 
@@ -244,7 +244,7 @@ module lug_ctrl_qp
 
   // each unit sees the event until it has taken it once
   assign qp_evt_valid_o = {NumUnits{phase_q == Broadcast}} & ~acked_q;
-  assign qp_evt_o = '{qp: qp_q, state: target_q};
+  assign qp_evt_o = '{qp: qp_q, state: target_q, code: (target_q == QpError) ? code_q : ErrNone};
 
   assign own_evt_valid_o = phase_q == Post;
   assign own_evt_o = '{code: EvtQpError, info: 12'(code_q), index: 16'(qp_q)};

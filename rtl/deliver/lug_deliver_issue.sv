@@ -69,7 +69,10 @@ module lug_deliver_issue
   cfg_req_t cfg_q;
   /* verilator lint_on UNUSEDSIGNAL */
   logic evt_pend_q;
+  // only the scheduler uses the error code
+  /* verilator lint_off UNUSEDSIGNAL */
   qp_state_evt_t evt_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic snap_pend_q;
   logic [QpW-1:0] snap_qp_q;
 

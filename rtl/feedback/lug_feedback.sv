@@ -59,7 +59,10 @@ module lug_feedback
   cfg_req_t cfg_in;
   logic qp_valid;
   logic qp_take;
+  // only the scheduler uses the error code
+  /* verilator lint_off UNUSEDSIGNAL */
   qp_state_evt_t qp_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic hdr_valid;
   logic hdr_take;
   rx_hdr_t hdr_in;

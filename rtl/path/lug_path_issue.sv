@@ -90,7 +90,10 @@ module lug_path_issue
   rx_hdr_t hdr_in;
   logic qp_valid;
   logic qp_take;
+  // only the scheduler uses the error code
+  /* verilator lint_off UNUSEDSIGNAL */
   qp_state_evt_t qp_evt;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic cfg_valid;
   logic cfg_take;
   cfg_req_t cfg_in;

@@ -228,15 +228,15 @@ package lug_pkg;
   } wqe_t;
 
   typedef enum logic [7:0] {
-    CqeStatusOk        = 8'h00,
-    CqeStatusRetryExc  = 8'h01,
-    CqeStatusRnrExc    = 8'h02,
-    CqeStatusRemAccess = 8'h03,
-    CqeStatusRemOp     = 8'h04,
-    CqeStatusLocalWqe  = 8'h05,
-    CqeStatusLocalRead = 8'h06,
+    CqeStatusOk         = 8'h00,
+    CqeStatusRetryExc   = 8'h01,
+    CqeStatusRnrExc     = 8'h02,
+    CqeStatusRemAccess  = 8'h03,
+    CqeStatusRemOp      = 8'h04,
+    CqeStatusLocalWqe   = 8'h05,
+    CqeStatusLocalRead  = 8'h06,
     CqeStatusLocalWrite = 8'h07,
-    CqeStatusFlush     = 8'h08,
+    CqeStatusFlush      = 8'h08,
     CqeStatusCqOverflow = 8'h09
   } cqe_status_e;
 
@@ -249,16 +249,16 @@ package lug_pkg;
   // one 32-byte completion entry, least significant byte first in memory;
   // phase flips on every pass over the ring
   typedef struct packed {
-    logic [63:0]        resv64;
-    logic [31:0]        imm_data;
-    logic [31:0]        byte_len;
-    logic [63:0]        wr_id;
-    logic [15:0]        sq_index;
-    logic [QpnW-1:0]    qpn;
-    cqe_status_e        status;
-    cqe_kind_e          kind;
-    logic [6:0]         resv7;
-    logic               phase;
+    logic [63:0]     resv64;
+    logic [31:0]     imm_data;
+    logic [31:0]     byte_len;
+    logic [63:0]     wr_id;
+    logic [15:0]     sq_index;
+    logic [QpnW-1:0] qpn;
+    cqe_status_e     status;
+    cqe_kind_e       kind;
+    logic [6:0]      resv7;
+    logic            phase;
   } cqe_t;
 
   // ---------------------------------------------------------------------------
@@ -301,37 +301,37 @@ package lug_pkg;
   // QP context as software writes it: sixteen 32-bit words, word 0 in the
   // least significant bits; every unit keeps the fields it uses
   typedef struct packed {
-    logic [95:0]          resv_w13_15;
-    logic [15:0]          init_window_kb;
-    logic [7:0]           resv_w12;
-    logic [7:0]           resource_retry_limit;
-    logic [15:0]          ack_timeout;
-    logic [15:0]          pkt_timeout;
-    logic [31:0]          rx_rkey;
-    logic [31:0]          rx_len;
-    logic [63:0]          rx_base;
-    logic [15:0]          quantum;
-    logic [3:0]           resv_w6b;
-    logic [3:0]           imm_ring_log2;
-    logic [2:0]           resv_w6a;
-    logic [4:0]           mpr_max_blocks;
-    logic [15:0]          imm_ring_base;
-    logic [15:0]          resp_cq;
-    logic [15:0]          req_cq;
-    logic [11:0]          resv_w4;
-    logic [3:0]           sq_log2;
-    logic [63:0]          sq_base;
-    logic [3:0]           retry_limit;
-    logic [3:0]           cc_profile;
-    logic [2:0]           resv_w1;
-    logic [4:0]           path_profile;
-    logic [15:0]          peer;
-    logic [1:0]           resv_w0b;
-    logic                 ack_req_all;
-    logic                 pkt_timer_en;
-    logic [1:0]           resv_w0a;
-    mtu_e                 mtu;
-    logic [23:0]          dest_qpn;
+    logic [95:0] resv_w13_15;
+    logic [15:0] init_window_kb;
+    logic [7:0]  resv_w12;
+    logic [7:0]  resource_retry_limit;
+    logic [15:0] ack_timeout;
+    logic [15:0] pkt_timeout;
+    logic [31:0] rx_rkey;
+    logic [31:0] rx_len;
+    logic [63:0] rx_base;
+    logic [15:0] quantum;
+    logic [3:0]  resv_w6b;
+    logic [3:0]  imm_ring_log2;
+    logic [2:0]  resv_w6a;
+    logic [4:0]  mpr_max_blocks;
+    logic [15:0] imm_ring_base;
+    logic [15:0] resp_cq;
+    logic [15:0] req_cq;
+    logic [11:0] resv_w4;
+    logic [3:0]  sq_log2;
+    logic [63:0] sq_base;
+    logic [3:0]  retry_limit;
+    logic [3:0]  cc_profile;
+    logic [2:0]  resv_w1;
+    logic [4:0]  path_profile;
+    logic [15:0] peer;
+    logic [1:0]  resv_w0b;
+    logic        ack_req_all;
+    logic        pkt_timer_en;
+    logic [1:0]  resv_w0a;
+    mtu_e        mtu;
+    logic [23:0] dest_qpn;
   } qpc_t;
 
   // ---------------------------------------------------------------------------
@@ -369,11 +369,11 @@ package lug_pkg;
 
   // one row per request; a write carries the whole row
   typedef struct packed {
-    unit_e                 unit;
-    logic                  write;
-    logic [CfgTableW-1:0]  table_id;
-    logic [CfgIndexW-1:0]  index;
-    logic [CfgRowW-1:0]    wdata;
+    unit_e                unit;
+    logic                 write;
+    logic [CfgTableW-1:0] table_id;
+    logic [CfgIndexW-1:0] index;
+    logic [CfgRowW-1:0]   wdata;
   } cfg_req_t;
 
   typedef struct packed {
@@ -383,24 +383,24 @@ package lug_pkg;
 
   // global settings, held in control registers and wired to every unit
   typedef struct packed {
-    logic [NumPlanes-1:0]  plane_enable;
-    logic                  tx_enable;
-    logic                  rx_enable;
-    logic [DscpW-1:0]      dscp_data;
-    logic [DscpW-1:0]      dscp_rtx;
-    logic [DscpW-1:0]      dscp_ctrl;
-    logic [DscpW-1:0]      dscp_trim;
-    logic [QpnW-1:0]       qpn_base;
-    logic [15:0]           tick_cycles;
-    logic [7:0]            sack_pkt_thresh;
-    logic [15:0]           sack_byte_thresh_kb;
-    logic [15:0]           sack_timeout;
-    logic [7:0]            ack_timeout_linear;
-    logic [15:0]           ack_timeout_cap;
-    logic [7:0]            mpr_reserve_blocks;
-    logic [15:0]           mpr_idle_ticks;
-    logic [7:0]            egress_high_mark;
-    logic [7:0]            hop_limit;
+    logic [NumPlanes-1:0] plane_enable;
+    logic                 tx_enable;
+    logic                 rx_enable;
+    logic [DscpW-1:0]     dscp_data;
+    logic [DscpW-1:0]     dscp_rtx;
+    logic [DscpW-1:0]     dscp_ctrl;
+    logic [DscpW-1:0]     dscp_trim;
+    logic [QpnW-1:0]      qpn_base;
+    logic [15:0]          tick_cycles;
+    logic [7:0]           sack_pkt_thresh;
+    logic [15:0]          sack_byte_thresh_kb;
+    logic [15:0]          sack_timeout;
+    logic [7:0]           ack_timeout_linear;
+    logic [15:0]          ack_timeout_cap;
+    logic [7:0]           mpr_reserve_blocks;
+    logic [15:0]          mpr_idle_ticks;
+    logic [7:0]           egress_high_mark;
+    logic [7:0]           hop_limit;
   } glb_cfg_t;
 
   // doorbells, from the control interface to the work engine
@@ -427,6 +427,7 @@ package lug_pkg;
   typedef struct packed {
     logic [QpW-1:0] qp;
     qp_state_e      state;
+    err_code_e      code;
   } qp_state_evt_t;
 
   typedef struct packed {
@@ -486,8 +487,8 @@ package lug_pkg;
   // has-work gate from the work engine; head names the first message not yet
   // committed when the gate opens
   typedef struct packed {
-    logic [QpW-1:0] qp;
-    logic           open;
+    logic [QpW-1:0]  qp;
+    logic            open;
     logic [MsgW-1:0] head;
   } work_evt_t;
 
@@ -510,11 +511,11 @@ package lug_pkg;
 
   // scheduler to work engine: every packet of the message is committed
   typedef struct packed {
-    logic [QpW-1:0]  qp;
-    logic [MsgW-1:0] msg;
-    logic [PsnW-1:0] first_psn;
-    logic [PsnW-1:0] last_psn;
-    logic            imm;
+    logic [QpW-1:0]     qp;
+    logic [MsgW-1:0]    msg;
+    logic [PsnW-1:0]    first_psn;
+    logic [PsnW-1:0]    last_psn;
+    logic               imm;
     logic [ImmMsnW-1:0] imm_msn;
   } msg_done_t;
 
@@ -528,36 +529,36 @@ package lug_pkg;
   // one packet decision, from the scheduler's commit onwards; the path
   // manager fills the path fields, everything else is fixed at commit
   typedef struct packed {
-    cmd_kind_e           kind;
-    logic [QpW-1:0]      qp;
-    logic [PsnW-1:0]     psn;
-    logic [PsnW-1:0]     last_psn;
-    logic                first;
-    logic                last;
-    logic                imm;
-    logic [31:0]         imm_data;
-    logic [ImmMsnW-1:0]  imm_msn;
-    logic [MsgW-1:0]     msg;
-    logic [MsgLenW-1:0]  offset;
-    logic [AxiAddrW-1:0] local_addr;
-    logic [63:0]         remote_va;
-    logic [31:0]         rkey;
-    logic [MsgLenW-1:0]  msg_len;
-    logic [PktLenW-1:0]  len;
-    logic [AttemptW-1:0] attempt;
-    logic [IftW-1:0]     ift;
-    logic [IftGenW-1:0]  gen;
-    logic                new_block;
-    logic                resident;
-    logic [LineW-1:0]    line;
-    logic [LapW-1:0]     lap;
-    logic [LineW:0]      lines;
-    logic [TsW-1:0]      ts;
-    logic                avoid_valid;
-    logic [PathW-1:0]    avoid_path;
-    logic                no_path;
-    logic [PathW-1:0]    path;
-    logic [EvW-1:0]      ev;
+    cmd_kind_e            kind;
+    logic [QpW-1:0]       qp;
+    logic [PsnW-1:0]      psn;
+    logic [PsnW-1:0]      last_psn;
+    logic                 first;
+    logic                 last;
+    logic                 imm;
+    logic [31:0]          imm_data;
+    logic [ImmMsnW-1:0]   imm_msn;
+    logic [MsgW-1:0]      msg;
+    logic [MsgLenW-1:0]   offset;
+    logic [AxiAddrW-1:0]  local_addr;
+    logic [63:0]          remote_va;
+    logic [31:0]          rkey;
+    logic [MsgLenW-1:0]   msg_len;
+    logic [PktLenW-1:0]   len;
+    logic [AttemptW-1:0]  attempt;
+    logic [IftW-1:0]      ift;
+    logic [IftGenW-1:0]   gen;
+    logic                 new_block;
+    logic                 resident;
+    logic [LineW-1:0]     line;
+    logic [LapW-1:0]      lap;
+    logic [LineW:0]       lines;
+    logic [TsW-1:0]       ts;
+    logic                 avoid_valid;
+    logic [PathW-1:0]     avoid_path;
+    logic                 no_path;
+    logic [PathW-1:0]     path;
+    logic [EvW-1:0]       ev;
     logic [PlaneIdxW-1:0] plane;
   } tx_cmd_t;
 
@@ -629,34 +630,34 @@ package lug_pkg;
   // one parsed header; ext holds the bytes that follow BTH, most significant
   // byte first, zero-filled past the header stack
   typedef struct packed {
-    logic [PlaneIdxW-1:0] plane;
-    dscp_class_e          dclass;
-    logic [1:0]           ecn;
-    logic                 trimmed;
-    logic                 no_buf;
-    logic                 qp_valid;
-    logic [QpW-1:0]       qp;
-    logic [7:0]           opcode;
-    logic [PsnW-1:0]      psn;
-    logic                 rtx;
-    logic                 tsh;
-    logic                 ack_req;
-    logic [EvW-1:0]       ev;
-    logic [47:0]          src_mac;
-    logic [127:0]         src_gid;
-    logic [QpnW-1:0]      src_qpn;
-    logic [PktLenW-1:0]   len;
+    logic [PlaneIdxW-1:0]  plane;
+    dscp_class_e           dclass;
+    logic [1:0]            ecn;
+    logic                  trimmed;
+    logic                  no_buf;
+    logic                  qp_valid;
+    logic [QpW-1:0]        qp;
+    logic [7:0]            opcode;
+    logic [PsnW-1:0]       psn;
+    logic                  rtx;
+    logic                  tsh;
+    logic                  ack_req;
+    logic [EvW-1:0]        ev;
+    logic [47:0]           src_mac;
+    logic [127:0]          src_gid;
+    logic [QpnW-1:0]       src_qpn;
+    logic [PktLenW-1:0]    len;
     logic [RxBufLineW-1:0] buf_line;
-    logic [TsW-1:0]       arrival_ts;
-    logic [ExtHdrW-1:0]   ext;
+    logic [TsW-1:0]        arrival_ts;
+    logic [ExtHdrW-1:0]    ext;
   } rx_hdr_t;
 
   typedef enum logic [2:0] {
-    ArrNew      = 3'd0,
-    ArrDup      = 3'd1,
-    ArrNack     = 3'd2,
-    ArrPlaced   = 3'd3,
-    ArrMprChg   = 3'd4
+    ArrNew    = 3'd0,
+    ArrDup    = 3'd1,
+    ArrNack   = 3'd2,
+    ArrPlaced = 3'd3,
+    ArrMprChg = 3'd4
   } arrival_kind_e;
 
   // delivery layer to feedback engine
@@ -709,15 +710,15 @@ package lug_pkg;
 
   // tracker to congestion controller, once per SACK or freed entry batch
   typedef struct packed {
-    logic [QpW-1:0]     qp;
-    logic [31:0]        acked_bytes;
-    logic               rtt_valid;
-    logic [TsW-1:0]     rtt;
-    logic [15:0]        ecn_count;
-    logic [15:0]        pkt_count;
-    logic [7:0]         bp_level;
-    logic               path_valid;
-    logic [PathW-1:0]   path;
+    logic [QpW-1:0]   qp;
+    logic [31:0]      acked_bytes;
+    logic             rtt_valid;
+    logic [TsW-1:0]   rtt;
+    logic [15:0]      ecn_count;
+    logic [15:0]      pkt_count;
+    logic [7:0]       bp_level;
+    logic             path_valid;
+    logic [PathW-1:0] path;
   } ack_evt_t;
 
   typedef enum logic [1:0] {
@@ -750,8 +751,7 @@ package lug_pkg;
     return (a == b) || psn_lt(a, b);
   endfunction
 
-  function automatic logic [PsnW-1:0] psn_max(input logic [PsnW-1:0] a,
-                                              input logic [PsnW-1:0] b);
+  function automatic logic [PsnW-1:0] psn_max(input logic [PsnW-1:0] a, input logic [PsnW-1:0] b);
     return psn_lt(a, b) ? b : a;
   endfunction
 

@@ -14,7 +14,10 @@ module lug_rx_merge
 
     input  logic          qp_evt_valid_i,
     output logic          qp_evt_ready_o,
+    // only the scheduler uses the error code
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qp_state_evt_t qp_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // checked headers of every plane
     input  logic      [NumPlanes-1:0] in_valid_i,

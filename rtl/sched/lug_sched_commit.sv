@@ -604,6 +604,8 @@ module lug_sched_commit
             finish = 1'b1;
             write_back = 1'b1;
             cmd.kind = CmdErr;
+            // a marker sends no immediate, so imm_msn carries the error code to the tracker
+            cmd.imm_msn = ImmMsnW'(c_op_q.head);
             row_next.state = QpError;
             count_err = 1'b1;
           end

@@ -67,6 +67,7 @@ module lug_sched_gate
   gate_src_e                              s1_src_q;
   logic           [              QpW-1:0] s1_qp_q;
   qp_state_e                              s1_state_q;
+  err_code_e                              s1_code_q;
   logic                                   s1_open_q;
   logic           [                  2:0] s1_bit_q;
   logic                                   s1_hold_q;
@@ -255,6 +256,7 @@ module lug_sched_gate
   always_ff @(posedge clk_i) begin
     s1_qp_q <= src_qp;
     s1_state_q <= qp_evt_i.state;
+    s1_code_q <= qp_evt_i.code;
     s1_head_q <= work_evt_i.head;
     s1_fb_q <= fb.kind;
     s1_hold_q <= fb.hold;
@@ -365,6 +367,8 @@ module lug_sched_gate
             QpError: begin
               bits_new[GbReady] = 1'b0;
               op_push.kind = OpError;
+              // an error op has no head message, so its head field carries the error code
+              op_push.head = MsgW'(s1_code_q);
             end
             default: begin
               bits_new = GateDefault;

@@ -482,7 +482,8 @@ module lug_tracker_exec
             job_valid_o = 1'b1;
             job_o.kind = JobErr;
             job_o.new_cum = row_i.next_psn;
-            job_o.code = row_i.err_raised ? row_i.err_code : ErrNone;
+            job_o.code = row_i.err_raised ? row_i.err_code :
+                err_code_e'(cmd.imm_msn[$bits(err_code_e)-1:0]);
           end
         end
 

@@ -11,7 +11,10 @@ module lug_work_qpctl
     // QP state events and flush requests
     input  logic                      qp_evt_valid_i,
     output logic                      qp_evt_ready_o,
+    // the error code comes with the flush request instead
+    /* verilator lint_off UNUSEDSIGNAL */
     input  qp_state_evt_t             qp_evt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      flush_valid_i,
     output logic                      flush_ready_o,
     // a flush carries only the QP and the error code
