@@ -201,6 +201,7 @@ module lug_feedback_tb;
     qp_state_evt_t e;
     e.qp = QpW'(q);
     e.state = s;
+    e.code = ErrNone;
     qp_reqs.push_back(e);
     while (qp_reqs.size() > 0 || qp_evt_valid) @(posedge clk);
     if (s == QpReady) begin

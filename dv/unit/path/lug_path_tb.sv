@@ -354,6 +354,7 @@ module lug_path_tb;
     qp_state_evt_t e;
     e.qp = QpW'(q);
     e.state = s;
+    e.code = ErrNone;
     qp_reqs.push_back(e);
     while (qp_reqs.size() > 0 || qp_evt_valid) @(posedge clk);
     if (s == QpReady) begin

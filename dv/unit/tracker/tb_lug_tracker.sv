@@ -426,6 +426,7 @@ module tb_lug_tracker;
     qp_state_evt_t evt;
     evt.qp = QpW'(q);
     evt.state = QpReady;
+    evt.code = ErrNone;
     @(posedge clk);
     qp_evt <= evt;
     qp_evt_valid <= 1'b1;

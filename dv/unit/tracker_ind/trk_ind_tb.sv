@@ -1167,6 +1167,7 @@ module trk_ind_tb;
     sched_closed[slot] = 1;
     e.qp = qp_of[slot];
     e.state = QpError;
+    e.code = ErrNone;
     qp_evt_q.push_back(e);
     c = '0;
     c.kind = CmdErr;
@@ -2046,6 +2047,7 @@ module trk_ind_tb;
     for (int s = first_slot; s < first_slot + count; s++) begin
       e.qp = qp_of[s];
       e.state = QpReady;
+      e.code = ErrNone;
       qp_evt_q.push_back(e);
     end
     while (qp_evt_q.size() > 0 || qp_evt_valid) @(posedge clk_i);
@@ -2217,6 +2219,7 @@ module trk_ind_tb;
     draining = 0;
     e.qp = qp_of[0];
     e.state = QpReset;
+    e.code = ErrNone;
     qp_evt_q.push_back(e);
     life[0]++;
     ready[0] = 0;
