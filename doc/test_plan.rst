@@ -241,7 +241,8 @@ until a test reaches it.
      - design points ``ift_credits_zero``, ``line_credits_zero`` and
        ``block_credits_zero`` of the scheduler's commit stage, and
        ``window_closes`` of the congestion controller
-     - expected
+     - line credits and window closes hit in ``make coverage`` (the run
+       does not say by which test); in-flight and block credits: none
    * - every plane down
      - ``plane_0_down`` to ``plane_3_down`` (only the first two in the small
        build)
