@@ -20,8 +20,10 @@ Targets
        bytes, and 0.992 and 0.991 at 1,024 bytes, with one path per plane
        (``top_throughput_4096``, ``top_throughput_1024``).
    * - throughput within 3% of the plane rate at 256 bytes
-     - missed after two attempts: 0.536 a to b and 0.509 b to a
-       (``top_throughput_256``, marked known issue). The limit is the work
+     - missed after two attempts: 0.465 a to b and 0.472 b to a
+       (``top_throughput_256``, marked known issue); the best figure, 0.536
+       and 0.509, was measured before the receive parser's SACK queue was
+       deepened. The limit is the work
        engine's message-list pipeline, which does one operation every two
        cycles shared by linking, finished-message reports, placed-through
        updates and completion steps. A single-packet message needs at least

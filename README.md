@@ -46,13 +46,18 @@ per-path delay, drop, trim, ECN marking and plane failure, over AXI memory
 models, against a transaction-level reference model and scoreboard, and every
 dumped frame is checked with scapy's RoCE layer, ICRC included. These
 top-level tests pass: one Write end to end on each build, random Write and
-WriteIMM traffic on several QPs at all three MTUs (both builds), backpressure
-on every AXI channel, reset in mid-traffic, a trimmed retransmission, a
-placement error, a plane blackhole with failover, the NACK-to-retransmit
-latency, an MPR shrink and an MPR of 1,024, a lost last SACK, a dead peer,
-stalled responder completions and every path of one plane denied. The
-throughput and lossy-goodput targets are not met yet. Every missing or failing item is in
-[doc/known_issues.rst](doc/known_issues.rst).
+WriteIMM traffic on several QPs at all three MTUs (both builds) and from a
+random start state, backpressure on every AXI channel, reset in mid-traffic,
+a trimmed retransmission, a placement error, a plane blackhole with failover,
+the NACK-to-retransmit latency, an MPR shrink and an MPR of 1,024, a lost
+last SACK, a dead peer, stalled responder completions, every path of one
+plane denied, retransmits racing late SACKs under sustained traffic, every
+retransmit attempt up to a retry limit of 7, each plane down in turn, an MPR
+grant, a remote access error and each local error with its own CQE status,
+and the plane rate at 4,096- and 1,024-byte payloads. The tracker and the path manager also
+have independent testbenches written from the specification. The throughput
+target at 256 bytes and the lossy-goodput target are not met. Every
+missing or failing item is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
@@ -70,14 +75,18 @@ throughput and lossy-goodput targets are not met yet. Every missing or failing i
 make lint      # Verilator -Wall and slang on both builds
 make test      # every unit and top-level test in the simulator
 make elab      # synthesis lint of both builds: no latch, loop, undriven or multiply driven net
-make model     # the Murphi models of the delivery protocol (outside CI)
-make synth     # synthesis of every unit at the slow corner (outside CI)
+make mutants   # the 30 deliberate test bugs of dv/mutants/mutants.tsv, each against its test
+make formal    # the SymbiYosys proofs
+make coverage  # line, branch and cover-point coverage in Verilator (outside CI)
+make model     # the Murphi models of the delivery protocol and the pipeline (outside CI)
+make synth     # synthesis of every unit and of lug_top at the slow corner (outside CI)
 make pnr       # layout of one unit (outside CI)
+make gatesim   # one unit test on a synthesized netlist, from X (outside CI)
 ```
 
-`.ci/run` installs what it needs and runs `make lint`, `make test` and
-`make elab`. The tools that run each step, their versions and their command
-lines are in [tools/README.rst](tools/README.rst).
+`.ci/run` installs what it needs and runs `make lint`, `make test`,
+`make elab`, `make mutants` and `make formal`. The tools that run each step,
+their versions and their command lines are in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
@@ -85,14 +94,16 @@ Figures below come from the make target named beside each.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| aggregate plane busy, 64 QPs each way, one path per plane, 4,096-byte payloads | 0.97 | 0.670 (a to b), 0.648 (b to a) | `make test` (`top_throughput_4096`) |
-| same, 1,024-byte payloads | 0.97 | 0.909, 0.941 | `make test` (`top_throughput_1024`) |
-| same, 256-byte payloads | 0.97 | 0.266, 0.474 | `make test` (`top_throughput_256`) |
+| aggregate plane busy, 64 QPs each way, one path per plane, 4,096-byte payloads | 0.97 | 0.989 (a to b), 0.996 (b to a) | `make test` (`top_throughput_4096`) |
+| same, 1,024-byte payloads | 0.97 | 0.992, 0.991 | `make test` (`top_throughput_1024`) |
+| same, 256-byte payloads | 0.97 | 0.465, 0.472 | `make test` (`top_throughput_256`) |
 | NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 64 cycles | `make test` (`top_nack_latency`) |
-| goodput with 1% drop, 5% trim and reordering, against lossless | at least 0.90 | 0.864 (seed 8) | `make test` (`top_lossy`) |
-| surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 0.996, 0.982 | `make test` (`top_plane_failover`) |
-| worst synthesis slack per unit at 2.35 ns, slow corner | 0 ps or more | +2 to +87 ps in ten units, -135 ps in `lug_deliver` | `make synth` |
+| goodput with 1% drop, 5% trim and reordering, against lossless | at least 0.90 | 0.862 (seed 8) | `make test` (`top_lossy`) |
+| surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +2 to +87 ps in the eleven units, +11 ps for `lug_top` as a whole | `make synth` |
 | layout of `lug_cc` (small build): setup slack at WC and BC, routing, equivalence | met, clean | +145 ps and +680 ps, 0 DRC, equivalent | `make pnr` |
+| RTL line and branch coverage over every test | 90% each, every plan cover point | 97.9% of lines, 96.3% of branches, 35 of 52 plan cover points (an earlier state of main, see the known issues) | `make coverage` |
 
-The throughput and lossy-goodput targets are missed; the reasons and every other open item
-are in the known-issues list.
+The throughput target at 256 bytes, the lossy-goodput target and the
+coverage target are missed; the reasons and every other open item are in the known-issues
+list.
