@@ -94,18 +94,18 @@ Sign-off targets
    * - target
      - state and reason
    * - ``make coverage``
-     - not met and not in CI. Measured on an earlier state of main, before
-       the last directed tests and the error-code fix (``make coverage``,
-       30 minutes on three jobs): 97.9% of RTL lines and 96.3% of branches,
-       over 90% in every unit but the control interface's branches (86.2%),
-       and 39 of 43 design cover points, but only 35 of the 52 test plan
-       cover points, so the target fails. The directed tests added since aim
-       at ten of the missed points and hit them in a partial run; the
-       resource NACK and its CQE status, PSN wrap, the large build's third
+     - not met and not in CI. ``make coverage`` (35 minutes on three
+       jobs) measured 97.9% of RTL lines and 96.3% of branches, over 90% in
+       every unit but the control interface's branches (86.2%), 40 of 44
+       design cover points and 48 of the 52 test plan cover points, so the
+       target fails. Not reached by any test: a resource NACK and its CQE
+       status, PSN wrap (top-level PSNs start at 0), the large build's third
        plane down, the in-flight and block credit counters at zero, an event
-       from every source in one queue and a configuration access that takes
-       a framer slot are still not reached by any test. The run takes about half
-       an hour, which CI's time budget does not hold yet.
+       from every source in one queue, and a configuration access that takes
+       a framer slot. The run also reported the work engine's exclusion of a
+       default arm as moved by an edit above it; the exclusion has been moved
+       to its line since, without a new run. The run takes about half an
+       hour, which CI's time budget does not hold yet.
    * - ``make formal``
      - in CI: 16 proof tasks pass (about 5 minutes on two cores); the
        proofs and their results are in the formal chapter. The scheduler's

@@ -214,12 +214,12 @@ until a test reaches it.
      - ``top_trimmed_retransmit``, ``top_nack_latency``, ``top_dead_peer``
    * - non-resident retransmit
      - design point ``non_resident_retx`` of the scheduler's commit stage
-     - expected
+     - hit in ``make coverage`` (the run does not say by which test)
    * - each path state (GOOD, SKIP, DENIED, ASSUMED_BAD)
      - design points ``path_good_picked`` and ``path_skip_picked`` (taken by
        a selection), ``path_denied_written`` and ``path_assumed_bad_written``
        (taken by a state write) of the path manager
-     - expected
+     - hit in ``make coverage`` (the run does not say by which test)
    * - SACK applied, and SACK ignored as stale
      - ``sack_applied``, ``sack_stale``
      - ``top_smoke`` (applied), ``top_backpressure`` and ``top_rtx_pin_race``
@@ -235,8 +235,7 @@ until a test reaches it.
      - none, because top-level PSNs start at 0
    * - pool empty
      - design point ``pool_empty`` of the delivery layer's block pool
-     - expected: ``top_resource_retry``, whose stimulus does not yet exhaust
-       the pool
+     - hit in ``make coverage`` (the run does not say by which test)
    * - every credit counter at zero
      - design points ``ift_credits_zero``, ``line_credits_zero`` and
        ``block_credits_zero`` of the scheduler's commit stage, and
@@ -263,10 +262,7 @@ until a test reaches it.
      - ``status_resource_retry``, ``status_remote_access``,
        ``status_malformed_wqe``, ``status_local_read``,
        ``status_local_write``, ``status_cq_overflow``
-     - ``top_remote_access`` (remote access). The known issues
-       ``top_malformed_wqe``, ``top_payload_read_error``,
-       ``top_local_write_error`` and ``top_cq_overflow`` aim at the malformed
-       WQE, local read, local write and CQ overflow statuses, but the design
-       writes the flushed status there, so none hits them. None for the
-       resource retry limit, which the known issue ``top_resource_retry``
-       does not yet reach.
+     - ``top_remote_access`` (remote access), ``top_malformed_wqe``,
+       ``top_payload_read_error``, ``top_local_write_error`` and
+       ``top_cq_overflow``. None for the resource retry limit, which the
+       known issue ``top_resource_retry`` does not yet reach.

@@ -102,7 +102,7 @@ Figures below come from the make target named beside each.
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
 | worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +2 to +87 ps in the eleven units, +11 ps for `lug_top` as a whole | `make synth` |
 | layout of `lug_cc` (small build): setup slack at WC and BC, routing, equivalence | met, clean | +145 ps and +680 ps, 0 DRC, equivalent | `make pnr` |
-| RTL line and branch coverage over every test | 90% each, every plan cover point | 97.9% of lines, 96.3% of branches, 35 of 52 plan cover points (an earlier state of main, see the known issues) | `make coverage` |
+| RTL line and branch coverage over every test | 90% each, every plan cover point | 97.9% of lines, 96.3% of branches, 48 of 52 plan cover points | `make coverage` |
 
 The throughput target at 256 bytes, the lossy-goodput target and the
 coverage target are missed; the reasons and every other open item are in the known-issues
