@@ -165,6 +165,13 @@ source MAC, GID and QPN and the low extension bytes of the header, which the
 delivery layer never reads. ``make synth`` accepts a missing macro only where
 ``syn/unread_macros.txt`` names its memory, and lists each one.
 
+A later ``make synth`` of ``lug_top`` alone, after the receive parser's SACK
+queue to the tracker was deepened to 32 entries in ``lug_fifo_ram``, gave
++59 ps (worst path inside the tracker, from ``u_walk.u_jobs.read_ptr_q`` to
+``u_ift.u_free_list.push_ready_q``) with 1,170,061 cells and 1,062 of the
+RTL's 1,073 macros. The eleven missing tiles are the five above and six of
+the new queue, which hold only header fields that the tracker never reads.
+
 Layout
 ------
 
