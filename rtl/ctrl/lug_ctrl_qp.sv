@@ -244,7 +244,7 @@ module lug_ctrl_qp
 
   // each unit sees the event until it has taken it once
   assign qp_evt_valid_o = {NumUnits{phase_q == Broadcast}} & ~acked_q;
-  assign qp_evt_o = '{qp: qp_q, state: target_q, code: (target_q == QpError) ? code_q : ErrNone};
+  assign qp_evt_o = '{qp: qp_q, state: target_q, code: (target_q == QpError) ? code_q : ErrNone, tx_psn: '0, rx_psn: '0};
 
   assign own_evt_valid_o = phase_q == Post;
   assign own_evt_o = '{code: EvtQpError, info: 12'(code_q), index: 16'(qp_q)};

@@ -428,6 +428,8 @@ package lug_pkg;
     logic [QpW-1:0] qp;
     qp_state_e      state;
     err_code_e      code;
+    logic [PsnW-1:0] tx_psn;
+    logic [PsnW-1:0] rx_psn;
   } qp_state_evt_t;
 
   typedef struct packed {
@@ -561,6 +563,23 @@ package lug_pkg;
     logic [EvW-1:0]       ev;
     logic [PlaneIdxW-1:0] plane;
   } tx_cmd_t;
+
+  // framer to scheduler and tracker: a packet's last payload line was read,
+  // so its first line now holds this owner
+  typedef struct packed {
+    logic [QpW-1:0]     qp;
+    logic               rtx;
+    logic [LineW-1:0]   line;
+    logic [IftW-1:0]    ift;
+    logic [IftGenW-1:0] gen;
+  } line_tag_t;
+
+  // tracker to scheduler: an in-flight entry as it is now
+  typedef struct packed {
+    logic               live;
+    logic [IftGenW-1:0] gen;
+    logic [PsnW-1:0]    psn;
+  } ift_state_t;
 
   // retransmit offered by the tracker to the scheduler
   typedef struct packed {

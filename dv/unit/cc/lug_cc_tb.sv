@@ -577,7 +577,7 @@ module lug_cc_tb;
     cfg_push(0, 8'h55, 0, '0, 0, 0, 1, '0);
     cfg_push(0, TblCcProfile, NumCcProfiles, '0, 0, 0, 1, '0);
     cfg_wait();
-    for (int i = 0; i < NumTestQps; i++) qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone});
+    for (int i = 0; i < NumTestQps; i++) qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     while (qp_q.size() != 0) @(posedge clk);
     repeat (20) @(posedge clk);
   endtask
@@ -673,8 +673,8 @@ module lug_cc_tb;
         i = $urandom_range(0, NumTestQps - 1);
         cmd_q.push_back('{kind: CmdErr, qp: QpW'(qps[i]), default: '0});
         repeat (200) @(posedge clk);
-        qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone});
-        qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone});
+        qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
+        qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
         q_sent_bytes[i].delete();
         q_sent_time[i].delete();
       end

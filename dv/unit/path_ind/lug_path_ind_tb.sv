@@ -1449,7 +1449,7 @@ module lug_path_ind_tb;
     last_progress = cycle;
     // a request in the first cycle after reset; profile rows read as empty until written
     cfg_read(TblPathProfile, $urandom_range(ProfileEntries - 1));
-    if (mode == "order") qp_evt_q.push_back('{qp: QpW'(test_qps[2] + 1), state: QpReady, code: ErrNone});
+    if (mode == "order") qp_evt_q.push_back('{qp: QpW'(test_qps[2] + 1), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     if (mid_traffic) $display("[%0d] reset with traffic in flight done", cycle);
   endtask
 
@@ -1471,7 +1471,7 @@ module lug_path_ind_tb;
     // software makes a QP ready only after its context write was answered
     drain(20);
     for (int i = 0; i < NumTestQps; i++)
-      qp_evt_q.push_back('{qp: QpW'(test_qps[i]), state: QpReady, code: ErrNone});
+      qp_evt_q.push_back('{qp: QpW'(test_qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     drain(20);
     change_planes(all, all);
     drain(100);
@@ -1520,7 +1520,7 @@ module lug_path_ind_tb;
         cfg_read(TblPathProfile, UnitSetRow);
       end
     end else if (roll < 45) begin
-      if (!qp_closed[qp]) qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone});
+      if (!qp_closed[qp]) qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     end else if (roll < 60) begin
       logic [CfgRowW-1:0] row = '0;
       row[3:0] = 4'($urandom());
@@ -1557,11 +1557,11 @@ module lug_path_ind_tb;
       int prof = $urandom_range(NumTestProfiles - 1);
       int peer = $urandom_range(NumPeers + 2);
       if (!qp_closed[qp]) begin
-        qp_evt_q.push_back('{qp: QpW'(qp), state: QpReset, code: ErrNone});
+        qp_evt_q.push_back('{qp: QpW'(qp), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
         drain(10);
         write_qpc(qp, prof, peer);
         drain(10);
-        qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone});
+        qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
       end
     end
     drain(40);
@@ -1682,11 +1682,11 @@ module lug_path_ind_tb;
                 ));
     cfg_write(TblPathProfile, ProfileSetBase + prof, settings_row(2, 6, 0));
     drain(40);
-    qp_evt_q.push_back('{qp: QpW'(qp), state: QpReset, code: ErrNone});
+    qp_evt_q.push_back('{qp: QpW'(qp), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
     drain(10);
     write_qpc(qp, prof, NumPeers + 1);
     drain(10);
-    qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone});
+    qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     drain(10);
     for (int round = 0; round < 400 && (round < 60 || skip_ranked == 0); round++) begin
       if ($urandom_range(99) < 50) begin
@@ -1783,7 +1783,7 @@ module lug_path_ind_tb;
       r.kind = PathEvtTimeout;
       trk_q.push_back(r);
       drain(20);
-      qp_evt_q.push_back('{qp: QpW'(qp), state: QpReset, code: ErrNone});
+      qp_evt_q.push_back('{qp: QpW'(qp), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
       drain(20);
       reply_not_live = 1;
       answer.op = EpPathProbe;
@@ -1795,7 +1795,7 @@ module lug_path_ind_tb;
       cfg_read(TblPathState, qp * PathsPerProfile + p);
       drain(20);
       read_totals();
-      qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone});
+      qp_evt_q.push_back('{qp: QpW'(qp), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
       drain(20);
     end else if (mode == "order") begin
       // QpReady, in the first cycle after reset, ahead of the first context write of a QP

@@ -1231,7 +1231,7 @@ module lug_sched_tb;
   endtask
 
   task automatic make_ready(input int i);
-    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone});
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     model_qp_ready(i);
   endtask
 
@@ -1316,8 +1316,8 @@ module lug_sched_tb;
 
   task automatic error_case(input int i);
     // two error events, one marker
-    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone});
-    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone});
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone, tx_psn: '0, rx_psn: '0});
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone, tx_psn: '0, rx_psn: '0});
     repeat (300) @(posedge clk);
     if (q_err_markers[i] != 1)
       fail($sformatf("qp %0d gave %0d error markers", qps[i], q_err_markers[i]));
@@ -1327,7 +1327,7 @@ module lug_sched_tb;
                      orig_path: '0, line: '0, lap: '0, imm_msn: '0});
     repeat (100) @(posedge clk);
     // back to reset and ready
-    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone});
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
     q_state[i] = 0;
     repeat (20) @(posedge clk);
     setup_qp(i);
@@ -1440,7 +1440,7 @@ module lug_sched_tb;
     wait_pkts(i, base + after, "before the close");
     g = kind;
     if (kind == 3) begin
-      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone});
+      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone, tx_psn: '0, rx_psn: '0});
     end else if (kind == 2) begin
       path_gate_q.push_back('{qp: QpW'(qps[i]), gate: GatePath, open: 1'b0});
     end else begin
@@ -1469,7 +1469,7 @@ module lug_sched_tb;
              kind, qps[i], after, q_pkts[i] - base - q_after_close[i], q_after_close[i]);
     if (kind == 3) begin
       if (q_err_markers[i] != 1) fail("no error marker after a close");
-      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone});
+      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
       q_state[i] = 0;
       repeat (20) @(posedge clk);
       setup_qp(i);

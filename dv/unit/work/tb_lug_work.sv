@@ -1181,7 +1181,7 @@ module tb_lug_work;
       if (!u_mem.error_rules[k].fired && u_mem.error_rules[k].low == sq_base[s])
         u_mem.error_rules.delete(k);
     end
-    qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpError, code: ErrNone});
+    qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpError, code: ErrNone, tx_psn: '0, rx_psn: '0});
   endfunction
 
   function automatic bit done_pending(int s);
@@ -1198,7 +1198,7 @@ module tb_lug_work;
       automatic int s = tag - 1000;
       if (r.err) fail($sformatf("qp %0d: context write refused", qp_id[s]));
       state[s] = QpMakeReady;
-      qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady, code: ErrNone});
+      qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     end
   endfunction
 
@@ -1310,7 +1310,7 @@ module tb_lug_work;
           end
           QpFlushed: begin
             if (cycle > state_time[s] + 30) begin
-              qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReset, code: ErrNone});
+              qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
               state[s] = QpResetting;
               fresh_qp(s);
             end
@@ -1397,7 +1397,7 @@ module tb_lug_work;
     cfg_read(table_read(TblQpc, NumQp), rsp);
     if (!rsp.err) fail("QP index out of range answered without error");
 
-    for (int s = 0; s < slots; s++) qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady, code: ErrNone});
+    for (int s = 0; s < slots; s++) qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     while (qp_evt_q.size() != 0 || qp_evt_valid) @(posedge clk);
   endtask
 
