@@ -570,6 +570,7 @@ package lug_pkg;
     logic [QpW-1:0]     qp;
     logic               rtx;
     logic [LineW-1:0]   line;
+    logic [LapW-1:0]    lap;
     logic [IftW-1:0]    ift;
     logic [IftGenW-1:0] gen;
   } line_tag_t;
