@@ -35,7 +35,8 @@ module lug_fifo #(
   // other cycle. clr_i blocks both transfers in its cycle.
   assign push_ready_o = push_ready_q && !clr_i;
   assign pop_valid_o = count_q != '0 && !clr_i;
-  assign pop_data_o = mem_q[read_ptr_q];
+  // a depth that is not a power of two leaves pointer codes with no entry
+  assign pop_data_o = (32'(read_ptr_q) < Depth) ? mem_q[read_ptr_q] : '0;
   assign count_o = count_q;
 
   assign push = push_valid_i && push_ready_o;

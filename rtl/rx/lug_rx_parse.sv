@@ -311,8 +311,19 @@ module lug_rx_parse
   logic [LedgerW-1:0] dec_slot_q;
   logic [TsW-1:0] dec_ts_q;
   logic [2*PlaneW-1:0] icrc_window;
+  logic [31:0] icrc_at_end;
 
   assign icrc_window = {data_m, prev_q};
+
+  // the ICRC ends at the last kept byte; only 0 to BeatBytes can occur
+  always_comb begin
+    icrc_at_end = '0;
+    for (int unsigned b = 0; b <= BeatBytes; b++) begin
+      if (32'(beat_bytes) == b) begin
+        icrc_at_end = icrc_window[8*(BeatBytes-IcrcBytes+b)+:32];
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -327,7 +338,7 @@ module lug_rx_parse
       dec_len_q       <= FrameLenW'(beat_idx) * FrameLenW'(BeatBytes) + FrameLenW'(beat_bytes);
       dec_mac_err_q   <= tuser_i;
       dec_fed_q       <= beat_idx != '0;
-      dec_icrc_q      <= icrc_window[8*(BeatBytes-IcrcBytes+32'(beat_bytes))+:32];
+      dec_icrc_q      <= icrc_at_end;
       dec_has_lines_q <= has_lines_q;
       dec_no_buf_q    <= no_buf_q;
       dec_line_q      <= line_q;

@@ -771,7 +771,7 @@ module lug_ctrl_tb;
       if (qp_seen.size() != prior + 1) begin
         fail($sformatf("QP %0d op %0d: %0d state events before B", qp, op, qp_seen.size() - prior));
       end else if (qp_seen[prior] !== qp_state_evt_t
-'{qp: QpW'(qp), state: qp_state_e'(op), code: ErrNone}
+'{qp: QpW'(qp), state: qp_state_e'(op), code: ErrNone, tx_psn: '0, rx_psn: '0}
           ) begin
         fail($sformatf("QP %0d op %0d: event %p", qp, op, qp_seen[prior]));
       end
