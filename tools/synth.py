@@ -2,7 +2,6 @@
 """Synthesis of every unit of one build, and layout of one unit."""
 
 import argparse
-import json
 import re
 import shlex
 import shutil
@@ -12,8 +11,13 @@ import time
 from pathlib import Path
 
 MEMORY_LIMIT_BITS = 4096
-SKIPPED_FOLDERS = {"common", "macros", "pkg"}
 UNREAD_MACROS = Path("syn/unread_macros.txt")
+FLOW_NAMES = ["WC_LIB_FILES", "ADDITIONAL_LIBS", "DONT_USE_CELLS", "TIEHI_CELL_AND_PORT",
+              "TIELO_CELL_AND_PORT", "SDC_FILE", "PLATFORM"]
+RESULT_LINE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
+                         r"the clock of ([\d.]+) ps is (missed by|met with) ([\d.]+) ps")
+PATH_LINE = re.compile(r"^Path from (\S+) to (\S+): .*, slack (-?[\d.]+)$")
+MEMORY_LINE = re.compile(r"^(\S+) (\S+): (\d+) x (\d+) = (\d+) bits")
 
 
 class ReportError(Exception):
@@ -24,87 +28,14 @@ def run(command, log, cwd=None, timeout=None):
     start = time.monotonic()
     with open(log, "w", encoding="utf-8") as handle:
         try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
-                                    timeout=timeout, check=False)
-            code = result.returncode
+            code = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, cwd=cwd,
+                                  timeout=timeout, check=False).returncode
         except subprocess.TimeoutExpired:
             code = "timed out"
         except OSError as error:
             handle.write(f"cannot run: {error}\n")
             code = "could not start"
     return code, time.monotonic() - start
-
-
-def flow_settings(flow, work, names):
-    command = shlex.split(flow) + [f"WORK_HOME={work}"] + [f"print-{name}" for name in names]
-    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
-                            check=False)
-    if result.returncode != 0:
-        raise ReportError(f"the flow could not print its settings:\n{result.stdout}")
-    settings = {}
-    for line in result.stdout.splitlines():
-        name, separator, value = line.partition(": ")
-        if separator and name in names:
-            settings[name] = value.split()
-    missing = [name for name in names if not settings.get(name)]
-    if missing:
-        raise ReportError(f"the flow has no value for {' '.join(missing)}")
-    return settings
-
-
-def unit_tops(filelist):
-    tops = []
-    for line in Path(filelist).read_text(encoding="utf-8").splitlines():
-        words = line.split("//")[0].split()
-        for index, word in enumerate(words):
-            if word in ("-f", "-F") and index + 1 < len(words):
-                folder = Path(words[index + 1]).parent.name
-                if folder not in SKIPPED_FOLDERS and folder != "top":
-                    tops.append(f"lug_{folder}")
-            elif word.startswith("rtl/top/") and "lug_top" not in tops:
-                tops.append("lug_top")
-    for top in tops:
-        if not list(Path("rtl").glob(f"*/{top}.sv")):
-            raise ReportError(f"{filelist} lists {top}, but no rtl/*/{top}.sv exists")
-    return tops
-
-
-def synthesize(args, settings, top, out, stages=False):
-    out.mkdir(parents=True, exist_ok=True)
-    tie_high = settings["TIEHI_CELL_AND_PORT"]
-    tie_low = settings["TIELO_CELL_AND_PORT"]
-    macros = [Path(lib).stem for lib in settings["ADDITIONAL_LIBS"]]
-    command = shlex.split(args.synth) + [
-        "top", top,
-        "filelist", f"rtl/lug_{args.build}.f",
-        "out", str(out),
-        "sdc", settings["SDC_FILE"][0],
-        "libs", " ".join(settings["WC_LIB_FILES"]),
-        "macros", " ".join(macros),
-        "dont_use", " ".join(settings["DONT_USE_CELLS"]),
-        "tie_high", " ".join(tie_high),
-        "tie_low", " ".join(tie_low),
-        "threads", str(args.threads),
-        "stages", "1" if stages else "0",
-    ]
-    for stale in list(out.glob("*.txt")) + [out / f"{top}.v"]:
-        stale.unlink(missing_ok=True)
-    code, seconds = run(command, out / "synth.log", timeout=args.timeout)
-    return code, seconds
-
-
-def read_fields(path, names):
-    fields = {}
-    for line in read_text(path).splitlines():
-        words = line.split()
-        for name in names:
-            parts = name.split()
-            if words[:len(parts)] == parts and len(words) > len(parts):
-                fields[name] = words[len(parts)]
-    missing = [name for name in names if name not in fields]
-    if missing:
-        raise ReportError(f"{path}: no line for {', '.join(missing)}")
-    return fields
 
 
 def read_text(path):
@@ -116,208 +47,157 @@ def read_text(path):
     return text
 
 
-PATH_LINE = re.compile(r"^Path from (\S+) to (\S+): starts at (-?[\d.]+), arrives at (-?[\d.]+), "
-                       r"is needed at (-?[\d.]+), slack (-?[\d.]+)$")
-CELL_LINE = re.compile(r"^\s+-?[\d.]+\s+[\d.]+\s+[\d.]+\s+\d+\s+\S+")
-RESULT_LINE = re.compile(r"\[FLOW-040\] (\d+) cells, (\d+) of them registers, area ([\d.]+); "
-                         r"the clock of ([\d.]+) ps is (missed by|met with) ([\d.]+) ps")
-MEMORY_LINE = re.compile(r"^(\S+) (\S+): (\d+) x (\d+) = (\d+) bits")
+def flow_settings(flow, work):
+    command = shlex.split(flow) + [f"WORK_HOME={work}"] + [f"print-{name}" for name in FLOW_NAMES]
+    result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True,
+                            check=False)
+    settings = {}
+    for line in result.stdout.splitlines():
+        name, separator, value = line.partition(": ")
+        if separator and name in FLOW_NAMES:
+            settings[name] = value.split()
+    missing = [name for name in FLOW_NAMES if not settings.get(name)]
+    if result.returncode != 0 or missing:
+        raise ReportError(f"the flow gave no value for {' '.join(missing)}:\n{result.stdout}")
+    return settings
 
 
-def read_paths(path):
-    paths = []
-    for line in read_text(path).splitlines():
-        match = PATH_LINE.match(line)
-        if match:
-            start, end, _, _, _, slack = match.groups()
-            paths.append({"start": start, "end": end, "slack": float(slack), "depth": -1})
-        elif paths and CELL_LINE.match(line):
-            paths[-1]["depth"] += 1
-    if not paths:
-        raise ReportError(f"{path}: no path could be read")
-    return paths
+def unit_tops(filelist):
+    tops = []
+    for line in Path(filelist).read_text(encoding="utf-8").splitlines():
+        words = line.split("//")[0].split()
+        for index, word in enumerate(words[:-1]):
+            folder = Path(words[index + 1]).parent.name
+            if word in ("-f", "-F") and folder not in ("common", "macros", "pkg", "top"):
+                tops.append(f"lug_{folder}")
+        if any(word.startswith("rtl/top/") for word in words) and "lug_top" not in tops:
+            tops.append("lug_top")
+    return tops
 
 
-def is_register_pin(name):
-    return "/" in name
+def synthesize(args, settings, top, out, stages=False):
+    out.mkdir(parents=True, exist_ok=True)
+    for stale in list(out.glob("*.txt")) + [out / f"{top}.v"]:
+        stale.unlink(missing_ok=True)
+    command = shlex.split(args.synth) + [
+        "top", top,
+        "filelist", f"rtl/lug_{args.build}.f",
+        "out", str(out),
+        "sdc", settings["SDC_FILE"][0],
+        "libs", " ".join(settings["WC_LIB_FILES"]),
+        "macros", " ".join(Path(lib).stem for lib in settings["ADDITIONAL_LIBS"]),
+        "dont_use", " ".join(settings["DONT_USE_CELLS"]),
+        "tie_high", " ".join(settings["TIEHI_CELL_AND_PORT"]),
+        "tie_low", " ".join(settings["TIELO_CELL_AND_PORT"]),
+        "threads", str(args.threads),
+        "stages", "1" if stages else "0",
+    ]
+    return run(command, out / "synth.log", timeout=args.timeout)
 
 
-def unread_macros(top):
+def unread_prefixes(top):
     prefixes = []
-    for number, line in enumerate(read_text(UNREAD_MACROS).splitlines(), 1):
+    for line in read_text(UNREAD_MACROS).splitlines():
         words = line.split("#", 1)[0].split()
-        if not words:
-            continue
-        if len(words) != 2:
-            raise ReportError(f"{UNREAD_MACROS}:{number}: expected a top and an instance prefix")
-        if words[0] == top:
+        if len(words) not in (0, 2):
+            raise ReportError(f"{UNREAD_MACROS}: cannot read '{line}'")
+        if words and words[0] == top:
             prefixes.append(words[1])
     return prefixes
 
 
-def read_macros(out, top):
-    path = out / "macros.txt"
-    counts = read_fields(path, ["rtl", "netlist"])
-    names = {"rtl_cell": [], "netlist_cell": []}
-    for line in read_text(path).splitlines():
+def check_macros(out, top):
+    names = {"rtl": set(), "netlist": set()}
+    counts = {}
+    for line in read_text(out / "macros.txt").splitlines():
         words = line.split()
-        if words and words[0] in names:
-            if len(words) != 2:
-                raise ReportError(f"{path}: cannot read '{line}'")
-            names[words[0]].append(words[1])
-    rtl, netlist = set(names["rtl_cell"]), set(names["netlist_cell"])
-    if len(rtl) != int(counts["rtl"]) or len(netlist) != int(counts["netlist"]):
-        raise ReportError(f"{path}: the macro names do not add up to the counts")
-    prefixes = unread_macros(top)
-    missing = sorted(rtl - netlist)
-    removed = [name for name in missing if any(name.startswith(prefix) for prefix in prefixes)]
-    lost = [name for name in missing if name not in removed]
-    return {"rtl": len(rtl), "netlist": len(netlist), "removed": removed, "lost": lost,
-            "extra": sorted(netlist - rtl)}
+        if len(words) == 2 and words[0] in ("rtl_cell", "netlist_cell"):
+            names[words[0].split("_")[0]].add(words[1])
+        elif len(words) == 2 and words[0] in ("rtl", "netlist"):
+            counts[words[0]] = int(words[1])
+        else:
+            raise ReportError(f"{out / 'macros.txt'}: cannot read '{line}'")
+    if counts != {key: len(value) for key, value in names.items()}:
+        raise ReportError(f"{out / 'macros.txt'}: the macro names do not add up to the counts")
+    prefixes = unread_prefixes(top)
+    lost = [name for name in names["rtl"] - names["netlist"]
+            if not any(name.startswith(prefix) for prefix in prefixes)]
+    problems = [f"missing from the netlist: {name}" for name in sorted(lost)]
+    problems += [f"not in the RTL: {name}" for name in sorted(names["netlist"] - names["rtl"])]
+    for line in read_text(out / "memories.txt").splitlines():
+        match = MEMORY_LINE.match(line)
+        if not match and not line.startswith("#"):
+            raise ReportError(f"{out / 'memories.txt'}: cannot read '{line}'")
+        if match and int(match.group(5)) > MEMORY_LIMIT_BITS:
+            problems.append(f"flop memory {match.group(2)} of {match.group(5)} bits")
+    return len(names["rtl"]), len(names["netlist"]), problems
 
 
 def read_unit(out, top):
-    log = read_text(out / "synth.log")
-    lines = log.splitlines()
+    lines = read_text(out / "synth.log").splitlines()
     if not lines[0].startswith("generated-by: gatesyn "):
         raise ReportError(f"{out / 'synth.log'} has no tool header")
     errors = [line for line in lines if line.startswith("ERROR")]
-    if errors:
-        raise ReportError(f"{out / 'synth.log'}: {errors[0]}")
-    matches = [RESULT_LINE.search(line) for line in lines]
-    matches = [match for match in matches if match]
-    if len(matches) != 1:
-        raise ReportError(f"{out / 'synth.log'}: the result note could not be read")
-    cells, registers, area, period, verdict, margin = matches[0].groups()
-    slack = -float(margin) if verdict == "missed by" else float(margin)
-
-    results = read_fields(out / "results.txt", ["cells", "registers", "area", "worst slack"])
-    if int(results["cells"]) != int(cells):
-        raise ReportError(f"{out}: results.txt and the log disagree on the cell count")
-
-    paths = read_paths(out / "estimate.txt")
-    worst = min(paths, key=lambda path: path["slack"])
-    internal = [path for path in paths if is_register_pin(path["start"]) and is_register_pin(path["end"])]
-    worst_internal = min(internal, key=lambda path: path["slack"]) if internal else None
-
-    macros = read_macros(out, top)
-    large_memories = []
-    for line in read_text(out / "memories.txt").splitlines():
-        match = MEMORY_LINE.match(line)
-        if match and int(match.group(5)) > MEMORY_LIMIT_BITS:
-            large_memories.append(f"{match.group(2)} ({match.group(5)} bits)")
-        elif not match and not line.startswith("#"):
-            raise ReportError(f"{out / 'memories.txt'}: cannot read '{line}'")
+    results = [match for match in map(RESULT_LINE.search, lines) if match]
+    if errors or len(results) != 1:
+        raise ReportError(f"{out / 'synth.log'}: {errors[0] if errors else 'no single result note'}")
+    cells, registers, area, _, verdict, margin = results[0].groups()
+    paths = [match.groups() for match in map(PATH_LINE.match, read_text(out / "estimate.txt")
+                                             .splitlines()) if match]
+    if not paths:
+        raise ReportError(f"{out / 'estimate.txt'}: no path could be read")
     if not (out / f"{top}.v").is_file():
         raise ReportError(f"{out}: no netlist was written")
-
-    return {
-        "top": top,
-        "cells": int(cells),
-        "registers": int(registers),
-        "area": float(area),
-        "period": float(period),
-        "slack": slack,
-        "ideal_slack": float(results["worst slack"]),
-        "worst": worst,
-        "worst_internal": worst_internal,
-        "paths": paths,
-        "macros_rtl": macros["rtl"],
-        "macros_netlist": macros["netlist"],
-        "macros_removed": macros["removed"],
-        "macros_lost": macros["lost"],
-        "macros_extra": macros["extra"],
-        "large_memories": large_memories,
-        "macros_ok": not macros["lost"] and not macros["extra"] and not large_memories,
-    }
+    rtl, netlist, problems = check_macros(out, top)
+    worst = min(paths, key=lambda path: float(path[2]))
+    return {"top": top, "cells": int(cells), "registers": int(registers), "area": float(area),
+            "slack": -float(margin) if verdict == "missed by" else float(margin),
+            "start": worst[0], "end": worst[1], "macros": f"{rtl}/{netlist}", "problems": problems}
 
 
 def rst_table(header, rows):
     widths = [max(len(str(row[column])) for row in [header] + rows) for column in range(len(header))]
     rule = "  ".join("=" * width for width in widths)
-    lines = [rule, "  ".join(str(cell).ljust(width) for cell, width in zip(header, widths)).rstrip(), rule]
-    for row in rows:
-        lines.append("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
-    lines.append(rule)
-    return "\n".join(lines)
-
-
-def summary_table(units):
-    header = ["Unit", "Cells", "Registers", "Area (um2)", "Slack (ps)", "Worst path",
-              "Depth", "Reg-to-reg slack (ps)", "Macros (RTL/netlist)"]
-    rows = []
-    for unit in units:
-        worst = unit["worst"]
-        internal = unit["worst_internal"]
-        macros = f"{unit['macros_rtl']}/{unit['macros_netlist']}"
-        if unit["macros_removed"]:
-            macros += f" ({len(unit['macros_removed'])} unread)"
-        if not unit["macros_ok"]:
-            macros += " MISMATCH"
-        rows.append([
-            unit["top"], unit["cells"], unit["registers"], f"{unit['area']:.0f}", f"{unit['slack']:.0f}",
-            f"{worst['start']} -> {worst['end']}", worst["depth"],
-            f"{internal['slack']:.0f}" if internal else "none", macros,
-        ])
-    return rst_table(header, rows)
+    body = ["  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip()
+            for row in [header] + rows]
+    return "\n".join([rule, body[0], rule] + body[1:] + [rule])
 
 
 def command_units(args):
     out = Path(args.out) / args.build
     out.mkdir(parents=True, exist_ok=True)
-    settings = flow_settings(args.flow, out / "flow", FLOW_NAMES)
+    settings = flow_settings(args.flow, out / "flow")
     tops = args.tops.split() if args.tops else unit_tops(f"rtl/lug_{args.build}.f")
     if not tops:
         print("synth: no unit top is listed")
         return 1
-
     units, failures = [], []
     for top in tops:
-        unit_out = out / top
-        code, seconds = synthesize(args, settings, top, unit_out)
-        if code != 0:
-            failures.append(f"{top}: synthesis ended with {code} ({unit_out / 'synth.log'})")
-            print(f"synth FAIL {top} ({code}, {seconds:.0f} s)")
-            continue
+        code, seconds = synthesize(args, settings, top, out / top)
         try:
-            unit = read_unit(unit_out, top)
+            if code != 0:
+                raise ReportError(f"synthesis ended with {code} ({out / top / 'synth.log'})")
+            unit = read_unit(out / top, top)
         except ReportError as error:
             failures.append(f"{top}: {error}")
             print(f"synth FAIL {top}: {error}")
             continue
-        unit["seconds"] = seconds
         units.append(unit)
-        state = "met" if unit["slack"] >= 0 else "NEGATIVE SLACK"
-        print(f"synth done {top}: {unit['cells']} cells, slack {unit['slack']:.0f} ps ({state}), "
-              f"{seconds:.0f} s")
-
-    table = summary_table(units) if units else ""
+        failures += [f"{top}: {problem}" for problem in unit["problems"]]
+        print(f"synth done {top}: {unit['cells']} cells, slack {unit['slack']:.0f} ps, {seconds:.0f} s")
+    rows = [[unit["top"], unit["cells"], unit["registers"], f"{unit['area']:.0f}",
+             f"{unit['slack']:.0f}", f"{unit['start']} -> {unit['end']}", unit["macros"]]
+            for unit in units]
+    table = rst_table(["Unit", "Cells", "Registers", "Area (um2)", "Slack (ps)", "Worst path",
+                       "Macros (RTL/netlist)"], rows) if rows else ""
     (out / "summary.rst").write_text(table + "\n", encoding="utf-8")
-    (out / "summary.json").write_text(json.dumps(units, indent=1) + "\n", encoding="utf-8")
-    if table:
-        print(table)
+    print(table)
     for unit in units:
         if unit["slack"] < 0:
-            print(f"negative slack: {unit['top']} {unit['slack']:.0f} ps, "
-                  f"{unit['worst']['start']} -> {unit['worst']['end']}")
-        for name in unit["macros_removed"]:
-            print(f"unread macro removed: {unit['top']} {name} (listed in {UNREAD_MACROS})")
-        if not unit["macros_ok"]:
-            print(f"macro mismatch: {unit['top']} has {unit['macros_rtl']} in the RTL and "
-                  f"{unit['macros_netlist']} in the netlist, large flop memories: "
-                  f"{', '.join(unit['large_memories']) or 'none'}")
-            for name in unit["macros_lost"]:
-                print(f"  missing from the netlist: {name}")
-            for name in unit["macros_extra"]:
-                print(f"  not in the RTL: {name}")
+            print(f"negative slack: {unit['top']} {unit['slack']:.0f} ps")
     for failure in failures:
         print(f"failed: {failure}")
-    bad_macros = [unit for unit in units if not unit["macros_ok"]]
-    return 1 if failures or bad_macros else 0
-
-
-FLOW_NAMES = ["WC_LIB_FILES", "ADDITIONAL_LIBS", "DONT_USE_CELLS", "TIEHI_CELL_AND_PORT",
-              "TIELO_CELL_AND_PORT", "SDC_FILE", "PLATFORM"]
+    return 1 if failures else 0
 
 
 def drc_count(report):
@@ -328,16 +208,6 @@ def drc_count(report):
     if text.strip() and not count:
         raise ReportError(f"{report} holds text that is no violation list")
     return count
-
-
-def read_signoff(path):
-    values = {}
-    for line in read_text(path).splitlines():
-        words = line.split()
-        if len(words) != 2:
-            raise ReportError(f"{path}: cannot read '{line}'")
-        values[words[0]] = words[1]
-    return values
 
 
 def write_job(folder, unit, settings):
@@ -362,30 +232,27 @@ def write_job(folder, unit, settings):
 
 
 def command_pnr(args):
-    router = Path(args.router)
-    if not args.router or not router.is_file():
+    if not Path(args.router).is_file():
         print(f"pnr: the router '{args.router}' is not installed")
         return 1
     out = Path(args.out).resolve() / args.unit
-    if out.exists():
-        shutil.rmtree(out)
+    shutil.rmtree(out, ignore_errors=True)
     out.mkdir(parents=True)
     steps = []
 
     def step(name, code, seconds, detail=""):
         state = "pass" if code == 0 else f"FAIL ({code})"
-        steps.append((name, state, f"{seconds:.0f} s", detail))
+        steps.append([name, state, f"{seconds:.0f} s", detail])
         print(f"pnr {name}: {state}, {seconds:.0f} s {detail}".rstrip())
         return code == 0
 
     def finish():
-        table = rst_table(["Step", "Result", "Time", "Detail"], [list(row) for row in steps])
+        table = rst_table(["Step", "Result", "Time", "Detail"], steps)
         (out / "summary.rst").write_text(table + "\n", encoding="utf-8")
         print(table)
         return 0 if steps and all(row[1] == "pass" for row in steps) else 1
 
-    settings = flow_settings(args.flow, out / "flow", FLOW_NAMES)
-
+    settings = flow_settings(args.flow, out / "flow")
     synth_out = out / "synth"
     code, seconds = synthesize(args, settings, args.unit, synth_out, stages=True)
     detail = ""
@@ -393,9 +260,8 @@ def command_pnr(args):
         try:
             unit = read_unit(synth_out, args.unit)
             detail = f"{unit['cells']} cells, estimated slack {unit['slack']:.0f} ps"
-            if unit["cells"] > args.max_cells:
-                detail += f", over {args.max_cells} cells"
-                code = "too large"
+            if unit["problems"] or unit["cells"] > args.max_cells:
+                code, detail = "rejected", f"{detail}, {unit['problems'] or 'over the cell limit'}"
         except ReportError as error:
             code, detail = "unreadable report", str(error)
     if not step("synthesis", code, seconds, detail):
@@ -415,13 +281,12 @@ def command_pnr(args):
     results = out / "flow" / "results" / platform / args.unit / "base"
     try:
         violations = drc_count(reports / "5_route_drc.rpt")
-        signoff = read_signoff(reports / "6_signoff.txt")
+        signoff = dict(line.split() for line in read_text(reports / "6_signoff.txt").splitlines())
         slacks = {key: float(value) for key, value in signoff.items() if key != "routed"}
         if "routed" not in signoff or len(slacks) != 4:
             raise ReportError(f"{reports / '6_signoff.txt'} lacks a corner or the routing state")
-        untimed = [key for key, slack in slacks.items() if abs(slack) >= 1e29]
-        if untimed:
-            raise ReportError(f"no path is timed for {' '.join(untimed)}")
+        if any(abs(slack) >= 1e29 for slack in slacks.values()):
+            raise ReportError("a corner has no timed path")
     except (ReportError, ValueError) as error:
         step("sign-off checks", "unreadable report", 0, str(error))
         return finish()
@@ -436,17 +301,16 @@ def command_pnr(args):
     equivalence = out / "equivalence"
     inputs = equivalence / "inputs"
     inputs.mkdir(parents=True)
-    shutil.copy(synth_out / "reference.v", inputs / "reference.v")
-    shutil.copy(synth_out / "reference.v.boxes", inputs / "reference.v.boxes")
+    for name in ("reference.v", "reference.v.boxes"):
+        shutil.copy(synth_out / name, inputs / name)
     shutil.copy(results / "6_final.v", inputs / f"{args.unit}.v")
     shutil.copytree(synth_out / "stages", inputs / "stages")
     write_job(equivalence, args.unit, settings)
     command = shlex.split(args.equiv) + ["--config", "job.yaml"]
     code, seconds = run(command, out / "equivalence.log", cwd=equivalence, timeout=args.equiv_timeout)
-    verdicts = []
-    if (equivalence / "eqcheck.log").is_file():
-        verdicts = re.findall(r"Verdict: ([A-Z_]+ \(exit \d+\))",
-                              (equivalence / "eqcheck.log").read_text(encoding="utf-8", errors="replace"))
+    log = equivalence / "eqcheck.log"
+    verdicts = re.findall(r"Verdict: ([A-Z_]+ \(exit \d+\))",
+                          log.read_text(encoding="utf-8", errors="replace")) if log.is_file() else []
     if code == 0 and verdicts != ["EQUIVALENT (exit 0)"]:
         code = "verdict not read"
     step("equivalence", code, seconds, f"{verdicts[-1] if verdicts else 'no verdict'}, mode replace")
