@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Run one unit test on a unit's netlist instead of its RTL, from X."""
+"""Run one unit or top-level test on a netlist instead of its RTL, from X."""
 
 import argparse
 import glob
@@ -69,7 +69,7 @@ def main():
     parser.add_argument("--sim", required=True, help="command with {filelist} {top} {seed} {plusargs}")
     parser.add_argument("--unit", required=True)
     parser.add_argument("--build", choices=("large", "small"), required=True)
-    parser.add_argument("--test", required=True, help="name of a line of a unit tests.txt")
+    parser.add_argument("--test", required=True, help="name of a test line")
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--cells", required=True, help="glob patterns of the cell models")
     parser.add_argument("--out", required=True)
@@ -85,11 +85,11 @@ def main():
         print(f"gatesim: no cell model matches '{args.cells}'")
         return 1
 
-    lists = sorted(glob.glob("dv/unit/*/tests.txt"))
+    lists = sorted(glob.glob("dv/unit/*/tests.txt")) + ["dv/top/tests.txt"]
     tests, problems = run_tests.parse_lists(lists)
     matches = [test for test in tests if test.name == args.test]
     if not matches:
-        print(f"gatesim: no unit test named {args.test}")
+        print(f"gatesim: no test named {args.test}")
         for problem in problems:
             print(f"gatesim: {problem}")
         return 1
