@@ -5,3 +5,4 @@ dv/tb/tests/top_tb.sv
 dv/tb/lug_tb_cover_frame.sv
 dv/tb/lug_tb_cover.sv
 dv/tb/lug_tb_cover_bind.sv
+dv/tb/lug_tb_known.sv
