@@ -148,6 +148,10 @@ package lug_ref_model_pkg;
       log = new(name);
     endfunction
 
+    // A flow is one connection. Sequence number 0 is the starting PSN, which
+    // is next PSN, cumulative ack and placed-through on both sides, and the
+    // edge is set to the start of its block plus the initial MPR, never
+    // taken from an earlier connection of the same QP.
     function lug_ref_flow add_flow(lug_ref_qp_cfg cfg);
       lug_ref_flow flow = new();
       flow.id = next_id;
@@ -330,6 +334,8 @@ package lug_ref_model_pkg;
       string  what = sack.text();
 
       if (flow.error) return;
+      if (cum < 0 || placed < 0)
+        error(flow, {what, ": cumulative ack or placed-through PSN below the starting PSN"});
       if (cum > flow.sent_end) error(flow, {what, ": cumulative ack beyond every PSN sent"});
       if (placed > cum) error(flow, {what, ": placed-through PSN beyond the cumulative ack"});
       for (int bit_index = 0; bit_index < 64; bit_index++)
@@ -571,6 +577,12 @@ package lug_ref_model_pkg;
       bit newest;
 
       if (sack.dest_qpn != flow.cfg.requester_qpn) error(flow, {what, ": destination QP"});
+      if (cum < 0 || placed < 0)
+        error(flow, $sformatf(
+              "%s: cumulative ack or placed-through PSN below the starting PSN %06h",
+              what,
+              flow.cfg.start_psn
+              ));
       if (cum > flow.rsp_cum)
         error(flow, $sformatf(
               "%s: cumulative ack beyond what arrived (%06h)", what, psn_of(flow, flow.rsp_cum)));

@@ -41,10 +41,16 @@ package lug_ref_sw_pkg;
   localparam bit [1:0] RespDecerr = 2'b11;
 
   // units and tables of the indirect access
+  localparam bit [3:0] UnitCtrl = 4'd0;
   localparam bit [3:0] UnitWork = 4'd1;
+  localparam bit [3:0] UnitSched = 4'd2;
   localparam bit [3:0] UnitFramer = 4'd4;
   localparam bit [3:0] UnitPath = 4'd5;
+  localparam bit [3:0] UnitTracker = 4'd6;
   localparam bit [3:0] UnitCc = 4'd7;
+  localparam bit [3:0] UnitRx = 4'd8;
+  localparam bit [3:0] UnitDeliver = 4'd9;
+  localparam bit [3:0] UnitFeedback = 4'd10;
   localparam bit [3:0] UnitEvery = 4'd15;
   localparam bit [7:0] TableQpc = 8'h00;
   localparam bit [7:0] TableStats = 8'h01;
@@ -107,6 +113,11 @@ package lug_ref_sw_pkg;
     bit [15:0] ack_timeout = 16'd16;
     bit [7:0] resource_retry_limit = 8'd7;
     bit [15:0] init_window_kb;
+    // The starting PSNs are not yet in the interface chapter's QP context.
+    // Words 13 and 14 are taken here until they are, and both read as zero
+    // to a design that still starts every QP at PSN 0.
+    psn_t tx_start_psn;
+    psn_t rx_start_psn;
 
     function int mtu_bytes();
       return mtu == 2'd2 ? 4096 : (mtu == 2'd1 ? 2048 : 1024);
@@ -137,6 +148,8 @@ package lug_ref_sw_pkg;
       value[368+:16] = ack_timeout;
       value[384+:8] = resource_retry_limit;
       value[400+:16] = init_window_kb;
+      value[416+:24] = tx_start_psn;
+      value[448+:24] = rx_start_psn;
       return value;
     endfunction
   endclass
