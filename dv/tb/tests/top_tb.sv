@@ -307,8 +307,10 @@ module top_tb;
   // QP contexts on both sides, path states, ready, and the two flows
   task automatic setup_pair(int qp, bit [1:0] mtu, int profile, int mpr_max = 16, int imm_log2 = 3,
                             int retry_limit = 7, int ack_timeout = AckTimeoutTicks,
-                            int init_window_kb = 0, int packet_timeout = 0);
+                            int init_window_kb = 0, int packet_timeout = 0,
+                            int start_psn_ab = 0, int start_psn_ba = 0);
     qp_pair pair = new();
+    psn_t start_psn[Sides] = '{psn_t'(start_psn_ab), psn_t'(start_psn_ba)};
     pair.qp = qp;
     for (int side = 0; side < Sides; side++) begin
       lug_ref_qpc settings = new();
@@ -332,6 +334,8 @@ module top_tb;
       settings.init_window_kb = 16'(init_window_kb);
       settings.pkt_timer = packet_timeout != 0;
       settings.pkt_timeout = 16'(packet_timeout);
+      settings.tx_start_psn = start_psn[side];
+      settings.rx_start_psn = start_psn[1-side];
       pair.qpc[side] = settings;
       pair.local_next[side] = source_base(side, qp);
       pair.remote_next[side] = window_base(1 - side, qp);
@@ -355,6 +359,7 @@ module top_tb;
       cfg.window_base = window_base(1 - side, qp);
       cfg.window_len = WindowLength;
       cfg.window_rkey = window_rkey(1 - side, qp);
+      cfg.start_psn = start_psn[side];
       pair.flow[side] = sb.add_flow(cfg);
       for (int path = 0; path < paths_per_profile[profile]; path++)
       sb.add_path(pair.flow[side], profile_plane[profile][path], profile_ev[profile][path],
@@ -497,6 +502,7 @@ module top_tb;
   endtask
 
   `include "top_tests.svh"
+  `include "top_loss_tests.svh"
 
   initial begin
     rng.set_seed({$urandom, $urandom});

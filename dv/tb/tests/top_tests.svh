@@ -37,8 +37,12 @@ task automatic run_test(string name);
     "cq_overflow": test_cq_overflow();
     "resource_retry": test_resource_retry();
     default: begin
-      fail($sformatf("no test named %s", name));
-      finish_test();
+      bit found;
+      run_loss_test(name, found);
+      if (!found) begin
+        fail($sformatf("no test named %s", name));
+        finish_test();
+      end
     end
   endcase
 endtask
