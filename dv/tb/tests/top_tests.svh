@@ -198,7 +198,7 @@ endtask
 task automatic test_lossy();
   int qps = int'(plusarg_int("qps", 8));
   int warmup = int'(plusarg_int("warmup", 5000));
-  int window = int'(plusarg_int("window", 10_000));
+  int window = int'(plusarg_int("window", 40_000));
   real lossless;
   real lossy;
   longint retransmits;
@@ -225,8 +225,8 @@ task automatic test_lossy();
   u_top.u_fabric.model.default_cfg.trim_ppm = 50_000;
   u_top.wait_cycles(warmup);
   goodput_window(window, lossy);
-  $display("goodput lossless %.1f bytes per cycle, lossy %.1f, ratio %.3f (target 0.90)", lossless,
-           lossy, lossy / lossless);
+  $display("seed %0d: goodput lossless %.1f bytes per cycle, lossy %.1f, ratio %.3f (target 0.90)",
+           $get_initial_random_seed(), lossless, lossy, lossy / lossless);
   if (lossy < 0.9 * lossless) fail("lossy goodput below 90% of the lossless figure");
 
   // recovery of the losses still open, then the drain without new loss
@@ -387,16 +387,21 @@ task automatic keep_busy(int qps, int side, int length, longint warmup, int dept
   u_top.wait_cycles(int'(warmup));
 endtask
 
-// 64 QPs each way, no loss: every plane busy within 3% of its rate
+// 64 QPs each way, each spraying over 64 entropy values on every plane, no
+// loss, host memory at 1.2 us: every transmit MAC busy within 3% of its rate,
+// control frames within 3% of the wire, no drop inside either instance
 task automatic test_throughput(int payload);
   int qps = int'(plusarg_int("qps", 64));
   bit [1:0] mtu = payload == 4096 ? 2'd2 : 2'd0;
   int length = payload == 256 ? 256 : 4 * payload;
   int depth = int'(plusarg_int("depth", payload == 256 ? 8 : 2));
   real worst = 1.0;
-  define_profile(0, Planes, 0, Planes);
+  real worst_control = 0.0;
+  define_profile(0, 64, 0, Planes);
   sb.model.keep_memory_map = 0;
   quick_setup();
+  u_top.u_host_mem_a.cfg.read_latency = 510;
+  u_top.u_host_mem_b.cfg.read_latency = 510;
   start();
   // With 64 QPs sharing the planes a QP's packets may wait thousands of
   // cycles behind the others, so the ACK timeout is 512 ticks here.
@@ -411,27 +416,34 @@ task automatic test_throughput(int payload);
   u_top.wait_cycles(int'(plusarg_int("window", 8000)));
   u_top.u_fabric.stop_monitors();
   for (int direction = 0; direction < 2; direction++) begin
+    string name = direction == DirAToB ? "a>b" : "b>a";
     real busy = 0.0;
     real data = 0.0;
     for (int plane = 0; plane < Planes; plane++) begin
       lug_tb_busy_monitor monitor = u_top.u_fabric.model.sinks[direction][plane].monitor;
-      $display("payload %0d %s plane %0d busy %.4f data share %.4f", payload,
-               direction == DirAToB ? "a>b" : "b>a", plane, monitor.busy_fraction(u_top.cycle),
-               monitor.data_share(u_top.cycle));
-      busy += monitor.busy_fraction(u_top.cycle) / Planes;
-      data += monitor.data_share(u_top.cycle) / Planes;
+      real plane_busy = monitor.busy_fraction(u_top.cycle);
+      real plane_data = monitor.data_share(u_top.cycle);
+      $display("payload %0d %s plane %0d busy %.4f data share %.4f control share %.4f", payload,
+               name, plane, plane_busy, plane_data, plane_busy - plane_data);
+      busy += plane_busy / Planes;
+      data += plane_data / Planes;
     end
-    $display("payload %0d %s aggregate busy %.4f data share %.4f (target busy 0.97)", payload,
-             direction == DirAToB ? "a>b" : "b>a", busy, data);
+    $display(
+        "payload %0d %s aggregate busy %.4f data share %.4f control share %.4f (target busy 0.97, control 0.03)",
+        payload, name, busy, data, busy - data);
     if (busy < worst) worst = busy;
+    if (busy - data > worst_control) worst_control = busy - data;
   end
   if (worst < 0.97) fail($sformatf("aggregate plane rate %.4f, below the 97%% target", worst));
+  if (worst_control > 0.03)
+    fail($sformatf("control frames take %.4f of the wire, above the 3%% budget", worst_control));
 
   // Only the messages completed by now are checked to the end. A full drain
   // would take longer than the measurement, and every frame and CQE seen so
   // far has been checked already.
   stop_busy = 1;
   u_top.wait_cycles(5000);
+  for (int side = 0; side < Sides; side++) check_internal_drops(side);
   finish(0);
 endtask
 
