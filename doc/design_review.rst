@@ -105,6 +105,55 @@ test passes is kept in the known-issues list.
      - medium
      - The message table holds the in-flight table plus 64 QPs' prefetch.
      - planned: 256-byte throughput at the longest fabric round trip
+   * - DR-15
+     - A new-data command goes back to the tracker at the path stage after
+       its lines were allocated and tagged; its retransmit finds the tag and
+       frames old bytes under a valid ICRC, and while the plane stays down
+       the lines are never freed and allocation stops for every QP.
+     - critical
+     - Allocation writes an invalid tag, the framer writes the owner tag
+       after reading the packet's last line, and a command that leaves before
+       the framer frees and unpins its lines in order.
+     - ``top_plane_fail_commit``, ``top_resident_reuse``
+   * - DR-16
+     - A QP reset and made ready with a starting PSN below its old edge keeps
+       that edge, so a PSN one window later aliases the missing first PSN and
+       a success CQE is written for data that never arrived.
+     - critical
+     - QP ready loads the edge from the starting PSN's block plus the initial
+       MPR, and next PSN, cumulative ack and placed-through from the starting
+       PSN; both sides assert the edge is within 1,024 PSNs of the cumulative
+       ack's block.
+     - ``top_psn_reuse``, ``top_psn_wrap``
+   * - DR-17
+     - Arrivals in the cumulative ack's block behind a hole are not reported,
+       so their per-packet timers resend delivered packets, and the bits of a
+       lost SACK are never reported again.
+     - high
+     - A SACK reports the lowest pending block at or above the cumulative
+       ack's block, a duplicate marks its own block pending, and with nothing
+       pending the run's blocks are reported in rotation.
+     - ``top_hole_in_ack_block``, ``top_sack_drop_above_hole``,
+       ``top_two_holes``, ``top_lossy`` to ``top_lossy_5``
+   * - DR-18
+     - Pending-mask bits stay set after the cumulative ack passes their
+       blocks, so an idle QP sends a SACK every coalescing timeout, and a
+       freed block can be read as a later one.
+     - high
+     - Mask bits are cleared as their blocks are freed, the mask and the
+       coalescing timer are cleared on idle release, QP error and QP reset,
+       and the SACK builder reads only the current run.
+     - ``top_idle_sack_quiet``
+   * - DR-19
+     - With 64 paths every new hole asks for an immediate SACK, which takes
+       about 16% of the wire at 256 bytes while the busy fraction still reads
+       near 1.
+     - high
+     - No immediate SACK for a new hole; the count and the timeout follow the
+       per-QP packet rate, and the throughput tests fail when control frames
+       take more than 3% of the wire.
+     - ``top_throughput_4096``, ``top_throughput_1024``,
+       ``top_throughput_256``
    * - R2-1
      - The SACK reporting the final placed-through move is lost; the
        requester has nothing unacknowledged, so no timer runs and the Write

@@ -46,17 +46,22 @@ Targets
 
    * - target
      - test
-   * - 64 QPs each way, no loss, within 3% of the aggregate plane rate at
-       4,096, 1,024 and 256 bytes
+   * - 64 QPs each way, each spraying 64 entropy values over every plane, no
+       loss, host memory at 1.2 microseconds: each direction busy at least
+       97% of the time on its transmit MACs (FCS, preamble and gap counted),
+       control frames at most 3% of the wire, and no drop inside either
+       instance, at 4,096, 1,024 and 256 bytes
      - ``top_throughput_4096``, ``top_throughput_1024``,
-       ``top_throughput_256``; each reports busy MAC time per plane and the
-       data share
+       ``top_throughput_256``; each reports the busy fraction, the data share
+       and the control share of every plane and direction, then the drop
+       counters of the unit chapters read over the control slave
    * - NACK at the receive port to retransmit first beat within 64 cycles,
        plane idle, 1,024 bytes, memory at 1.2 microseconds
      - ``top_nack_latency``
    * - 1% drop, 5% trim, reordering up to 256 packets over 64 paths: goodput
-       at least 90% of the lossless figure
-     - ``top_lossy``
+       at least 90% of the lossless figure, measured over 40,000 cycles so
+       that one hole does not decide it
+     - ``top_lossy`` and ``top_lossy_2`` to ``top_lossy_5``, one seed each
    * - one plane blackholed: no QP errors, survivors at 90% of their rate
        within 2,000 cycles of the port status update
      - ``top_plane_failover``
@@ -81,9 +86,42 @@ Directed cases
      - ``top_reset_midtraffic``
    * - random initial state
      - ``top_random_init``
-   * - PSN wrap at 2^24 inside a window
-     - ``tracker_psn_wrap``; no top-level test, because top-level PSNs start
-       at 0
+   * - PSN wrap at 2^24 inside a window, under loss and reordering with an
+       MPR shrink in flight, from a starting PSN set in the QP context
+     - ``tracker_psn_wrap``, ``top_psn_wrap``
+   * - a QP reset and made ready again with a starting PSN below its old
+       edge while the new first PSN is lost (DR-16): no success CQE for data
+       that never arrived
+     - ``top_psn_reuse``
+   * - a hole in the cumulative ack's block with later arrivals in it
+       (DR-17): no PSN that reached the responder is retransmitted, counted
+       by PSN at the fabric
+     - ``top_hole_in_ack_block``
+   * - a lost SACK that reported a block above a hole (DR-17): its bits are
+       reported again and no delivered PSN is retransmitted
+     - ``top_sack_drop_above_hole``
+   * - two holes of one QP: both retransmits leave before either repair is
+       acknowledged
+     - ``top_two_holes``
+   * - an idle QP after a repaired hole sends no SACK for eight coalescing
+       timeouts (DR-18)
+     - ``top_idle_sack_quiet``
+   * - a plane failing between commit and the payload read (DR-15): the
+       other QPs keep running while it is down, and the retransmits after it
+       returns carry their own payload
+     - ``top_plane_fail_commit``
+   * - a retransmit racing the SACK that frees its entry, with the
+       per-packet timer just below the round trip
+     - ``top_rtx_sack_race``
+   * - a retransmit after the payload ring has wrapped reads its payload
+       again
+     - ``top_resident_reuse``
+   * - the SACK carrying the final placed-through move lost after every
+       packet was SACKed: the ACK timer's probe brings the CQE
+     - ``top_placed_sack_lost``
+   * - a WriteIMM ring of four with responder CQE writes stalled past a
+       round trip: every WriteIMM completes with its own immediate data
+     - ``top_imm_ring_four``
    * - MPR shrink with packets past the new edge in flight (DR-5, DR-6)
      - ``tracker_mpr_shrink``, ``top_mpr_shrink``
    * - stale SACKs arriving after newer ones
@@ -232,7 +270,8 @@ until a test reaches it.
      - ``top_mpr_grant``
    * - PSN wrap
      - ``psn_wrap``
-     - none, because top-level PSNs start at 0
+     - ``top_psn_wrap`` once the design takes the starting PSN; none until
+       then, because every QP starts at PSN 0
    * - pool empty
      - design point ``pool_empty`` of the delivery layer's block pool
      - hit in ``make coverage`` (the run does not say by which test)
