@@ -666,7 +666,7 @@ task automatic test_psn_wrap();
   for (int plane = 0; plane < Planes; plane++)
     u_top.u_fabric.model.set_path(DirAToB, plane, AnyEntropy, slow);
   setup_pair(0, 2'd0, 0, .init_window_kb(2048), .ack_timeout(256), .packet_timeout(256),
-             .start_psn_ab(start_psn), .start_psn_ba(24'hffffc0));
+             .start_psn_ab(start_psn), .start_psn_ba(start_psn));
   flow = pairs[0].flow[0];
   for (int index = 0; index < 2; index++) void'(post(0, 0, 256 * 1024, 0));
   sw[0].ring_sq(0);
@@ -788,12 +788,15 @@ task automatic check_internal_drops(int side);
   longint drops = 0;
 
   for (int plane = 0; plane < Planes; plane++) begin
+    string line = $sformatf("%s: receive plane %0d drops:", who, plane);
     sw[side].table_read(UnitRx, TableStats, plane, row);
     foreach (rx_names[index]) begin
       longint count = longint'(row[32*(index+5)+:32]);
-      $display("%s: receive plane %0d drops, %s: %0d", who, plane, rx_names[index], count);
+      line = $sformatf("%s %s %0d%s", line, rx_names[index], count,
+                       index == rx_names.size() - 1 ? "" : ",");
       drops += count;
     end
+    $display("%s", line);
     sw[side].table_read(UnitFramer, TableStats, plane, row);
     $display("%s: transmit plane %0d frames dropped while down: %0d", who, plane, row[255:192]);
     drops += longint'(row[255:192]);

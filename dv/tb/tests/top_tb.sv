@@ -371,10 +371,15 @@ module top_tb;
     polling   = 1;
   endtask
 
+  // QpReady returns every path of the QP to GOOD, so tests with many QPs
+  // and paths may leave the path state writes out
+  bit ready_sets_paths = 0;
+
   task automatic program_qp(qp_pair pair, int side, int profile);
     sw[side].write_qpc(pair.qp, pair.qpc[side]);
-    for (int path = 0; path < paths_per_profile[profile]; path++)
-      sw[side].write_path_state(pair.qp, path, PathGood);
+    if (!ready_sets_paths)
+      for (int path = 0; path < paths_per_profile[profile]; path++)
+        sw[side].write_path_state(pair.qp, path, PathGood);
   endtask
 
   // one Write or WriteIMM with random data; the doorbell is separate
