@@ -91,8 +91,8 @@ Directed cases
      - ``tracker_psn_wrap``, ``top_psn_wrap``
    * - a QP reset and made ready again with a starting PSN below its old
        edge while the new first PSN is lost (DR-16): no success CQE for data
-       that never arrived
-     - ``top_psn_reuse``
+       that never arrived; the same reuse from PSN 0
+     - ``top_psn_reuse``, ``top_qp_reuse``
    * - a hole in the cumulative ack's block with later arrivals in it
        (DR-17): no PSN that reached the responder is retransmitted, counted
        by PSN at the fabric

@@ -793,7 +793,7 @@ task automatic check_internal_drops(int side);
     foreach (rx_names[index]) begin
       longint count = longint'(row[32*(index+5)+:32]);
       line = $sformatf("%s %s %0d%s", line, rx_names[index], count,
-                       index == rx_names.size() - 1 ? "" : ",");
+                       index == $size(rx_names) - 1 ? "" : ",");
       drops += count;
     end
     $display("%s", line);
