@@ -479,7 +479,8 @@ task automatic test_two_holes();
 endtask
 
 // After a hole is repaired and every PSN acknowledged, the QP is idle and
-// must send no SACK for eight coalescing timeouts.
+// must send no SACK for eight coalescing timeouts, except one announcing an
+// MPR change.
 task automatic test_idle_sack_quiet();
   hold_psn hole = new();
   sack_counter counter = new();
