@@ -38,12 +38,16 @@ module lug_fetch_issue
 
   localparam int unsigned CmdW = $bits(tx_cmd_t);
 
-  // command being split
+  // command being split; the next burst's length and whether it is the last are kept ready,
+  // so the address step needs no add of the length
   tx_cmd_t cur_q;
   logic cur_valid_q;
-  logic [AxiAddrW-DpByteW-1:0] addr_q;
+  logic [PageNumW-1:0] page_q;
+  logic [PageLineW-1:0] offset_q;
   logic [LineW:0] left_q;
   logic [LineW-1:0] line_q;
+  logic [BurstW-1:0] beats_q;
+  logic last_burst_q;
 
   // command queue
   logic in_valid;
@@ -109,22 +113,33 @@ module lug_fetch_issue
   );
 
   // next burst, cut at the page end
-  logic [PageLineW:0] page_left;
-  logic [BurstW-1:0] beats;
-  logic last_burst;
   logic ar_free;
   logic issue;
   logic finish;
 
-  assign page_left = (PageLineW + 1)'(PageLines) - {1'b0, addr_q[PageLineW-1:0]};
-  assign last_burst = left_q <= (LineW + 1)'(page_left);
-  assign beats = last_burst ? BurstW'(left_q) : BurstW'(page_left);
   assign ar_free = !m_axi_arvalid_o || m_axi_arready_i;
-
-  assign issue = cur_valid_q && left_q != '0 && ar_free && tag_found && (!last_burst || out_ready);
-  assign finish = cur_valid_q && (left_q == '0 ? out_ready : issue && last_burst);
+  assign issue = cur_valid_q && left_q != '0 && ar_free && tag_found && (!last_burst_q || out_ready);
+  assign finish = cur_valid_q && (left_q == '0 ? out_ready : issue && last_burst_q);
   assign out_push = finish;
   assign in_ready = !cur_valid_q || finish;
+
+  // first burst of a new command
+  logic [PageLineW-1:0] in_offset;
+  logic [BurstW-1:0] in_page_left;
+  logic [LineW:0] in_lines;
+  logic in_last;
+
+  assign in_offset = in_cmd.local_addr[PageLineW+DpByteW-1:DpByteW];
+  assign in_page_left = BurstW'(PageLines) - BurstW'(in_offset);
+  assign in_lines = in_reads ? in_cmd.lines : '0;
+  assign in_last = in_lines <= (LineW + 1)'(in_page_left);
+
+  // later bursts start on a page
+  logic [LineW:0] next_left;
+  logic next_last;
+
+  assign next_left = left_q - (LineW + 1)'(beats_q);
+  assign next_last = next_left <= (LineW + 1)'(PageLines);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -132,27 +147,34 @@ module lug_fetch_issue
       left_q      <= '0;
     end else if (in_ready) begin
       cur_valid_q <= in_valid;
-      left_q      <= (in_valid && in_reads) ? in_cmd.lines : '0;
+      left_q      <= in_valid ? in_lines : '0;
     end else if (issue) begin
-      left_q <= left_q - (LineW + 1)'(beats);
+      left_q <= next_left;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (in_ready && in_valid) begin
-      cur_q  <= in_cmd;
-      addr_q <= in_cmd.local_addr[AxiAddrW-1:DpByteW];
-      line_q <= in_cmd.line;
+      cur_q        <= in_cmd;
+      page_q       <= in_cmd.local_addr[AxiAddrW-1:PageByteW];
+      offset_q     <= in_offset;
+      line_q       <= in_cmd.line;
+      last_burst_q <= in_last;
+      beats_q      <= in_last ? BurstW'(in_lines) : in_page_left;
     end else if (issue) begin
-      addr_q <= addr_q + (AxiAddrW - DpByteW)'(beats);
-      line_q <= line_q + LineW'(beats);
+      page_q       <= page_q + 1'b1;
+      offset_q     <= '0;
+      line_q       <= line_q + LineW'(beats_q);
+      last_burst_q <= next_last;
+      beats_q      <= next_last ? BurstW'(next_left) : BurstW'(PageLines);
     end
   end
 
   // read address register
   logic ar_valid_q;
   logic [TagW-1:0] ar_tag_q;
-  logic [AxiAddrW-DpByteW-1:0] ar_addr_q;
+  logic [PageNumW-1:0] ar_page_q;
+  logic [PageLineW-1:0] ar_offset_q;
   logic [7:0] ar_len_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,15 +189,16 @@ module lug_fetch_issue
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      ar_tag_q  <= tag;
-      ar_addr_q <= addr_q;
-      ar_len_q  <= 8'(beats - 1'b1);
+      ar_tag_q    <= tag;
+      ar_page_q   <= page_q;
+      ar_offset_q <= offset_q;
+      ar_len_q    <= 8'(beats_q - 1'b1);
     end
   end
 
   assign m_axi_arvalid_o = ar_valid_q;
   assign m_axi_arid_o = HostIdW'(ar_tag_q);
-  assign m_axi_araddr_o = {ar_addr_q, DpByteW'(0)};
+  assign m_axi_araddr_o = {ar_page_q, ar_offset_q, DpByteW'(0)};
   assign m_axi_arlen_o = ar_len_q;
   assign m_axi_arsize_o = ArSize;
   assign m_axi_arburst_o = ArBurstIncr;
@@ -209,8 +232,10 @@ module lug_fetch_issue
   `LUG_ASSERT_HANDSHAKE(fr_cmd_hold, fr_cmd_valid_o, fr_cmd_ready_i, fr_cmd_o)
   `LUG_ASSERT(release_of_busy_tag, !release_valid_i || !tag_free_q[release_tag_i])
   `LUG_ASSERT(release_not_issued, !(release_valid_i && issue && release_tag_i == tag))
-  `LUG_ASSERT(burst_in_page, !issue || 32'(addr_q[PageLineW-1:0]) + 32'(beats) <= PageLines)
-  `LUG_ASSERT(burst_not_empty, !issue || beats != '0)
+  `LUG_ASSERT(burst_in_page, !issue || 32'(offset_q) + 32'(beats_q) <= PageLines)
+  `LUG_ASSERT(burst_not_empty, !issue || beats_q != '0)
+  `LUG_ASSERT(burst_within_left, !issue || 32'(beats_q) <= 32'(left_q))
+  `LUG_ASSERT(last_burst_takes_rest, !issue || last_burst_q == (32'(beats_q) == 32'(left_q)))
   `LUG_ASSERT(lines_fit_buffer, !cur_valid_q || 32'(cur_q.lines) <= PbufLines)
   `LUG_ASSERT_KNOWN(ar_valid_known, m_axi_arvalid_o)
 

@@ -4,6 +4,8 @@ package lug_fetch_pkg;
 
   // host reads never cross a 4 KB page
   localparam int unsigned PageBytes = 4096;
+  localparam int unsigned PageByteW = $clog2(PageBytes);
+  localparam int unsigned PageNumW = AxiAddrW - PageByteW;
   localparam int unsigned PageLines = PageBytes / DpBytes;
   localparam int unsigned PageLineW = $clog2(PageLines);
   localparam int unsigned BurstW = $clog2(PageLines + 1);
