@@ -3,8 +3,9 @@ Payload fetch
 
 The payload fetch unit (``lug_fetch``) reads each packet's payload from host
 memory into the payload buffer and passes every transmit command on to the
-framer in commit order. The payload buffer belongs to this unit, and the
-framer reads it through a read port and a presence query.
+framer in commit order. The payload buffer belongs to this unit. The
+framer reads it through a read port and learns which lines have arrived from
+the fill reports.
 
 Raw AXI beats are stored by address. The scheduler gives every packet a
 position in the buffer ring (``line``, ``lap``, ``lines``), where ``lines``
@@ -25,7 +26,7 @@ payload to its place in the frame.
    * - ``lug_fetch_rdata``
      - read data skid, next buffer line per tag, read errors
    * - ``lug_fetch_pbuf``
-     - two buffer banks with write queues, presence bits, read port
+     - two buffer banks with write queues, fill reports, read port
    * - ``lug_fetch``
      - configuration bus, statistics
 
@@ -47,13 +48,14 @@ Ports
      - every command, unchanged and in order, to the framer
    * - ``buf_rd_valid_i``, ``buf_rd_line_i``, ``buf_rd_free_i``
      - in
-     - framer read of one line, ``free`` clears the line's presence bit
+     - framer read of one line, ``free`` when the read is the line's last
    * - ``buf_rd_data_o``
      - out
      - the line, ``BufRdLatency`` (2) cycles after the read
-   * - ``buf_query_line_i``, ``buf_query_present_o``
-     - in, out
-     - presence of the line queried in the cycle before, from a register
+   * - ``buf_fill_valid_o``, ``buf_fill_line_o``
+     - out
+     - per bank, the line written into the bank in the cycle before, from
+       registers
    * - ``err_valid_o``, ``err_ready_i``, ``err_o``
      - out
      - ``ErrPayloadRead`` requests for the control interface
@@ -80,16 +82,22 @@ log2(``DpBytes``), ``arcache`` 4'b0011, ``arprot`` 3'b000) with its own read
 tag as the AXI ID. A packet needs at most two bursts, and the unit issues one
 burst per cycle.
 
-The command moves on to the framer in the cycle its last burst enters the
-read address register, and at once for a command without reads. Markers
-(``CmdErr``, ``CmdRelease``) pass through in order like the others.
+The length of the next burst and whether it is the command's last are kept
+in registers. They are computed from the command as it is taken and again
+after each burst, which then starts on a page boundary, so the address step
+is an increment of the page number. The command moves on to the framer in
+the cycle its last burst enters the read address register, and at once for a
+command without reads. Markers
+(``CmdErr``, ``CmdRelease``) pass through in order like the others. A command
+with ``no_path`` set leaves the pipeline at the framer without a frame, so
+the unit reads nothing for it. Its lines are freed by the framer.
 
 Tags come from a free vector of ``ReadTags`` bits (256 large, 128 small)
 through a lowest-set-bit pick. A tag is freed by the ``rlast`` beat of its
 burst. Because the framer waits for lines rather than for the fetch unit, its
 command queue holds ``ReadTags`` commands, and the number of reads in flight is
 bounded by the tags and by the scheduler's line credits. The back-to-back test
-at 256 bytes reached 144 bursts in flight (``make test TESTS=txdp_b2b_256``).
+at 256 bytes reached 146 bursts in flight (``make test TESTS=txdp_b2b_256``).
 The random test with the memory at 510 cycles (1.2 microseconds) reached 71
 (``make test TESTS=txdp_random_s2``), where the testbench's own command gaps
 and plane backpressure set the rate.
@@ -116,14 +124,14 @@ The buffer holds ``PbufLines`` (512) lines of ``DpW`` bits in two single-port
 banks interleaved on line bit 0. A framer read owns its bank for the cycle. A
 write goes to the queue of its bank (two entries) and retires in the next
 cycle that leaves the bank free, so the buffer sustains a read and a write per
-cycle whenever reads step through consecutive lines. Presence bits are set as
-a write retires into its bank and cleared by a read with ``free``. Read data
-comes from the bank in the cycle after the read and is registered once more.
+cycle whenever reads step through consecutive lines. Read data comes from the
+bank in the cycle after the read and is registered once more.
 
-The presence query is answered from a register. ``buf_query_present_o`` in
-cycle *t* + 1 is the presence bit of the line queried in cycle *t* as it stands
-in cycle *t* + 1, so it counts the sets and clears of cycle *t*. The framer
-asks for each line a cycle ahead of its read.
+A write that retires into bank *b* in cycle *t* is reported on
+``buf_fill_valid_o[b]`` and ``buf_fill_line_o[b]`` in cycle *t* + 1. The
+framer keeps the presence of every line from these reports and may read the
+line in that cycle, so the bank read follows the write by two cycles. The
+unit keeps its own presence bits in simulation only, for the checks below.
 
 Between two uses of a line the sequence is fixed: the framer's freeing read
 returns the line credit in the same cycle as it reads the bank, and the line
@@ -206,12 +214,13 @@ The modules assert:
 
 * the held payload of ``m_axi_ar*``, ``fr_cmd_*`` and ``err_*``,
 * a released tag was in use and is not allocated in the same cycle,
-* every burst stays inside its page and is not empty,
 * the read ID fits the tag range,
 * the error queue always takes the request it was reserved for,
 * a freeing read finds its line present, no line is set and cleared in one
   cycle, and no write lands on a present line,
-* the presence answer is the bit of the line queried in the cycle before,
+* every fill report follows its bank write by one cycle,
+* every burst is cut at the page end, is not empty, and the last burst takes
+  the rest of the command's lines,
 * ``lines`` of every data command equals the lines its address range touches.
 
 Verification

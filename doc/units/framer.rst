@@ -57,16 +57,20 @@ Ports
    * - ``buf_rd_data_i``
      - in
      - the line, two cycles after the read
-   * - ``buf_query_line_o``, ``buf_query_present_i``
-     - out, in
-     - presence of a line; the query comes from a register and its answer
-       arrives one cycle later
+   * - ``buf_fill_valid_i``, ``buf_fill_line_i``
+     - in
+     - per bank, a line written into the payload buffer in the cycle before
    * - ``line_ret_o``
      - out
-     - lines freed in the cycle (0 to 3)
+     - lines freed in the cycle (0 to 3), never ahead of the owner tag of
+       their packet
    * - ``pin_release_o``
      - out
      - one pulse per resident retransmit, once all its lines are read
+   * - ``tag_valid_o``, ``tag_o``
+     - out
+     - owner tag of a packet whose last payload line was read,
+       ``line_tag_t``, from registers
    * - ``egress_high_o``
      - out
      - per plane, backlog ahead of the least loaded plane by more than
@@ -220,14 +224,40 @@ past the payload are zero.
 Read sequencer
 ~~~~~~~~~~~~~~
 
-The read sequencer walks the packet's lines in order. A line is read once its
-presence bit is set, or at once for a resident retransmit, and only while the
-line queue has a slot for it, counting the reads still in flight. A read frees
-its line unless the packet is resident, and ``line_ret_o`` counts it in the
-same cycle. After the last read of a resident retransmit ``pin_release_o``
-pulses, and a resident retransmit without lines pulses it without a read. A
-command with ``no_path`` set sends nothing: its lines are returned three per
-cycle without a read, or, if it is resident, ``pin_release_o`` pulses.
+The read sequencer walks the packet's lines in order, one read per cycle. A
+line is read once it is present, or at once for a resident retransmit, and
+only while the line queue has a slot for it, counting the reads still in
+flight. The first line of the next packet is read in the cycle after the
+current packet's last line, so frames follow each other without an idle beat
+whenever their lines are present.
+
+The sequencer keeps a presence bit per buffer line. A fill report from the
+fetch unit sets it, and the line may be read in the cycle of the report. A
+read that frees its line clears it. Every read frees its line unless the
+packet is resident.
+
+The owner tag event is sent in the cycle of the buffer read of the packet's
+last line. ``tag_o`` carries the command's ``qp``,
+``lap``, ``ift`` and ``gen``, the packet's first line as ``line``, and
+``rtx`` for a ``CmdRtx``. Resident retransmits send one too. A packet
+without lines and a command that leaves without a frame send none, so their
+lines never look resident to the scheduler.
+
+Line credits are counted in ring order, so the lines of a packet are all
+returned after its tag. Were the first line returned as it is read, the
+scheduler could allocate it again before the tag of its old packet arrived,
+and the late tag would mark a reused line as resident. The lines of a packet
+are added to a return count in the cycle of the tag, and ``line_ret_o``
+returns up to three a cycle from that count, from the next cycle on.
+
+``pin_release_o`` pulses with the last read of a resident retransmit, and a
+resident retransmit without lines pulses it without a read.
+
+A command with ``no_path`` set leaves the pipeline here. It is taken from
+the read descriptor queue in one cycle without a read. Its lines go to the
+return count, in order behind those of the packets ahead of it, and a
+resident one pulses ``pin_release_o``. The markers ``CmdErr`` and
+``CmdRelease`` hold no lines and leave at the lookup.
 
 .. list-table:: Read pipeline
    :header-rows: 1
@@ -235,11 +265,9 @@ cycle without a read, or, if it is resident, ``pin_release_o`` pulses.
 
    * - Cycle
      - Step
-   * - -1
-     - query presence of the line to be read next (the line after the current
-       one, or at a packet end the first line after the last packet's lines)
    * - 0
-     - decide the read, only when the answer is for the line now needed
+     - decide the read from the presence bit of the line, or the fill report
+       of this cycle
    * - 1
      - ``buf_rd_*`` from registers, bank read in the fetch unit
    * - 3
@@ -517,6 +545,9 @@ Besides the held payload of every output channel, the framer asserts:
   (``no_idle_beat``),
 * a beat short of lines always has a read issuing, in flight, waiting on
   presence or a descriptor being skipped (``reads_keep_up``),
+* every read of a line that is not resident finds it present, no fill
+  report lands on a present line, and a tag event comes with a buffer read,
+* markers hold no lines,
 * the CRC result arrives with the frame's last data beat, for data and
   control frames alike,
 * queues never overflow, every credit counter stays in range and no plane
@@ -544,7 +575,14 @@ compared, but their ICRC is. The testbench also acts as the scheduler: it
 allocates ring lines against line credits, makes resident retransmits of
 packets still in the ring and pins their lines until ``pin_release_o``, and
 checks at the end that every line and pin came back, every error request
-arrived and the statistics rows match what the sinks saw. The random mode
+arrived and the statistics rows match what the sinks saw. It keeps the owner
+tags as the scheduler does, by first line, cleared on allocation and set by
+``tag_o``, and makes a retransmit resident only when the tag of its first
+line is the packet's own. It checks every tag against the packets framed, in
+order, that every freeing read is the next line of the ring after the lines
+of commands sent without a path, that ``line_ret_o`` never returns a line
+beyond the last packet tagged or sent without a path, and, in runs without a
+reset, that the host read beats equal the lines of the commands with a path. The random mode
 resets the block in mid-traffic and reprograms it from the first cycle after
 reset.
 
@@ -560,45 +598,69 @@ reset.
        addresses, control frames, read errors, memory at 200 or 510 cycles
        with jitter and interleaving, backpressure everywhere, reset in
        mid-traffic
-   * - ``txdp_b2b_256``, ``_4096``, ``_mixed_small``
-     - fixed or mixed lengths on all planes in turn, no plane backpressure
+   * - ``txdp_b2b_256``, ``_1024``, ``_4096``, ``_mixed_small``
+     - fixed or mixed lengths on all planes in turn, no plane backpressure,
+       memory at 60 cycles. The fixed lengths must reach the datapath load
+       of the design's budget (below).
    * - ``txdp_planedown``, ``_small``
      - plane 1 down for the middle third of the traffic
+   * - ``txdp_nopath``, ``_small``
+     - plane 1 fails after a quarter of the commands and returns after three
+       quarters. While it is down, its commands carry ``no_path``, and at
+       least three rings' worth of lines must be allocated. Each lost packet
+       is later sent again as a retransmit read from the host, and its
+       payload is compared.
    * - ``txdp_preempt``, ``_small``
      - a slow plane 0 with whole data frames queued as control frames
        arrive. A data frame may not start once a control frame could be
        queued, and some control frame must overtake an older data frame.
 
-All eleven tests pass in the simulator. The same testbench was built with
-Verilator (``--binary --timing --assert``) for both builds and passed the
+All fourteen tests pass in the simulator. Before the fill reports and the
+owner tags were added, the testbench was built with Verilator (``--binary --timing --assert``) for both builds and passed the
 random, planedown, preempt and 256-byte back-to-back modes there. The frames of
 one random run of the large build (411 frames) and one plane-down run of the
 small build (287 frames) were dumped with ``+dump=`` and passed
 ``dv/scripts/check_frames.py``, which checks them with scapy's RoCE layer.
 These two checks were run by hand and are not part of the test list.
 
-.. list-table:: Measured datapath load (beats per cycle from first to last beat)
+The load is the number of beats per cycle. The steady load leaves out the
+first and last tenth of the beats, where the pipeline fills over the memory
+latency and drains, and is the figure checked against the budget.
+
+.. list-table:: Measured datapath load (``make test TESTS=txdp_b2b``)
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 28 12 16 16 28
 
    * - Test
-     - Load
-     - Limited by
+     - Packets
+     - Whole run
+     - Steady
+     - Required steady load
    * - ``txdp_b2b_256``
-     - 0.70
-     - lines: the memory model returns any due burst first, and its read
-       channel and the planes run at exactly the datapath rate, so a stalled
-       beat is never made up
+     - 1,500
+     - 0.861
+     - 0.927
+     - 0.90
+   * - ``txdp_b2b_1024``
+     - 400
+     - 0.876
+     - 0.973
+     - 0.91
    * - ``txdp_b2b_4096``
-     - 0.93
-     - lines, as above
+     - 200
+     - 0.924
+     - 0.993
+     - 0.92
    * - ``txdp_b2b_mixed_small``
-     - 0.82
-     - plane queues full under uneven lengths, and lines
+     - 300
+     - 0.849
+     - 0.866
+     - none
 
-In every run the datapath had no cycle without a beat while a frame had its
-lines and room. With the memory limited to eight bursts in flight (less
-reordering) the 256-byte case reached 0.92 in a run by hand.
+The remaining idle beats wait for lines. The memory model returns any due
+burst first, and its read channel and the planes run at exactly the datapath
+rate, so a beat lost to a late line is never made up. In every run the
+datapath had no cycle without a beat while a frame had its lines and room.
 
 Not run: synthesis, timing, formal proofs and coverage. The testbench checks
 ``egress_high_o`` only at the end of each test, where every plane backlog
@@ -617,12 +679,10 @@ Known limits
 * A plane that goes down while a frame is offered finishes that frame under
   the MAC's handshake. A MAC that then holds ``tready`` low stalls the plane's
   queue and, once it is full, the shared datapath.
-* A resident retransmit reads its lines whether or not they were ever fetched.
-  The scheduler must not treat the lines of a packet sent with ``no_path`` as
-  resident, because no host read filled them.
+* A resident retransmit reads its lines whether or not they were ever
+  fetched. It relies on the scheduler, which makes a retransmit resident only
+  when the tag of its first line is the packet's own.
 * A control frame whose ICRC is still on the way holds its plane idle for up
   to seven cycles at a frame boundary.
-* The presence of a line is asked one cycle before the read decision, and a
-  read waits when the answer is for another line. This costs throughput: the
-  256-byte back-to-back test reaches a datapath load of 0.655 and the
-  4,096-byte test 0.915 (``txdp_b2b_256``, ``txdp_b2b_4096``).
+* The lines of a packet return to the scheduler only after its last line is
+  read, up to 33 cycles later than a return per read would give.

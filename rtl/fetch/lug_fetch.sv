@@ -42,8 +42,8 @@ module lug_fetch
     input  logic [LineW-1:0] buf_rd_line_i,
     input  logic             buf_rd_free_i,
     output logic [  DpW-1:0] buf_rd_data_o,
-    input  logic [LineW-1:0] buf_query_line_i,
-    output logic             buf_query_present_o,
+    output logic [PbufBanks-1:0]            buf_fill_valid_o,
+    output logic [PbufBanks-1:0][LineW-1:0] buf_fill_line_o,
 
     output logic     err_valid_o,
     input  logic     err_ready_i,
@@ -144,8 +144,8 @@ module lug_fetch
       .rd_line_i      (buf_rd_line_i),
       .rd_free_i      (buf_rd_free_i),
       .rd_data_o      (buf_rd_data_o),
-      .query_line_i   (buf_query_line_i),
-      .query_present_o(buf_query_present_o)
+      .fill_valid_o   (buf_fill_valid_o),
+      .fill_line_o    (buf_fill_line_o)
   );
 
   // statistics, counted a cycle after the events

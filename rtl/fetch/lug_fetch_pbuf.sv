@@ -19,8 +19,8 @@ module lug_fetch_pbuf
     input  logic             rd_free_i,
     output logic [  DpW-1:0] rd_data_o,
 
-    input  logic [LineW-1:0] query_line_i,
-    output logic             query_present_o
+    output logic [PbufBanks-1:0]            fill_valid_o,
+    output logic [PbufBanks-1:0][LineW-1:0] fill_line_o
 );
 
   logic [PbufBanks-1:0] queue_push;
@@ -82,55 +82,28 @@ module lug_fetch_pbuf
     );
   end
 
-  // presence: set as a line lands in its bank, cleared by a freeing read
-  logic [PbufLines-1:0] present_q;
-  logic [PbufLines-1:0] present_set;
-  logic [PbufLines-1:0] present_clear;
+  // lines written, registered for the framer's own presence scoreboard
+  logic [PbufBanks-1:0] fill_valid_q;
+  logic [PbufBanks-1:0][LineW-1:0] fill_line_q;
 
-  always_comb begin
-    present_set   = '0;
-    present_clear = '0;
-    for (int unsigned b = 0; b < PbufBanks; b++) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= '0;
+    end else begin
+      fill_valid_q <= queue_pop;
+    end
+  end
+
+  for (genvar b = 0; b < PbufBanks; b++) begin : g_fill
+    always_ff @(posedge clk_i) begin
       if (queue_pop[b]) begin
-        present_set[{queue_head[b].addr, 1'(b)}] = 1'b1;
+        fill_line_q[b] <= {queue_head[b].addr, 1'(b)};
       end
     end
-    if (rd_valid_i && rd_free_i) begin
-      present_clear[rd_line_i] = 1'b1;
-    end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      present_q <= '0;
-    end else begin
-      present_q <= (present_q | present_set) & ~present_clear;
-    end
-  end
-
-  // the answer is registered, so it gives the presence of the line queried in the cycle before
-  logic query_set;
-  logic query_clear;
-  logic query_present_q;
-
-  always_comb begin
-    query_set = 1'b0;
-    for (int unsigned b = 0; b < PbufBanks; b++) begin
-      query_set |= queue_pop[b] && {queue_head[b].addr, 1'(b)} == query_line_i;
-    end
-  end
-
-  assign query_clear = rd_valid_i && rd_free_i && rd_line_i == query_line_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      query_present_q <= 1'b0;
-    end else begin
-      query_present_q <= (present_q[query_line_i] || query_set) && !query_clear;
-    end
-  end
-
-  assign query_present_o = query_present_q;
+  assign fill_valid_o = fill_valid_q;
+  assign fill_line_o  = fill_line_q;
 
   // read data, registered one cycle after the bank
   logic rd_valid_q;
@@ -157,13 +130,42 @@ module lug_fetch_pbuf
 
   assign rd_data_o = rd_data_q;
 
-  `LUG_ASSERT(free_of_present_line, !(rd_valid_i && rd_free_i) || present_q[rd_line_i])
-  `LUG_ASSERT(no_set_and_clear, (present_set & present_clear) == '0)
-  `LUG_ASSERT(write_to_absent_line, (present_set & present_q) == '0)
   `LUG_ASSERT_KNOWN(read_known, rd_valid_i)
   `LUG_ASSERT_KNOWN(read_line_known, !rd_valid_i || !$isunknown({rd_line_i, rd_free_i}))
   `LUG_ASSERT_KNOWN(write_known, wr_valid_i)
-  `LUG_ASSERT(query_answers_last_line, $isunknown($past(query_line_i))
-              || query_present_q == present_q[$past(query_line_i)])
+  `LUG_ASSERT(fill_reported, fill_valid_o == $past(queue_pop))
+
+  // Presence is kept here for the checks only, because the framer keeps its own copy from the
+  // fill reports.
+`ifndef SYNTHESIS
+  logic [PbufLines-1:0] present_q;
+  logic [PbufLines-1:0] present_set;
+  logic [PbufLines-1:0] present_clear;
+
+  always_comb begin
+    present_set   = '0;
+    present_clear = '0;
+    for (int unsigned b = 0; b < PbufBanks; b++) begin
+      if (queue_pop[b]) begin
+        present_set[{queue_head[b].addr, 1'(b)}] = 1'b1;
+      end
+    end
+    if (rd_valid_i && rd_free_i) begin
+      present_clear[rd_line_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      present_q <= '0;
+    end else begin
+      present_q <= (present_q | present_set) & ~present_clear;
+    end
+  end
+
+  `LUG_ASSERT(free_of_present_line, !(rd_valid_i && rd_free_i) || present_q[rd_line_i])
+  `LUG_ASSERT(no_set_and_clear, (present_set & present_clear) == '0)
+  `LUG_ASSERT(write_to_absent_line, (present_set & present_q) == '0)
+`endif
 
 endmodule

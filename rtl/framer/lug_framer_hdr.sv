@@ -146,6 +146,11 @@ module lug_framer_hdr
     rd_desc.resident         = rd_cmd_i.resident;
     rd_desc.no_path          = rd_cmd_i.no_path;
     rd_desc.rot              = rd_rot;
+    rd_desc.qp               = rd_cmd_i.qp;
+    rd_desc.rtx              = rd_cmd_i.kind == CmdRtx;
+    rd_desc.lap              = rd_cmd_i.lap;
+    rd_desc.ift              = rd_cmd_i.ift;
+    rd_desc.gen              = rd_cmd_i.gen;
 
     beat_desc.hdr            = lanes;
     beat_desc.hdr_len        = hdr_len;

@@ -325,4 +325,6 @@ module lug_framer_lookup
   end
   `LUG_COVER(cfg_steals_slot, cfg_req && 32'(cfg_wait_q) >= CfgPatience && (data_req || ctrl_req))
 
+  `LUG_ASSERT(marker_holds_no_lines, !cmd_marker || (cmd_head.lines == '0 && !cmd_head.resident))
+
 endmodule

@@ -14,15 +14,17 @@ module lug_framer_read
     output logic     rd_desc_pop_o,
     input  rd_desc_t rd_desc_i,
 
-    output logic             buf_rd_valid_o,
-    output logic [LineW-1:0] buf_rd_line_o,
-    output logic             buf_rd_free_o,
-    input  logic [  DpW-1:0] buf_rd_data_i,
-    output logic [LineW-1:0] buf_query_line_o,
-    input  logic             buf_query_present_i,
+    output logic                                    buf_rd_valid_o,
+    output logic [          LineW-1:0]              buf_rd_line_o,
+    output logic                                    buf_rd_free_o,
+    input  logic [            DpW-1:0]              buf_rd_data_i,
+    input  logic [   BufFillPorts-1:0]              buf_fill_valid_i,
+    input  logic [   BufFillPorts-1:0][LineW-1:0]   buf_fill_line_i,
 
     output logic [1:0] line_ret_o,
     output logic       pin_release_o,
+    output logic       tag_valid_o,
+    output line_tag_t  tag_o,
 
     output logic [LineCountW-1:0]          line_count_o,
     output logic [           1:0][DpW-1:0] line_head_o,
@@ -38,41 +40,46 @@ module lug_framer_read
   localparam int unsigned PtrW = $clog2(LineFifoDepth);
   localparam int unsigned MaxFree = 3;
 
+
   rd_desc_t desc;
   logic [LineW:0] index_q;
   logic [LineW:0] left;
   logic [LineCountW-1:0] slots_q;
   logic [LineCountW-1:0] slots_after_pop;
   logic room;
+  logic reads;
+  logic present;
   logic issue;
   logic done;
-  logic [1:0] free_count;
-
   logic [LineW-1:0] line;
-  logic [LineW-1:0] query_line_q;
-  logic [LineW-1:0] asked_line_q;
-  logic answered;
-  logic present;
 
   assign desc = rd_desc_i;
   assign left = desc.lines - index_q;
   assign line = desc.line + index_q[LineW-1:0];
-  assign answered = asked_line_q == line;
-  assign present = answered && buf_query_present_i;
-  assign buf_query_line_o = query_line_q;
   assign slots_after_pop = slots_q - LineCountW'(line_pop_i);
   assign room = 32'(slots_after_pop) < LineFifoDepth;
+  assign reads = rd_desc_valid_i && !desc.no_path && left != '0;
 
-  // commands that are not sent give back their lines, three per cycle
-  assign free_count = (left > (LineW + 1)'(MaxFree)) ? 2'(MaxFree) : 2'(left);
+  // presence scoreboard
+  logic [PbufLines-1:0] present_q;
+  logic [PbufLines-1:0] present_set;
+  logic [PbufLines-1:0] present_clear;
+  logic fill_hit;
+
+  always_comb begin
+    fill_hit = 1'b0;
+    for (int unsigned b = 0; b < BufFillPorts; b++) begin
+      fill_hit |= buf_fill_valid_i[b] && buf_fill_line_i[b] == line;
+    end
+  end
+
+  assign present = present_q[line] || fill_hit;
 
   always_comb begin
     issue = 1'b0;
     done  = 1'b0;
     if (rd_desc_valid_i) begin
-      if (desc.no_path) begin
-        done = desc.resident || left <= (LineW + 1)'(MaxFree);
-      end else if (left == '0) begin
+      if (desc.no_path || left == '0) begin
         done = 1'b1;
       end else begin
         issue = (desc.resident || present) && room;
@@ -90,73 +97,49 @@ module lug_framer_read
       index_q <= '0;
     end else if (issue) begin
       index_q <= index_q + 1'b1;
-    end else if (rd_desc_valid_i && desc.no_path) begin
-      index_q <= index_q + (LineW + 1)'(MaxFree);
     end
   end
 
-  // the fetch unit answers a query a cycle later, so the line needed next cycle is asked, or the
-  // one after it when the next answer already covers that line. At a packet end the line after
-  // the last non-resident packet is asked, where the next packet most likely starts.
-  logic [LineW-1:0] alloc_end_q;
-  logic [LineW-1:0] alloc_end;
-  logic query_lines;
-  logic [LineW-1:0] line_next;
-  logic [LineW-1:0] query_line_d;
-
-  assign alloc_end = (rd_desc_valid_i && !desc.resident) ? desc.line + LineW'(desc.lines) :
-      alloc_end_q;
-  assign query_lines = rd_desc_valid_i && !desc.no_path && !desc.resident && left != '0;
-  assign line_next = line + LineW'(issue);
-
   always_comb begin
-    if (query_lines && !done) begin
-      query_line_d = line_next + LineW'(query_line_q == line_next);
-    end else if (done) begin
-      query_line_d = alloc_end + LineW'(query_line_q == alloc_end);
-    end else begin
-      query_line_d = alloc_end;
+    present_set   = '0;
+    present_clear = '0;
+    for (int unsigned b = 0; b < BufFillPorts; b++) begin
+      if (buf_fill_valid_i[b]) begin
+        present_set[buf_fill_line_i[b]] = 1'b1;
+      end
+    end
+    if (issue && !desc.resident) begin
+      present_clear[line] = 1'b1;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alloc_end_q  <= '0;
-      query_line_q <= '0;
-      asked_line_q <= '0;
+      present_q <= '0;
     end else begin
-      if (done) begin
-        alloc_end_q <= alloc_end;
-      end
-      query_line_q <= query_line_d;
-      asked_line_q <= query_line_q;
+      present_q <= (present_q | present_set) & ~present_clear;
     end
   end
 
-  // buffer port and credit returns
+  // buffer port, pins and owner tags
   logic rd_valid_q;
   logic [LineW-1:0] rd_line_q;
   logic rd_free_q;
-  logic [1:0] line_ret_q;
   logic pin_q;
+  logic tag_valid_q;
+  line_tag_t tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_valid_q <= 1'b0;
-      rd_free_q  <= 1'b0;
-      line_ret_q <= '0;
-      pin_q      <= 1'b0;
+      rd_valid_q  <= 1'b0;
+      rd_free_q   <= 1'b0;
+      pin_q       <= 1'b0;
+      tag_valid_q <= 1'b0;
     end else begin
-      rd_valid_q <= issue;
-      rd_free_q  <= issue && !desc.resident;
-      pin_q      <= done && desc.resident;
-      if (issue) begin
-        line_ret_q <= 2'(!desc.resident);
-      end else if (rd_desc_valid_i && desc.no_path && !desc.resident) begin
-        line_ret_q <= free_count;
-      end else begin
-        line_ret_q <= '0;
-      end
+      rd_valid_q  <= issue;
+      rd_free_q   <= issue && !desc.resident;
+      pin_q       <= done && desc.resident;
+      tag_valid_q <= done && issue;
     end
   end
 
@@ -164,13 +147,46 @@ module lug_framer_read
     if (issue) begin
       rd_line_q <= line;
     end
+    if (done && issue) begin
+      tag_q.qp   <= desc.qp;
+      tag_q.rtx  <= desc.rtx;
+      tag_q.line <= desc.line;
+      tag_q.lap  <= desc.lap;
+      tag_q.ift  <= desc.ift;
+      tag_q.gen  <= desc.gen;
+    end
   end
 
   assign buf_rd_valid_o = rd_valid_q;
   assign buf_rd_line_o  = rd_line_q;
   assign buf_rd_free_o  = rd_free_q;
-  assign line_ret_o     = line_ret_q;
   assign pin_release_o  = pin_q;
+  assign tag_valid_o    = tag_valid_q;
+  assign tag_o          = tag_q;
+
+  // Line credits of a packet are held until its last line is read and returned after its owner
+  // tag, at most three a cycle. The credits count the ring in order, so an early return of the
+  // first line would let the scheduler allocate it again before the tag of its old packet.
+  logic [LineW:0] release_q;
+  logic [LineW:0] pending_q;
+  logic [1:0] ret;
+  logic [1:0] line_ret_q;
+
+  assign ret = (pending_q > (LineW + 1)'(MaxFree)) ? 2'(MaxFree) : 2'(pending_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q  <= '0;
+      pending_q  <= '0;
+      line_ret_q <= '0;
+    end else begin
+      release_q  <= (done && !desc.resident) ? desc.lines : '0;
+      pending_q  <= pending_q - (LineW + 1)'(ret) + release_q;
+      line_ret_q <= ret;
+    end
+  end
+
+  assign line_ret_o = line_ret_q;
 
   // rotation of each read, in step with the buffer latency
   logic [TokenStages-1:0] token_valid_q;
@@ -233,7 +249,7 @@ module lug_framer_read
   assign line_head_o[0] = line_q[read_ptr_q];
   assign line_head_o[1] = line_q[read_ptr_q+1'b1];
 
-  assign waiting_o = query_lines && !present;
+  assign waiting_o = reads && !desc.resident && !present;
   assign issuing_o = issue;
   assign in_flight_o = token_valid_q != '0;
   assign skipping_o = rd_desc_valid_i && (desc.no_path || left == '0);
@@ -242,10 +258,16 @@ module lug_framer_read
   `LUG_ASSERT(slots_cover_count, 32'(slots_q) >= 32'(count_q))
   `LUG_ASSERT(slots_in_range, 32'(slots_q) <= LineFifoDepth)
   `LUG_ASSERT(pop_count_range, line_pop_i != 2'd3)
-  `LUG_ASSERT(index_in_packet, !rd_desc_valid_i || desc.no_path || index_q <= desc.lines)
+  `LUG_ASSERT(index_in_packet, !rd_desc_valid_i || index_q <= desc.lines)
   `LUG_ASSERT(lines_fit_buffer, !rd_desc_valid_i || 32'(desc.lines) <= PbufLines)
+  `LUG_ASSERT(pending_in_range, 32'(pending_q) + 32'(release_q) <= PbufLines)
+  `LUG_ASSERT(fill_of_absent_line, (present_set & present_q) == '0)
+  `LUG_ASSERT(fills_differ, !(buf_fill_valid_i[0] && buf_fill_valid_i[1]
+                              && buf_fill_line_i[0] == buf_fill_line_i[1]))
+  `LUG_ASSERT(read_of_present_line, !issue || desc.resident || present)
+  `LUG_ASSERT(tag_with_last_read, tag_valid_o |-> buf_rd_valid_o)
   `LUG_ASSERT_KNOWN(read_valid_known, buf_rd_valid_o)
-  `LUG_ASSERT_KNOWN(present_known, !rd_desc_valid_i || !$isunknown(buf_query_present_i))
-  `LUG_ASSERT(read_of_answered_line, !issue || desc.resident || answered)
+  `LUG_ASSERT_KNOWN(fill_valid_known, buf_fill_valid_i)
+  `LUG_ASSERT_KNOWN(tag_valid_known, tag_valid_o)
 
 endmodule

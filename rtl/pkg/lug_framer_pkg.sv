@@ -65,13 +65,21 @@ package lug_framer_pkg;
     peer_addr_t          wdata;
   } cfg_access_t;
 
-  // read sequencer work, one per data command
+  // lines written into the payload buffer per cycle, one per bank
+  localparam int unsigned BufFillPorts = 2;
+
+  // read sequencer work, one per data command, with the owner of its lines
   typedef struct packed {
     logic [LineW-1:0]   line;
     logic [LineW:0]     lines;
     logic               resident;
     logic               no_path;
     logic [DpByteW-1:0] rot;
+    logic [QpW-1:0]     qp;
+    logic               rtx;
+    logic [LapW-1:0]    lap;
+    logic [IftW-1:0]    ift;
+    logic [IftGenW-1:0] gen;
   } rd_desc_t;
 
   // beat sequencer work, one per frame; lead is one minus the beat offset of

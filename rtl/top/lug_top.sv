@@ -240,10 +240,15 @@ module lug_top
   logic [LineW-1:0] buf_rd_line;
   logic buf_rd_free;
   logic [DpW-1:0] buf_rd_data;
-  logic [LineW-1:0] buf_query_line;
-  logic buf_query_present;
+  logic [lug_fetch_pkg::PbufBanks-1:0] buf_fill_valid;
+  logic [lug_fetch_pkg::PbufBanks-1:0][LineW-1:0] buf_fill_line;
   logic [1:0] line_ret;
   logic pin_release;
+  // the owner tags go to the scheduler and the tracker once they take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_valid;
+  line_tag_t tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumPlanes-1:0] egress_high;
 
   // feedback into the requester
@@ -570,8 +575,8 @@ module lug_top
     .buf_rd_line_i       (buf_rd_line),
     .buf_rd_free_i       (buf_rd_free),
     .buf_rd_data_o       (buf_rd_data),
-    .buf_query_line_i    (buf_query_line),
-    .buf_query_present_o (buf_query_present),
+    .buf_fill_valid_o    (buf_fill_valid),
+    .buf_fill_line_o     (buf_fill_line),
     .err_valid_o         (err_valid[ErrSrcFetch]),
     .err_ready_i         (err_ready[ErrSrcFetch]),
     .err_o               (err[ErrSrcFetch]),
@@ -617,10 +622,12 @@ module lug_top
     .buf_rd_line_o       (buf_rd_line),
     .buf_rd_free_o       (buf_rd_free),
     .buf_rd_data_i       (buf_rd_data),
-    .buf_query_line_o    (buf_query_line),
-    .buf_query_present_i (buf_query_present),
+    .buf_fill_valid_i    (buf_fill_valid),
+    .buf_fill_line_i     (buf_fill_line),
     .line_ret_o          (line_ret),
     .pin_release_o       (pin_release),
+    .tag_valid_o         (tag_valid),
+    .tag_o               (tag),
     .egress_high_o       (egress_high),
     .tx_tdata_o          (tx_plane_tdata_o),
     .tx_tkeep_o          (tx_plane_tkeep_o),

@@ -73,10 +73,12 @@ module tb_txdp;
   logic [LineW-1:0] buf_rd_line;
   logic buf_rd_free;
   logic [DpW-1:0] buf_rd_data;
-  logic [LineW-1:0] buf_query_line;
-  logic buf_query_present;
+  logic [lug_fetch_pkg::PbufBanks-1:0] buf_fill_valid;
+  logic [lug_fetch_pkg::PbufBanks-1:0][LineW-1:0] buf_fill_line;
   logic [1:0] line_ret;
   logic pin_release;
+  logic tag_valid;
+  line_tag_t tag;
   logic [NumPlanes-1:0] egress_high;
 
   logic err_valid;
@@ -128,8 +130,8 @@ module tb_txdp;
       .buf_rd_line_i      (buf_rd_line),
       .buf_rd_free_i      (buf_rd_free),
       .buf_rd_data_o      (buf_rd_data),
-      .buf_query_line_i   (buf_query_line),
-      .buf_query_present_o(buf_query_present),
+      .buf_fill_valid_o   (buf_fill_valid),
+      .buf_fill_line_o    (buf_fill_line),
       .err_valid_o        (err_valid),
       .err_ready_i        (err_ready),
       .err_o              (err),
@@ -175,10 +177,12 @@ module tb_txdp;
       .buf_rd_line_o      (buf_rd_line),
       .buf_rd_free_o      (buf_rd_free),
       .buf_rd_data_i      (buf_rd_data),
-      .buf_query_line_o   (buf_query_line),
-      .buf_query_present_i(buf_query_present),
+      .buf_fill_valid_i   (buf_fill_valid),
+      .buf_fill_line_i    (buf_fill_line),
       .line_ret_o         (line_ret),
       .pin_release_o      (pin_release),
+      .tag_valid_o        (tag_valid),
+      .tag_o              (tag),
       .egress_high_o      (egress_high),
       .tx_tdata_o         (tdata),
       .tx_tkeep_o         (tkeep),
@@ -252,6 +256,41 @@ module tb_txdp;
   } sent_t;
   sent_t sent[$];
 
+  // owner tags as the scheduler keeps them, by first line
+  typedef struct packed {
+    logic               valid;
+    logic [IftW-1:0]    ift;
+    logic [IftGenW-1:0] gen;
+  } owner_t;
+  owner_t owner[PbufLines];
+
+  // ring allocations in order, for the tag, free and credit checks
+  typedef struct {
+    longint start;
+    int     lines;
+    bit     no_path;
+    bit     tag_seen;
+  } alloc_t;
+  alloc_t alloc_q[$];
+  alloc_t free_q[$];
+  line_tag_t tag_expected[$];
+  bit tag_resident[$];
+  longint returned_abs = 0;
+  longint release_limit = 0;
+  int free_index = 0;
+  int tags_seen = 0;
+  int read_lines_expected = 0;
+  longint mem_beats_base = 0;
+  int ift_serial = 0;
+
+  // commands of the failed plane, sent again from the host once it is back
+  tx_cmd_t lost[$];
+  bit plane_failed = 0;
+  bit flush_lost = 0;
+  bit reset_seen = 0;
+  int no_path_cmds = 0;
+  int no_path_lines = 0;
+
   longint alloc_abs = 0;
   int free_lines = PbufLines;
   longint pin_limit[$];
@@ -280,6 +319,8 @@ module tb_txdp;
   int down_plane = 1;
 
   // datapath activity
+  longint emit_cycles[$];
+  real min_load = real'(plusarg_int("min_load_permille", 0)) / 1000.0;
   longint emit_count = 0;
   longint first_emit = -1;
   longint last_emit = 0;
@@ -493,6 +534,19 @@ module tb_txdp;
     return e;
   endfunction
 
+  function automatic void expect_tag(tx_cmd_t c, bit resident);
+    line_tag_t t;
+    if (c.lines == '0) return;
+    t.qp = c.qp;
+    t.rtx = c.kind == CmdRtx;
+    t.line = c.line;
+    t.lap = c.lap;
+    t.ift = c.ift;
+    t.gen = c.gen;
+    tag_expected.push_back(t);
+    tag_resident.push_back(resident);
+  endfunction
+
   task automatic gen_command(bit b2b, int index, int my_epoch);
     tx_cmd_t c = '0;
     int len;
@@ -513,7 +567,8 @@ module tb_txdp;
     // resident retransmit of a packet whose lines are still in the ring
     if (choice >= 85 && sent.size() > 0) begin
       sent_t s = sent[rng.below(sent.size())];
-      if (alloc_abs <= s.start + PbufLines) begin
+      owner_t o = owner[s.cmd.line];
+      if (o.valid && o.ift == s.cmd.ift && o.gen == s.cmd.gen) begin
         c = s.cmd;
         c.kind = CmdRtx;
         c.resident = 1'b1;
@@ -522,11 +577,15 @@ module tb_txdp;
         c.ev = 16'(rng.next());
         c.plane = PlaneIdxW'(rng.below(NumPlanes));
         c.ts = now;
+        if (plane_failed && c.plane == PlaneIdxW'(down_plane)) c.no_path = 1'b1;
         pin_limit.push_back(s.start + PbufLines);
         pins_expected++;
         if (!c.no_path) begin
           exp_data[c.plane].push_back(expect_data(c, 1));
           frames_expected++;
+          expect_tag(c, 1);
+        end else begin
+          no_path_cmds++;
         end
         cmd_queue.push_back(c);
         generated++;
@@ -565,8 +624,9 @@ module tb_txdp;
     c.msg_len = 32'(rng.next());
     c.len = PktLenW'(len);
     c.attempt = c.kind == CmdRtx ? AttemptW'(rng.between(1, 15)) : '0;
-    c.ift = IftW'(rng.next());
+    c.ift = IftW'(ift_serial);
     c.gen = IftGenW'(rng.next());
+    ift_serial++;
     c.resident = 1'b0;
     c.line = LineW'(alloc_abs % PbufLines);
     c.lap = LapW'(alloc_abs / PbufLines);
@@ -577,9 +637,52 @@ module tb_txdp;
     c.ev = 16'(rng.next());
     c.plane = b2b ? PlaneIdxW'(index % NumPlanes) : PlaneIdxW'(rng.below(NumPlanes));
     if (mode == "preempt") c.plane = '0;
+    if (plane_failed && c.plane == PlaneIdxW'(down_plane)) c.no_path = 1'b1;
+
+    // a lost packet goes again from the host once its plane is back
+    if (mode == "nopath" && !plane_failed && lost.size() > 0 &&
+        (flush_lost || rng.chance(500_000))) begin
+      tx_cmd_t l = lost.pop_front();
+      error_cmd = 0;
+      c.kind = CmdRtx;
+      c.qp = l.qp;
+      c.psn = l.psn;
+      c.local_addr = l.local_addr;
+      c.len = l.len;
+      c.lines = l.lines;
+      c.attempt = l.attempt;
+      c.ift = l.ift;
+      c.gen = l.gen;
+      c.no_path = 1'b0;
+      lines = int'(l.lines);
+      while (!can_alloc(lines) && epoch == my_epoch) @(posedge clk);
+      if (epoch != my_epoch) return;
+      c.line = LineW'(alloc_abs % PbufLines);
+      c.lap = LapW'(alloc_abs / PbufLines);
+    end
 
     free_lines -= lines;
+    for (int k = 0; k < lines; k++) owner[(alloc_abs + k) % PbufLines] = '0;
+    begin
+      alloc_t a;
+      a.start = alloc_abs;
+      a.lines = lines;
+      a.no_path = c.no_path;
+      a.tag_seen = 0;
+      if (lines > 0) begin
+        alloc_q.push_back(a);
+        free_q.push_back(a);
+      end
+    end
     alloc_abs += lines;
+    if (c.no_path) begin
+      no_path_cmds++;
+      no_path_lines += lines;
+      if (mode == "nopath" && c.kind != CmdErr) lost.push_back(c);
+    end else begin
+      read_lines_expected += lines;
+      expect_tag(c, 0);
+    end
 
     if (!c.no_path) begin
       if (error_cmd) begin
@@ -633,9 +736,23 @@ module tb_txdp;
   task automatic run_traffic(int count);
     bit b2b = mode == "b2b";
     int my_epoch = epoch;
+    longint failed_at = 0;
     for (int n = 0; n < count && epoch == my_epoch; n++) begin
+      // a plane fails after commit: its commands find no path while the others go on
+      if (mode == "nopath" && n == count / 4) begin
+        plane_failed = 1;
+        plane_up[down_plane] <= 1'b0;
+        failed_at = alloc_abs;
+      end
+      if (mode == "nopath" && n == (3 * count) / 4) begin
+        if (alloc_abs - failed_at < 3 * PbufLines)
+          fail($sformatf("only %0d lines allocated while the plane was down", alloc_abs - failed_at));
+        if (no_path_lines == 0) fail("no lines were allocated to commands without a path");
+        plane_failed = 0;
+        plane_up[down_plane] <= 1'b1;
+      end
       gen_command(b2b, n, my_epoch);
-      if (mode == "random" || mode == "planedown") begin
+      if (mode == "random" || mode == "planedown" || mode == "nopath") begin
         if (rng.chance(150_000)) gen_ctrl(rng.below(NumPlanes));
       end else if (mode == "preempt" && n % 6 == 5) begin
         // the data frames ahead of it are queued whole on a slow plane
@@ -648,6 +765,8 @@ module tb_txdp;
       end
       if (!b2b && rng.chance(20_000)) repeat (rng.between(1, 300)) @(posedge clk);
     end
+    flush_lost = 1;
+    while (lost.size() > 0 && epoch == my_epoch) gen_command(b2b, count, my_epoch);
   endtask
 
   // ---------------------------------------------------------------------
@@ -679,9 +798,67 @@ module tb_txdp;
     end
   end
 
+  // lines may be counted free up to the end of the oldest allocations that were tag_seen or never
+  // sent
+  function automatic void advance_release();
+    while (alloc_q.size() > 0 && (alloc_q[0].no_path || alloc_q[0].tag_seen)) begin
+      release_limit = alloc_q[0].start + alloc_q[0].lines;
+      void'(alloc_q.pop_front());
+    end
+  endfunction
+
+  function automatic void check_tag();
+    line_tag_t want;
+    bit resident;
+    tags_seen++;
+    if (tag_expected.size() == 0) begin
+      fail($sformatf("owner tag for line %0d with no packet framed", tag.line));
+      return;
+    end
+    want = tag_expected.pop_front();
+    resident = tag_resident.pop_front();
+    if (tag !== want)
+      fail($sformatf("owner tag %p, expected %p", tag, want));
+    if (!resident) begin
+      foreach (alloc_q[i]) begin
+        if (!alloc_q[i].no_path && !alloc_q[i].tag_seen) begin
+          if (alloc_q[i].start % PbufLines != longint'(tag.line))
+            fail($sformatf("owner tag for line %0d ahead of the allocation at %0d", tag.line,
+                           alloc_q[i].start % PbufLines));
+          alloc_q[i].tag_seen = 1;
+          break;
+        end
+      end
+      owner[tag.line] = {1'b1, tag.ift, tag.gen};
+    end
+  endfunction
+
+  function automatic void check_free_read(logic [LineW-1:0] line);
+    while (free_q.size() > 0 && free_q[0].no_path) void'(free_q.pop_front());
+    if (free_q.size() == 0) begin
+      fail($sformatf("line %0d freed with no allocation", line));
+      return;
+    end
+    if ((free_q[0].start + free_index) % PbufLines != longint'(line))
+      fail($sformatf("line %0d freed, line %0d is next in the ring", line,
+                     (free_q[0].start + free_index) % PbufLines));
+    free_index++;
+    if (free_index == free_q[0].lines) begin
+      void'(free_q.pop_front());
+      free_index = 0;
+    end
+  endfunction
+
   // scheduler's credit and pin bookkeeping, error requests
   always @(posedge clk) begin
     if (rst_n) begin
+      if (tag_valid) check_tag();
+      if (buf_rd_valid && buf_rd_free) check_free_read(buf_rd_line);
+      advance_release();
+      if (line_ret != 0 && returned_abs + longint'(line_ret) > release_limit)
+        fail($sformatf("line credits returned up to %0d, owner tags only up to %0d",
+                       returned_abs + line_ret, release_limit));
+      returned_abs += longint'(line_ret);
       free_lines += int'(line_ret);
       lines_returned += int'(line_ret);
       if (pin_release) begin
@@ -704,6 +881,7 @@ module tb_txdp;
   // datapath activity, read from inside the framer for the b2b figure
   always @(posedge clk) begin
     if (rst_n && u_framer.u_beat.emit) begin
+      emit_cycles.push_back(cycle);
       emit_count++;
       if (first_emit < 0) first_emit = cycle;
       last_emit = cycle;
@@ -880,6 +1058,18 @@ module tb_txdp;
     u_mem.error_rules.delete();
     alloc_abs = 0;
     free_lines = PbufLines;
+    alloc_q.delete();
+    free_q.delete();
+    tag_expected.delete();
+    tag_resident.delete();
+    lost.delete();
+    foreach (owner[i]) owner[i] = '0;
+    returned_abs = 0;
+    release_limit = 0;
+    free_index = 0;
+    tags_seen = 0;
+    read_lines_expected = 0;
+    mem_beats_base = u_mem.read_beat_count;
     pins_expected = 0;
     pins_seen = 0;
     lines_returned = 0;
@@ -897,6 +1087,7 @@ module tb_txdp;
 
   task automatic apply_reset(int cycles);
     epoch++;
+    reset_seen = 1;
     rst_n <= 1'b0;
     repeat (cycles) @(posedge clk);
     clear_model();
@@ -936,6 +1127,15 @@ module tb_txdp;
       fail($sformatf("%0d of %0d payload lines not returned", PbufLines - free_lines, PbufLines));
     if (pins_seen != pins_expected)
       fail($sformatf("%0d pin releases for %0d resident retransmits", pins_seen, pins_expected));
+    if (tag_expected.size() != 0)
+      fail($sformatf("%0d owner tags never emitted", tag_expected.size()));
+    while (free_q.size() > 0 && free_q[0].no_path) void'(free_q.pop_front());
+    if (free_q.size() != 0)
+      fail($sformatf("%0d allocations never freed by a read", free_q.size()));
+    // a reset may leave reads of the old run in the memory model
+    if (!reset_seen && u_mem.read_beat_count - mem_beats_base != longint'(read_lines_expected))
+      fail($sformatf("%0d host read beats for %0d lines of commands with a path",
+                     u_mem.read_beat_count - mem_beats_base, read_lines_expected));
     // an empty framer has no plane backlog left
     for (int p = 0; p < NumPlanes; p++) begin
       if (u_framer.u_backlog.backlog_q[p] !== '0)
@@ -1011,7 +1211,7 @@ module tb_txdp;
     plane_up = '1;
     err_ready = 1'b0;
     for (int p = 0; p < NumPlanes; p++) allow_skip[p] = 0;
-    if (mode == "planedown") allow_skip[down_plane] = 1;
+    if (mode == "planedown" || mode == "nopath") allow_skip[down_plane] = 1;
 
     u_mem.cfg.read_latency = mem_latency;
     u_mem.cfg.read_jitter = mem_jitter;
@@ -1069,13 +1269,24 @@ module tb_txdp;
 
     if (mode == "b2b") begin
       automatic real busy = real'(emit_count) / real'(last_emit - first_emit + 1);
+      // the steady load leaves out the first and last tenth of the beats, where the pipeline
+      // fills from the memory latency and drains
+      automatic int from = emit_cycles.size() / 10;
+      automatic int to = emit_cycles.size() - 1 - emit_cycles.size() / 10;
+      automatic real steady = real'(to - from) / real'(emit_cycles[to] - emit_cycles[from]);
       $display("datapath beats %0d over %0d cycles: load %.3f, cycles waiting %0d (%0d for lines)",
                emit_count, last_emit - first_emit + 1, busy, waiting_cycles, short_cycles);
+      $display("steady datapath load %.3f (beats %0d to %0d), required %.2f", steady, from, to,
+               min_load);
+      if (steady < min_load) fail($sformatf("steady datapath load %.3f below %.2f", steady, min_load));
       if (ready_idle_cycles != 0)
         fail($sformatf("%0d cycles without a beat while a frame was ready", ready_idle_cycles));
     end
     $display("frames: data %p control %p skipped %p; lines returned %0d; pins %0d; errors %0d",
              rx_data, rx_ctrl, skipped, lines_returned, pins_seen, errors_injected);
+    $display("owner tags %0d; commands without a path %0d holding %0d lines; host read beats %0d",
+             tags_seen, no_path_cmds, no_path_lines, u_mem.read_beat_count - mem_beats_base);
+    if (tags_seen == 0) fail("no owner tag was emitted");
     if (mode == "preempt") begin
       $display("control frames ahead of older data frames: %0d", overtakes);
       if (overtakes == 0) fail("no control frame went ahead of a queued data frame");
