@@ -62,8 +62,7 @@ Ports
      - per bank, a line written into the payload buffer in the cycle before
    * - ``line_ret_o``
      - out
-     - lines freed in the cycle (0 to 3), never ahead of the owner tag of
-       their packet
+     - lines freed in the cycle (0 to 3), in ring order
    * - ``pin_release_o``
      - out
      - one pulse per resident retransmit, once all its lines are read
@@ -243,12 +242,13 @@ last line. ``tag_o`` carries the command's ``qp``,
 without lines and a command that leaves without a frame send none, so their
 lines never look resident to the scheduler.
 
-Line credits are counted in ring order, so the lines of a packet are all
-returned after its tag. Were the first line returned as it is read, the
-scheduler could allocate it again before the tag of its old packet arrived,
-and the late tag would mark a reused line as resident. The lines of a packet
-are added to a return count in the cycle of the tag, and ``line_ret_o``
-returns up to three a cycle from that count, from the next cycle on.
+Every freed line is added to a return count, from which ``line_ret_o``
+returns up to three a cycle, two cycles after the read. Because lines are
+returned as they are read, the first line of a packet may already be
+allocated to a later packet when its tag arrives. This happens all the time
+once the ring is full. The scheduler must keep a tag only while ``lap`` is
+the lap of the line's current allocation, so a late tag never marks a reused
+line as resident.
 
 ``pin_release_o`` pulses with the last read of a resident retransmit, and a
 resident retransmit without lines pulses it without a read.
@@ -577,12 +577,12 @@ packets still in the ring and pins their lines until ``pin_release_o``, and
 checks at the end that every line and pin came back, every error request
 arrived and the statistics rows match what the sinks saw. It keeps the owner
 tags as the scheduler does, by first line, cleared on allocation and set by
-``tag_o``, and makes a retransmit resident only when the tag of its first
-line is the packet's own. It checks every tag against the packets framed, in
-order, that every freeing read is the next line of the ring after the lines
-of commands sent without a path, that ``line_ret_o`` never returns a line
-beyond the last packet tagged or sent without a path, and, in runs without a
-reset, that the host read beats equal the lines of the commands with a path. The random mode
+``tag_o`` when its lap is the line's current one, and makes a retransmit
+resident only when the tag of its first line is the packet's own. It checks
+every tag against the packets framed, in order, that every freeing read is
+the next line of the ring after the lines of commands sent without a path,
+and, in runs without a reset, that the host read beats equal the lines of the
+commands with a path. The random mode
 resets the block in mid-traffic and reprograms it from the first cycle after
 reset.
 
@@ -684,5 +684,6 @@ Known limits
   when the tag of its first line is the packet's own.
 * A control frame whose ICRC is still on the way holds its plane idle for up
   to seven cycles at a frame boundary.
-* The lines of a packet return to the scheduler only after its last line is
-  read, up to 33 cycles later than a return per read would give.
+* The owner tag event is correct only together with the scheduler's check of
+  ``lap`` described under Read sequencer. In the back-to-back tests most tags
+  arrive after their first line was allocated again.

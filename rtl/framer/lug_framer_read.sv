@@ -14,17 +14,17 @@ module lug_framer_read
     output logic     rd_desc_pop_o,
     input  rd_desc_t rd_desc_i,
 
-    output logic                                    buf_rd_valid_o,
-    output logic [          LineW-1:0]              buf_rd_line_o,
-    output logic                                    buf_rd_free_o,
-    input  logic [            DpW-1:0]              buf_rd_data_i,
-    input  logic [   BufFillPorts-1:0]              buf_fill_valid_i,
-    input  logic [   BufFillPorts-1:0][LineW-1:0]   buf_fill_line_i,
+    output logic                               buf_rd_valid_o,
+    output logic [       LineW-1:0]            buf_rd_line_o,
+    output logic                               buf_rd_free_o,
+    input  logic [         DpW-1:0]            buf_rd_data_i,
+    input  logic [BufFillPorts-1:0]            buf_fill_valid_i,
+    input  logic [BufFillPorts-1:0][LineW-1:0] buf_fill_line_i,
 
-    output logic [1:0] line_ret_o,
-    output logic       pin_release_o,
-    output logic       tag_valid_o,
-    output line_tag_t  tag_o,
+    output logic      [1:0] line_ret_o,
+    output logic            pin_release_o,
+    output logic            tag_valid_o,
+    output line_tag_t       tag_o,
 
     output logic [LineCountW-1:0]          line_count_o,
     output logic [           1:0][DpW-1:0] line_head_o,
@@ -39,7 +39,6 @@ module lug_framer_read
   localparam int unsigned TokenStages = BufRdLatency + 1;
   localparam int unsigned PtrW = $clog2(LineFifoDepth);
   localparam int unsigned MaxFree = 3;
-
 
   rd_desc_t desc;
   logic [LineW:0] index_q;
@@ -164,9 +163,7 @@ module lug_framer_read
   assign tag_valid_o    = tag_valid_q;
   assign tag_o          = tag_q;
 
-  // Line credits of a packet are held until its last line is read and returned after its owner
-  // tag, at most three a cycle. The credits count the ring in order, so an early return of the
-  // first line would let the scheduler allocate it again before the tag of its old packet.
+  // credit returns, in ring order, at most three a cycle
   logic [LineW:0] release_q;
   logic [LineW:0] pending_q;
   logic [1:0] ret;
@@ -180,7 +177,13 @@ module lug_framer_read
       pending_q  <= '0;
       line_ret_q <= '0;
     end else begin
-      release_q  <= (done && !desc.resident) ? desc.lines : '0;
+      if (issue) begin
+        release_q <= (LineW + 1)'(!desc.resident);
+      end else if (rd_desc_valid_i && desc.no_path && !desc.resident) begin
+        release_q <= desc.lines;
+      end else begin
+        release_q <= '0;
+      end
       pending_q  <= pending_q - (LineW + 1)'(ret) + release_q;
       line_ret_q <= ret;
     end
@@ -262,8 +265,9 @@ module lug_framer_read
   `LUG_ASSERT(lines_fit_buffer, !rd_desc_valid_i || 32'(desc.lines) <= PbufLines)
   `LUG_ASSERT(pending_in_range, 32'(pending_q) + 32'(release_q) <= PbufLines)
   `LUG_ASSERT(fill_of_absent_line, (present_set & present_q) == '0)
-  `LUG_ASSERT(fills_differ, !(buf_fill_valid_i[0] && buf_fill_valid_i[1]
-                              && buf_fill_line_i[0] == buf_fill_line_i[1]))
+  `LUG_ASSERT(
+      fills_differ,
+      !(buf_fill_valid_i[0] && buf_fill_valid_i[1] && buf_fill_line_i[0] == buf_fill_line_i[1]))
   `LUG_ASSERT(read_of_present_line, !issue || desc.resident || present)
   `LUG_ASSERT(tag_with_last_read, tag_valid_o |-> buf_rd_valid_o)
   `LUG_ASSERT_KNOWN(read_valid_known, buf_rd_valid_o)

@@ -256,7 +256,10 @@ module tb_txdp;
   } sent_t;
   sent_t sent[$];
 
-  // owner tags as the scheduler keeps them, by first line
+  // owner tags as the scheduler keeps them, by first line, with the lap of each line's latest
+  // allocation
+  logic [LapW-1:0] line_lap[PbufLines];
+  int stale_tags = 0;
   typedef struct packed {
     logic               valid;
     logic [IftW-1:0]    ift;
@@ -264,7 +267,7 @@ module tb_txdp;
   } owner_t;
   owner_t owner[PbufLines];
 
-  // ring allocations in order, for the tag, free and credit checks
+  // ring allocations in order, for the tag and free checks
   typedef struct {
     longint start;
     int     lines;
@@ -275,8 +278,6 @@ module tb_txdp;
   alloc_t free_q[$];
   line_tag_t tag_expected[$];
   bit tag_resident[$];
-  longint returned_abs = 0;
-  longint release_limit = 0;
   int free_index = 0;
   int tags_seen = 0;
   int read_lines_expected = 0;
@@ -662,7 +663,10 @@ module tb_txdp;
     end
 
     free_lines -= lines;
-    for (int k = 0; k < lines; k++) owner[(alloc_abs + k) % PbufLines] = '0;
+    for (int k = 0; k < lines; k++) begin
+      owner[(alloc_abs+k)%PbufLines] = '0;
+      line_lap[(alloc_abs+k)%PbufLines] = LapW'((alloc_abs + k) / PbufLines);
+    end
     begin
       alloc_t a;
       a.start = alloc_abs;
@@ -798,13 +802,9 @@ module tb_txdp;
     end
   end
 
-  // lines may be counted free up to the end of the oldest allocations that were tag_seen or never
-  // sent
-  function automatic void advance_release();
-    while (alloc_q.size() > 0 && (alloc_q[0].no_path || alloc_q[0].tag_seen)) begin
-      release_limit = alloc_q[0].start + alloc_q[0].lines;
+  function automatic void advance_tags();
+    while (alloc_q.size() > 0 && (alloc_q[0].no_path || alloc_q[0].tag_seen))
       void'(alloc_q.pop_front());
-    end
   endfunction
 
   function automatic void check_tag();
@@ -829,7 +829,9 @@ module tb_txdp;
           break;
         end
       end
-      owner[tag.line] = {1'b1, tag.ift, tag.gen};
+      // the line may have been returned and allocated again before its tag came
+      if (line_lap[tag.line] == tag.lap) owner[tag.line] = {1'b1, tag.ift, tag.gen};
+      else stale_tags++;
     end
   endfunction
 
@@ -854,11 +856,7 @@ module tb_txdp;
     if (rst_n) begin
       if (tag_valid) check_tag();
       if (buf_rd_valid && buf_rd_free) check_free_read(buf_rd_line);
-      advance_release();
-      if (line_ret != 0 && returned_abs + longint'(line_ret) > release_limit)
-        fail($sformatf("line credits returned up to %0d, owner tags only up to %0d",
-                       returned_abs + line_ret, release_limit));
-      returned_abs += longint'(line_ret);
+      advance_tags();
       free_lines += int'(line_ret);
       lines_returned += int'(line_ret);
       if (pin_release) begin
@@ -1064,8 +1062,7 @@ module tb_txdp;
     tag_resident.delete();
     lost.delete();
     foreach (owner[i]) owner[i] = '0;
-    returned_abs = 0;
-    release_limit = 0;
+    stale_tags = 0;
     free_index = 0;
     tags_seen = 0;
     read_lines_expected = 0;
@@ -1284,8 +1281,9 @@ module tb_txdp;
     end
     $display("frames: data %p control %p skipped %p; lines returned %0d; pins %0d; errors %0d",
              rx_data, rx_ctrl, skipped, lines_returned, pins_seen, errors_injected);
-    $display("owner tags %0d; commands without a path %0d holding %0d lines; host read beats %0d",
-             tags_seen, no_path_cmds, no_path_lines, u_mem.read_beat_count - mem_beats_base);
+    $display("owner tags %0d (%0d after their line was allocated again)", tags_seen, stale_tags);
+    $display("commands without a path %0d holding %0d lines; host read beats %0d",
+             no_path_cmds, no_path_lines, u_mem.read_beat_count - mem_beats_base);
     if (tags_seen == 0) fail("no owner tag was emitted");
     if (mode == "preempt") begin
       $display("control frames ahead of older data frames: %0d", overtakes);
