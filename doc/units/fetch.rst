@@ -22,7 +22,7 @@ payload to its place in the frame.
      - Function
    * - ``lug_fetch_issue``
      - command queue, split into page-bounded bursts, read tag allocation,
-       read address register, command queue to the framer
+       read address register, skid buffer to the framer
    * - ``lug_fetch_rdata``
      - read data skid, next buffer line per tag, read errors
    * - ``lug_fetch_pbuf``
@@ -114,8 +114,10 @@ A burst with a non-OKAY response on any beat reports one ``ErrPayloadRead``
 request for its QP when its last beat is taken. The QP comes from a small RAM
 written at tag allocation. The lines are written and marked present all the
 same, so the framer sends the packet and the pipeline never stalls. The error
-queue holds four requests, and a failing last beat waits while the queue and
-the request in flight could not take one more.
+queue holds four requests. Every last beat, failing or not, waits while the
+queue and the request in flight could not take one more, so the per-tag error
+flag stays out of the write handshake. The queue fills only while the control
+interface holds ``err_ready_i`` low.
 
 Payload buffer
 --------------
@@ -239,8 +241,11 @@ Known limits
 * The memory model marks every beat of a failing burst, so an error on an
   early beat only is not exercised. Such an error is still reported, because
   the flag is kept per tag until ``rlast``.
-* The large build meets 425 MHz in the synthesis estimate with 2 ps of
-  slack, on ``fr_cmd_o`` from its queue (``make synth SYNTH_TOPS=lug_fetch``).
+* ``make synth SYNTH_TOPS=lug_fetch`` gives 10 ps of slack at 2.35 ns on
+  the large build, on a statistics counter. Synthesis trades spare time for
+  area, so this figure stays close to zero and says little about the margin.
+  With the period of the constraints set to 1.8 ns in a copy of the
+  repository, the same target still met timing with 48 ps of slack.
 * The unit must be reset together with the host interconnect, as AXI
   requires. Read data that arrived after a reset for a read issued before it
   would be written to an arbitrary line.

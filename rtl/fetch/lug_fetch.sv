@@ -38,10 +38,10 @@ module lug_fetch
     input  logic    fr_cmd_ready_i,
     output tx_cmd_t fr_cmd_o,
 
-    input  logic             buf_rd_valid_i,
-    input  logic [LineW-1:0] buf_rd_line_i,
-    input  logic             buf_rd_free_i,
-    output logic [  DpW-1:0] buf_rd_data_o,
+    input  logic                            buf_rd_valid_i,
+    input  logic [    LineW-1:0]            buf_rd_line_i,
+    input  logic                            buf_rd_free_i,
+    output logic [      DpW-1:0]            buf_rd_data_o,
     output logic [PbufBanks-1:0]            buf_fill_valid_o,
     output logic [PbufBanks-1:0][LineW-1:0] buf_fill_line_o,
 
@@ -134,18 +134,18 @@ module lug_fetch
 
   // payload buffer
   lug_fetch_pbuf u_pbuf (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .wr_valid_i     (wr_valid),
-      .wr_ready_o     (wr_ready),
-      .wr_line_i      (wr_line),
-      .wr_data_i      (wr_data),
-      .rd_valid_i     (buf_rd_valid_i),
-      .rd_line_i      (buf_rd_line_i),
-      .rd_free_i      (buf_rd_free_i),
-      .rd_data_o      (buf_rd_data_o),
-      .fill_valid_o   (buf_fill_valid_o),
-      .fill_line_o    (buf_fill_line_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .wr_valid_i  (wr_valid),
+      .wr_ready_o  (wr_ready),
+      .wr_line_i   (wr_line),
+      .wr_data_i   (wr_data),
+      .rd_valid_i  (buf_rd_valid_i),
+      .rd_line_i   (buf_rd_line_i),
+      .rd_free_i   (buf_rd_free_i),
+      .rd_data_o   (buf_rd_data_o),
+      .fill_valid_o(buf_fill_valid_o),
+      .fill_line_o (buf_fill_line_o)
   );
 
   // statistics, counted a cycle after the events

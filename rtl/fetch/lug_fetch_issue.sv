@@ -72,26 +72,21 @@ module lug_fetch_issue
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // forwarded commands
+  // forwarded commands, from registers
   logic out_push;
   logic out_ready;
 
-  lug_fifo #(
-      .Depth(2),
+  lug_skid #(
       .Width(CmdW)
-  ) u_out_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(out_push),
-      .push_ready_o(out_ready),
-      .push_data_i (cur_q),
-      .pop_valid_o (fr_cmd_valid_o),
-      .pop_ready_i (fr_cmd_ready_i),
-      .pop_data_o  (fr_cmd_o),
-      /* verilator lint_off PINCONNECTEMPTY */  /* fill level not needed */
-      .count_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
+  ) u_out_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (out_push),
+      .in_ready_o (out_ready),
+      .in_data_i  (cur_q),
+      .out_valid_o(fr_cmd_valid_o),
+      .out_ready_i(fr_cmd_ready_i),
+      .out_data_o (fr_cmd_o)
   );
 
   logic in_reads;

@@ -79,8 +79,10 @@ module lug_fetch_rdata
   logic [ErrCountW-1:0] err_count;
   logic err_room;
 
+  // Every last beat waits for error queue room, failing or not, to keep the per-tag error flag
+  // out of the write handshake. The queue is full only while the control interface holds back.
   assign err_room = 32'(err_count) + 32'(err_pending_q) < ErrQueueDepth;
-  assign wr_valid_o = beat_valid && (!beat.last || !burst_error || err_room);
+  assign wr_valid_o = beat_valid && (!beat.last || err_room);
   assign wr_line_o = line;
   assign wr_data_o = beat.data;
   assign beat_take = wr_valid_o && wr_ready_i;
