@@ -35,11 +35,25 @@ module lug_fifo #(
   // other cycle. clr_i blocks both transfers in its cycle.
   assign push_ready_o = push_ready_q && !clr_i;
   assign pop_valid_o = count_q != '0 && !clr_i;
-  assign pop_data_o = mem_q[read_ptr_q];
   assign count_o = count_q;
 
+  // a depth that is no power of two is read through a mux of its entries, so no read passes the
+  // end of the array
+  if (Depth == 2 ** PtrW) begin : g_read_index
+    assign pop_data_o = mem_q[read_ptr_q];
+  end else begin : g_read_mux
+    always_comb begin
+      pop_data_o = mem_q[0];
+      for (int unsigned i = 1; i < Depth; i++) begin
+        if (read_ptr_q == PtrW'(i)) begin
+          pop_data_o = mem_q[i];
+        end
+      end
+    end
+  end
+
   assign push = push_valid_i && push_ready_o;
-  assign pop = pop_valid_o && pop_ready_i;
+  assign pop  = pop_valid_o && pop_ready_i;
 
   always_comb begin
     count_d = count_q;
