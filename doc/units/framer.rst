@@ -243,7 +243,9 @@ without lines and a command that leaves without a frame send none, so their
 lines never look resident to the scheduler.
 
 Every freed line is added to a return count, from which ``line_ret_o``
-returns up to three a cycle, two cycles after the read. Because lines are
+returns up to three a cycle, starting in the cycle of the buffer read. The
+return is not delayed further, because at 4,096 bytes the ring holds barely
+the packets that cover the host read latency. Because lines are
 returned as they are read, the first line of a packet may already be
 allocated to a later packet when its tag arrives. This happens all the time
 once the ring is full. The scheduler must keep a tag only while ``lap`` is

@@ -163,28 +163,33 @@ module lug_framer_read
   assign tag_valid_o    = tag_valid_q;
   assign tag_o          = tag_q;
 
-  // credit returns, in ring order, at most three a cycle
-  logic [LineW:0] release_q;
+  // Credit returns, in ring order and at most three a cycle, leave in the cycle after the read,
+  // because at 4 KB the ring holds barely the packets that cover the host latency.
+  logic [LineW:0] release_lines;
+  logic [LineW:0] owed;
   logic [LineW:0] pending_q;
   logic [1:0] ret;
   logic [1:0] line_ret_q;
 
-  assign ret = (pending_q > (LineW + 1)'(MaxFree)) ? 2'(MaxFree) : 2'(pending_q);
+  always_comb begin
+    if (issue) begin
+      release_lines = (LineW + 1)'(!desc.resident);
+    end else if (rd_desc_valid_i && desc.no_path && !desc.resident) begin
+      release_lines = desc.lines;
+    end else begin
+      release_lines = '0;
+    end
+  end
+
+  assign owed = pending_q + release_lines;
+  assign ret  = (owed > (LineW + 1)'(MaxFree)) ? 2'(MaxFree) : 2'(owed);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_q  <= '0;
       pending_q  <= '0;
       line_ret_q <= '0;
     end else begin
-      if (issue) begin
-        release_q <= (LineW + 1)'(!desc.resident);
-      end else if (rd_desc_valid_i && desc.no_path && !desc.resident) begin
-        release_q <= desc.lines;
-      end else begin
-        release_q <= '0;
-      end
-      pending_q  <= pending_q - (LineW + 1)'(ret) + release_q;
+      pending_q  <= owed - (LineW + 1)'(ret);
       line_ret_q <= ret;
     end
   end
@@ -263,7 +268,7 @@ module lug_framer_read
   `LUG_ASSERT(pop_count_range, line_pop_i != 2'd3)
   `LUG_ASSERT(index_in_packet, !rd_desc_valid_i || index_q <= desc.lines)
   `LUG_ASSERT(lines_fit_buffer, !rd_desc_valid_i || 32'(desc.lines) <= PbufLines)
-  `LUG_ASSERT(pending_in_range, 32'(pending_q) + 32'(release_q) <= PbufLines)
+  `LUG_ASSERT(pending_in_range, 32'(owed) <= PbufLines)
   `LUG_ASSERT(fill_of_absent_line, (present_set & present_q) == '0)
   `LUG_ASSERT(
       fills_differ,
