@@ -168,9 +168,8 @@ Weaknesses
 - ``lug_tracker_exec.sv``, ``lug_tracker_engine.sv``, ``lug_cc.sv``,
   ``lug_sched.sv`` and ``lug_path.sv`` are past the guide of about 600 lines.
 - Synthesis warns that a few array reads can pass the end of a
-  non-power-of-two array (``lug_fifo`` of depth 3 and 6, the receive parser's
-  ICRC window, the delivery layer's block stash, the tracker wheel's link
-  flags). The indices cannot reach those values by construction, but the
+  non-power-of-two array (the receive parser's ICRC window, the delivery
+  layer's block stash, the tracker wheel's link flags). The indices cannot reach those values by construction, but the
   netlist may differ from simulation there.
 - A retransmit taken just before its packet is acknowledged can read a
   message that completion has already freed, so a non-resident retransmit may
@@ -182,9 +181,6 @@ Weaknesses
   the NACK-to-retransmit budget.
 - The feedback engine always reports backpressure level 0, because no unit
   reports receive-side fill to it.
-- The presence query between framer and fetch unit is registered, which
-  lowers the datapath load of back-to-back 256-byte frames in the unit test
-  to 0.655 (``txdp_b2b_256``).
 - ``feedback_saturate`` holds the time input still to reach the CC_STATE
   count limit, which a free-running timestamp never allows.
 - PSN wrap at 2^24 is tested in the tracker and delivery layer testbenches
