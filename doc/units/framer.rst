@@ -664,7 +664,10 @@ burst first, and its read channel and the planes run at exactly the datapath
 rate, so a beat lost to a late line is never made up. In every run the
 datapath had no cycle without a beat while a frame had its lines and room.
 
-Not run: synthesis, timing, formal proofs and coverage. The testbench checks
+``make synth SYNTH_TOPS=lug_framer`` gives 82 ps of slack at 2.35 ns on
+the large build, from ``plane_up_i`` to a statistics counter, and 88 ps from
+register to register. Not run: layout, formal proofs and coverage. The
+testbench checks
 ``egress_high_o`` only at the end of each test, where every plane backlog
 must be zero and no flag set. The QP events are not checked beyond their
 handshakes. The effect of the backlog flags on plane choice is measured only
