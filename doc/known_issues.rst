@@ -181,6 +181,10 @@ Weaknesses
   the NACK-to-retransmit budget.
 - The feedback engine always reports backpressure level 0, because no unit
   reports receive-side fill to it.
+- ``top_throughput_4096`` is within about two percent of its target from
+  seed to seed, because the 512-line payload ring barely covers the host
+  read latency at 4,096 bytes and the scheduler waits for line credits for
+  about half of the run. It fails at its listed seed (0.968).
 - ``feedback_saturate`` holds the time input still to reach the CC_STATE
   count limit, which a free-running timestamp never allows.
 - PSN wrap at 2^24 is tested in the tracker and delivery layer testbenches
