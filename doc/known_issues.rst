@@ -183,8 +183,8 @@ Weaknesses
   reports receive-side fill to it.
 - ``top_throughput_4096`` is within about two percent of its target from
   seed to seed, because the 512-line payload ring barely covers the host
-  read latency at 4,096 bytes and the scheduler waits for line credits for
-  about half of the run. It fails at its listed seed (0.968).
+  read latency at 4,096 bytes, and the scheduler has fewer than 40 free lines
+  for most of the traffic. It fails at its listed seed (0.968).
 - ``feedback_saturate`` holds the time input still to reach the CC_STATE
   count limit, which a free-running timestamp never allows.
 - PSN wrap at 2^24 is tested in the tracker and delivery layer testbenches

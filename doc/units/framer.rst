@@ -439,8 +439,8 @@ scheduler's commit stage back for most cycles.
 With the fill reports and the owner tags, ``top_throughput_1024`` gives
 0.991 and 0.991 and passes. ``top_throughput_4096`` gives 0.968 and 0.983
 at its listed seed and fails. The 4,096-byte figure moves by about two
-percent from seed to seed, because the scheduler waits for line credits for
-about half of the run. With the simulator seeds 21 and 22 in place of 12,
+percent from seed to seed, because the scheduler has fewer than 40 free lines
+for most of the traffic. With the simulator seeds 21 and 22 in place of 12,
 the lower direction measured 0.977 and 0.977 with this design, and 0.970
 and 0.966 with the presence query. Both were run by hand with the test's
 command line.
