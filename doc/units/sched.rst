@@ -32,6 +32,8 @@ no row is ever read stale.
    * - ``lug_sched_commit``
      - prepare stage, commit stage, credits, pins, command and done queues,
        unit counters
+   * - ``lug_sched_tags``
+     - owner tags of the payload lines
    * - ``lug_sched_pkg``
      - unit-internal types
 
@@ -137,7 +139,8 @@ Commit of new data
 
 The packet length is the smaller of the MTU and the bytes left in the
 message, and a message of length zero is one packet of length zero. The PSN
-is the QP's next PSN, which starts at 0 when the QP becomes ready. The commit
+is the QP's next PSN, which starts at the QP's starting PSN when the QP
+becomes ready. The commit
 needs ``psn < edge`` in 24-bit serial order and, for the first packet of a
 WriteIMM message, fewer WriteIMM messages in flight than the limit. The
 message numbers run from 0 per QP, and a message counts as in flight from
@@ -176,17 +179,69 @@ credit. Its command is ``CmdRtx`` with the tracker's attempt, ``ift``,
 ``gen`` and WriteIMM number, ``avoid_valid`` set and ``avoid_path`` the
 original path.
 
-Lines are kept as linear positions modulo ``PbufLines << LapW``. A
-retransmit whose lines start at position S (its line and lap) is resident
-when it has at least one line, the allocation position A satisfies
-``A - S <= PbufLines`` and a pin slot is free. It is then committed with
-``resident = 1`` and the original line and lap, takes no line credit, and
-pins its start. Pins are released one per ``pin_release_i`` pulse in commit
-order, and there are four pin slots. The pin rule: while a pin with start S
-is held, an allocation of n lines is allowed only if ``A + n <= S +
-PbufLines``, so no pinned line is overwritten before the framer has read it.
-A retransmit that is not resident allocates new lines like new data and is
-committed with ``resident = 0``, so the fetch unit reads its payload again.
+A retransmit whose in-flight entry has been freed or reallocated since the
+tracker queued it is dropped at commit. In the even half of every slot in
+which a retransmit is in C, the commit stage reads its entry from the
+tracker (``ift_rd_en_o``, ``ift_rd_idx_o``), and the answer (``ift_rd_i``)
+arrives in the odd half, exactly one cycle later. The retransmit is dropped
+unless the entry is live and its generation and PSN equal the retransmit's.
+A dropped retransmit sends no command, takes no credit or pin, and is
+counted in the unit status row.
+
+.. list-table:: In-flight entry read
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``ift_rd_en_o``
+     - out
+     - read the entry, in even cycles only
+   * - ``ift_rd_idx_o``
+     - out
+     - in-flight index (``IftW`` bits)
+   * - ``ift_rd_i``
+     - in
+     - ``ift_state_t`` (live, generation, PSN), valid in the cycle after the
+       enable and never stalled
+
+Every payload line has an owner tag: a valid bit, an in-flight index and a
+generation. A commit that allocates lines clears the valid bit of each of
+them, in the cycle of the commit. The framer reports each packet whose last
+line it has read (``tag_valid_i``, ``tag_i`` of type ``line_tag_t``) with the
+packet's first line, the lap that the command carried for that line, and the
+packet's in-flight index and generation. The report writes the tag into the
+first line and sets its valid bit only if the line has not been allocated
+again since that commit, which is the case exactly when the report's lap
+equals the lap of the line's latest allocation. A report arrives within a
+few cycles of the read, so the line has been allocated again at most once
+and the lap test is exact. An allocation in the same cycle as a report wins.
+
+Residency rule: a retransmit is framed from resident lines only when it has
+at least one line, the tag of its first line is valid and equal to its
+in-flight index and generation, and a pin slot is free. Because lines are
+allocated in order, none of the packet's later lines can have been allocated
+again either. The retransmit is then committed with ``resident = 1``, its
+first line and that line's current lap, takes no line credit, and pins the
+lines from that commit until the framer has read them. Pins are released one
+per ``pin_release_i`` pulse in commit order, and there are four pin slots.
+The pin rule: while a pin with start S is held, an allocation of n lines is
+allowed only if ``A + n <= S + PbufLines`` for the allocation position A, so
+no pinned line is overwritten before the framer has read it. A queued
+retransmit pins nothing. A retransmit that is not resident allocates new
+lines like new data and is committed with ``resident = 0``, so the fetch unit
+reads its payload from the host again. No position or lap counter decides
+residency, because any such counter wraps.
+
+A retransmit of a QP whose path gate is closed would only come back from the
+path manager, so it is held out of the strict-priority service. The
+scheduler keeps one path-closed bit per QP from the path gate events. While
+the retransmit on offer belongs to such a QP, it is not admitted and does
+not make data turns yield, so new data keeps flowing. It stays on offer in
+the tracker and is taken as soon as the gate reopens, or after it has waited
+eight slots, so that retransmits of other QPs queued behind it in the
+tracker still move. One taken that way does not make data yield either, and
+it is counted in the unit status row.
 
 Release handshake
 ~~~~~~~~~~~~~~~~~
@@ -201,10 +256,14 @@ counted, and the tracker asks again later.
 QP states and errors
 ~~~~~~~~~~~~~~~~~~~~
 
-``QpReady`` sets the ready gate and initializes the row: next PSN 0,
-WriteIMM counters 0, WriteIMM limit ``1 << imm_ring_log2``, edge
+``QpReady`` sets the ready gate and initializes the row for a new
+connection: next PSN ``tx_psn`` of the event, WriteIMM counters 0, WriteIMM
+limit ``1 << imm_ring_log2``, edge the start of ``tx_psn``'s block plus
 ``max(1, min(16, mpr_max_blocks)) * 64``, deficit 0, and a block needed for
-the first commit. It keeps the message cursor, so a head that the work engine
+the first commit. The edge is set directly, not through the larger-of rule,
+so an edge of an earlier connection is never kept. Within a connection the
+edge only moves forward, and the commit stage asserts that the edge lies at
+most 1,024 PSNs past the next PSN. It keeps the message cursor, so a head that the work engine
 sent just before the ready event is not lost. ``QpError`` clears the ready
 gate and, if the row is not in error yet, sends one ``CmdErr`` marker for the
 QP behind every packet of it already committed. The marker carries the event's
@@ -300,11 +359,17 @@ RAMs
      - one push and one pop per cycle
      - 2 x ``fakeram7_2048x39`` in two banks
      - flops
+   * - owner tags
+     - ``PbufLines`` x (``IftW`` + ``IftGenW``)
+     - one read per retransmit entering C, one write per kept report
+     - register file
+     - register file
 
 A row is valid once written. A per-QP valid bit in flops (``NumQp`` bits)
 makes an unwritten cursor row read as zeros, and a valid bit per gate row
 (``NumQp/8`` bits) makes an unwritten gate row read as reset values, so no
-RAM is cleared at reset.
+RAM is cleared at reset. The owner tag valid bits (``PbufLines`` bits) and
+the path-closed bits (``NumQp`` bits) are flops and are cleared at reset.
 
 Configuration tables
 --------------------
@@ -367,6 +432,12 @@ The scheduler keeps ``mtu``, ``quantum``, ``mpr_max_blocks`` and
    * -
      - 319:288
      - resident retransmits
+   * -
+     - 351:320
+     - stale retransmits dropped
+   * -
+     - 383:352
+     - retransmits taken while their QP had no path
    * - 0x10001
      - 15:0
      - in-flight credits free
@@ -402,11 +473,16 @@ admission only in even cycles and only of QPs not in flight, on every queue push
 refused), and on the credit counters staying within their totals. The commit
 stage asserts that it leaves the port to a context write, that every data
 commit and every retransmit is below the edge, that the first packet of a WriteIMM message is within the limit, that
-no command is committed in a slot taken by a control frame, and that pin
-releases match held pins. The gate stage asserts that pops and turn ends
+no command is committed in a slot taken by a control frame, that pin
+releases match held pins, that no stale retransmit and no retransmit without
+a matching owner tag on resident lines is committed, that every row written
+back for a ready QP has its edge at most 1,024 PSNs past its next PSN, and
+that an edge event never moves a ready QP's edge back. The owner tag store
+asserts that a framer report is at most one lap of allocation late. The gate stage asserts that pops and turn ends
 find their QP in the ring and that the ring never refuses a push. Covers
-mark resident retransmits, yielding turns, edge holds and gates closing on
-QPs in flight.
+mark resident retransmits, yielding turns, edge holds, gates closing on
+QPs in flight, stale drops, nonzero starting PSNs, kept and dropped owner
+reports, and retransmits held or taken without a path.
 
 Verification
 ------------
@@ -416,12 +492,15 @@ lists, the has-work rule, message reads with 1 to 5 cycles of latency,
 completions a round trip after the last packet), the tracker (edge events,
 retransmit offers, acknowledgments with outages that drive QPs into their
 edges, credit returns, release requests), the gate owners, three control
-sources, a framer model that returns lines and pin releases, and random
-backpressure on every output. It checks every command against the model:
+sources, a framer model that returns lines and pin releases and reports each
+packet's owner a few cycles after its lines are returned, an in-flight table
+that answers the entry reads, and random backpressure on every output. It checks every command against the model:
 PSNs in order per QP, message, offset, length, flags, addresses, WriteIMM
 number and limit, ``psn < edge``, new block, line position, credits never
 overdrawn, residency and the pin rule, release confirmations against the
-QP's next PSN, one error marker, and no data after a close beyond the bound
+QP's next PSN, that a resident retransmit's first line was reported for its
+own entry and not allocated again since (by absolute line position), that no
+retransmit is committed on a stale entry answer, one error marker, and no data after a close beyond the bound
 above. At quiescence it reads the credit row back at full and every QP's
 statistics row. The random test includes a QP error with a repeated error
 event, a reset of the unit in mid-traffic, message posts racing the last
@@ -464,19 +543,38 @@ reads them back and reads statistics rows, and checks every answer time. After
 line returns resume and traffic drains, it reads the three contexts again, so
 a write lost to a later write-back of an in-flight copy is caught.
 
-What was run on the present RTL: the ten tests of ``dv/unit/sched/tests.txt``
-in the simulator, all passing, plus seeds 1 to 40 of the random test, 3 to
-120 of the small random test, 1 to 3 of the rate test on both builds and 1 to
-6 of the close test and 1 to 3 of the configuration stall test on both
-builds, all passing. The largest configuration answer time seen is 9 cycles.
-Seed 18 of the small random test (``sched_cfg_wait_small``) and the
-configuration stall test fail on the RTL before the configuration lane, with
-answers later than 64 cycles. The small build's testbench, built with
-Verilator (``--binary --timing --assert``), passes in all four modes. Lint
-with Verilator ``-Wall`` and slang on both builds (``make lint``) is clean.
-The top-level tests ``top_smoke``, ``top_random_writes`` and
-``top_nack_latency`` (64 cycles) pass with this RTL, and ``top_lossy`` gives
-the same goodput ratio as before the configuration lane (0.864).
+The owner tag test (``+mode=tags``) checks that a retransmit whose first line
+holds its reported tag is framed from the lines and holds its pin until the
+framer has read them, that one whose first line was allocated again (the
+ring wrapped on another QP) is read from the host, and that a report that
+arrives after its line was allocated again is ignored, while the same
+packet's later report counts.
+
+The stale test (``+mode=stale``) answers the entry read of three retransmits
+with a changed generation, a freed entry and another PSN, checks that none is
+committed and that none takes a credit or pin, checks the count of 3 in the
+unit status row, and checks that a current retransmit is still committed.
+
+The starting PSN test (``+mode=start``) makes a QP ready at PSN 0xFFFFBA
+with an MPR of four blocks, so its window wraps through zero to an edge of
+0x80, and checks every PSN and that the QP stops at that edge after 198
+packets. It then runs a second QP to an edge above 1,000, resets it, makes it
+ready at PSN 10, and checks that it stops at its new edge of 256 rather than
+at the old one.
+
+The no-path test (``+mode=nopath``) closes the path gate of a QP with a
+packet in flight, offers that packet's retransmit again as soon as it is
+taken (as the path manager and tracker return it), and checks that another
+QP's data rate over 1,000 cycles stays at three quarters or more of its rate
+without the retransmits. The scheduler before the no-path hold gave 46 of
+298 packets on the large build.
+
+What was run on the present RTL: the 18 tests of ``dv/unit/sched/tests.txt``
+in the simulator, all passing, and lint with Verilator ``-Wall`` and slang on
+both builds (``make lint``), clean. At top level ``top_smoke``,
+``top_rtx_pin_race`` and ``top_trimmed_retransmit`` pass. ``top_nack_latency``
+fails (above 64 cycles) while ``lug_top`` ties the owner report input low,
+because no line is then ever resident and every retransmit reads the host.
 
 Deliberate test bugs, each planted in a copy of the repository and never in
 the RTL itself: the mutant table's row that ignores a close arriving while a
@@ -502,10 +600,9 @@ Known limits
 * A ``TblQpc`` write does not change an operation of the QP that is already
   past admission. That operation keeps the MTU and quantum it read, and the
   next operation uses the new ones.
-* The lap is ``LapW`` (12) bits wide, so a retransmit whose lines were
-  allocated 4,096 or more laps ago (4,096 times ``PbufBytes`` of later
-  allocation) aliases and can be taken as resident with lines that were
-  overwritten.
+* A path-less QP's retransmit is still taken every eight slots or so and
+  goes to the path manager and back. A hold in the tracker while the QP's
+  path gate is closed would remove that traffic.
 * A QP whose message list ran empty reads its last message again to find
   the next link. This is safe only while that message has not completed and
   been freed, which takes at least a round trip; the poll runs within a few

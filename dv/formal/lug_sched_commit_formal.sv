@@ -25,7 +25,10 @@ module lug_sched_commit_formal
     input logic         [        1:0] ift_ret_i,
     input logic         [        1:0] blk_ret_i,
     input logic         [        1:0] line_ret_i,
-    input logic                       pin_release_i
+    input logic                       pin_release_i,
+    input logic                       tag_valid_i,
+    input line_tag_t                  tag_i,
+    input ift_state_t                 ift_rd_i
 );
 
   logic first_q = 1'b1;
@@ -98,6 +101,11 @@ module lug_sched_commit_formal
       .blk_ret_i     (blk_ret_i),
       .line_ret_i    (line_ret_i),
       .pin_release_i (pin_release_i),
+      .tag_valid_i   (tag_valid_i),
+      .tag_i         (tag_i),
+      .ift_rd_en_o   (),
+      .ift_rd_idx_o  (),
+      .ift_rd_i      (ift_rd_i),
       .stats_o       (),
       .credits_o     ()
   );

@@ -89,6 +89,7 @@ package lug_sched_pkg;
     sched_op_e       kind;
     logic [QpW-1:0]  qp;
     retx_t           retx;
+    logic            no_path;
     logic [PsnW-1:0] psn;
     logic [15:0]     imm_limit;
     logic [MsgW-1:0] head;
@@ -99,6 +100,7 @@ package lug_sched_pkg;
     sched_op_e       kind;
     logic [QpW-1:0]  qp;
     logic [MsgW-1:0] head;
+    logic [PsnW-1:0] psn;
   } sched_gate_op_t;
 
   typedef enum logic [1:0] {
@@ -134,6 +136,8 @@ package lug_sched_pkg;
     logic [31:0] err_markers;
     logic [31:0] retx_dropped;
     logic [31:0] resident_retx;
+    logic [31:0] retx_stale;
+    logic [31:0] retx_no_path;
   } sched_stats_t;
 
   typedef struct packed {

@@ -4,7 +4,9 @@ module lug_sched
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_sched_pkg::*;
-(
+#(
+    parameter bit IftCheck = 1'b1
+) (
     input logic               clk_i,
     input logic               rst_ni,
     input logic     [TsW-1:0] now_i,
@@ -63,6 +65,13 @@ module lug_sched
     input logic [1:0] line_ret_i,
     input logic       pin_release_i,
 
+    input logic      tag_valid_i,
+    input line_tag_t tag_i,
+
+    output logic                  ift_rd_en_o,
+    output logic       [IftW-1:0] ift_rd_idx_o,
+    input  ift_state_t            ift_rd_i,
+
     input  logic      fb_ctrl_valid_i,
     output logic      fb_ctrl_ready_o,
     input  ctrl_req_t fb_ctrl_i,
@@ -85,6 +94,7 @@ module lug_sched
   localparam int unsigned TqW = $clog2(TurnQueueDepth);
   localparam int unsigned CtrlSrcs = 3;
   localparam int unsigned CfgAgeLimit = 8;
+  localparam int unsigned RetxAgeLimit = 8;
   localparam int unsigned MsgRspDepth = 8;
 
   typedef enum logic [3:0] {
@@ -237,15 +247,59 @@ module lug_sched
     return hit;
   endfunction
 
+  // QPs whose path gate is closed, as the path manager last reported
+  logic [NumQp-1:0] path_closed_q;
+  logic retx_held;
+  logic retx_aged;
+  logic [3:0] retx_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_closed_q <= '0;
+    end else begin
+      if (qp_evt_valid_i && qp_evt_ready_o && qp_evt_i.state == QpReset) begin
+        path_closed_q[qp_evt_i.qp] <= 1'b0;
+      end
+      if (path_gate_valid_i && path_gate_ready_o) begin
+        path_closed_q[path_gate_i.qp] <= !path_gate_i.open;
+      end
+    end
+  end
+
+  // A retransmit of a QP without a path would only come back from the path manager, so it
+  // waits in the tracker's offer while data goes. It is taken after RetxAgeLimit slots anyway,
+  // so the retransmits of other QPs queued behind it still move.
+  assign retx_held = path_closed_q[retx_i.qp];
+  assign retx_aged = 32'(retx_age_q) >= RetxAgeLimit;
+
+  // a retransmit taken without a path does not make data yield either
+  logic retx_held_q;
+
+  always_ff @(posedge clk_i) begin
+    retx_held_q <= retx_held;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retx_age_q <= '0;
+    end else if (!retx_valid_i || !retx_held || retx_ready_o) begin
+      retx_age_q <= '0;
+    end else if (odd_q && !retx_aged) begin
+      retx_age_q <= retx_age_q + 1'b1;
+    end
+  end
+
   // busy_valid holds the QPs still in flight in the next cycle
   assign gate_op_ok = gate_op_valid && !is_busy(gate_op.qp, busy_valid, busy_qp);
   assign cfg_aged = cfg_op_pending_q && 32'(cfg_age_q) >= CfgAgeLimit;
-  assign retx_ok = retx_valid_i && !is_busy(retx_i.qp, busy_valid, busy_qp);
+  assign retx_ok = retx_valid_i && (!retx_held || retx_aged) && !is_busy(
+      retx_i.qp, busy_valid, busy_qp
+  );
   assign edge_ok = edge_evt_valid_i && !is_busy(edge_evt_i.qp, busy_valid, busy_qp);
   assign imm_ok = imm_cpl_valid_i && !is_busy(imm_cpl_qp_i, busy_valid, busy_qp);
   assign release_ok = release_valid_i && !is_busy(release_i.qp, busy_valid, busy_qp);
-  assign nondata_valid = gate_op_valid || retx_valid_i || edge_evt_valid_i || imm_cpl_valid_i ||
-      release_valid_i;
+  assign nondata_valid = gate_op_valid || (retx_valid_i && !retx_held) || edge_evt_valid_i ||
+      imm_cpl_valid_i || release_valid_i;
   // data waits for any other operation that can go now; one held back by a busy QP does not
   // block turns of other QPs
   assign nondata_ok = gate_op_ok || retx_ok || edge_ok || imm_ok || release_ok;
@@ -319,10 +373,16 @@ module lug_sched
     admit_op.imm_limit = edge_evt_i.imm_limit;
     admit_op.head = gate_op.head;
     case (sel_q)
-      SelGateOp: admit_op.kind = gate_op.kind;
-      SelRetx: admit_op.kind = OpRetx;
+      SelGateOp: begin
+        admit_op.kind = gate_op.kind;
+        admit_op.psn  = gate_op.psn;
+      end
+      SelRetx: begin
+        admit_op.kind = OpRetx;
+        admit_op.no_path = retx_held_q;
+      end
       SelEdge: admit_op.kind = OpEdge;
-      SelImm: admit_op.kind = OpImmCpl;
+      SelImm:  admit_op.kind = OpImmCpl;
       SelRelease: begin
         admit_op.kind = OpRelease;
         admit_op.psn  = release_i.next_psn;
@@ -573,9 +633,9 @@ module lug_sched
   end
 
   always_comb begin
-    tq_nonturn = r_valid_q && r_op_q.kind != OpTurn;
+    tq_nonturn = r_valid_q && r_op_q.kind != OpTurn && !r_op_q.no_path;
     for (int i = 0; i < TurnQueueDepth; i++) begin
-      tq_nonturn |= tq_valid_q[i] && tq_q[i].op.kind != OpTurn;
+      tq_nonturn |= tq_valid_q[i] && tq_q[i].op.kind != OpTurn && !tq_q[i].op.no_path;
     end
   end
 
@@ -587,7 +647,9 @@ module lug_sched
 
   assign yield = nondata_valid_q || tq_nonturn;
 
-  lug_sched_commit u_commit (
+  lug_sched_commit #(
+      .IftCheck(IftCheck)
+  ) u_commit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .now_i         (now_i),
@@ -627,6 +689,11 @@ module lug_sched
       .blk_ret_i     (blk_ret_i),
       .line_ret_i    (line_ret_i),
       .pin_release_i (pin_release_i),
+      .tag_valid_i   (tag_valid_i),
+      .tag_i         (tag_i),
+      .ift_rd_en_o   (ift_rd_en_o),
+      .ift_rd_idx_o  (ift_rd_idx_o),
+      .ift_rd_i      (ift_rd_i),
       .stats_o       (stats),
       .credits_o     (credits)
   );
@@ -748,6 +815,8 @@ module lug_sched
       unit_row[255:224] = stats.err_markers;
       unit_row[287:256] = stats.retx_dropped;
       unit_row[319:288] = stats.resident_retx;
+      unit_row[351:320] = stats.retx_stale;
+      unit_row[383:352] = stats.retx_no_path;
     end else begin
       unit_row[15:0]  = 16'(credits.ift_free);
       unit_row[31:16] = 16'(credits.line_free);
@@ -906,5 +975,7 @@ module lug_sched
   `LUG_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
   `LUG_ASSERT_KNOWN(ctrl_valid_known, ctrl_valid_o)
   `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ok && admit_ok)
+  `LUG_COVER(retx_held_without_path, retx_valid_i && retx_held && !retx_aged && admit_ok)
+  `LUG_COVER(retx_taken_after_age, retx_ready_o && retx_held)
 
 endmodule

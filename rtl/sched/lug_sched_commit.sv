@@ -4,7 +4,9 @@ module lug_sched_commit
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_sched_pkg::*;
-(
+#(
+    parameter bit IftCheck = 1'b1
+) (
     input logic           clk_i,
     input logic           rst_ni,
     input logic [TsW-1:0] now_i,
@@ -54,6 +56,13 @@ module lug_sched_commit
     input logic [1:0] blk_ret_i,
     input logic [1:0] line_ret_i,
     input logic       pin_release_i,
+
+    input logic      tag_valid_i,
+    input line_tag_t tag_i,
+
+    output logic                  ift_rd_en_o,
+    output logic       [IftW-1:0] ift_rd_idx_o,
+    input  ift_state_t            ift_rd_i,
 
     output sched_stats_t   stats_o,
     output sched_credits_t credits_o
@@ -115,12 +124,17 @@ module lug_sched_commit
   logic                                  h_imm_ok_q;
   logic                                  h_room_ok_q;
   logic                                  h_resident_q;
+  logic         [    LapW-1:0]           h_line_lap_q;
+  logic         [    PsnW-1:0]           h_init_edge_q;
+  logic         [    PsnW-1:0]           init_span;
   logic         [    PsnW-1:0]           h_last_psn_q;
   logic         [ PktLenW-1:0]           h_len;
   logic         [     LineW:0]           h_lines;
   logic                                  h_first;
   logic         [    PosW-1:0]           retx_pos;
-  logic         [    PosW-1:0]           retx_age;
+  logic                                  tag_match;
+  logic         [    LapW-1:0]           tag_lap;
+  logic                                  stale;
   logic         [PinSlots-1:0]           pin_room;
   logic         [ ImmMsnW-1:0]           imm_in_flight;
 
@@ -165,6 +179,7 @@ module lug_sched_commit
   logic                                  count_release_drop;
   logic                                  count_err;
   logic                                  count_retx_drop;
+  logic                                  count_retx_stale;
   sched_stats_t                          stats_q;
   logic         [    PsnW-1:0]           first_psn;
   logic         [ ImmMsnW-1:0]           msg_imm_msn;
@@ -280,13 +295,48 @@ module lug_sched_commit
   assign busy_qp_o = {c_op_q.qp, p_entry_q.op.qp};
 
   // work other than data waits behind this turn
-  assign yield_eff = yield_i || (p_valid_q && p_entry_q.op.kind != OpTurn);
+  assign yield_eff = yield_i || (p_valid_q && p_entry_q.op.kind != OpTurn && !p_entry_q.op.no_path);
 
   // first half, on even cycles
   assign h_first = c_row_q.offset == '0;
   assign imm_in_flight = c_row_q.imm_msn - c_row_q.imm_done;
-  assign retx_pos = {c_op_q.retx.lap, c_op_q.retx.line};
-  assign retx_age = alloc_pos_q - retx_pos;
+  assign retx_pos = {h_line_lap_q, c_op_q.retx.line};
+
+  // owner tags of the payload lines
+  lug_sched_tags u_tags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(take_lines),
+      .alloc_pos_i  (alloc_pos_q),
+      .alloc_lines_i(h_lines_q),
+      .tag_valid_i  (tag_valid_i),
+      .tag_i        (tag_i),
+      .look_valid_i (odd_i && p_valid_q && p_entry_q.op.kind == OpRetx),
+      .look_load_i  (c_load),
+      .look_line_i  (p_entry_q.op.retx.line),
+      .look_ift_i   (p_entry_q.op.retx.ift),
+      .look_gen_i   (p_entry_q.op.retx.gen),
+      .look_match_o (tag_match),
+      .look_lap_o   (tag_lap)
+  );
+
+  // The in-flight entry is read in every first half of a retransmit and answers in the second
+  // half, so the check sees the entry as it is at the commit.
+  assign ift_rd_en_o = IftCheck && !odd_i && c_valid_q && c_op_q.kind == OpRetx;
+  assign ift_rd_idx_o = c_op_q.retx.ift;
+  assign stale = IftCheck && !(ift_rd_i.live && ift_rd_i.gen == c_op_q.retx.gen &&
+                               ift_rd_i.psn == c_op_q.retx.psn);
+
+  // initial window of a QP made ready
+  always_comb begin
+    if (c_row_q.mpr_max_blocks == '0) begin
+      init_span = PsnW'(BlockPsns);
+    end else if (32'(c_row_q.mpr_max_blocks) > MaxMprBlocks) begin
+      init_span = PsnW'(MaxMprBlocks * BlockPsns);
+    end else begin
+      init_span = PsnW'(c_row_q.mpr_max_blocks) << BlockPsnW;
+    end
+  end
 
   always_comb begin
     if (c_op_q.kind == OpRetx) begin
@@ -328,7 +378,10 @@ module lug_sched_commit
     );
     h_imm_ok_q <= !(c_msg_q.imm && h_first) || imm_in_flight < c_row_q.imm_limit;
     h_room_ok_q <= &pin_room;
-    h_resident_q <= h_lines != '0 && retx_age <= PbufSpan && 32'(pin_count_q) < PinSlots;
+    h_resident_q <= c_op_q.kind == OpRetx && h_lines != '0 && tag_match &&
+        32'(pin_count_q) < PinSlots;
+    h_line_lap_q <= tag_lap;
+    h_init_edge_q <= psn_block_start(c_op_q.psn) + init_span;
     h_last_psn_q <= (h_first ? c_row_q.next_psn : c_row_q.msg_first_psn) + c_span_q;
   end
 
@@ -368,6 +421,7 @@ module lug_sched_commit
     count_release_drop = 1'b0;
     count_err = 1'b0;
     count_retx_drop = 1'b0;
+    count_retx_stale = 1'b0;
 
     // the cursor table port belongs to a context write in its cycle, so nothing finishes then
     if (c_valid_q && odd_i && h_valid_q && !cfg_write_i) begin
@@ -482,6 +536,10 @@ module lug_sched_commit
           if (c_row_q.state != QpReady || !h_edge_ok_q) begin
             finish = 1'b1;
             count_retx_drop = 1'b1;
+          end else if (stale) begin
+            // acknowledged or reallocated since the tracker queued it
+            finish = 1'b1;
+            count_retx_stale = 1'b1;
           end else if (slot_ok && (h_resident_q || lines_ok)) begin
             emit = 1'b1;
             finish = 1'b1;
@@ -508,7 +566,7 @@ module lug_sched_commit
             cmd.gen = c_op_q.retx.gen;
             cmd.resident = h_resident_q;
             cmd.line = h_resident_q ? c_op_q.retx.line : alloc_pos_q[LineW-1:0];
-            cmd.lap = h_resident_q ? c_op_q.retx.lap : alloc_pos_q[PosW-1:LineW];
+            cmd.lap = h_resident_q ? h_line_lap_q : alloc_pos_q[PosW-1:LineW];
             cmd.lines = h_lines_q;
             cmd.avoid_valid = 1'b1;
             cmd.avoid_path = c_op_q.retx.orig_path;
@@ -571,19 +629,14 @@ module lug_sched_commit
         end
 
         OpInit: begin
+          // a new connection starts from its own PSN, so the old edge is not kept
           row_next.state = QpReady;
-          row_next.next_psn = '0;
-          row_next.msg_first_psn = '0;
+          row_next.next_psn = c_op_q.psn;
+          row_next.msg_first_psn = c_op_q.psn;
           row_next.imm_msn = '0;
           row_next.imm_done = '0;
           row_next.imm_limit = 16'(32'd1 << c_row_q.imm_ring_log2);
-          if (c_row_q.mpr_max_blocks == '0) begin
-            row_next.edge_psn = PsnW'(BlockPsns);
-          end else if (32'(c_row_q.mpr_max_blocks) > MaxMprBlocks) begin
-            row_next.edge_psn = PsnW'(MaxMprBlocks * BlockPsns);
-          end else begin
-            row_next.edge_psn = PsnW'(c_row_q.mpr_max_blocks) << BlockPsnW;
-          end
+          row_next.edge_psn = h_init_edge_q;
           row_next.deficit = '0;
           row_next.need_block = 1'b1;
           row_next.edge_wait = 1'b0;
@@ -728,6 +781,12 @@ module lug_sched_commit
       if (count_retx_drop) begin
         stats_q.retx_dropped <= stats_q.retx_dropped + 1'b1;
       end
+      if (count_retx_stale) begin
+        stats_q.retx_stale <= stats_q.retx_stale + 1'b1;
+      end
+      if (emit && cmd.kind == CmdRtx && c_op_q.no_path) begin
+        stats_q.retx_no_path <= stats_q.retx_no_path + 1'b1;
+      end
     end
   end
 
@@ -787,12 +846,22 @@ module lug_sched_commit
   `LUG_ASSERT(
       imm_limit_kept,
       !(emit && cmd.kind == CmdData && cmd.first && cmd.imm) || imm_in_flight < c_row_q.imm_limit)
+  `LUG_ASSERT(
+      edge_within_window,
+      !(write_back && row_next.state == QpReady) || row_next.edge_psn - row_next.next_psn <= PsnW'(MaxMprBlocks * BlockPsns))
+  `LUG_ASSERT(edge_never_back,
+              !(write_back && c_op_q.kind == OpEdge && c_row_q.state == QpReady) || !psn_lt(
+              c_op_q.psn, c_row_q.edge_psn))
+  `LUG_ASSERT(stale_retx_not_sent, !(emit && cmd.kind == CmdRtx && stale))
+  `LUG_ASSERT(resident_line_tagged, !(emit && cmd.kind == CmdRtx && cmd.resident) || tag_match)
   `LUG_ASSERT(commit_on_odd, !(emit || write_back) || odd_i)
   `LUG_ASSERT(port_left_to_cfg, !(write_back && cfg_write_i))
   `LUG_ASSERT(no_commit_on_control_slot, !(emit && slot_taken_i))
   `LUG_ASSERT(cmd_count_in_range, 32'(cmd_count) <= CmdQueueDepth)
   `LUG_ASSERT(done_count_in_range, 32'(done_count) <= DoneQueueDepth)
   `LUG_COVER(resident_retx, take_pin)
+  `LUG_COVER(stale_retx_dropped, count_retx_stale)
+  `LUG_COVER(start_psn_nonzero, write_back && c_op_q.kind == OpInit && c_op_q.psn != '0)
   `LUG_COVER(non_resident_retx, c_op_q.kind == OpRetx && take_lines)
   `LUG_COVER(ift_credits_zero, ift_free_q == '0)
   `LUG_COVER(line_credits_zero, line_free_q == '0)

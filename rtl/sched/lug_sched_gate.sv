@@ -74,6 +74,7 @@ module lug_sched_gate
   logic                                   s1_turn_end_q;
   sched_fb_e                              s1_fb_q;
   logic           [             MsgW-1:0] s1_head_q;
+  logic           [             PsnW-1:0] s1_psn_q;
 
   // source choice
   gate_src_e                              src;
@@ -258,6 +259,7 @@ module lug_sched_gate
     s1_state_q <= qp_evt_i.state;
     s1_code_q <= qp_evt_i.code;
     s1_head_q <= work_evt_i.head;
+    s1_psn_q <= qp_evt_i.tx_psn;
     s1_fb_q <= fb.kind;
     s1_hold_q <= fb.hold;
     s1_turn_end_q <= fb.turn_end;
@@ -342,7 +344,7 @@ module lug_sched_gate
     push_now = 1'b0;
     leave_now = 1'b0;
     op_push_valid = 1'b0;
-    op_push = '{kind: OpHead, qp: s1_qp_q, head: s1_head_q};
+    op_push = '{kind: OpHead, qp: s1_qp_q, head: s1_head_q, psn: s1_psn_q};
     if (s1_valid_q) begin
       case (s1_src_q)
         SrcFb: begin

@@ -1,3 +1,4 @@
 rtl/sched/lug_sched_gate.sv
+rtl/sched/lug_sched_tags.sv
 rtl/sched/lug_sched_commit.sv
 rtl/sched/lug_sched.sv

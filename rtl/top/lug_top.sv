@@ -437,7 +437,15 @@ module lug_top
     .m_axi_rready_o      (m_axi_desc_rready_o)
   );
 
-  lug_sched u_sched (
+  // the tracker has no in-flight read port yet, so the stale check is off at top level
+  logic sched_ift_rd_en;
+  logic [IftW-1:0] sched_ift_rd_idx;
+  logic unused_sched_ift_rd;
+  assign unused_sched_ift_rd = sched_ift_rd_en ^ (^sched_ift_rd_idx);
+
+  lug_sched #(
+    .IftCheck(1'b0)
+  ) u_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .now_i              (now),
@@ -483,6 +491,11 @@ module lug_top
     .blk_ret_i          (blk_ret),
     .line_ret_i         (line_ret),
     .pin_release_i      (pin_release),
+    .tag_valid_i        (1'b0),
+    .tag_i              ('0),
+    .ift_rd_en_o        (sched_ift_rd_en),
+    .ift_rd_idx_o       (sched_ift_rd_idx),
+    .ift_rd_i           ('0),
     .fb_ctrl_valid_i    (fb_ctrl_valid),
     .fb_ctrl_ready_o    (fb_ctrl_ready),
     .fb_ctrl_i          (fb_ctrl),

@@ -65,6 +65,11 @@ module lug_sched_tb;
   logic [1:0] blk_ret = '0;
   logic [1:0] line_ret = '0;
   logic pin_release = 0;
+  logic tag_valid = 0;
+  line_tag_t tag = '0;
+  logic ift_rd_en;
+  logic [IftW-1:0] ift_rd_idx;
+  ift_state_t ift_rd = '0;
   logic [2:0] ctrl_in_valid = '0;
   logic [2:0] ctrl_in_ready;
   ctrl_req_t ctrl_in[3];
@@ -121,6 +126,11 @@ module lug_sched_tb;
       .blk_ret_i        (blk_ret),
       .line_ret_i       (line_ret),
       .pin_release_i    (pin_release),
+      .tag_valid_i      (tag_valid),
+      .tag_i            (tag),
+      .ift_rd_en_o      (ift_rd_en),
+      .ift_rd_idx_o     (ift_rd_idx),
+      .ift_rd_i         (ift_rd),
       .fb_ctrl_valid_i  (ctrl_in_valid[0]),
       .fb_ctrl_ready_o  (ctrl_in_ready[0]),
       .fb_ctrl_i        (ctrl_in[0]),
@@ -191,7 +201,43 @@ module lug_sched_tb;
     int unsigned last_psn;
     int unsigned imm_msn;
     int out_cycle;
+    int ift;
+    int gen;
+    longint unsigned abs_pos;
+    int lines;
+    bit reported_tag;
   } tb_pkt_t;
+
+  // in-flight entries as the tracker holds them
+  bit ift_live[IftEntries];
+  int ift_gen[IftEntries];
+  int unsigned ift_psn[IftEntries];
+  int ift_pool[$];
+  int stale_kind = 0;
+  int stale_ift = -1;
+
+  // owner tag events from the framer model
+  typedef struct {
+    int time_due;
+    int qi;
+    int unsigned psn;
+    longint unsigned abs_pos;
+    line_tag_t tag;
+  } tb_tag_t;
+  tb_tag_t tag_q[$];
+  // owner of the lines at an absolute position, as the framer reported it
+  typedef struct {
+    int ift;
+    int gen;
+    int unsigned psn;
+  } tb_owner_t;
+  tb_owner_t owner_at[longint unsigned];
+  bit tags_on = 1;
+  int tag_hold_qi = -1;
+  int unsigned tag_hold_psn = 0;
+  tb_tag_t tag_held[$];
+  int nopath_qi = -1;
+  int tag_events = 0;
 
   tb_msg_t msgs[MsgEntries];
   int free_msgs[$];
@@ -269,6 +315,10 @@ module lug_sched_tb;
     int time_due;
     int lines;
     bit pin;
+    int qi;
+    int unsigned psn;
+    longint unsigned abs_pos;
+    line_tag_t tag;
   } tb_fr_t;
   tb_fr_t framer_q[$];
   int line_ret_pending = 0;
@@ -297,6 +347,13 @@ module lug_sched_tb;
     tb_pkt_t pkt;
   } tb_retx_watch_t;
   tb_retx_watch_t retx_watch[$];
+  typedef struct {
+    int qp;
+    int unsigned psn;
+    bit resident;
+  } tb_rtx_seen_t;
+  tb_rtx_seen_t rtx_seen[$];
+
   int retx_max_data_after = 0;
   tb_pkt_t retx_offer[NumTestQps];
   int retx_max_latency = 0;
@@ -433,21 +490,21 @@ module lug_sched_tb;
     return c;
   endfunction
 
-  task automatic model_qp_ready(input int i);
+  task automatic model_qp_ready(input int i, input int unsigned start_psn);
     int unsigned blocks;
     q_state[i] = 1;
     q_cur[i] = (q_list[i].size() != 0) ? q_list[i][0] : -1;
     q_offset[i] = 0;
-    q_next_psn[i] = 0;
-    q_first_psn[i] = 0;
+    q_next_psn[i] = start_psn;
+    q_first_psn[i] = start_psn;
     q_imm_msn[i] = 0;
     q_imm_started[i] = 0;
     q_imm_done[i] = 0;
     q_imm_limit[i] = 1 << q_imm_log2[i];
     q_need_block[i] = 1;
     blocks = (q_mpr[i] == 0) ? 1 : (q_mpr[i] > 16 ? 16 : q_mpr[i]);
-    q_edge[i] = blocks * 64;
-    q_cum_ack[i] = 0;
+    q_edge[i] = ((start_psn & ~32'h3f) + blocks * 64) & 24'hFFFFFF;
+    q_cum_ack[i] = start_psn;
     q_sent[i].delete();
     q_blocks[i].delete();
     q_release_wait[i] = 0;
@@ -532,6 +589,15 @@ module lug_sched_tb;
     retx_watch.delete();
     pin_pos.delete();
     pin_lines.delete();
+    tag_q.delete();
+    owner_at.delete();
+    ift_pool.delete();
+    for (int k = 0; k < IftEntries; k++) begin
+      ift_live[k] = 0;
+      ift_gen[k] = 0;
+      ift_psn[k] = 0;
+      ift_pool.push_back(k);
+    end
     cfg_waiting = 0;
     ift_ret_q = 0;
     blk_ret_q = 0;
@@ -554,6 +620,32 @@ module lug_sched_tb;
       if (retx_watch[w].qp == qp && retx_watch[w].pkt.msg == h) return 1;
     end
     return 0;
+  endfunction
+
+  task automatic ift_take(input int unsigned psn, output int idx, output int gen);
+    idx = ift_pool.pop_front();
+    ift_gen[idx] = (ift_gen[idx] + 1) % (1 << IftGenW);
+    ift_live[idx] = 1;
+    ift_psn[idx] = psn;
+    gen = ift_gen[idx];
+  endtask
+
+  task automatic ift_release(input int idx);
+    ift_live[idx] = 0;
+    ift_pool.push_back(idx);
+  endtask
+
+  function automatic line_tag_t make_tag(input int qp, input bit rtx, input tx_cmd_t c,
+                                         input int ift, input int gen);
+    line_tag_t t;
+    t = '0;
+    t.qp = QpW'(qp);
+    t.rtx = rtx;
+    t.line = c.line;
+    t.lap = c.lap;
+    t.ift = IftW'(ift);
+    t.gen = IftGenW'(gen);
+    return t;
   endfunction
 
   // ---- output checks: commands
@@ -671,11 +763,19 @@ module lug_sched_tb;
     if (ift_out > IftEntries) fail("in-flight credits overdrawn");
     if (line_out > PbufLines) fail("line credits overdrawn");
     if (blk_out > NumBlocks) fail("block credits overdrawn");
-    framer_q.push_back('{time_due: cycle + $urandom_range(2, rate_mode ? 6 : 60),
-                       lines: exp_lines, pin: 0});
-    q_sent[i].push_back('{psn: q_next_psn[i], msg: h, offset: q_offset[i], len: len,
-                        line: c.line, lap: c.lap, attempt: 0, first: c.first, last: c.last,
-                        last_psn: exp_last_psn, imm_msn: c.imm_msn, out_cycle: cycle});
+    begin
+      int idx;
+      int gen;
+      ift_take(q_next_psn[i], idx, gen);
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, rate_mode ? 6 : 60),
+                         lines: exp_lines, pin: 0, qi: i, psn: q_next_psn[i],
+                         abs_pos: alloc_pos - exp_lines, tag: make_tag(qps[i], 0, c, idx, gen)});
+      q_sent[i].push_back('{psn: q_next_psn[i], msg: h, offset: q_offset[i], len: len,
+                          line: c.line, lap: c.lap, attempt: 0, first: c.first, last: c.last,
+                          last_psn: exp_last_psn, imm_msn: c.imm_msn, out_cycle: cycle,
+                          ift: idx, gen: gen, abs_pos: alloc_pos - exp_lines, lines: exp_lines,
+                          reported_tag: 0});
+    end
     q_need_block[i] = 0;
     if (((q_next_psn[i] + 1) & 24'hFFFFFF) == q_edge[i]) hold_count++;
     q_next_psn[i] = (q_next_psn[i] + 1) & 24'hFFFFFF;
@@ -732,26 +832,37 @@ module lug_sched_tb;
     if (c.resident) begin
       longint unsigned start;
       resident_count++;
-      // the original lines must not have been overwritten
+      // the lines must hold this packet: reported by the framer, and not allocated again since
       start = alloc_pos - ((PosW'(alloc_pos) - {c.lap, c.line}) & ((1 << PosW) - 1));
-      if (alloc_pos - start > PbufLines) fail("resident retransmit whose lines were reused");
-      if ({c.lap, c.line} != PosW'({LapW'(p.lap), LineW'(p.line)}))
-        fail("resident retransmit line position");
+      if (!owner_at.exists(start) || owner_at[start].ift != int'(c.ift) ||
+          owner_at[start].gen != int'(c.gen) || owner_at[start].psn != c.psn)
+        fail($sformatf("resident retransmit of qp %0d psn %0d from lines it does not own",
+                       c.qp, c.psn));
+      if (alloc_pos > start + PbufLines) fail("resident retransmit whose lines were reused");
+      if (c.line != LineW'(p.line)) fail("resident retransmit line");
       pin_pos.push_back(start);
       pin_lines.push_back(c.lines);
-      framer_q.push_back('{time_due: cycle + $urandom_range(2, 40), lines: 0, pin: 1});
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, 40), lines: 0, pin: 1, qi: i,
+                         psn: c.psn, abs_pos: start,
+                         tag: make_tag(qps[i], 1, c, c.ift, c.gen)});
     end else begin
       if ({c.lap, c.line} != PosW'(alloc_pos)) fail("retransmit line position");
       check_alloc(c.lines, "retransmit");
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, 60), lines: c.lines, pin: 0,
+                         qi: i, psn: c.psn, abs_pos: alloc_pos,
+                         tag: make_tag(qps[i], 1, c, c.ift, c.gen)});
+      if (found >= 0) begin
+        q_sent[i][found].line = c.line;
+        q_sent[i][found].lap = c.lap;
+        q_sent[i][found].abs_pos = alloc_pos;
+        q_sent[i][found].lines = c.lines;
+        q_sent[i][found].reported_tag = 0;
+      end
       alloc_pos += c.lines;
       line_out += c.lines;
       if (line_out > PbufLines) fail("line credits overdrawn");
-      framer_q.push_back('{time_due: cycle + $urandom_range(2, 60), lines: c.lines, pin: 0});
-      if (found >= 0) begin
-        q_sent[i][found].line = c.line;
-        q_sent[i][found].lap  = c.lap;
-      end
     end
+    rtx_seen.push_back('{qp: int'(c.qp), psn: c.psn, resident: c.resident});
     if (found >= 0) q_sent[i][found].attempt = c.attempt;
     q_retx[i]++;
   endtask
@@ -787,6 +898,7 @@ module lug_sched_tb;
     // the other units release everything the qp holds
     ift_ret_q += q_sent[i].size();
     ift_out -= q_sent[i].size();
+    for (int k = 0; k < q_sent[i].size(); k++) ift_release(q_sent[i][k].ift);
     blk_ret_q += q_blocks[i].size();
     blk_out -= q_blocks[i].size();
     q_sent[i].delete();
@@ -847,6 +959,7 @@ module lug_sched_tb;
       blk_ret <= 0;
       line_ret <= 0;
       pin_release <= 0;
+      tag_valid <= 0;
       ctrl_in_valid <= 0;
     end else begin
       tick();
@@ -883,6 +996,31 @@ module lug_sched_tb;
             msg_rsp.next,
             msg_rsp.len
         );
+    end
+    // a retransmit committed in this cycle saw the answer now on ift_rd
+    if (dut.u_commit.emit && dut.u_commit.cmd.kind == CmdRtx &&
+        !(ift_rd.live && ift_rd.gen == dut.u_commit.cmd.gen && ift_rd.psn == dut.u_commit.cmd.psn))
+      fail($sformatf("retransmit of qp %0d psn %0d committed with a stale in-flight entry",
+                     dut.u_commit.cmd.qp, dut.u_commit.cmd.psn));
+    // in-flight entry read, answered one cycle after the enable
+    if (ift_rd_en) begin
+      int k;
+      ift_state_t a;
+      k = int'(ift_rd_idx);
+      a.live = ift_live[k];
+      a.gen = IftGenW'(ift_gen[k]);
+      a.psn = PsnW'(ift_psn[k]);
+      if (k == stale_ift) begin
+        case (stale_kind)
+          1: a.gen = a.gen + 1'b1;
+          2: a.live = 1'b0;
+          3: a.psn = a.psn + 1'b1;
+          default: ;
+        endcase
+      end
+      ift_rd <= a;
+    end else begin
+      ift_rd <= ift_state_t'($urandom());
     end
     // outputs taken this edge
     if (cmd_valid && cmd_ready) check_cmd(cmd);
@@ -948,6 +1086,9 @@ module lug_sched_tb;
           fail($sformatf("configuration read data %h expected %h", cfg_rsp.rdata, want_data));
         if (kind == 2 && cfg_rsp.rdata[127:0] != want_data[127:0])
           fail($sformatf("statistics %h expected %h", cfg_rsp.rdata[127:0], want_data[127:0]));
+        if (kind == 4 && cfg_rsp.rdata[351:320] != want_data[351:320])
+          fail($sformatf("stale drops %0d expected %0d", cfg_rsp.rdata[351:320],
+                         want_data[351:320]));
         if (kind == 3 && cfg_rsp.rdata[47:0] != want_data[47:0])
           fail($sformatf("credits %h expected %h", cfg_rsp.rdata[47:0], want_data[47:0]));
         cfg_waiting = 0;
@@ -1068,7 +1209,7 @@ module lug_sched_tb;
         int n;
         n = $urandom_range(1, 4);
         while (n > 0 && q_sent[i].size() != 0 && cycle - q_sent[i][0].out_cycle > RoundTrip) begin
-          void'(q_sent[i].pop_front());
+          ift_release(q_sent[i].pop_front().ift);
           q_cum_ack[i] = (q_cum_ack[i] + 1) & 24'hFFFFFF;
           ift_ret_q++;
           ift_out--;
@@ -1108,11 +1249,22 @@ module lug_sched_tb;
         p = q_sent[i][$urandom_range(0, q_sent[i].size()-1)];
         retx_offer[i] = p;
         retx_q.push_back('{qp: QpW'(qps[i]), psn: PsnW'(p.psn), last_psn: PsnW'(p.last_psn),
-                         first: p.first, last: p.last, ift: IftW'($urandom()),
-                         gen: IftGenW'($urandom()), msg: MsgW'(p.msg), offset: p.offset,
+                         first: p.first, last: p.last, ift: IftW'(p.ift),
+                         gen: IftGenW'(p.gen), msg: MsgW'(p.msg), offset: p.offset,
                          len: PktLenW'(p.len), attempt: AttemptW'(p.attempt + 1),
                          orig_path: PathW'($urandom()), line: LineW'(p.line), lap: LapW'(p.lap),
                          imm_msn: ImmMsnW'(p.imm_msn)});
+      end
+      // the tracker offers a path-less QP's retransmit again as soon as it comes back
+      if (i == nopath_qi && q_sent[i].size() != 0 && retx_q.size() == 0) begin
+        tb_pkt_t p;
+        p = q_sent[i][0];
+        retx_offer[i] = p;
+        retx_q.push_back('{qp: QpW'(qps[i]), psn: PsnW'(p.psn), last_psn: PsnW'(p.last_psn),
+                         first: p.first, last: p.last, ift: IftW'(p.ift), gen: IftGenW'(p.gen),
+                         msg: MsgW'(p.msg), offset: p.offset, len: PktLenW'(p.len),
+                         attempt: AttemptW'(p.attempt + 1), orig_path: '0,
+                         line: LineW'(p.line), lap: LapW'(p.lap), imm_msn: ImmMsnW'(p.imm_msn)});
       end
       // idle release
       if (release_on && q_state[i] == 1 && q_sent[i].size() == 0 && q_blocks[i].size() == 1 &&
@@ -1178,6 +1330,14 @@ module lug_sched_tb;
       end else begin
         line_ret_pending = f.lines;
       end
+      // the framer reports the owner once it has read the packet's last line
+      if (tags_on && (f.pin || f.lines != 0)) begin
+        tb_tag_t t;
+        t = '{time_due: cycle + f.lines / 3 + $urandom_range(1, 3), qi: f.qi, psn: f.psn,
+              abs_pos: f.abs_pos, tag: f.tag};
+        if (f.qi == tag_hold_qi && f.psn == tag_hold_psn) tag_held.push_back(t);
+        else tag_q.push_back(t);
+      end
     end
     n = (line_ret_pending > 3) ? 3 : line_ret_pending;
     line_ret <= 2'(n);
@@ -1187,6 +1347,22 @@ module lug_sched_tb;
 
   // ---- drive request queues and backpressure
   task automatic drive();
+    tag_valid <= 0;
+    if (tag_q.size() != 0 && tag_q[0].time_due <= cycle) begin
+      tb_tag_t t;
+      t = tag_q.pop_front();
+      tag_valid <= 1;
+      tag <= t.tag;
+      tag_events++;
+      // a tag counts only for lines not allocated again since the packet's commit
+      if (alloc_pos <= t.abs_pos + PbufLines) begin
+        owner_at[t.abs_pos] = '{ift: int'(t.tag.ift), gen: int'(t.tag.gen), psn: t.psn};
+        foreach (q_sent[t.qi][k]) begin
+          if (q_sent[t.qi][k].psn == t.psn && q_sent[t.qi][k].abs_pos == t.abs_pos)
+            q_sent[t.qi][k].reported_tag = 1;
+        end
+      end
+    end
     qp_evt_valid <= qp_evt_q.size() != 0;
     if (qp_evt_q.size() != 0) qp_evt <= qp_evt_q[0];
     work_evt_valid <= work_evt_q.size() != 0;
@@ -1230,9 +1406,10 @@ module lug_sched_tb;
     end
   endtask
 
-  task automatic make_ready(input int i);
-    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
-    model_qp_ready(i);
+  task automatic make_ready(input int i, input int unsigned start_psn = 0);
+    qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone,
+                         tx_psn: PsnW'(start_psn), rx_psn: PsnW'(start_psn + 5)});
+    model_qp_ready(i, start_psn);
   endtask
 
   task automatic bring_up();
@@ -1559,8 +1736,8 @@ module lug_sched_tb;
       p = q_sent[a][0];
       retx_offer[a] = p;
       retx_q.push_back('{qp: QpW'(qps[a]), psn: PsnW'(p.psn), last_psn: PsnW'(p.last_psn),
-                       first: p.first, last: p.last, ift: IftW'($urandom()),
-                       gen: IftGenW'($urandom()), msg: MsgW'(p.msg), offset: p.offset,
+                       first: p.first, last: p.last, ift: IftW'(p.ift),
+                       gen: IftGenW'(p.gen), msg: MsgW'(p.msg), offset: p.offset,
                        len: PktLenW'(p.len), attempt: AttemptW'(p.attempt + 1),
                        orig_path: PathW'($urandom()), line: LineW'(p.line),
                        lap: LapW'(p.lap - 1), imm_msn: ImmMsnW'(p.imm_msn)});
@@ -1649,6 +1826,292 @@ module lug_sched_tb;
     if (resident_count == 0 && rtx_count != 0) $display("note: no resident retransmit seen");
   endtask
 
+  // ---- directed cases
+  task automatic directed_setup();
+    close_mode = 1;
+    release_on = 0;
+    bp_pct = 0;
+    ack_pct = 0;
+    retx_pct = 0;
+    gate_pct = 0;
+    ctrl_pct = 0;
+    bring_up();
+    post_on = 0;
+    stimulus_on = 1;
+  endtask
+
+  task automatic offer_retx(input int i, input tb_pkt_t p);
+    retx_offer[i] = p;
+    retx_q.push_back('{qp: QpW'(qps[i]), psn: PsnW'(p.psn), last_psn: PsnW'(p.last_psn),
+                     first: p.first, last: p.last, ift: IftW'(p.ift), gen: IftGenW'(p.gen),
+                     msg: MsgW'(p.msg), offset: p.offset, len: PktLenW'(p.len),
+                     attempt: AttemptW'(p.attempt + 1), orig_path: '0, line: LineW'(p.line),
+                     lap: LapW'(p.lap), imm_msn: ImmMsnW'(p.imm_msn)});
+  endtask
+
+  // offer a retransmit and return whether it was committed, and from resident lines
+  task automatic retx_outcome(input int i, input tb_pkt_t p, output bit sent, output bit resident);
+    int spins;
+    rtx_seen.delete();
+    offer_retx(i, p);
+    spins = 0;
+    while (rtx_seen.size() == 0 && spins < 200) begin
+      @(posedge clk);
+      spins++;
+    end
+    sent = rtx_seen.size() != 0;
+    resident = sent && rtx_seen[0].resident;
+    if (sent && (rtx_seen[0].qp != qps[i] || rtx_seen[0].psn != p.psn))
+      fail("retransmit of another packet");
+  endtask
+
+  task automatic wait_reported(input int i, input int k);
+    int spins;
+    spins = 0;
+    while (!q_sent[i][k].reported_tag && spins < 400) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (!q_sent[i][k].reported_tag) fail("framer model never reported the packet");
+  endtask
+
+  // allocation runs through the whole ring once, on another qp
+  task automatic wrap_ring(input int other, input longint unsigned past);
+    int h;
+    int spins;
+    post_sized(other, (PbufLines + 64) * DpBytes, 0, h);
+    spins = 0;
+    while (alloc_pos <= past + PbufLines && spins < 20000) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (alloc_pos <= past + PbufLines) fail("allocation did not wrap the ring");
+  endtask
+
+  task automatic tags_phase();
+    int a;
+    int b;
+    int h;
+    bit sent;
+    bit resident;
+    tb_pkt_t p;
+    directed_setup();
+    a = 1;
+    b = 6;
+
+    // owner tag equal: framed from the lines, which stay pinned until the framer has read them
+    post_sized(a, 1000, 0, h);
+    wait_pkts(a, 1, "for the tagged packet");
+    wait_reported(a, 0);
+    framer_hold = 1;
+    retx_outcome(a, q_sent[a][0], sent, resident);
+    if (!sent || !resident) fail("retransmit of reported lines not framed from them");
+    if (dut.u_commit.pin_count_q != 1) fail("resident retransmit left no pin");
+    repeat (20) @(posedge clk);
+    if (dut.u_commit.pin_count_q != 1) fail("pin released before the framer read the lines");
+    framer_hold = 0;
+    repeat (60) @(posedge clk);
+    if (dut.u_commit.pin_count_q != 0) fail("pin kept after the framer read the lines");
+    $display("tags: matching owner framed from lines and pinned");
+
+    // first line allocated again: the tag is cleared and the payload comes from the host
+    p = q_sent[a][0];
+    wrap_ring(b, p.abs_pos);
+    retx_outcome(a, p, sent, resident);
+    if (!sent || resident) fail("retransmit of reallocated lines not read from the host");
+    $display("tags: reallocated first line read from the host");
+
+    // a late owner report, after the lines were allocated again, changes nothing
+    tag_hold_qi = a;
+    tag_hold_psn = q_next_psn[a];
+    post_sized(a, 1000, 0, h);
+    wait_pkts(a, 2, "for the late-reported packet");
+    p = q_sent[a][$];
+    while (tag_held.size() == 0) @(posedge clk);
+    wrap_ring(b, p.abs_pos);
+    if (alloc_pos > p.abs_pos + 2 * PbufLines - 64) fail("ring wrapped twice before the report");
+    tag_held[0].time_due = cycle;
+    tag_q.push_back(tag_held.pop_front());
+    tag_hold_qi = -1;
+    repeat (10) @(posedge clk);
+    retx_outcome(a, p, sent, resident);
+    if (!sent || resident) fail("late owner report made reallocated lines resident");
+    $display("tags: late report after reallocation ignored");
+
+    // and a report of lines not yet allocated again does count
+    wait_reported(a, q_sent[a].size() - 1);
+    retx_outcome(a, q_sent[a][$], sent, resident);
+    if (!sent || !resident) fail("retransmit after its own report not framed from lines");
+
+    settle();
+    release_on = 1;
+    drain();
+    check_quiet();
+  endtask
+
+  task automatic stale_phase();
+    int a;
+    int h;
+    bit sent;
+    bit resident;
+    int unsigned drops;
+    directed_setup();
+    a = 4;
+    post_sized(a, 3000, 0, h);
+    wait_pkts(a, 3, "for the stale cases");
+    repeat (100) @(posedge clk);
+    // generation changed, entry freed, entry holding another PSN
+    for (int kind = 1; kind <= 3; kind++) begin
+      stale_ift = q_sent[a][kind-1].ift;
+      stale_kind = kind;
+      retx_outcome(a, q_sent[a][kind-1], sent, resident);
+      if (sent) fail($sformatf("stale retransmit (case %0d) was committed", kind));
+      if (line_out != 0 || dut.u_commit.pin_count_q != 0)
+        fail($sformatf("stale retransmit (case %0d) took credits", kind));
+    end
+    stale_kind = 0;
+    stale_ift = -1;
+    retx_outcome(a, q_sent[a][1], sent, resident);
+    if (!sent) fail("current retransmit dropped");
+    drops = dut.u_commit.stats_q.retx_stale;
+    if (drops != 3) fail($sformatf("stale drops counted %0d, expected 3", drops));
+    // the same count through the unit status row
+    cfg_push(0, TblStats, int'(StatsUnitRow), '0, 0, 4, CfgRowW'(32'd3) << 320);
+    cfg_wait();
+    $display("stale: %0d stale retransmits dropped at commit", drops);
+    // the dropped offers are never committed
+    retx_watch.delete();
+    settle();
+    release_on = 1;
+    drain();
+    check_quiet();
+  endtask
+
+  task automatic wait_psn(input int i, input int unsigned psn, input string what);
+    int spins;
+    spins = 0;
+    while (q_next_psn[i] != psn && spins < 20000) begin
+      @(posedge clk);
+      spins++;
+    end
+    repeat (200) @(posedge clk);
+    if (q_next_psn[i] != psn)
+      fail($sformatf("qp %0d stopped at psn %h, expected %h %s", qps[i], q_next_psn[i], psn, what));
+  endtask
+
+  task automatic start_phase();
+    int a;
+    int b;
+    int h;
+    int unsigned start;
+    int unsigned edge_psn;
+    directed_setup();
+    a = 2;
+    b = 11;
+
+    // a start near the top of the PSN space, with the window wrapping through zero
+    qp_evt_q.push_back('{qp: QpW'(qps[a]), state: QpError, code: ErrNone, tx_psn: '0,
+                         rx_psn: '0});
+    repeat (100) @(posedge clk);
+    qp_evt_q.push_back('{qp: QpW'(qps[a]), state: QpReset, code: ErrNone, tx_psn: '0,
+                         rx_psn: '0});
+    q_state[a] = 0;
+    repeat (20) @(posedge clk);
+    setup_qp(a);
+    q_mpr[a] = 4;
+    cfg_push(1, TblQpc, qps[a], CfgRowW'(make_qpc(a)), 0, 0, '0);
+    cfg_wait();
+    start = 24'hFFFFBA;
+    make_ready(a, start);
+    edge_psn = 24'h000080;
+    if (q_edge[a] != edge_psn) fail("model edge");
+    repeat (20) @(posedge clk);
+    for (int n = 0; n < 260; n++) post_sized(a, 200, 0, h);
+    wait_psn(a, edge_psn, "at the edge past the wrap");
+    if (q_pkts[a] != ((edge_psn - start) & 24'hFFFFFF))
+      fail($sformatf("qp %0d sent %0d packets before its edge", qps[a], q_pkts[a]));
+    $display("start: from psn %h to the edge %h, %0d packets", start, edge_psn, q_pkts[a]);
+    settle();
+
+    // a start below the old edge: the old edge is not kept
+    ack_pct = 100;
+    for (int n = 0; n < 300; n++) post_sized(b, 200, 0, h);
+    wait_psn(b, 300, "in the first connection");
+    ack_pct = 0;
+    repeat (300) @(posedge clk);
+    $display("start: qp %0d edge %0d after the first connection", qps[b], q_edge[b]);
+    if (q_edge[b] <= 320) fail("first connection did not move its edge far enough");
+    qp_evt_q.push_back('{qp: QpW'(qps[b]), state: QpError, code: ErrNone, tx_psn: '0,
+                         rx_psn: '0});
+    repeat (100) @(posedge clk);
+    qp_evt_q.push_back('{qp: QpW'(qps[b]), state: QpReset, code: ErrNone, tx_psn: '0,
+                         rx_psn: '0});
+    q_state[b] = 0;
+    repeat (20) @(posedge clk);
+    setup_qp(b);
+    q_mpr[b] = 4;
+    cfg_push(1, TblQpc, qps[b], CfgRowW'(make_qpc(b)), 0, 0, '0);
+    cfg_wait();
+    make_ready(b, 10);
+    repeat (20) @(posedge clk);
+    for (int n = 0; n < 300; n++) post_sized(b, 200, 0, h);
+    wait_psn(b, 256, "in the second connection");
+    $display("start: second connection from psn 10 held at its own edge %0d", q_edge[b]);
+
+    settle();
+    release_on = 1;
+    drain();
+    check_quiet();
+  endtask
+
+  task automatic nopath_phase();
+    int a;
+    int b;
+    int h;
+    int unsigned base;
+    int unsigned alone;
+    int unsigned shared;
+    int unsigned retx_base;
+    directed_setup();
+    a = 3;
+    b = 8;
+    post_sized(a, 1000, 0, h);
+    wait_pkts(a, 1, "before its paths failed");
+    path_gate_q.push_back('{qp: QpW'(qps[a]), gate: GatePath, open: 1'b0});
+    q_gate_req[a][2] = 1;
+    repeat (40) @(posedge clk);
+    q_ack_stall[a] = 1000000;
+    ack_pct = 100;
+    post_sized(b, 1000 * 1024, 0, h);
+    repeat (200) @(posedge clk);
+    base = q_pkts[b];
+    repeat (1000) @(posedge clk);
+    alone = q_pkts[b] - base;
+    // the path-less qp's retransmit comes back as soon as it is committed
+    nopath_qi = a;
+    retx_base = q_retx[a];
+    base = q_pkts[b];
+    repeat (1000) @(posedge clk);
+    shared = q_pkts[b] - base;
+    nopath_qi = -1;
+    $display("nopath: qp %0d sent %0d packets in 1000 cycles alone, %0d beside %0d retransmits",
+             qps[b], alone, shared, q_retx[a] - retx_base);
+    if (shared * 4 < alone * 3) fail("a path-less qp's retransmits held up another qp");
+    if (q_retx[a] == retx_base) fail("no retransmit of the path-less qp was offered");
+    if (dut.u_commit.stats_q.retx_no_path == 0) fail("no retransmit counted as taken without a path");
+    path_gate_q.push_back('{qp: QpW'(qps[a]), gate: GatePath, open: 1'b1});
+    q_gate_req[a][2] = 0;
+    while (retx_q.size() != 0) @(posedge clk);
+    repeat (200) @(posedge clk);
+    q_ack_stall[a] = 0;
+    retx_watch.delete();
+    for (int spins = 0; spins < 20000 && q_list[b].size() != 0; spins++) @(posedge clk);
+    settle();
+    release_on = 1;
+    drain();
+    check_quiet();
+  endtask
+
   // ---- watchdog
   int watchdog_limit = 400000;
   always @(posedge clk) begin
@@ -1672,6 +2135,10 @@ module lug_sched_tb;
     if (mode == "rate") rate_phase();
     else if (mode == "close") close_phase();
     else if (mode == "cfgstall") cfg_wait_phase();
+    else if (mode == "tags") tags_phase();
+    else if (mode == "stale") stale_phase();
+    else if (mode == "start") start_phase();
+    else if (mode == "nopath") nopath_phase();
     else random_phase();
     $display(
         "commands %0d: data %0d, retransmits %0d (resident %0d), releases %0d of %0d asked, edge reached %0d, posts racing a last packet %0d",
