@@ -635,6 +635,76 @@ module lug_cc_tb;
     end
   endtask
 
+  // a backpressure level rising step by step, then falling back to zero
+  task automatic bp_phase();
+    int i;
+    int p;
+    int levels[$];
+    longint unsigned old_window;
+    i = 3;
+    p = q_prof[i];
+    profs[p].pace = 0;
+    profs[p].init_kb = 256;
+    profs[p].min_kb = 2;
+    profs[p].max_kb = 1024;
+    profs[p].ai_step = 2048;
+    profs[p].md = 128;
+    profs[p].target = 3000;
+    profs[p].bp_pen = 24;
+    cfg_push(1, TblCcProfile, p, prof_row(profs[p]), 0, 0, 0, '0);
+    cfg_wait();
+    q_init_kb[i] = 0;
+    begin
+      qpc_t c;
+      c = '0;
+      c.cc_profile = 4'(p);
+      cfg_push(1, TblQpc, qps[i], CfgRowW'(c), 0, 0, 0, '0);
+      cfg_wait();
+    end
+    qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
+    qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
+    while (qp_q.size() != 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    // levels 1 to 10 cut 24/256 to 240/256 of the window, 11 and above all of it
+    levels = '{0, 0, 1, 2, 3, 5, 8, 11, 11, 0, 0, 0, 0, 0, 0, 0, 0};
+    foreach (levels[k]) begin
+      ack_evt_t a;
+      tx_cmd_t c;
+      c = '0;
+      c.qp = QpW'(qps[i]);
+      c.kind = CmdData;
+      c.len = PktLenW'(4096);
+      cmd_q.push_back(c);
+      while (cmd_q.size() != 0) @(posedge clk);
+      repeat (12) @(posedge clk);
+      a = '0;
+      a.qp = QpW'(qps[i]);
+      a.acked_bytes = 32'd4096;
+      a.rtt_valid = 1'b1;
+      a.rtt = 32'd300;
+      a.pkt_count = 16'd4;
+      a.bp_level = 8'(levels[k]);
+      old_window = q_window[i];
+      ack_q.push_back(a);
+      while (ack_q.size() != 0) @(posedge clk);
+      // past one srtt, so every level can cut again
+      repeat (400) @(posedge clk);
+      cfg_push(0, TblStats, qps[i], '0, 2, i, 0, '0);
+      cfg_wait();
+      $display("backpressure level %0d: window %0d to %0d", levels[k], old_window, q_window[i]);
+      if (levels[k] != 0 && q_window[i] >= old_window && old_window > (longint'(profs[p].min_kb) << 10))
+        fail($sformatf("backpressure level %0d did not cut the window", levels[k]));
+      if (levels[k] != 0 &&
+          q_window[i] != clampw(old_window - ((old_window * ((24 * levels[k] > 256) ? 256 : 24 * levels[k])) >> 8),
+                                profs[p]))
+        fail($sformatf("backpressure level %0d cut the window to %0d", levels[k], q_window[i]));
+      if (levels[k] == 0 && k > 1 && q_window[i] <= old_window)
+        fail("window did not recover after the backpressure ended");
+    end
+    if (q_window[i] <= (longint'(profs[p].min_kb) << 10))
+      fail("window still at its minimum after the backpressure ended");
+  endtask
+
   task automatic final_checks();
     for (int i = 0; i < NumTestQps; i++) begin
       if (expect_gate[i].size() != 0)
@@ -662,6 +732,11 @@ module lug_cc_tb;
       law_mode = 1;
       setup(0);
       law_phase(400);
+      read_unit_row(0);
+    end else if (mode == "bp") begin
+      law_mode = 1;
+      setup(0);
+      bp_phase();
       read_unit_row(0);
     end else begin
       // random traffic with pacing, an error marker, then a reset in mid-traffic
@@ -703,7 +778,7 @@ module lug_cc_tb;
     $display(
         "acks %0d (decreases %0d, increases %0d), window events %0d, pacer events %0d, path events %0d",
         acks_done, decreases, increases, window_events, pacer_events, path_events);
-    if (mode != "law" && !pacing_seen_close) fail("the pacer never closed");
+    if (mode == "random" && !pacing_seen_close) fail("the pacer never closed");
     if (acks_done == 0 || window_events == 0) fail("no acknowledgment or no window event");
     finish_test();
   end
