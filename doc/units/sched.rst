@@ -23,12 +23,15 @@ no row is ever read stale.
    * - module
      - contents
    * - ``lug_sched``
-     - admission, cursor table, read stage, turn queue, message request and
-       response queues, control frame arbitration, configuration bus and
-       lane
+     - admission, cursor table, read stage, in-flight entry reads, message
+       request and response queues, configuration bus and lane
    * - ``lug_sched_gate``
      - gate store, active ring, pending turns, operations raised by gate
        events
+   * - ``lug_sched_tq``
+     - turn queue
+   * - ``lug_sched_ctrl``
+     - control frame arbitration and queue
    * - ``lug_sched_commit``
      - prepare stage, commit stage, credits, pins, command and done queues,
        unit counters
@@ -180,13 +183,18 @@ credit. Its command is ``CmdRtx`` with the tracker's attempt, ``ift``,
 original path.
 
 A retransmit whose in-flight entry has been freed or reallocated since the
-tracker queued it is dropped at commit. In the even half of every slot in
-which a retransmit is in C, the commit stage reads its entry from the
-tracker (``ift_rd_en_o``, ``ift_rd_idx_o``), and the answer (``ift_rd_i``)
-arrives in the odd half, exactly one cycle later. The retransmit is dropped
-unless the entry is live and its generation and PSN equal the retransmit's.
-A dropped retransmit sends no command, takes no credit or pin, and is
-counted in the unit status row.
+tracker queued it is dropped at commit. Its entry is read from the tracker
+(``ift_rd_en_o``, ``ift_rd_idx_o``) as it leaves R, in an odd cycle, and the
+answer (``ift_rd_i``) arrives exactly one cycle later, while the retransmit
+is in the turn queue or entering P. The entry is stale unless it is live and
+its generation and PSN equal the retransmit's, and the result is registered
+with the queue entry. While the retransmit waits in C, the entry is read
+again in every even cycle and the registered answer decides the following
+slots. The answer is never used in the cycle it arrives, because it comes
+late in that cycle. A stale retransmit sends no command, takes no credit or
+pin, and is counted in the unit status row. An entry freed in the last two
+cycles before the commit is not seen, and its retransmit goes out as a
+duplicate.
 
 .. list-table:: In-flight entry read
    :header-rows: 1
@@ -196,7 +204,8 @@ counted in the unit status row.
      - meaning
    * - ``ift_rd_en_o``
      - out
-     - read the entry, in even cycles only
+     - read the entry of a retransmit leaving R (odd cycles) or waiting in C
+       (even cycles)
    * - ``ift_rd_idx_o``
      - out
      - in-flight index (``IftW`` bits)

@@ -123,6 +123,7 @@ package lug_sched_pkg;
     sched_row_t row;
     logic       need_msg;
     logic       stop;
+    logic       stale;
   } sched_entry_t;
 
   // unit counters

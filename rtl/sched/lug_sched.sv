@@ -91,8 +91,6 @@ module lug_sched
     output tx_cmd_t cmd_o
 );
 
-  localparam int unsigned TqW = $clog2(TurnQueueDepth);
-  localparam int unsigned CtrlSrcs = 3;
   localparam int unsigned CfgAgeLimit = 8;
   localparam int unsigned RetxAgeLimit = 8;
   localparam int unsigned MsgRspDepth = 8;
@@ -474,9 +472,10 @@ module lug_sched
   end
 
   always_comb begin
-    r_entry.op   = r_op_q;
-    r_entry.row  = r_row_valid_q ? sched_row_t'(row_rdata) : '0;
+    r_entry.op = r_op_q;
+    r_entry.row = r_row_valid_q ? sched_row_t'(row_rdata) : '0;
     r_entry.stop = r_stop_q || (close_valid && close_qp == r_op_q.qp);
+    r_entry.stale = 1'b0;
     // messages of a QP that is not ready may already be freed
     case (r_op_q.kind)
       OpRetx: r_entry.need_msg = r_entry.row.state == QpReady;
@@ -539,105 +538,81 @@ module lug_sched
   );
 
   // turn queue
-  sched_entry_t [TurnQueueDepth-1:0] tq_q;
-  logic [TurnQueueDepth-1:0][MsgLenW-1:0] tq_offset_q;
-  logic [MsgLenW-1:0] tq_head_offset;
-  logic [TurnQueueDepth-1:0] tq_valid_q;
-  logic [TqW-1:0] tq_head_q;
-  logic [TqW-1:0] tq_tail_q;
   logic tq_room;
   logic tq_push;
   logic tq_pop;
   logic tq_nonturn;
+  logic tq_queued_nonturn;
   logic tq_head_valid;
   sched_entry_t tq_head;
+  logic [MsgLenW-1:0] tq_head_offset;
+  logic [TurnQueueDepth-1:0] tq_busy_valid;
+  logic [TurnQueueDepth-1:0][QpW-1:0] tq_busy_qp;
 
   assign tq_push = r_valid_q;
 
-  logic [TurnQueueDepth-1:0] tq_valid_d;
-  logic [TqW-1:0] tq_tail_d;
+  // in-flight entry of a retransmit, read as it leaves R and answered while it waits in the queue
+  localparam int unsigned TqW = $clog2(TurnQueueDepth);
+  logic [TqW-1:0] tq_tail;
+  logic check_read;
+  logic check_q;
+  logic [TqW-1:0] check_slot_q;
+  logic [IftGenW-1:0] check_gen_q;
+  logic [PsnW-1:0] check_psn_q;
+  logic check_stale;
+  logic commit_reread;
+  logic [IftW-1:0] commit_reread_idx;
 
-  // explicit selects, since the pointers never reach the unused codes
-  always_comb begin
-    tq_head_valid = 1'b0;
-    tq_head = tq_q[0];
-    tq_head_offset = tq_offset_q[0];
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_head_q == TqW'(i)) begin
-        tq_head_valid = tq_valid_q[i];
-        tq_head = tq_q[i];
-        tq_head_offset = tq_offset_q[i];
-      end
-    end
-  end
-
-  always_comb begin
-    tq_room = 1'b0;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_tail_q == TqW'(i)) begin
-        tq_room = !tq_valid_q[i];
-      end
-    end
-  end
-
-  always_comb begin
-    tq_valid_d = tq_valid_q;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_push && tq_tail_q == TqW'(i)) begin
-        tq_valid_d[i] = 1'b1;
-      end else if (tq_pop && tq_head_q == TqW'(i)) begin
-        tq_valid_d[i] = 1'b0;
-      end
-    end
-    tq_tail_d = tq_tail_q;
-    if (tq_push) begin
-      tq_tail_d = (tq_tail_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_tail_q + 1'b1;
-    end
-    tq_room_next = 1'b0;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_tail_d == TqW'(i)) begin
-        tq_room_next = !tq_valid_d[i];
-      end
-    end
-  end
+  assign check_read = IftCheck && r_valid_q && r_op_q.kind == OpRetx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tq_valid_q <= '0;
-      tq_head_q  <= '0;
-      tq_tail_q  <= '0;
+      check_q <= 1'b0;
     end else begin
-      tq_valid_q <= tq_valid_d;
-      tq_tail_q  <= tq_tail_d;
-      if (tq_pop) begin
-        tq_head_q <= (tq_head_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_head_q + 1'b1;
-      end
+      check_q <= check_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_push && tq_tail_q == TqW'(i)) begin
-        tq_q[i] <= r_entry;
-        tq_offset_q[i] <= r_offset;
-      end else if (tq_valid_q[i] && close_valid && close_qp == tq_q[i].op.qp) begin
-        tq_q[i].stop <= 1'b1;
-      end
-      if (cfg_write && tq_valid_q[i] && tq_q[i].op.qp == cfg_qp) begin
-        tq_q[i].row.mtu <= cfg_q.qpc.mtu;
-        tq_q[i].row.quantum <= cfg_q.qpc.quantum;
-        tq_q[i].row.mpr_max_blocks <= cfg_q.qpc.mpr_max_blocks;
-        tq_q[i].row.imm_ring_log2 <= cfg_q.qpc.imm_ring_log2;
-      end
+    if (check_read) begin
+      check_slot_q <= tq_tail;
+      check_gen_q  <= r_op_q.retx.gen;
+      check_psn_q  <= r_op_q.retx.psn;
     end
   end
 
-  always_comb begin
-    tq_nonturn = r_valid_q && r_op_q.kind != OpTurn && !r_op_q.no_path;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      tq_nonturn |= tq_valid_q[i] && tq_q[i].op.kind != OpTurn && !tq_q[i].op.no_path;
-    end
-  end
+  assign check_stale = !(ift_rd_i.live && ift_rd_i.gen == check_gen_q &&
+                         ift_rd_i.psn == check_psn_q);
+  assign ift_rd_en_o = check_read || commit_reread;
+  assign ift_rd_idx_o = check_read ? r_op_q.retx.ift : commit_reread_idx;
+
+  lug_sched_tq u_tq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (tq_push),
+      .push_entry_i (r_entry),
+      .push_offset_i(r_offset),
+      .pop_i        (tq_pop),
+      .close_valid_i(close_valid),
+      .close_qp_i   (close_qp),
+      .mark_valid_i (check_q),
+      .mark_slot_i  (check_slot_q),
+      .mark_stale_i (check_stale),
+      .cfg_write_i  (cfg_write),
+      .cfg_qp_i     (cfg_qp),
+      .cfg_qpc_i    (cfg_q.qpc),
+      .head_valid_o (tq_head_valid),
+      .head_o       (tq_head),
+      .head_offset_o(tq_head_offset),
+      .room_o       (tq_room),
+      .room_next_o  (tq_room_next),
+      .tail_o       (tq_tail),
+      .nonturn_o    (tq_queued_nonturn),
+      .busy_valid_o (tq_busy_valid),
+      .busy_qp_o    (tq_busy_qp)
+  );
+
+  assign tq_nonturn = (r_valid_q && r_op_q.kind != OpTurn && !r_op_q.no_path) || tq_queued_nonturn;
 
   // commit stage
   logic [1:0] commit_busy_valid;
@@ -691,8 +666,8 @@ module lug_sched
       .pin_release_i (pin_release_i),
       .tag_valid_i   (tag_valid_i),
       .tag_i         (tag_i),
-      .ift_rd_en_o   (ift_rd_en_o),
-      .ift_rd_idx_o  (ift_rd_idx_o),
+      .reread_o      (commit_reread),
+      .reread_idx_o  (commit_reread_idx),
       .ift_rd_i      (ift_rd_i),
       .stats_o       (stats),
       .credits_o     (credits)
@@ -705,8 +680,8 @@ module lug_sched
     busy_valid[0] = r_valid_q;
     busy_qp[0] = r_op_q.qp;
     for (int i = 0; i < TurnQueueDepth; i++) begin
-      busy_valid[1+i] = tq_valid_q[i];
-      busy_qp[1+i] = tq_q[i].op.qp;
+      busy_valid[1+i] = tq_busy_valid[i];
+      busy_qp[1+i] = tq_busy_qp[i];
     end
     busy_valid[TurnQueueDepth+1] = commit_busy_valid[0];
     busy_qp[TurnQueueDepth+1] = commit_busy_qp[0];
@@ -715,91 +690,23 @@ module lug_sched
   end
 
   // control requests take a whole decision slot ahead of any commit
-  logic [CtrlSrcs-1:0] ctrl_valid;
-  logic [CtrlSrcs-1:0] ctrl_ready;
-  ctrl_req_t [CtrlSrcs-1:0] ctrl_in;
-  logic [1:0] ctrl_last_q;
-  logic ctrl_push_ready;
-  logic ctrl_push;
-  ctrl_req_t ctrl_push_data;
-  logic [1:0] ctrl_count;
-
-  assign ctrl_valid = {path_ctrl_valid_i, trk_ctrl_valid_i, fb_ctrl_valid_i};
-  assign ctrl_in = {path_ctrl_i, trk_ctrl_i, fb_ctrl_i};
-
-  // round robin from the source after the last winner, granted in the even cycle before the
-  // odd cycle that takes the request, so the readies come from registers
-  logic [CtrlSrcs-1:0] ctrl_grant;
-  logic [CtrlSrcs-1:0] ctrl_grant_q;
-  logic ctrl_room_next;
-
-  assign ctrl_room_next = 32'(ctrl_count) - 32'(ctrl_valid_o && ctrl_ready_i) < 2;
-
-  always_comb begin
-    for (int i = 0; i < CtrlSrcs; i++) begin
-      logic ahead;
-      ahead = 1'b0;
-      for (int d = 1; d < CtrlSrcs; d++) begin
-        int j;
-        j = (i + CtrlSrcs - d) % CtrlSrcs;
-        // j comes before i when it lies between the last winner and i
-        if (((j + CtrlSrcs - int'(ctrl_last_q) - 1) % CtrlSrcs) <
-            ((i + CtrlSrcs - int'(ctrl_last_q) - 1) % CtrlSrcs)) begin
-          ahead |= ctrl_valid[j];
-        end
-      end
-      ctrl_grant[i] = !odd_q && ctrl_room_next && ctrl_valid[i] && !ahead;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctrl_grant_q <= '0;
-    end else begin
-      ctrl_grant_q <= ctrl_grant;
-    end
-  end
-
-  assign ctrl_ready = ctrl_grant_q;
-  assign {path_ctrl_ready_o, trk_ctrl_ready_o, fb_ctrl_ready_o} = ctrl_ready;
-  assign ctrl_push = |ctrl_grant_q;
-  assign slot_taken = ctrl_push;
-
-  always_comb begin
-    ctrl_push_data = ctrl_in[0];
-    for (int i = 0; i < CtrlSrcs; i++) begin
-      if (ctrl_grant_q[i]) begin
-        ctrl_push_data = ctrl_in[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctrl_last_q <= 2'(CtrlSrcs - 1);
-    end else begin
-      for (int i = 0; i < CtrlSrcs; i++) begin
-        if (ctrl_grant_q[i]) begin
-          ctrl_last_q <= 2'(i);
-        end
-      end
-    end
-  end
-
-  lug_fifo #(
-      .Depth(2),
-      .Width($bits(ctrl_req_t))
-  ) u_ctrl_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(ctrl_push),
-      .push_ready_o(ctrl_push_ready),
-      .push_data_i (ctrl_push_data),
-      .pop_valid_o (ctrl_valid_o),
-      .pop_ready_i (ctrl_ready_i),
-      .pop_data_o  (ctrl_o),
-      .count_o     (ctrl_count)
+  lug_sched_ctrl u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .odd_i            (odd_q),
+      .fb_ctrl_valid_i  (fb_ctrl_valid_i),
+      .fb_ctrl_ready_o  (fb_ctrl_ready_o),
+      .fb_ctrl_i        (fb_ctrl_i),
+      .trk_ctrl_valid_i (trk_ctrl_valid_i),
+      .trk_ctrl_ready_o (trk_ctrl_ready_o),
+      .trk_ctrl_i       (trk_ctrl_i),
+      .path_ctrl_valid_i(path_ctrl_valid_i),
+      .path_ctrl_ready_o(path_ctrl_ready_o),
+      .path_ctrl_i      (path_ctrl_i),
+      .ctrl_valid_o     (ctrl_valid_o),
+      .ctrl_ready_i     (ctrl_ready_i),
+      .ctrl_o           (ctrl_o),
+      .slot_taken_o     (slot_taken)
   );
 
   // configuration bus
@@ -940,40 +847,33 @@ module lug_sched
   // checks
   `LUG_ASSERT(msg_req_count_in_range, 32'(msg_req_count) <= 2)
   `LUG_ASSERT(msg_rsp_count_in_range, 32'(msg_rsp_count) <= MsgRspDepth)
-  `LUG_ASSERT(ctrl_count_in_range, 32'(ctrl_count) <= 2)
   `LUG_ASSERT(msg_rsp_never_refused, !msg_rsp_valid_i || msg_rsp_push_ready)
   `LUG_ASSERT(msg_req_taken, !msg_req_push || msg_req_push_ready)
   `LUG_ASSERT(tq_push_taken, !tq_push || tq_room)
-  `LUG_ASSERT(tq_pointers_in_range,
-              32'(tq_head_q) < TurnQueueDepth && 32'(tq_tail_q) < TurnQueueDepth)
   `LUG_ASSERT_ONEHOT0(row_port_shared, {admit, row_we, cfg_read, cfg_write})
   `LUG_ASSERT(cfg_write_after_lane_read, !cfg_write || !r_valid_q)
   `LUG_ASSERT(granted_retx_offered, sel_q != SelRetx || retx_valid_i)
   `LUG_ASSERT(granted_edge_offered, sel_q != SelEdge || edge_evt_valid_i)
   `LUG_ASSERT(granted_imm_offered, sel_q != SelImm || imm_cpl_valid_i)
   `LUG_ASSERT(granted_release_offered, sel_q != SelRelease || release_valid_i)
-  `LUG_ASSERT(granted_ctrl_offered, (ctrl_grant_q & ~ctrl_valid) == '0)
   `LUG_ASSERT(granted_op_as_chosen,
               sel_q != SelGateOp || (gate_op_valid && gate_op.qp == admit_qp_q))
   `LUG_ASSERT(granted_turn_as_chosen, sel_q != SelTurn || (turn_valid && turn_qp == admit_qp_q))
   `LUG_ASSERT(tq_room_as_predicted, !admit || tq_room)
   `LUG_ASSERT(msg_req_room_as_predicted, !admit || msg_req_push_ready)
-  `LUG_ASSERT(ctrl_room_as_predicted, !ctrl_push || ctrl_push_ready)
   `LUG_ASSERT_HANDSHAKE(retx_offer_held, retx_valid_i, retx_ready_o, retx_i)
   `LUG_ASSERT_HANDSHAKE(edge_offer_held, edge_evt_valid_i, edge_evt_ready_o, edge_evt_i)
   `LUG_ASSERT_HANDSHAKE(imm_offer_held, imm_cpl_valid_i, imm_cpl_ready_o, imm_cpl_qp_i)
   `LUG_ASSERT_HANDSHAKE(release_offer_held, release_valid_i, release_ready_o, release_i)
   `LUG_ASSERT(admit_on_even, !admit || !odd_q)
+  `LUG_ASSERT(one_entry_read, !(check_read && commit_reread))
   `LUG_ASSERT(one_qp_in_flight, !admit || !is_busy(admit_op.qp, busy_valid, busy_qp))
   `LUG_ASSERT(cfg_lane_expected, !cfg_lane_q || (cfg_busy_q && !cfg_op_pending_q))
   `LUG_ASSERT(cfg_read_on_even, !cfg_read || !odd_q)
-  `LUG_ASSERT_ONEHOT0(one_ctrl_grant, ctrl_valid & ctrl_ready)
   `LUG_ASSERT_HANDSHAKE(cmd_hold, cmd_valid_o, cmd_ready_i, cmd_o)
-  `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
   `LUG_ASSERT_HANDSHAKE(msg_req_hold, msg_req_valid_o, msg_req_ready_i, msg_req_o)
   `LUG_ASSERT_HANDSHAKE(msg_done_hold, msg_done_valid_o, msg_done_ready_i, msg_done_o)
   `LUG_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
-  `LUG_ASSERT_KNOWN(ctrl_valid_known, ctrl_valid_o)
   `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ok && admit_ok)
   `LUG_COVER(retx_held_without_path, retx_valid_i && retx_held && !retx_aged && admit_ok)
   `LUG_COVER(retx_taken_after_age, retx_ready_o && retx_held)

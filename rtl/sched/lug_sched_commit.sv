@@ -60,8 +60,8 @@ module lug_sched_commit
     input logic      tag_valid_i,
     input line_tag_t tag_i,
 
-    output logic                  ift_rd_en_o,
-    output logic       [IftW-1:0] ift_rd_idx_o,
+    output logic                  reread_o,
+    output logic       [IftW-1:0] reread_idx_o,
     input  ift_state_t            ift_rd_i,
 
     output sched_stats_t   stats_o,
@@ -320,12 +320,32 @@ module lug_sched_commit
       .look_lap_o   (tag_lap)
   );
 
-  // The in-flight entry is read in every first half of a retransmit and answers in the second
-  // half, so the check sees the entry as it is at the commit.
-  assign ift_rd_en_o = IftCheck && !odd_i && c_valid_q && c_op_q.kind == OpRetx;
-  assign ift_rd_idx_o = c_op_q.retx.ift;
-  assign stale = IftCheck && !(ift_rd_i.live && ift_rd_i.gen == c_op_q.retx.gen &&
-                               ift_rd_i.psn == c_op_q.retx.psn);
+  // The in-flight entry was read as the retransmit left R. While it waits in C, the entry is read
+  // again in every first half, and the registered answer decides the following slots. The answer
+  // arrives late in its cycle, so it is never used before it is registered.
+  logic c_stale_q;
+  logic reread_q;
+
+  assign reread_o = IftCheck && !odd_i && c_valid_q && c_op_q.kind == OpRetx;
+  assign reread_idx_o = c_op_q.retx.ift;
+  assign stale = IftCheck && c_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reread_q <= 1'b0;
+    end else begin
+      reread_q <= reread_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_load) begin
+      c_stale_q <= p_entry_q.stale;
+    end else if (reread_q) begin
+      c_stale_q <= !(ift_rd_i.live && ift_rd_i.gen == c_op_q.retx.gen &&
+                     ift_rd_i.psn == c_op_q.retx.psn);
+    end
+  end
 
   // initial window of a QP made ready
   always_comb begin

@@ -214,6 +214,12 @@ module lug_sched_tb;
   int unsigned ift_psn[IftEntries];
   int ift_pool[$];
   int stale_kind = 0;
+  int stale_answers = 0;
+  bit answered[longint];
+  bit read_pending = 0;
+  longint read_key;
+  logic [IftGenW-1:0] read_gen;
+  logic [PsnW-1:0] read_psn;
   int stale_ift = -1;
 
   // owner tag events from the framer model
@@ -591,6 +597,8 @@ module lug_sched_tb;
     pin_lines.delete();
     tag_q.delete();
     owner_at.delete();
+    answered.delete();
+    read_pending = 0;
     ift_pool.delete();
     for (int k = 0; k < IftEntries; k++) begin
       ift_live[k] = 0;
@@ -997,15 +1005,34 @@ module lug_sched_tb;
             msg_rsp.len
         );
     end
-    // a retransmit committed in this cycle saw the answer now on ift_rd
-    if (dut.u_commit.emit && dut.u_commit.cmd.kind == CmdRtx &&
-        !(ift_rd.live && ift_rd.gen == dut.u_commit.cmd.gen && ift_rd.psn == dut.u_commit.cmd.psn))
-      fail($sformatf("retransmit of qp %0d psn %0d committed with a stale in-flight entry",
-                     dut.u_commit.cmd.qp, dut.u_commit.cmd.psn));
+    // a retransmit committed in this cycle decided on the answers registered before it
+    if (dut.u_commit.emit && dut.u_commit.cmd.kind == CmdRtx) begin
+      longint key;
+      key = (longint'(dut.u_commit.cmd.qp) << 24) | longint'(dut.u_commit.cmd.psn);
+      if (!answered.exists(key))
+        fail($sformatf("retransmit of qp %0d psn %0d committed before its entry was read",
+                       dut.u_commit.cmd.qp, dut.u_commit.cmd.psn));
+      else if (answered[key])
+        fail($sformatf("retransmit of qp %0d psn %0d committed with a stale in-flight entry",
+                       dut.u_commit.cmd.qp, dut.u_commit.cmd.psn));
+    end
+    // the answer on ift_rd in this cycle belongs to the read of the cycle before
+    if (read_pending) begin
+      answered[read_key] = !(ift_rd.live && ift_rd.gen == read_gen && ift_rd.psn == read_psn);
+      if (answered[read_key]) stale_answers++;
+    end
+    read_pending = 0;
     // in-flight entry read, answered one cycle after the enable
     if (ift_rd_en) begin
       int k;
       ift_state_t a;
+      retx_t r;
+      r = dut.check_read ? dut.r_op_q.retx : dut.u_commit.c_op_q.retx;
+      if (r.ift != ift_rd_idx) fail("entry read of another index than the retransmit's");
+      read_pending = 1;
+      read_key = (longint'(r.qp) << 24) | longint'(r.psn);
+      read_gen = r.gen;
+      read_psn = r.psn;
       k = int'(ift_rd_idx);
       a.live = ift_live[k];
       a.gen = IftGenW'(ift_gen[k]);
@@ -1921,11 +1948,24 @@ module lug_sched_tb;
     if (!sent || resident) fail("retransmit of reallocated lines not read from the host");
     $display("tags: reallocated first line read from the host");
 
+    // lines never reported (a command sent back before the framer) are not resident
+    tag_hold_qi = a;
+    tag_hold_psn = q_next_psn[a];
+    post_sized(a, 1000, 0, h);
+    wait_pkts(a, 2, "for the unreported packet");
+    while (tag_held.size() == 0) @(posedge clk);
+    repeat (20) @(posedge clk);
+    retx_outcome(a, q_sent[a][$], sent, resident);
+    if (!sent || resident) fail("retransmit of lines never reported framed from them");
+    tag_held.delete();
+    tag_hold_qi = -1;
+    $display("tags: unreported lines read from the host");
+
     // a late owner report, after the lines were allocated again, changes nothing
     tag_hold_qi = a;
     tag_hold_psn = q_next_psn[a];
     post_sized(a, 1000, 0, h);
-    wait_pkts(a, 2, "for the late-reported packet");
+    wait_pkts(a, 3, "for the late-reported packet");
     p = q_sent[a][$];
     while (tag_held.size() == 0) @(posedge clk);
     wrap_ring(b, p.abs_pos);
