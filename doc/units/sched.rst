@@ -574,9 +574,11 @@ at the old one.
 The no-path test (``+mode=nopath``) closes the path gate of a QP with a
 packet in flight, offers that packet's retransmit again as soon as it is
 taken (as the path manager and tracker return it), and checks that another
-QP's data rate over 1,000 cycles stays at three quarters or more of its rate
-without the retransmits. The scheduler before the no-path hold gave 46 of
-298 packets on the large build.
+QP's data rate over 4,000 cycles stays at three quarters or more of its rate
+over the 4,000 cycles before, without the retransmits. Seeds 1, 3 and 5 on
+the large build gave 1,058 of 1,192, 960 of 1,211 and 929 of 1,123 packets,
+and seeds 2 and 3 on the small build 543 of 673 and 539 of 667. With the
+hold removed, seed 1 gives 194 of 1,192.
 
 What was run on the present RTL: the 18 tests of ``dv/unit/sched/tests.txt``
 in the simulator, all passing, and lint with Verilator ``-Wall`` and slang on

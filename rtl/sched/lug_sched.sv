@@ -249,7 +249,7 @@ module lug_sched
   logic [NumQp-1:0] path_closed_q;
   logic retx_held;
   logic retx_aged;
-  logic [3:0] retx_age_q;
+  logic [$clog2(RetxAgeLimit+1)-1:0] retx_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

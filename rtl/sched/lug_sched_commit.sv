@@ -88,7 +88,8 @@ module lug_sched_commit
   msg_info_t                             p_msg_q;
   logic         [AxiAddrW-1:0]           p_local_q;
   logic         [        63:0]           p_remote_q;
-  logic         [ MsgLenW-1:0]           p_remaining_q;
+  logic         [ MsgLenW-1:0]           p_len_q;
+  logic         [ MsgLenW-1:0]           p_offset_q;
   logic         [    PsnW-1:0]           p_span_q;
   logic         [ PktLenW-1:0]           p_mtu_q;
   logic signed  [DeficitW-1:0]           p_deficit_q;
@@ -226,9 +227,11 @@ module lug_sched_commit
           next: msg_i.next
       }
       : '0;
-      p_local_q <= msg_i.local_addr + AxiAddrW'(entry_offset);
-      p_remote_q <= msg_i.remote_va + 64'(entry_offset);
-      p_remaining_q <= msg_i.len - entry_offset;
+      // the offset is added in the move to C, to keep the turn queue's head select off the adders
+      p_local_q <= msg_i.local_addr;
+      p_remote_q <= msg_i.remote_va;
+      p_len_q <= msg_i.len;
+      p_offset_q <= entry_offset;
       p_span_q <= (msg_i.len == '0) ? '0 : PsnW'(entry_len_m1 >> mtu_log2(entry_i.row.mtu));
       p_mtu_q <= entry_mtu;
       p_deficit_q <= (entry_i.row.deficit <= 0) ? entry_i.row.deficit + $signed(
@@ -264,9 +267,9 @@ module lug_sched_commit
       c_msg_q <= p_msg_q;
       c_has_msg_q <= p_entry_q.need_msg;
       c_stop_q <= p_entry_q.stop || (close_valid_i && close_qp_i == p_entry_q.op.qp);
-      c_local_q <= p_local_q;
-      c_remote_q <= p_remote_q;
-      c_remaining_q <= p_remaining_q;
+      c_local_q <= p_local_q + AxiAddrW'(p_offset_q);
+      c_remote_q <= p_remote_q + 64'(p_offset_q);
+      c_remaining_q <= p_len_q - p_offset_q;
       c_span_q <= p_span_q;
       c_mtu_q <= p_mtu_q;
       c_sent_q <= '0;

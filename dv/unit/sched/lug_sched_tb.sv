@@ -1810,6 +1810,7 @@ module lug_sched_tb;
       b = (b + 3) % NumTestQps;
     end
     release_on = 1;
+    ack_pct = 100;
     drain();
     check_quiet();
   endtask
@@ -1828,6 +1829,7 @@ module lug_sched_tb;
     for (int n = 0; n < 16; n++) close_mid_turn(n % NumTestQps, n % 4, 1 + (n * 3) % 7);
     work_close_race(5, 60);
     release_on = 1;
+    ack_pct = 100;
     drain();
     check_quiet();
   endtask
@@ -1985,6 +1987,7 @@ module lug_sched_tb;
 
     settle();
     release_on = 1;
+    ack_pct = 100;
     drain();
     check_quiet();
   endtask
@@ -2023,6 +2026,7 @@ module lug_sched_tb;
     retx_watch.delete();
     settle();
     release_on = 1;
+    ack_pct = 100;
     drain();
     check_quiet();
   endtask
@@ -2100,6 +2104,7 @@ module lug_sched_tb;
 
     settle();
     release_on = 1;
+    ack_pct = 100;
     drain();
     check_quiet();
   endtask
@@ -2122,19 +2127,19 @@ module lug_sched_tb;
     repeat (40) @(posedge clk);
     q_ack_stall[a] = 1000000;
     ack_pct = 100;
-    post_sized(b, 1000 * 1024, 0, h);
+    post_sized(b, 3000 * 1024, 0, h);
     repeat (200) @(posedge clk);
     base = q_pkts[b];
-    repeat (1000) @(posedge clk);
+    repeat (4000) @(posedge clk);
     alone = q_pkts[b] - base;
     // the path-less qp's retransmit comes back as soon as it is committed
     nopath_qi = a;
     retx_base = q_retx[a];
     base = q_pkts[b];
-    repeat (1000) @(posedge clk);
+    repeat (4000) @(posedge clk);
     shared = q_pkts[b] - base;
     nopath_qi = -1;
-    $display("nopath: qp %0d sent %0d packets in 1000 cycles alone, %0d beside %0d retransmits",
+    $display("nopath: qp %0d sent %0d packets in 4000 cycles alone, %0d beside %0d retransmits",
              qps[b], alone, shared, q_retx[a] - retx_base);
     if (shared * 4 < alone * 3) fail("a path-less qp's retransmits held up another qp");
     if (q_retx[a] == retx_base) fail("no retransmit of the path-less qp was offered");
@@ -2145,9 +2150,10 @@ module lug_sched_tb;
     repeat (200) @(posedge clk);
     q_ack_stall[a] = 0;
     retx_watch.delete();
-    for (int spins = 0; spins < 20000 && q_list[b].size() != 0; spins++) @(posedge clk);
+    for (int spins = 0; spins < 40000 && q_list[b].size() != 0; spins++) @(posedge clk);
     settle();
     release_on = 1;
+    ack_pct = 100;
     drain();
     check_quiet();
   endtask
