@@ -250,7 +250,10 @@ not make data turns yield, so new data keeps flowing. It stays on offer in
 the tracker and is taken as soon as the gate reopens, or after it has waited
 eight slots, so that retransmits of other QPs queued behind it in the
 tracker still move. One taken that way does not make data yield either, and
-it is counted in the unit status row.
+it is counted in the unit status row. Because the offer arrives late in its
+cycle, the path-closed bit is looked up one cycle ahead. An offer in its
+first cycle therefore counts as having a path, unless its QP is the one whose
+retransmit was last held and that QP's gate is still closed.
 
 Release handshake
 ~~~~~~~~~~~~~~~~~
@@ -575,10 +578,12 @@ The no-path test (``+mode=nopath``) closes the path gate of a QP with a
 packet in flight, offers that packet's retransmit again as soon as it is
 taken (as the path manager and tracker return it), and checks that another
 QP's data rate over 4,000 cycles stays at three quarters or more of its rate
-over the 4,000 cycles before, without the retransmits. Seeds 1, 3 and 5 on
-the large build gave 1,058 of 1,192, 960 of 1,211 and 929 of 1,123 packets,
-and seeds 2 and 3 on the small build 543 of 673 and 539 of 667. With the
-hold removed, seed 1 gives 194 of 1,192.
+over the 4,000 cycles before, without the retransmits. The framer model
+returns lines within six cycles in this test, so the rates depend on the
+scheduler. Seeds 1, 3 and 5 on the large build gave 1,008 of 1,240, 1,107
+of 1,190 and 1,118 of 1,316 packets, and seeds 2 and 3 on the small build
+556 of 661 and 529 of 664. With the hold removed, the same seeds give 177 to
+187 packets.
 
 What was run on the present RTL: the 18 tests of ``dv/unit/sched/tests.txt``
 in the simulator, all passing, and lint with Verilator ``-Wall`` and slang on

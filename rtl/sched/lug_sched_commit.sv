@@ -774,40 +774,82 @@ module lug_sched_commit
     end
   end
 
-  // unit counters
+  // unit counters, counted a cycle after the commit to keep them off its decision
+  typedef struct packed {
+    logic data;
+    logic retx;
+    logic pin;
+    logic ctrl;
+    logic release_ok;
+    logic release_drop;
+    logic err;
+    logic retx_drop;
+    logic retx_stale;
+    logic retx_no_path;
+  } count_t;
+
+  count_t count_d;
+  count_t count_q;
+  logic [PktLenW-1:0] count_len_q;
+
+  assign count_d = '{
+          data: emit && cmd.kind == CmdData,
+          retx: emit && cmd.kind == CmdRtx,
+          pin: take_pin,
+          ctrl: slot_taken_i,
+          release_ok: count_release,
+          release_drop: count_release_drop,
+          err: count_err,
+          retx_drop: count_retx_drop,
+          retx_stale: count_retx_stale,
+          retx_no_path: emit && cmd.kind == CmdRtx && c_op_q.no_path
+      };
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else begin
+      count_q <= count_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    count_len_q <= h_len_q;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_q <= '0;
     end else begin
-      if (emit && cmd.kind == CmdData) begin
+      if (count_q.data) begin
         stats_q.data_pkts  <= stats_q.data_pkts + 1'b1;
-        stats_q.data_bytes <= stats_q.data_bytes + 48'(h_len_q);
+        stats_q.data_bytes <= stats_q.data_bytes + 48'(count_len_q);
       end
-      if (emit && cmd.kind == CmdRtx) begin
+      if (count_q.retx) begin
         stats_q.retx_pkts <= stats_q.retx_pkts + 1'b1;
       end
-      if (take_pin) begin
+      if (count_q.pin) begin
         stats_q.resident_retx <= stats_q.resident_retx + 1'b1;
       end
-      if (slot_taken_i) begin
+      if (count_q.ctrl) begin
         stats_q.ctrl_frames <= stats_q.ctrl_frames + 1'b1;
       end
-      if (count_release) begin
+      if (count_q.release_ok) begin
         stats_q.releases <= stats_q.releases + 1'b1;
       end
-      if (count_release_drop) begin
+      if (count_q.release_drop) begin
         stats_q.releases_dropped <= stats_q.releases_dropped + 1'b1;
       end
-      if (count_err) begin
+      if (count_q.err) begin
         stats_q.err_markers <= stats_q.err_markers + 1'b1;
       end
-      if (count_retx_drop) begin
+      if (count_q.retx_drop) begin
         stats_q.retx_dropped <= stats_q.retx_dropped + 1'b1;
       end
-      if (count_retx_stale) begin
+      if (count_q.retx_stale) begin
         stats_q.retx_stale <= stats_q.retx_stale + 1'b1;
       end
-      if (emit && cmd.kind == CmdRtx && c_op_q.no_path) begin
+      if (count_q.retx_no_path) begin
         stats_q.retx_no_path <= stats_q.retx_no_path + 1'b1;
       end
     end

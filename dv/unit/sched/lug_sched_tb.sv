@@ -243,6 +243,7 @@ module lug_sched_tb;
   int unsigned tag_hold_psn = 0;
   tb_tag_t tag_held[$];
   int nopath_qi = -1;
+  bit fast_framer = 0;
   int tag_events = 0;
 
   tb_msg_t msgs[MsgEntries];
@@ -775,7 +776,7 @@ module lug_sched_tb;
       int idx;
       int gen;
       ift_take(q_next_psn[i], idx, gen);
-      framer_q.push_back('{time_due: cycle + $urandom_range(2, rate_mode ? 6 : 60),
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, (rate_mode || fast_framer) ? 6 : 60),
                          lines: exp_lines, pin: 0, qi: i, psn: q_next_psn[i],
                          abs_pos: alloc_pos - exp_lines, tag: make_tag(qps[i], 0, c, idx, gen)});
       q_sent[i].push_back('{psn: q_next_psn[i], msg: h, offset: q_offset[i], len: len,
@@ -850,13 +851,13 @@ module lug_sched_tb;
       if (c.line != LineW'(p.line)) fail("resident retransmit line");
       pin_pos.push_back(start);
       pin_lines.push_back(c.lines);
-      framer_q.push_back('{time_due: cycle + $urandom_range(2, 40), lines: 0, pin: 1, qi: i,
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, fast_framer ? 6 : 40), lines: 0, pin: 1, qi: i,
                          psn: c.psn, abs_pos: start,
                          tag: make_tag(qps[i], 1, c, c.ift, c.gen)});
     end else begin
       if ({c.lap, c.line} != PosW'(alloc_pos)) fail("retransmit line position");
       check_alloc(c.lines, "retransmit");
-      framer_q.push_back('{time_due: cycle + $urandom_range(2, 60), lines: c.lines, pin: 0,
+      framer_q.push_back('{time_due: cycle + $urandom_range(2, fast_framer ? 6 : 60), lines: c.lines, pin: 0,
                          qi: i, psn: c.psn, abs_pos: alloc_pos,
                          tag: make_tag(qps[i], 1, c, c.ift, c.gen)});
       if (found >= 0) begin
@@ -2117,6 +2118,8 @@ module lug_sched_tb;
     int unsigned alone;
     int unsigned shared;
     int unsigned retx_base;
+    // the framer returns lines within a few cycles, so the rates below depend on the scheduler
+    fast_framer = 1;
     directed_setup();
     a = 3;
     b = 8;
