@@ -5,6 +5,7 @@ rtl/pkg/lug_pkg.sv
 rtl/pkg/lug_sched_pkg.sv
 -f rtl/common/common.f
 rtl/sched/lug_sched_tags.sv
+rtl/sched/lug_sched_stats.sv
 rtl/sched/lug_sched_commit.sv
 dv/formal/lug_sched_commit_props.sv
 dv/formal/lug_sched_commit_formal.sv

@@ -110,6 +110,7 @@ module lug_sched_commit
   logic         [AxiAddrW-1:0]           c_local_q;
   logic         [        63:0]           c_remote_q;
   logic         [ MsgLenW-1:0]           c_remaining_q;
+  logic         [ MsgLenW-1:0]           c_done_q;
   logic         [    PsnW-1:0]           c_span_q;
   logic         [ PktLenW-1:0]           c_mtu_q;
   logic         [         7:0]           c_sent_q;
@@ -120,6 +121,9 @@ module lug_sched_commit
   logic         [     LineW:0]           h_lines_q;
   logic                                  h_first_q;
   logic                                  h_last_q;
+  logic         [ MsgLenW-1:0]           h_rest_q;
+  logic         [AxiAddrW-1:0]           h_local_q;
+  logic         [        63:0]           h_remote_q;
   logic                                  h_new_block_q;
   logic                                  h_edge_ok_q;
   logic                                  h_imm_ok_q;
@@ -181,7 +185,6 @@ module lug_sched_commit
   logic                                  count_err;
   logic                                  count_retx_drop;
   logic                                  count_retx_stale;
-  sched_stats_t                          stats_q;
   logic         [    PsnW-1:0]           first_psn;
   logic         [ ImmMsnW-1:0]           msg_imm_msn;
 
@@ -270,15 +273,18 @@ module lug_sched_commit
       c_local_q <= p_local_q + AxiAddrW'(p_offset_q);
       c_remote_q <= p_remote_q + 64'(p_offset_q);
       c_remaining_q <= p_len_q - p_offset_q;
+      c_done_q <= '0;
       c_span_q <= p_span_q;
       c_mtu_q <= p_mtu_q;
       c_sent_q <= '0;
     end else if (c_valid_q) begin
+      // Packet addresses are the turn's start plus the bytes done, summed in the first half, and
+      // the remaining length after a packet is found there too. No adder then sits behind the
+      // late load and step selects.
       if (step) begin
         c_row_q <= row_next;
-        c_local_q <= c_local_q + AxiAddrW'(h_len_q);
-        c_remote_q <= c_remote_q + 64'(h_len_q);
-        c_remaining_q <= c_remaining_q - MsgLenW'(h_len_q);
+        c_done_q <= c_done_q + MsgLenW'(h_len_q);
+        c_remaining_q <= h_rest_q;
         c_sent_q <= c_sent_q + 1'b1;
       end
       if (close_valid_i && close_qp_i == c_op_q.qp) begin
@@ -371,7 +377,7 @@ module lug_sched_commit
     end
   end
 
-  assign h_lines = host_lines(c_local_q[DpByteW-1:0], h_len);
+  assign h_lines = host_lines(c_local_q[DpByteW-1:0] + c_done_q[DpByteW-1:0], h_len);
 
   // pinned lines bound how far allocation may run ahead
   for (genvar i = 0; i < PinSlots; i++) begin : g_pin_room
@@ -395,6 +401,9 @@ module lug_sched_commit
     h_lines_q <= h_lines;
     h_first_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.first : h_first;
     h_last_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.last : c_remaining_q <= MsgLenW'(c_mtu_q);
+    h_rest_q <= (c_remaining_q > MsgLenW'(c_mtu_q)) ? c_remaining_q - MsgLenW'(c_mtu_q) : '0;
+    h_local_q <= c_local_q + AxiAddrW'(c_done_q);
+    h_remote_q <= c_remote_q + 64'(c_done_q);
     h_new_block_q <= c_row_q.next_psn[BlockPsnW-1:0] == '0 || c_row_q.need_block;
     h_edge_ok_q <= psn_lt(
         (c_op_q.kind == OpRetx) ? c_op_q.retx.psn : c_row_q.next_psn, c_row_q.edge_psn
@@ -502,8 +511,8 @@ module lug_sched_commit
             cmd.imm_msn = msg_imm_msn;
             cmd.msg = c_row_q.msg;
             cmd.offset = c_row_q.offset;
-            cmd.local_addr = c_local_q;
-            cmd.remote_va = c_remote_q;
+            cmd.local_addr = h_local_q;
+            cmd.remote_va = h_remote_q;
             cmd.rkey = c_msg_q.rkey;
             cmd.msg_len = c_msg_q.len;
             cmd.len = h_len_q;
@@ -579,8 +588,8 @@ module lug_sched_commit
             cmd.imm_msn = c_op_q.retx.imm_msn;
             cmd.msg = c_op_q.retx.msg;
             cmd.offset = c_op_q.retx.offset;
-            cmd.local_addr = c_local_q;
-            cmd.remote_va = c_remote_q;
+            cmd.local_addr = h_local_q;
+            cmd.remote_va = h_remote_q;
             cmd.rkey = c_msg_q.rkey;
             cmd.msg_len = c_msg_q.len;
             cmd.len = c_op_q.retx.len;
@@ -774,88 +783,24 @@ module lug_sched_commit
     end
   end
 
-  // unit counters, counted a cycle after the commit to keep them off its decision
-  typedef struct packed {
-    logic data;
-    logic retx;
-    logic pin;
-    logic ctrl;
-    logic release_ok;
-    logic release_drop;
-    logic err;
-    logic retx_drop;
-    logic retx_stale;
-    logic retx_no_path;
-  } count_t;
+  // unit counters
+  lug_sched_stats u_stats (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .data_i        (emit && cmd.kind == CmdData),
+      .data_len_i    (h_len_q),
+      .retx_i        (emit && cmd.kind == CmdRtx),
+      .pin_i         (take_pin),
+      .ctrl_i        (slot_taken_i),
+      .release_i     (count_release),
+      .release_drop_i(count_release_drop),
+      .err_i         (count_err),
+      .retx_drop_i   (count_retx_drop),
+      .retx_stale_i  (count_retx_stale),
+      .retx_no_path_i(emit && cmd.kind == CmdRtx && c_op_q.no_path),
+      .stats_o       (stats_o)
+  );
 
-  count_t count_d;
-  count_t count_q;
-  logic [PktLenW-1:0] count_len_q;
-
-  assign count_d = '{
-          data: emit && cmd.kind == CmdData,
-          retx: emit && cmd.kind == CmdRtx,
-          pin: take_pin,
-          ctrl: slot_taken_i,
-          release_ok: count_release,
-          release_drop: count_release_drop,
-          err: count_err,
-          retx_drop: count_retx_drop,
-          retx_stale: count_retx_stale,
-          retx_no_path: emit && cmd.kind == CmdRtx && c_op_q.no_path
-      };
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      count_q <= '0;
-    end else begin
-      count_q <= count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    count_len_q <= h_len_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stats_q <= '0;
-    end else begin
-      if (count_q.data) begin
-        stats_q.data_pkts  <= stats_q.data_pkts + 1'b1;
-        stats_q.data_bytes <= stats_q.data_bytes + 48'(count_len_q);
-      end
-      if (count_q.retx) begin
-        stats_q.retx_pkts <= stats_q.retx_pkts + 1'b1;
-      end
-      if (count_q.pin) begin
-        stats_q.resident_retx <= stats_q.resident_retx + 1'b1;
-      end
-      if (count_q.ctrl) begin
-        stats_q.ctrl_frames <= stats_q.ctrl_frames + 1'b1;
-      end
-      if (count_q.release_ok) begin
-        stats_q.releases <= stats_q.releases + 1'b1;
-      end
-      if (count_q.release_drop) begin
-        stats_q.releases_dropped <= stats_q.releases_dropped + 1'b1;
-      end
-      if (count_q.err) begin
-        stats_q.err_markers <= stats_q.err_markers + 1'b1;
-      end
-      if (count_q.retx_drop) begin
-        stats_q.retx_dropped <= stats_q.retx_dropped + 1'b1;
-      end
-      if (count_q.retx_stale) begin
-        stats_q.retx_stale <= stats_q.retx_stale + 1'b1;
-      end
-      if (count_q.retx_no_path) begin
-        stats_q.retx_no_path <= stats_q.retx_no_path + 1'b1;
-      end
-    end
-  end
-
-  assign stats_o = stats_q;
   assign credits_o = '{
           ift_free: ift_free_q,
           line_free: line_free_q,

@@ -2017,7 +2017,7 @@ module lug_sched_tb;
     stale_ift = -1;
     retx_outcome(a, q_sent[a][1], sent, resident);
     if (!sent) fail("current retransmit dropped");
-    drops = dut.u_commit.stats_q.retx_stale;
+    drops = dut.u_commit.u_stats.stats_q.retx_stale;
     if (drops != 3) fail($sformatf("stale drops counted %0d, expected 3", drops));
     // the same count through the unit status row
     cfg_push(0, TblStats, int'(StatsUnitRow), '0, 0, 4, CfgRowW'(32'd3) << 320);
@@ -2146,7 +2146,7 @@ module lug_sched_tb;
              qps[b], alone, shared, q_retx[a] - retx_base);
     if (shared * 4 < alone * 3) fail("a path-less qp's retransmits held up another qp");
     if (q_retx[a] == retx_base) fail("no retransmit of the path-less qp was offered");
-    if (dut.u_commit.stats_q.retx_no_path == 0) fail("no retransmit counted as taken without a path");
+    if (dut.u_commit.u_stats.stats_q.retx_no_path == 0) fail("no retransmit counted as taken without a path");
     path_gate_q.push_back('{qp: QpW'(qps[a]), gate: GatePath, open: 1'b1});
     q_gate_req[a][2] = 0;
     while (retx_q.size() != 0) @(posedge clk);
