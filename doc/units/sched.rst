@@ -37,6 +37,8 @@ no row is ever read stale.
        unit counters
    * - ``lug_sched_tags``
      - owner tags of the payload lines
+   * - ``lug_sched_stats``
+     - unit counters, counted one cycle after the commit
    * - ``lug_sched_pkg``
      - unit-internal types
 

@@ -103,4 +103,11 @@ package lug_cc_pkg;
     return n;
   endfunction
 
+  // a is later than b in wrapping time
+  function automatic logic psn_like_later(input logic [TsW-1:0] a, input logic [TsW-1:0] b);
+    logic [TsW-1:0] diff;
+    diff = a - b;
+    return !diff[TsW-1] && diff != '0;
+  endfunction
+
 endpackage

@@ -264,10 +264,10 @@ module lug_sched
     end
   end
 
-  // The path-closed bit is looked up a cycle ahead, since the offer arrives late in its cycle. An
+  // The path-closed bit is looked up with the offer's QP of the cycle before, since the offer
+  // arrives late in its cycle. An
   // offer in its first cycle is taken as having a path unless its QP is the one last held, which
   // covers the tracker offering the same QP again as soon as it comes back.
-  logic held_q;
   logic [QpW-1:0] held_qp_q;
   logic last_valid_q;
   logic [QpW-1:0] last_qp_q;
@@ -284,10 +284,8 @@ module lug_sched
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= 1'b0;
       held_qp_q <= '0;
     end else begin
-      held_q <= retx_valid_i && path_closed_q[retx_i.qp];
       held_qp_q <= retx_i.qp;
     end
   end
@@ -295,7 +293,7 @@ module lug_sched
   // A retransmit of a QP without a path would only come back from the path manager, so it
   // waits in the tracker's offer while data goes. It is taken after RetxAgeLimit slots anyway,
   // so the retransmits of other QPs queued behind it still move.
-  assign retx_held = (held_q && held_qp_q == retx_i.qp) ||
+  assign retx_held = (path_closed_q[held_qp_q] && held_qp_q == retx_i.qp) ||
       (last_valid_q && path_closed_q[last_qp_q] && last_qp_q == retx_i.qp);
   assign retx_aged = 32'(retx_age_q) >= RetxAgeLimit;
 

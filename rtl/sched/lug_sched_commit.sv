@@ -270,17 +270,17 @@ module lug_sched_commit
       c_msg_q <= p_msg_q;
       c_has_msg_q <= p_entry_q.need_msg;
       c_stop_q <= p_entry_q.stop || (close_valid_i && close_qp_i == p_entry_q.op.qp);
-      c_local_q <= p_local_q + AxiAddrW'(p_offset_q);
-      c_remote_q <= p_remote_q + 64'(p_offset_q);
+      c_local_q <= p_local_q;
+      c_remote_q <= p_remote_q;
       c_remaining_q <= p_len_q - p_offset_q;
-      c_done_q <= '0;
+      c_done_q <= p_offset_q;
       c_span_q <= p_span_q;
       c_mtu_q <= p_mtu_q;
       c_sent_q <= '0;
     end else if (c_valid_q) begin
-      // Packet addresses are the turn's start plus the bytes done, summed in the first half, and
-      // the remaining length after a packet is found there too. No adder then sits behind the
-      // late load and step selects.
+      // Packet addresses are the message's addresses plus the bytes done, summed in the first
+      // half, and the remaining length after a packet is found there too. No wide adder then
+      // sits behind the late load and step selects.
       if (step) begin
         c_row_q <= row_next;
         c_done_q <= c_done_q + MsgLenW'(h_len_q);

@@ -73,7 +73,18 @@ module lug_sched_ctrl
     end
   end
 
-  assign ctrl_ready = ctrl_grant_q;
+  // the readies leave from their own copy of the grant, which has a light load
+  logic [CtrlSrcs-1:0] ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= '0;
+    end else begin
+      ready_q <= ctrl_grant;
+    end
+  end
+
+  assign ctrl_ready = ready_q;
   assign {path_ctrl_ready_o, trk_ctrl_ready_o, fb_ctrl_ready_o} = ctrl_ready;
   assign ctrl_push = |ctrl_grant_q;
   assign slot_taken_o = ctrl_push;
@@ -115,6 +126,7 @@ module lug_sched_ctrl
       .count_o     (ctrl_count)
   );
 
+  `LUG_ASSERT(ready_copy_agrees, ready_q == ctrl_grant_q)
   `LUG_ASSERT(ctrl_count_in_range, 32'(ctrl_count) <= 2)
   `LUG_ASSERT(granted_ctrl_offered, (ctrl_grant_q & ~ctrl_valid) == '0)
   `LUG_ASSERT(ctrl_room_as_predicted, !ctrl_push || ctrl_push_ready)
