@@ -76,10 +76,12 @@ the gate stage raises in the odd cycle wait for the next slot. The read stage
 reads the QP's row, sends a message read (``msg_req_o``) for the QP's current
 message or for the retransmitted one, and queues the operation in the
 six-entry turn queue. Message responses come back in order and pair with the
-oldest entry that asked for one. The prepare stage adds the message offset to
-the local and remote addresses, computes the remaining length, the message's
-packet count and the effective deficit, and the commit stage then works on the
-operation two cycles per packet.
+oldest entry that asked for one. The prepare stage takes the message's
+addresses, length and the offset, computes the message's packet count and the
+effective deficit, and the remaining length is computed as the operation
+moves to C. The commit stage then works on the operation two cycles per
+packet, and its first half adds the bytes done to the message addresses for
+each packet.
 
 .. list-table:: Pipeline
    :header-rows: 1
@@ -108,11 +110,13 @@ operation two cycles per packet.
      - wait for the message response, six entries
    * - P
      - any
-     - addresses, remaining length, packet span of the message, deficit
+     - message addresses, length and offset, packet span of the message,
+       deficit; the remaining length on the move to C
    * - C1
      - even
-     - packet length, lines, first and last, new block, edge and WriteIMM
-       checks, pin headroom, residency
+     - packet length and addresses, lines, first and last, remaining length
+       after the packet, new block, edge and WriteIMM checks, pin headroom,
+       residency
    * - C2
      - odd
      - credit checks, commit, row write-back, feedback to the gate stage

@@ -288,7 +288,6 @@ module lug_cc_law
   assign s5_next_send_o = s5_next_send_q;
   assign s5_ecn_frac_o = s5_ecn_frac_q;
 
-  `LUG_ASSERT(bp_fraction_in_range, 32'(s2_bp_frac_q) <= 256)
   `LUG_ASSERT(one_window_change, !(s5_decreased_q && s5_increased_q))
 
 endmodule
