@@ -181,6 +181,7 @@ module lug_cc_law
   logic [ExpW-1:0] s4_window_exp_q;
   logic [40:0] s4_bp_cut_q;
   logic s4_can_decrease_q;
+  logic [TsW-1:0] s4_pace_base_q;
 
   assign ecn_product3 = ops_i[3].ack.ecn_count * s3_pkt_recip_q;
   assign excess_product3 = s3_excess_q * s3_target_recip_q;
@@ -207,6 +208,10 @@ module lug_cc_law
     s4_window_exp_q <= s3_window_exp_q;
     s4_bp_cut_q <= (s3_row_q.window * s3_bp_frac_q) >> 8;
     s4_can_decrease_q <= s3_can_decrease_q;
+    // the later of the next send time and now, chosen a stage early since neither changes
+    s4_pace_base_q <= psn_like_later(
+        s3_row_q.next_send, ops_i[3].now
+    ) ? s3_row_q.next_send : ops_i[3].now;
   end
 
   // stage 4: the window law
@@ -241,9 +246,7 @@ module lug_cc_law
   assign decrease4 = frac4 != '0 || s4_bp_frac_q != '0;
   assign grow4 = !decrease4 && ops_i[4].ack.ecn_count == '0 &&
       s4_queue_delay_q < RttW'(s4_prof_q.target_delay);
-  assign pace_base4 = psn_like_later(
-      s4_row_q.next_send, ops_i[4].now
-  ) ? s4_row_q.next_send : ops_i[4].now;
+  assign pace_base4 = s4_pace_base_q;
 
   always_ff @(posedge clk_i) begin
     s5_row_q <= s4_row_q;

@@ -91,7 +91,6 @@ module lug_sched
     output tx_cmd_t cmd_o
 );
 
-  localparam int unsigned CfgAgeLimit = 8;
   localparam int unsigned RetxAgeLimit = 8;
   localparam int unsigned MsgRspDepth = 8;
 
@@ -170,45 +169,15 @@ module lug_sched
   );
 
   // configuration requests, one at a time
-  logic cfg_busy_q;
-  typedef struct packed {
-    logic                 write;
-    logic [CfgTableW-1:0] table_id;
-    logic [CfgIndexW-1:0] index;
-    sched_qpc_t           qpc;
-  } cfg_hold_t;
-
-  cfg_hold_t cfg_q;
-  // the QP context carries fields of other units
-  /* verilator lint_off UNUSEDSIGNAL */
-  qpc_t cfg_req_qpc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic cfg_op_pending_q;
-  logic [3:0] cfg_age_q;
-  logic cfg_accept;
-  logic cfg_row_table;
-  logic cfg_direct;
-  logic cfg_direct_q;
-  logic cfg_rsp_valid_q;
-  cfg_rsp_t cfg_rsp_q;
+  logic cfg_op_pending;
+  logic cfg_aged;
   logic cfg_read;
-  logic cfg_lane_q;
-  logic cfg_lane_row_valid_q;
   logic cfg_write;
   logic [QpW-1:0] cfg_qp;
-  sched_row_t cfg_row;
+  sched_qpc_t cfg_qpc;
   sched_row_t cfg_row_new;
-  qpc_t cfg_qpc_read;
-  logic [CfgRowW-1:0] cfg_lane_rdata;
   sched_stats_t stats;
   sched_credits_t credits;
-  logic [CfgRowW-1:0] unit_row;
-
-  assign cfg_req_qpc = cfg_req_i.wdata[$bits(qpc_t)-1:0];
-  assign cfg_req_ready_o = !cfg_busy_q;
-  assign cfg_accept = cfg_req_valid_i && !cfg_busy_q;
-  assign cfg_row_table = (cfg_req_i.table_id == TblQpc || cfg_req_i.table_id == TblStats) &&
-      32'(cfg_req_i.index) < NumQp;
 
   // admission: the operation of an even cycle is chosen in the odd cycle before it from what the
   // channels offer then, so every ready comes from a register
@@ -219,7 +188,6 @@ module lug_sched
   logic [InFlightSlots-1:0] busy_valid;
   logic [InFlightSlots-1:0][QpW-1:0] busy_qp;
   logic gate_op_ok;
-  logic cfg_aged;
   logic retx_ok;
   logic edge_ok;
   logic imm_ok;
@@ -316,7 +284,6 @@ module lug_sched
 
   // busy_valid holds the QPs still in flight in the next cycle
   assign gate_op_ok = gate_op_valid && !is_busy(gate_op.qp, busy_valid, busy_qp);
-  assign cfg_aged = cfg_op_pending_q && 32'(cfg_age_q) >= CfgAgeLimit;
   assign retx_ok = retx_valid_i && (!retx_held || retx_aged) && !is_busy(
       retx_i.qp, busy_valid, busy_qp
   );
@@ -343,7 +310,7 @@ module lug_sched
     end else if (cfg_aged) begin
       sel = SelCfgAged;
     end else if (!admit_room) begin
-      sel = cfg_op_pending_q ? SelCfg : SelNone;
+      sel = cfg_op_pending ? SelCfg : SelNone;
     end else if (gate_op_ok) begin
       sel = SelGateOp;
       admit_qp = gate_op.qp;
@@ -359,7 +326,7 @@ module lug_sched
     end else if (release_ok) begin
       sel = SelRelease;
       admit_qp = release_i.qp;
-    end else if (cfg_op_pending_q) begin
+    end else if (cfg_op_pending) begin
       sel = SelCfg;
     end else if (turn_ok) begin
       sel = SelTurn;
@@ -627,7 +594,7 @@ module lug_sched
       .mark_stale_i (check_stale),
       .cfg_write_i  (cfg_write),
       .cfg_qp_i     (cfg_qp),
-      .cfg_qpc_i    (cfg_q.qpc),
+      .cfg_qpc_i    (cfg_qpc),
       .head_valid_o (tq_head_valid),
       .head_o       (tq_head),
       .head_offset_o(tq_head_offset),
@@ -669,7 +636,7 @@ module lug_sched
       .slot_taken_i  (slot_taken),
       .cfg_write_i   (cfg_write),
       .cfg_qp_i      (cfg_qp),
-      .cfg_qpc_i     (cfg_q.qpc),
+      .cfg_qpc_i     (cfg_qpc),
       .row_we_o      (row_we),
       .row_qp_o      (row_write_qp),
       .row_o         (row_write),
@@ -736,140 +703,33 @@ module lug_sched
       .slot_taken_o     (slot_taken)
   );
 
-  // configuration bus
-  always_comb begin
-    unit_row = '0;
-    if (cfg_q.index == StatsUnitRow) begin
-      unit_row[31:0] = stats.data_pkts;
-      unit_row[95:32] = 64'(stats.data_bytes);
-      unit_row[127:96] = stats.retx_pkts;
-      unit_row[159:128] = stats.ctrl_frames;
-      unit_row[191:160] = stats.releases;
-      unit_row[223:192] = stats.releases_dropped;
-      unit_row[255:224] = stats.err_markers;
-      unit_row[287:256] = stats.retx_dropped;
-      unit_row[319:288] = stats.resident_retx;
-      unit_row[351:320] = stats.retx_stale;
-      unit_row[383:352] = stats.retx_no_path;
-    end else begin
-      unit_row[15:0]  = 16'(credits.ift_free);
-      unit_row[31:16] = 16'(credits.line_free);
-      unit_row[47:32] = 16'(credits.blk_free);
-      unit_row[63:48] = 16'(credits.pins);
-      unit_row[79:64] = 16'(ring_count);
-    end
-  end
-
-  assign cfg_direct = cfg_direct_q;
-
-  // configuration lane: the row read in the even cycle is answered, and for a context write
-  // written back, in the odd cycle after it
-  assign cfg_qp = QpW'(cfg_q.index);
-  assign cfg_row = cfg_lane_row_valid_q ? sched_row_t'(row_rdata) : '0;
-  assign cfg_write = cfg_lane_q && cfg_q.write && cfg_q.table_id == TblQpc;
-
-  always_comb begin
-    cfg_row_new = cfg_row;
-    cfg_row_new.mtu = cfg_q.qpc.mtu;
-    cfg_row_new.quantum = cfg_q.qpc.quantum;
-    cfg_row_new.mpr_max_blocks = cfg_q.qpc.mpr_max_blocks;
-    cfg_row_new.imm_ring_log2 = cfg_q.qpc.imm_ring_log2;
-  end
-
-  always_comb begin
-    cfg_qpc_read = '0;
-    cfg_qpc_read.mtu = cfg_row.mtu;
-    cfg_qpc_read.quantum = cfg_row.quantum;
-    cfg_qpc_read.mpr_max_blocks = cfg_row.mpr_max_blocks;
-    cfg_qpc_read.imm_ring_log2 = cfg_row.imm_ring_log2;
-    cfg_lane_rdata = '0;
-    if (cfg_q.write) begin
-      cfg_lane_rdata = '0;
-    end else if (cfg_q.table_id == TblStats) begin
-      cfg_lane_rdata[31:0]   = cfg_row.stat_pkts;
-      cfg_lane_rdata[95:32]  = 64'(cfg_row.stat_bytes);
-      cfg_lane_rdata[127:96] = cfg_row.stat_retx;
-    end else begin
-      cfg_lane_rdata[$bits(qpc_t)-1:0] = cfg_qpc_read;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_lane_q <= 1'b0;
-    end else begin
-      cfg_lane_q <= cfg_read;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cfg_read) begin
-      cfg_lane_row_valid_q <= row_valid_q[cfg_qp];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_busy_q <= 1'b0;
-      cfg_op_pending_q <= 1'b0;
-      cfg_age_q <= '0;
-      cfg_rsp_valid_q <= 1'b0;
-      cfg_rsp_q <= '0;
-      cfg_direct_q <= 1'b0;
-    end else begin
-      cfg_rsp_valid_q <= 1'b0;
-      if (cfg_accept) begin
-        cfg_busy_q <= 1'b1;
-        cfg_op_pending_q <= cfg_row_table;
-        cfg_direct_q <= !cfg_row_table;
-        cfg_age_q <= '0;
-      end
-      if (cfg_op_pending_q && !odd_q && cfg_age_q != '1) begin
-        cfg_age_q <= cfg_age_q + 1'b1;
-      end
-      if (sel_q == SelCfg || sel_q == SelCfgAged) begin
-        cfg_op_pending_q <= 1'b0;
-      end
-      if (cfg_direct) begin
-        cfg_busy_q <= 1'b0;
-        cfg_direct_q <= 1'b0;
-        cfg_rsp_valid_q <= 1'b1;
-        cfg_rsp_q.err <= !(cfg_q.table_id == TblStats && !cfg_q.write &&
-                           (cfg_q.index == StatsUnitRow || cfg_q.index == StatsCreditRow));
-        cfg_rsp_q.rdata <= cfg_q.write ? '0 : unit_row;
-      end else if (cfg_lane_q) begin
-        cfg_busy_q <= 1'b0;
-        cfg_rsp_valid_q <= 1'b1;
-        cfg_rsp_q.err <= 1'b0;
-        cfg_rsp_q.rdata <= cfg_lane_rdata;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else if (cfg_accept) begin
-      cfg_q <= '{
-          write: cfg_req_i.write,
-          table_id: cfg_req_i.table_id,
-          index: cfg_req_i.index,
-          qpc: '{
-              mtu: cfg_req_qpc.mtu,
-              quantum: cfg_req_qpc.quantum,
-              mpr_max_blocks: cfg_req_qpc.mpr_max_blocks,
-              imm_ring_log2: cfg_req_qpc.imm_ring_log2
-          }
-      };
-    end
-  end
-
-  assign cfg_rsp_valid_o = cfg_rsp_valid_q;
-  assign cfg_rsp_o = cfg_rsp_q;
+  // configuration bus and lane
+  lug_sched_cfg u_cfg (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .odd_i          (odd_q),
+      .cfg_req_valid_i(cfg_req_valid_i),
+      .cfg_req_ready_o(cfg_req_ready_o),
+      .cfg_req_i      (cfg_req_i),
+      .cfg_rsp_valid_o(cfg_rsp_valid_o),
+      .cfg_rsp_o      (cfg_rsp_o),
+      .lane_read_i    (cfg_read),
+      .row_written_i  (row_valid_q[cfg_qp]),
+      .row_rdata_i    (row_rdata),
+      .stats_i        (stats),
+      .credits_i      (credits),
+      .ring_count_i   (ring_count),
+      .op_pending_o   (cfg_op_pending),
+      .aged_o         (cfg_aged),
+      .write_o        (cfg_write),
+      .qp_o           (cfg_qp),
+      .qpc_o          (cfg_qpc),
+      .row_new_o      (cfg_row_new)
+  );
 
   // the global settings and the bus unit field carry nothing for this unit
   logic unused_inputs;
-  assign unused_inputs = ^{glb_i, cfg_req_i.unit};
+  assign unused_inputs = ^glb_i;
 
   // checks
   `LUG_ASSERT(msg_req_count_in_range, 32'(msg_req_count) <= 2)
@@ -895,7 +755,6 @@ module lug_sched
   `LUG_ASSERT(admit_on_even, !admit || !odd_q)
   `LUG_ASSERT(one_entry_read, !(check_read && commit_reread))
   `LUG_ASSERT(one_qp_in_flight, !admit || !is_busy(admit_op.qp, busy_valid, busy_qp))
-  `LUG_ASSERT(cfg_lane_expected, !cfg_lane_q || (cfg_busy_q && !cfg_op_pending_q))
   `LUG_ASSERT(cfg_read_on_even, !cfg_read || !odd_q)
   `LUG_ASSERT_HANDSHAKE(cmd_hold, cmd_valid_o, cmd_ready_i, cmd_o)
   `LUG_ASSERT_HANDSHAKE(msg_req_hold, msg_req_valid_o, msg_req_ready_i, msg_req_o)

@@ -377,6 +377,17 @@ module lug_sched_commit
     end
   end
 
+  // packet addresses as carry-select sums, the upper halves incremented beside the lower add
+  logic [MsgLenW:0] local_low;
+  logic [MsgLenW:0] remote_low;
+  logic [AxiAddrW-MsgLenW-1:0] local_high_next;
+  logic [63-MsgLenW:0] remote_high_next;
+
+  assign local_low = {1'b0, c_local_q[MsgLenW-1:0]} + {1'b0, c_done_q};
+  assign remote_low = {1'b0, c_remote_q[MsgLenW-1:0]} + {1'b0, c_done_q};
+  assign local_high_next = c_local_q[AxiAddrW-1:MsgLenW] + 1'b1;
+  assign remote_high_next = c_remote_q[63:MsgLenW] + 1'b1;
+
   assign h_lines = host_lines(c_local_q[DpByteW-1:0] + c_done_q[DpByteW-1:0], h_len);
 
   // pinned lines bound how far allocation may run ahead
@@ -402,8 +413,12 @@ module lug_sched_commit
     h_first_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.first : h_first;
     h_last_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.last : c_remaining_q <= MsgLenW'(c_mtu_q);
     h_rest_q <= (c_remaining_q > MsgLenW'(c_mtu_q)) ? c_remaining_q - MsgLenW'(c_mtu_q) : '0;
-    h_local_q <= c_local_q + AxiAddrW'(c_done_q);
-    h_remote_q <= c_remote_q + 64'(c_done_q);
+    h_local_q <= {
+      local_low[MsgLenW] ? local_high_next : c_local_q[AxiAddrW-1:MsgLenW], local_low[MsgLenW-1:0]
+    };
+    h_remote_q <= {
+      remote_low[MsgLenW] ? remote_high_next : c_remote_q[63:MsgLenW], remote_low[MsgLenW-1:0]
+    };
     h_new_block_q <= c_row_q.next_psn[BlockPsnW-1:0] == '0 || c_row_q.need_block;
     h_edge_ok_q <= psn_lt(
         (c_op_q.kind == OpRetx) ? c_op_q.retx.psn : c_row_q.next_psn, c_row_q.edge_psn
