@@ -639,9 +639,12 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* The large build meets 425 MHz in the synthesis estimate with 3 ps of
-  slack, on the add of the message's local address and offset in the prepare
-  stage (``make synth SYNTH_TOPS=lug_sched``), with 24 macros and an area of
-  81,084 um2. The RTL before the configuration lane gave 13 ps on the
-  remaining-length subtract of the same stage. The offset is chosen in the
-  read stage and kept beside the turn queue for these operations.
+* SYNTH_PLACEHOLDER
+* ``lug_top`` ties the owner report input low and builds the scheduler with
+  ``IftCheck`` clear until the framer and the tracker have those ports. No
+  line is then resident at top level, every retransmit reads the host, and
+  no retransmit is checked against its in-flight entry there.
+* New-data commands leave the scheduler with ``ift`` and ``gen`` zero, since
+  the tracker allocates the entry from the commit copy. An owner report of a
+  first transmission must carry the entry that the tracker allocated, or no
+  first retransmit can be resident.

@@ -122,6 +122,7 @@ module lug_sched_commit
   logic                                  h_first_q;
   logic                                  h_last_q;
   logic         [ MsgLenW-1:0]           h_rest_q;
+  logic                                  h_spent_q;
   logic         [AxiAddrW-1:0]           h_local_q;
   logic         [        63:0]           h_remote_q;
   logic                                  h_new_block_q;
@@ -413,6 +414,7 @@ module lug_sched_commit
     h_first_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.first : h_first;
     h_last_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.last : c_remaining_q <= MsgLenW'(c_mtu_q);
     h_rest_q <= (c_remaining_q > MsgLenW'(c_mtu_q)) ? c_remaining_q - MsgLenW'(c_mtu_q) : '0;
+    h_spent_q <= $signed(c_row_q.deficit - DeficitW'(h_len)) <= 0;
     h_local_q <= {
       local_low[MsgLenW] ? local_high_next : c_local_q[AxiAddrW-1:MsgLenW], local_low[MsgLenW-1:0]
     };
@@ -571,7 +573,7 @@ module lug_sched_commit
                 fb.kind = FbPoll;
                 fb.turn_end = 1'b1;
               end
-            end else if ($signed(row_next.deficit) <= 0) begin
+            end else if (h_spent_q) begin
               finish = 1'b1;
               push   = 1'b1;
             end
@@ -877,6 +879,8 @@ module lug_sched_commit
   `LUG_ASSERT(edge_never_back,
               !(write_back && c_op_q.kind == OpEdge && c_row_q.state == QpReady) || !psn_lt(
               c_op_q.psn, c_row_q.edge_psn))
+  `LUG_ASSERT(spent_as_computed, !(emit && cmd.kind == CmdData) || h_spent_q == ($signed
+              (row_next.deficit) <= 0))
   `LUG_ASSERT(stale_retx_not_sent, !(emit && cmd.kind == CmdRtx && stale))
   `LUG_ASSERT(resident_line_tagged, !(emit && cmd.kind == CmdRtx && cmd.resident) || tag_match)
   `LUG_ASSERT(commit_on_odd, !(emit || write_back) || odd_i)
