@@ -594,9 +594,18 @@ of 1,190 and 1,118 of 1,316 packets, and seeds 2 and 3 on the small build
 What was run on the present RTL: the 18 tests of ``dv/unit/sched/tests.txt``
 in the simulator, all passing, and lint with Verilator ``-Wall`` and slang on
 both builds (``make lint``), clean. At top level ``top_smoke``,
-``top_rtx_pin_race`` and ``top_trimmed_retransmit`` pass. ``top_nack_latency``
-fails (above 64 cycles) while ``lug_top`` ties the owner report input low,
-because no line is then ever resident and every retransmit reads the host.
+``top_smoke_large``, ``top_random_writes``, ``top_random_writes_large``,
+``top_trimmed_retransmit`` and ``top_rtx_pin_race`` pass. ``top_nack_latency`` gives 579 cycles
+against 64 while ``lug_top`` ties the owner report input low, and is listed
+as a known issue until the framer reports owners.
+
+Deliberate faults, each planted in a copy of the repository at an earlier
+revision of these changes: with the stale
+check removed, the stale test fails; with the lap test of owner reports
+removed, the owner tag test fails (a late report makes reallocated lines
+resident); with the QP ready edge kept through the larger-of rule, the
+starting PSN test fails on the edge window assertion. With the path hold
+removed, the no-path test fails as given above.
 
 Deliberate test bugs, each planted in a copy of the repository and never in
 the RTL itself: the mutant table's row that ignores a close arriving while a
@@ -607,7 +616,8 @@ copy, the P copy or the turn queue copies is each caught by the configuration
 stall test on every seed tried (1 to 3, both builds).
 
 The large build was synthesized (``make synth SYNTH_TOPS=lug_sched``), as
-listed under known limits. What was not run: formal proofs, coverage
+listed under known limits. What was not run: formal proofs (the commit
+stage's formal wrapper was given the new ports but not run), coverage
 measurement, layout, and synthesis of the small build.
 
 Known limits
@@ -639,7 +649,14 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* SYNTH_PLACEHOLDER
+* The large build meets 425 MHz in the synthesis estimate with 28 ps of
+  slack (``make synth SYNTH_TOPS=lug_sched``), short of the 100 ps aimed
+  for, with 28 macros and an area of 86,543 um2. The worst paths are the
+  write of the active ring's RAM from the gate stage (28 ps), the command
+  queue's output to ``cmd_o`` against the output budget (36 ps), and the
+  carry-select sum of a packet's remote address in the first half (43 ps).
+  The RTL before the owner tags, the entry check and the path hold gave
+  81,084 um2.
 * ``lug_top`` ties the owner report input low and builds the scheduler with
   ``IftCheck`` clear until the framer and the tracker have those ports. No
   line is then resident at top level, every retransmit reads the host, and
