@@ -68,7 +68,6 @@ module lug_sched_commit
     output sched_credits_t credits_o
 );
 
-  localparam int unsigned CmdQueueDepth = 2;
   localparam int unsigned DoneQueueDepth = 4;
   localparam int unsigned PinW = $clog2(PinSlots);
   localparam logic [PosW-1:0] PbufSpan = PosW'(PbufLines);
@@ -83,111 +82,114 @@ module lug_sched_commit
   } msg_info_t;
 
   // prepare stage
-  logic                                  p_valid_q;
-  sched_entry_t                          p_entry_q;
-  msg_info_t                             p_msg_q;
-  logic         [AxiAddrW-1:0]           p_local_q;
-  logic         [        63:0]           p_remote_q;
-  logic         [ MsgLenW-1:0]           p_len_q;
-  logic         [ MsgLenW-1:0]           p_offset_q;
-  logic         [    PsnW-1:0]           p_span_q;
-  logic         [ PktLenW-1:0]           p_mtu_q;
-  logic signed  [DeficitW-1:0]           p_deficit_q;
-  logic                                  p_load;
-  logic                                  c_load;
-  logic         [ MsgLenW-1:0]           entry_offset;
-  logic         [ MsgLenW-1:0]           entry_len_m1;
-  logic         [DeficitW-1:0]           entry_quantum;
-  logic         [ PktLenW-1:0]           entry_mtu;
+  logic                                          p_valid_q;
+  sched_entry_t                                  p_entry_q;
+  msg_info_t                                     p_msg_q;
+  logic         [        AxiAddrW-1:0]           p_local_q;
+  logic         [                63:0]           p_remote_q;
+  logic         [         MsgLenW-1:0]           p_len_q;
+  logic         [         MsgLenW-1:0]           p_offset_q;
+  logic         [            PsnW-1:0]           p_span_q;
+  logic         [         PktLenW-1:0]           p_mtu_q;
+  logic signed  [        DeficitW-1:0]           p_deficit_q;
+  logic                                          p_load;
+  logic                                          c_load;
+  logic         [         MsgLenW-1:0]           entry_offset;
+  logic         [         MsgLenW-1:0]           entry_len_m1;
+  logic         [        DeficitW-1:0]           entry_quantum;
+  logic         [         PktLenW-1:0]           entry_mtu;
 
   // commit stage
-  logic                                  c_valid_q;
-  sched_op_t                             c_op_q;
-  sched_row_t                            c_row_q;
-  msg_info_t                             c_msg_q;
-  logic                                  c_has_msg_q;
-  logic                                  c_stop_q;
-  logic         [AxiAddrW-1:0]           c_local_q;
-  logic         [        63:0]           c_remote_q;
-  logic         [ MsgLenW-1:0]           c_remaining_q;
-  logic         [ MsgLenW-1:0]           c_done_q;
-  logic         [    PsnW-1:0]           c_span_q;
-  logic         [ PktLenW-1:0]           c_mtu_q;
-  logic         [         7:0]           c_sent_q;
+  logic                                          c_valid_q;
+  sched_op_t                                     c_op_q;
+  sched_row_t                                    c_row_q;
+  msg_info_t                                     c_msg_q;
+  logic                                          c_has_msg_q;
+  logic                                          c_stop_q;
+  logic         [        AxiAddrW-1:0]           c_local_q;
+  logic         [                63:0]           c_remote_q;
+  logic         [         MsgLenW-1:0]           c_remaining_q;
+  logic         [         MsgLenW-1:0]           c_done_q;
+  logic         [            PsnW-1:0]           c_span_q;
+  logic         [         PktLenW-1:0]           c_mtu_q;
+  logic         [                 7:0]           c_sent_q;
 
   // first half of a slot
-  logic                                  h_valid_q;
-  logic         [ PktLenW-1:0]           h_len_q;
-  logic         [     LineW:0]           h_lines_q;
-  logic                                  h_first_q;
-  logic                                  h_last_q;
-  logic         [ MsgLenW-1:0]           h_rest_q;
-  logic                                  h_spent_q;
-  logic         [AxiAddrW-1:0]           h_local_q;
-  logic         [        63:0]           h_remote_q;
-  logic                                  h_new_block_q;
-  logic                                  h_edge_ok_q;
-  logic                                  h_imm_ok_q;
-  logic                                  h_room_ok_q;
-  logic                                  h_resident_q;
-  logic         [    LapW-1:0]           h_line_lap_q;
-  logic         [    PsnW-1:0]           h_init_edge_q;
-  logic         [    PsnW-1:0]           init_span;
-  logic         [    PsnW-1:0]           h_last_psn_q;
-  logic         [ PktLenW-1:0]           h_len;
-  logic         [     LineW:0]           h_lines;
-  logic                                  h_first;
-  logic         [    PosW-1:0]           retx_pos;
-  logic                                  tag_match;
-  logic         [    LapW-1:0]           tag_lap;
-  logic                                  stale;
-  logic         [PinSlots-1:0]           pin_room;
-  logic         [ ImmMsnW-1:0]           imm_in_flight;
+  logic                                          h_valid_q;
+  logic         [         PktLenW-1:0]           h_len_q;
+  logic         [             LineW:0]           h_lines_q;
+  logic                                          h_first_q;
+  logic                                          h_last_q;
+  logic         [         MsgLenW-1:0]           h_rest_q;
+  logic                                          h_spent_q;
+  logic         [           MsgLenW:0]           h_local_low_q;
+  logic         [           MsgLenW:0]           h_remote_low_q;
+  logic         [AxiAddrW-MsgLenW-1:0]           h_local_high_q;
+  logic         [        63-MsgLenW:0]           h_remote_high_q;
+  logic         [        AxiAddrW-1:0]           h_local;
+  logic         [                63:0]           h_remote;
+  logic                                          h_new_block_q;
+  logic                                          h_edge_ok_q;
+  logic                                          h_imm_ok_q;
+  logic                                          h_room_ok_q;
+  logic                                          h_resident_q;
+  logic         [            LapW-1:0]           h_line_lap_q;
+  logic         [            PsnW-1:0]           h_init_edge_q;
+  logic         [            PsnW-1:0]           init_span;
+  logic         [            PsnW-1:0]           h_last_psn_q;
+  logic         [         PktLenW-1:0]           h_len;
+  logic         [             LineW:0]           h_lines;
+  logic                                          h_first;
+  logic         [            PosW-1:0]           retx_pos;
+  logic                                          tag_match;
+  logic         [            LapW-1:0]           tag_lap;
+  logic                                          stale;
+  logic         [        PinSlots-1:0]           pin_room;
+  logic         [         ImmMsnW-1:0]           imm_in_flight;
 
   // credits and pins
-  logic         [      IftW:0]           ift_free_q;
-  logic         [      BlkW:0]           blk_free_q;
-  logic         [     LineW:0]           line_free_q;
-  logic         [    PosW-1:0]           alloc_pos_q;
-  logic         [PinSlots-1:0][PosW-1:0] pin_pos_q;
-  logic         [    PinW-1:0]           pin_head_q;
-  logic         [      PinW:0]           pin_count_q;
+  logic         [              IftW:0]           ift_free_q;
+  logic         [              BlkW:0]           blk_free_q;
+  logic         [             LineW:0]           line_free_q;
+  logic         [            PosW-1:0]           alloc_pos_q;
+  logic         [        PinSlots-1:0][PosW-1:0] pin_pos_q;
+  logic         [            PinW-1:0]           pin_head_q;
+  logic         [              PinW:0]           pin_count_q;
 
   // second half decisions
-  logic                                  finish;
-  logic                                  write_back;
-  sched_row_t                            row_next;
-  logic                                  emit;
-  tx_cmd_t                               cmd;
-  logic                                  done_push;
-  msg_done_t                             done;
-  logic                                  fb_push;
-  sched_fb_t                             fb;
-  logic                                  push;
-  logic                                  take_ift;
-  logic                                  take_blk;
-  logic                                  take_lines;
-  logic                                  take_pin;
-  logic                                  data_ok;
-  logic                                  slot_ok;
-  logic                                  queues_ok;
-  logic                                  lines_ok;
-  logic                                  step;
-  logic                                  yield_eff;
-  logic                                  cmd_push_ready;
-  logic         [         1:0]           cmd_count;
-  logic         [         2:0]           done_count;
-  logic                                  done_push_ready;
-  logic                                  cfg_hit_entry;
-  logic                                  cfg_hit_p;
-  logic                                  cfg_hit_c;
-  logic                                  count_release;
-  logic                                  count_release_drop;
-  logic                                  count_err;
-  logic                                  count_retx_drop;
-  logic                                  count_retx_stale;
-  logic         [    PsnW-1:0]           first_psn;
-  logic         [ ImmMsnW-1:0]           msg_imm_msn;
+  logic                                          finish;
+  logic                                          write_back;
+  sched_row_t                                    row_next;
+  logic                                          emit;
+  tx_cmd_t                                       cmd;
+  logic                                          done_push;
+  msg_done_t                                     done;
+  logic                                          fb_push;
+  sched_fb_t                                     fb;
+  logic                                          push;
+  logic                                          take_ift;
+  logic                                          take_blk;
+  logic                                          take_lines;
+  logic                                          take_pin;
+  logic                                          data_ok;
+  logic                                          slot_ok;
+  logic                                          queues_ok;
+  logic                                          lines_ok;
+  logic                                          step;
+  logic                                          yield_eff;
+  logic                                          cmd_push_ready;
+  logic         [                 2:0]           done_count;
+  logic                                          done_push_ready;
+  logic                                          cfg_hit_entry;
+  logic                                          cfg_hit_p;
+  logic                                          cfg_hit_c;
+  logic                                          count_release;
+  logic                                          count_release_drop;
+  logic                                          count_err;
+  logic                                          count_retx_drop;
+  logic                                          count_retx_stale;
+  logic         [            PsnW-1:0]           first_psn;
+  logic         [         ImmMsnW-1:0]           msg_imm_msn;
 
   // prepare
   assign entry_offset = entry_offset_i;
@@ -389,6 +391,15 @@ module lug_sched_commit
   assign local_high_next = c_local_q[AxiAddrW-1:MsgLenW] + 1'b1;
   assign remote_high_next = c_remote_q[63:MsgLenW] + 1'b1;
 
+  // the carry of the lower half picks the upper half in the second half, off the decision path
+  assign h_local = {
+    h_local_low_q[MsgLenW] ? h_local_high_q : c_local_q[AxiAddrW-1:MsgLenW],
+    h_local_low_q[MsgLenW-1:0]
+  };
+  assign h_remote = {
+    h_remote_low_q[MsgLenW] ? h_remote_high_q : c_remote_q[63:MsgLenW], h_remote_low_q[MsgLenW-1:0]
+  };
+
   assign h_lines = host_lines(c_local_q[DpByteW-1:0] + c_done_q[DpByteW-1:0], h_len);
 
   // pinned lines bound how far allocation may run ahead
@@ -415,12 +426,10 @@ module lug_sched_commit
     h_last_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.last : c_remaining_q <= MsgLenW'(c_mtu_q);
     h_rest_q <= (c_remaining_q > MsgLenW'(c_mtu_q)) ? c_remaining_q - MsgLenW'(c_mtu_q) : '0;
     h_spent_q <= $signed(c_row_q.deficit - DeficitW'(h_len)) <= 0;
-    h_local_q <= {
-      local_low[MsgLenW] ? local_high_next : c_local_q[AxiAddrW-1:MsgLenW], local_low[MsgLenW-1:0]
-    };
-    h_remote_q <= {
-      remote_low[MsgLenW] ? remote_high_next : c_remote_q[63:MsgLenW], remote_low[MsgLenW-1:0]
-    };
+    h_local_low_q <= local_low;
+    h_remote_low_q <= remote_low;
+    h_local_high_q <= local_high_next;
+    h_remote_high_q <= remote_high_next;
     h_new_block_q <= c_row_q.next_psn[BlockPsnW-1:0] == '0 || c_row_q.need_block;
     h_edge_ok_q <= psn_lt(
         (c_op_q.kind == OpRetx) ? c_op_q.retx.psn : c_row_q.next_psn, c_row_q.edge_psn
@@ -528,8 +537,8 @@ module lug_sched_commit
             cmd.imm_msn = msg_imm_msn;
             cmd.msg = c_row_q.msg;
             cmd.offset = c_row_q.offset;
-            cmd.local_addr = h_local_q;
-            cmd.remote_va = h_remote_q;
+            cmd.local_addr = h_local;
+            cmd.remote_va = h_remote;
             cmd.rkey = c_msg_q.rkey;
             cmd.msg_len = c_msg_q.len;
             cmd.len = h_len_q;
@@ -605,8 +614,8 @@ module lug_sched_commit
             cmd.imm_msn = c_op_q.retx.imm_msn;
             cmd.msg = c_op_q.retx.msg;
             cmd.offset = c_op_q.retx.offset;
-            cmd.local_addr = h_local_q;
-            cmd.remote_va = h_remote_q;
+            cmd.local_addr = h_local;
+            cmd.remote_va = h_remote;
             cmd.rkey = c_msg_q.rkey;
             cmd.msg_len = c_msg_q.len;
             cmd.len = c_op_q.retx.len;
@@ -826,20 +835,18 @@ module lug_sched_commit
       };
 
   // outputs
-  lug_fifo #(
-      .Depth(CmdQueueDepth),
+  // two commands deep like a FIFO, with cmd_o straight from a register
+  lug_skid #(
       .Width($bits(tx_cmd_t))
   ) u_cmd_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(emit),
-      .push_ready_o(cmd_push_ready),
-      .push_data_i (cmd),
-      .pop_valid_o (cmd_valid_o),
-      .pop_ready_i (cmd_ready_i),
-      .pop_data_o  (cmd_o),
-      .count_o     (cmd_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (emit),
+      .in_ready_o (cmd_push_ready),
+      .in_data_i  (cmd),
+      .out_valid_o(cmd_valid_o),
+      .out_ready_i(cmd_ready_i),
+      .out_data_o (cmd_o)
   );
 
   lug_fifo #(
@@ -886,7 +893,6 @@ module lug_sched_commit
   `LUG_ASSERT(commit_on_odd, !(emit || write_back) || odd_i)
   `LUG_ASSERT(port_left_to_cfg, !(write_back && cfg_write_i))
   `LUG_ASSERT(no_commit_on_control_slot, !(emit && slot_taken_i))
-  `LUG_ASSERT(cmd_count_in_range, 32'(cmd_count) <= CmdQueueDepth)
   `LUG_ASSERT(done_count_in_range, 32'(done_count) <= DoneQueueDepth)
   `LUG_COVER(resident_retx, take_pin)
   `LUG_COVER(stale_retx_dropped, count_retx_stale)
