@@ -649,14 +649,15 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* The large build meets 425 MHz in the synthesis estimate with 28 ps of
+* The large build meets 425 MHz in the synthesis estimate with 41 ps of
   slack (``make synth SYNTH_TOPS=lug_sched``), short of the 100 ps aimed
-  for, with 28 macros and an area of 86,543 um2. The worst paths are the
-  write of the active ring's RAM from the gate stage (28 ps), the command
-  queue's output to ``cmd_o`` against the output budget (36 ps), and the
-  carry-select sum of a packet's remote address in the first half (43 ps).
-  The RTL before the owner tags, the entry check and the path hold gave
-  81,084 um2.
+  for, with 28 macros and an area of 86,552 um2. The worst path runs from the
+  commit decision through the move from P to C, the turn queue pop and its
+  room for the next slot into the admission choice (41 ps), and the next is
+  the control queue's output to ``ctrl_o`` against the output budget
+  (43 ps). The estimate of paths that these changes did not touch varied by
+  tens of picoseconds between runs. The RTL before the owner tags, the entry
+  check and the path hold gave 81,084 um2.
 * ``lug_top`` ties the owner report input low and builds the scheduler with
   ``IftCheck`` clear until the framer and the tracker have those ports. No
   line is then resident at top level, every retransmit reads the host, and
