@@ -103,8 +103,8 @@ module lug_sched_commit_formal
       .pin_release_i (pin_release_i),
       .tag_valid_i   (tag_valid_i),
       .tag_i         (tag_i),
-      .ift_rd_en_o   (),
-      .ift_rd_idx_o  (),
+      .reread_o      (),
+      .reread_idx_o  (),
       .ift_rd_i      (ift_rd_i),
       .stats_o       (),
       .credits_o     ()

@@ -4,6 +4,7 @@ rtl/pkg/lug_cfg_pkg.sv
 rtl/pkg/lug_pkg.sv
 rtl/pkg/lug_sched_pkg.sv
 -f rtl/common/common.f
+-f rtl/macros/macros.f
 rtl/sched/lug_sched_tags.sv
 rtl/sched/lug_sched_stats.sv
 rtl/sched/lug_sched_commit.sv
