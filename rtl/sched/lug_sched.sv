@@ -4,7 +4,9 @@ module lug_sched
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_sched_pkg::*;
-(
+#(
+    parameter bit IftCheck = 1'b1
+) (
     input logic               clk_i,
     input logic               rst_ni,
     input logic     [TsW-1:0] now_i,
@@ -63,6 +65,13 @@ module lug_sched
     input logic [1:0] line_ret_i,
     input logic       pin_release_i,
 
+    input logic      tag_valid_i,
+    input line_tag_t tag_i,
+
+    output logic                  ift_rd_en_o,
+    output logic       [IftW-1:0] ift_rd_idx_o,
+    input  ift_state_t            ift_rd_i,
+
     input  logic      fb_ctrl_valid_i,
     output logic      fb_ctrl_ready_o,
     input  ctrl_req_t fb_ctrl_i,
@@ -82,9 +91,7 @@ module lug_sched
     output tx_cmd_t cmd_o
 );
 
-  localparam int unsigned TqW = $clog2(TurnQueueDepth);
-  localparam int unsigned CtrlSrcs = 3;
-  localparam int unsigned CfgAgeLimit = 8;
+  localparam int unsigned RetxAgeLimit = 8;
   localparam int unsigned MsgRspDepth = 8;
 
   typedef enum logic [3:0] {
@@ -162,45 +169,15 @@ module lug_sched
   );
 
   // configuration requests, one at a time
-  logic cfg_busy_q;
-  typedef struct packed {
-    logic                 write;
-    logic [CfgTableW-1:0] table_id;
-    logic [CfgIndexW-1:0] index;
-    sched_qpc_t           qpc;
-  } cfg_hold_t;
-
-  cfg_hold_t cfg_q;
-  // the QP context carries fields of other units
-  /* verilator lint_off UNUSEDSIGNAL */
-  qpc_t cfg_req_qpc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic cfg_op_pending_q;
-  logic [3:0] cfg_age_q;
-  logic cfg_accept;
-  logic cfg_row_table;
-  logic cfg_direct;
-  logic cfg_direct_q;
-  logic cfg_rsp_valid_q;
-  cfg_rsp_t cfg_rsp_q;
+  logic cfg_op_pending;
+  logic cfg_aged;
   logic cfg_read;
-  logic cfg_lane_q;
-  logic cfg_lane_row_valid_q;
   logic cfg_write;
   logic [QpW-1:0] cfg_qp;
-  sched_row_t cfg_row;
+  sched_qpc_t cfg_qpc;
   sched_row_t cfg_row_new;
-  qpc_t cfg_qpc_read;
-  logic [CfgRowW-1:0] cfg_lane_rdata;
   sched_stats_t stats;
   sched_credits_t credits;
-  logic [CfgRowW-1:0] unit_row;
-
-  assign cfg_req_qpc = cfg_req_i.wdata[$bits(qpc_t)-1:0];
-  assign cfg_req_ready_o = !cfg_busy_q;
-  assign cfg_accept = cfg_req_valid_i && !cfg_busy_q;
-  assign cfg_row_table = (cfg_req_i.table_id == TblQpc || cfg_req_i.table_id == TblStats) &&
-      32'(cfg_req_i.index) < NumQp;
 
   // admission: the operation of an even cycle is chosen in the odd cycle before it from what the
   // channels offer then, so every ready comes from a register
@@ -211,7 +188,6 @@ module lug_sched
   logic [InFlightSlots-1:0] busy_valid;
   logic [InFlightSlots-1:0][QpW-1:0] busy_qp;
   logic gate_op_ok;
-  logic cfg_aged;
   logic retx_ok;
   logic edge_ok;
   logic imm_ok;
@@ -237,15 +213,85 @@ module lug_sched
     return hit;
   endfunction
 
+  // QPs whose path gate is closed, as the path manager last reported
+  logic [NumQp-1:0] path_closed_q;
+  logic retx_held;
+  logic retx_aged;
+  logic [$clog2(RetxAgeLimit+1)-1:0] retx_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      path_closed_q <= '0;
+    end else begin
+      if (qp_evt_valid_i && qp_evt_ready_o && qp_evt_i.state == QpReset) begin
+        path_closed_q[qp_evt_i.qp] <= 1'b0;
+      end
+      if (path_gate_valid_i && path_gate_ready_o) begin
+        path_closed_q[path_gate_i.qp] <= !path_gate_i.open;
+      end
+    end
+  end
+
+  // The path-closed bit is looked up with the offer's QP of the cycle before, since the offer
+  // arrives late in its cycle. An
+  // offer in its first cycle is taken as having a path unless its QP is the one last held, which
+  // covers the tracker offering the same QP again as soon as it comes back.
+  logic [QpW-1:0] held_qp_q;
+  logic last_valid_q;
+  logic [QpW-1:0] last_qp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_valid_q <= 1'b0;
+      last_qp_q <= '0;
+    end else if (retx_valid_i && retx_held) begin
+      last_valid_q <= 1'b1;
+      last_qp_q <= retx_i.qp;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_qp_q <= '0;
+    end else begin
+      held_qp_q <= retx_i.qp;
+    end
+  end
+
+  // A retransmit of a QP without a path would only come back from the path manager, so it
+  // waits in the tracker's offer while data goes. It is taken after RetxAgeLimit slots anyway,
+  // so the retransmits of other QPs queued behind it still move.
+  assign retx_held = (path_closed_q[held_qp_q] && held_qp_q == retx_i.qp) ||
+      (last_valid_q && path_closed_q[last_qp_q] && last_qp_q == retx_i.qp);
+  assign retx_aged = 32'(retx_age_q) >= RetxAgeLimit;
+
+  // a retransmit taken without a path does not make data yield either
+  logic retx_held_q;
+
+  always_ff @(posedge clk_i) begin
+    retx_held_q <= retx_held;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retx_age_q <= '0;
+    end else if (!retx_valid_i || !retx_held || retx_ready_o) begin
+      retx_age_q <= '0;
+    end else if (odd_q && !retx_aged) begin
+      retx_age_q <= retx_age_q + 1'b1;
+    end
+  end
+
   // busy_valid holds the QPs still in flight in the next cycle
   assign gate_op_ok = gate_op_valid && !is_busy(gate_op.qp, busy_valid, busy_qp);
-  assign cfg_aged = cfg_op_pending_q && 32'(cfg_age_q) >= CfgAgeLimit;
-  assign retx_ok = retx_valid_i && !is_busy(retx_i.qp, busy_valid, busy_qp);
+  assign retx_ok = retx_valid_i && (!retx_held || retx_aged) && !is_busy(
+      retx_i.qp, busy_valid, busy_qp
+  );
   assign edge_ok = edge_evt_valid_i && !is_busy(edge_evt_i.qp, busy_valid, busy_qp);
   assign imm_ok = imm_cpl_valid_i && !is_busy(imm_cpl_qp_i, busy_valid, busy_qp);
   assign release_ok = release_valid_i && !is_busy(release_i.qp, busy_valid, busy_qp);
-  assign nondata_valid = gate_op_valid || retx_valid_i || edge_evt_valid_i || imm_cpl_valid_i ||
-      release_valid_i;
+  assign nondata_valid = gate_op_valid || (retx_valid_i && !retx_held) || edge_evt_valid_i ||
+      imm_cpl_valid_i || release_valid_i;
   // data waits for any other operation that can go now; one held back by a busy QP does not
   // block turns of other QPs
   assign nondata_ok = gate_op_ok || retx_ok || edge_ok || imm_ok || release_ok;
@@ -264,7 +310,7 @@ module lug_sched
     end else if (cfg_aged) begin
       sel = SelCfgAged;
     end else if (!admit_room) begin
-      sel = cfg_op_pending_q ? SelCfg : SelNone;
+      sel = cfg_op_pending ? SelCfg : SelNone;
     end else if (gate_op_ok) begin
       sel = SelGateOp;
       admit_qp = gate_op.qp;
@@ -280,7 +326,7 @@ module lug_sched
     end else if (release_ok) begin
       sel = SelRelease;
       admit_qp = release_i.qp;
-    end else if (cfg_op_pending_q) begin
+    end else if (cfg_op_pending) begin
       sel = SelCfg;
     end else if (turn_ok) begin
       sel = SelTurn;
@@ -319,10 +365,16 @@ module lug_sched
     admit_op.imm_limit = edge_evt_i.imm_limit;
     admit_op.head = gate_op.head;
     case (sel_q)
-      SelGateOp: admit_op.kind = gate_op.kind;
-      SelRetx: admit_op.kind = OpRetx;
+      SelGateOp: begin
+        admit_op.kind = gate_op.kind;
+        admit_op.psn  = gate_op.psn;
+      end
+      SelRetx: begin
+        admit_op.kind = OpRetx;
+        admit_op.no_path = retx_held_q;
+      end
       SelEdge: admit_op.kind = OpEdge;
-      SelImm: admit_op.kind = OpImmCpl;
+      SelImm:  admit_op.kind = OpImmCpl;
       SelRelease: begin
         admit_op.kind = OpRelease;
         admit_op.psn  = release_i.next_psn;
@@ -414,9 +466,10 @@ module lug_sched
   end
 
   always_comb begin
-    r_entry.op   = r_op_q;
-    r_entry.row  = r_row_valid_q ? sched_row_t'(row_rdata) : '0;
+    r_entry.op = r_op_q;
+    r_entry.row = r_row_valid_q ? sched_row_t'(row_rdata) : '0;
     r_entry.stop = r_stop_q || (close_valid && close_qp == r_op_q.qp);
+    r_entry.stale = 1'b0;
     // messages of a QP that is not ready may already be freed
     case (r_op_q.kind)
       OpRetx: r_entry.need_msg = r_entry.row.state == QpReady;
@@ -479,105 +532,81 @@ module lug_sched
   );
 
   // turn queue
-  sched_entry_t [TurnQueueDepth-1:0] tq_q;
-  logic [TurnQueueDepth-1:0][MsgLenW-1:0] tq_offset_q;
-  logic [MsgLenW-1:0] tq_head_offset;
-  logic [TurnQueueDepth-1:0] tq_valid_q;
-  logic [TqW-1:0] tq_head_q;
-  logic [TqW-1:0] tq_tail_q;
   logic tq_room;
   logic tq_push;
   logic tq_pop;
   logic tq_nonturn;
+  logic tq_queued_nonturn;
   logic tq_head_valid;
   sched_entry_t tq_head;
+  logic [MsgLenW-1:0] tq_head_offset;
+  logic [TurnQueueDepth-1:0] tq_busy_valid;
+  logic [TurnQueueDepth-1:0][QpW-1:0] tq_busy_qp;
 
   assign tq_push = r_valid_q;
 
-  logic [TurnQueueDepth-1:0] tq_valid_d;
-  logic [TqW-1:0] tq_tail_d;
+  // in-flight entry of a retransmit, read as it leaves R and answered while it waits in the queue
+  localparam int unsigned TqW = $clog2(TurnQueueDepth);
+  logic [TqW-1:0] tq_tail;
+  logic check_read;
+  logic check_q;
+  logic [TqW-1:0] check_slot_q;
+  logic [IftGenW-1:0] check_gen_q;
+  logic [PsnW-1:0] check_psn_q;
+  logic check_stale;
+  logic commit_reread;
+  logic [IftW-1:0] commit_reread_idx;
 
-  // explicit selects, since the pointers never reach the unused codes
-  always_comb begin
-    tq_head_valid = 1'b0;
-    tq_head = tq_q[0];
-    tq_head_offset = tq_offset_q[0];
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_head_q == TqW'(i)) begin
-        tq_head_valid = tq_valid_q[i];
-        tq_head = tq_q[i];
-        tq_head_offset = tq_offset_q[i];
-      end
-    end
-  end
-
-  always_comb begin
-    tq_room = 1'b0;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_tail_q == TqW'(i)) begin
-        tq_room = !tq_valid_q[i];
-      end
-    end
-  end
-
-  always_comb begin
-    tq_valid_d = tq_valid_q;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_push && tq_tail_q == TqW'(i)) begin
-        tq_valid_d[i] = 1'b1;
-      end else if (tq_pop && tq_head_q == TqW'(i)) begin
-        tq_valid_d[i] = 1'b0;
-      end
-    end
-    tq_tail_d = tq_tail_q;
-    if (tq_push) begin
-      tq_tail_d = (tq_tail_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_tail_q + 1'b1;
-    end
-    tq_room_next = 1'b0;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_tail_d == TqW'(i)) begin
-        tq_room_next = !tq_valid_d[i];
-      end
-    end
-  end
+  assign check_read = IftCheck && r_valid_q && r_op_q.kind == OpRetx;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tq_valid_q <= '0;
-      tq_head_q  <= '0;
-      tq_tail_q  <= '0;
+      check_q <= 1'b0;
     end else begin
-      tq_valid_q <= tq_valid_d;
-      tq_tail_q  <= tq_tail_d;
-      if (tq_pop) begin
-        tq_head_q <= (tq_head_q == TqW'(TurnQueueDepth - 1)) ? '0 : tq_head_q + 1'b1;
-      end
+      check_q <= check_read;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      if (tq_push && tq_tail_q == TqW'(i)) begin
-        tq_q[i] <= r_entry;
-        tq_offset_q[i] <= r_offset;
-      end else if (tq_valid_q[i] && close_valid && close_qp == tq_q[i].op.qp) begin
-        tq_q[i].stop <= 1'b1;
-      end
-      if (cfg_write && tq_valid_q[i] && tq_q[i].op.qp == cfg_qp) begin
-        tq_q[i].row.mtu <= cfg_q.qpc.mtu;
-        tq_q[i].row.quantum <= cfg_q.qpc.quantum;
-        tq_q[i].row.mpr_max_blocks <= cfg_q.qpc.mpr_max_blocks;
-        tq_q[i].row.imm_ring_log2 <= cfg_q.qpc.imm_ring_log2;
-      end
+    if (check_read) begin
+      check_slot_q <= tq_tail;
+      check_gen_q  <= r_op_q.retx.gen;
+      check_psn_q  <= r_op_q.retx.psn;
     end
   end
 
-  always_comb begin
-    tq_nonturn = r_valid_q && r_op_q.kind != OpTurn;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      tq_nonturn |= tq_valid_q[i] && tq_q[i].op.kind != OpTurn;
-    end
-  end
+  assign check_stale = !(ift_rd_i.live && ift_rd_i.gen == check_gen_q &&
+                         ift_rd_i.psn == check_psn_q);
+  assign ift_rd_en_o = check_read || commit_reread;
+  assign ift_rd_idx_o = check_read ? r_op_q.retx.ift : commit_reread_idx;
+
+  lug_sched_tq u_tq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_i       (tq_push),
+      .push_entry_i (r_entry),
+      .push_offset_i(r_offset),
+      .pop_i        (tq_pop),
+      .close_valid_i(close_valid),
+      .close_qp_i   (close_qp),
+      .mark_valid_i (check_q),
+      .mark_slot_i  (check_slot_q),
+      .mark_stale_i (check_stale),
+      .cfg_write_i  (cfg_write),
+      .cfg_qp_i     (cfg_qp),
+      .cfg_qpc_i    (cfg_qpc),
+      .head_valid_o (tq_head_valid),
+      .head_o       (tq_head),
+      .head_offset_o(tq_head_offset),
+      .room_o       (tq_room),
+      .room_next_o  (tq_room_next),
+      .tail_o       (tq_tail),
+      .nonturn_o    (tq_queued_nonturn),
+      .busy_valid_o (tq_busy_valid),
+      .busy_qp_o    (tq_busy_qp)
+  );
+
+  assign tq_nonturn = (r_valid_q && r_op_q.kind != OpTurn && !r_op_q.no_path) || tq_queued_nonturn;
 
   // commit stage
   logic [1:0] commit_busy_valid;
@@ -587,7 +616,9 @@ module lug_sched
 
   assign yield = nondata_valid_q || tq_nonturn;
 
-  lug_sched_commit u_commit (
+  lug_sched_commit #(
+      .IftCheck(IftCheck)
+  ) u_commit (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .now_i         (now_i),
@@ -605,7 +636,7 @@ module lug_sched
       .slot_taken_i  (slot_taken),
       .cfg_write_i   (cfg_write),
       .cfg_qp_i      (cfg_qp),
-      .cfg_qpc_i     (cfg_q.qpc),
+      .cfg_qpc_i     (cfg_qpc),
       .row_we_o      (row_we),
       .row_qp_o      (row_write_qp),
       .row_o         (row_write),
@@ -627,6 +658,11 @@ module lug_sched
       .blk_ret_i     (blk_ret_i),
       .line_ret_i    (line_ret_i),
       .pin_release_i (pin_release_i),
+      .tag_valid_i   (tag_valid_i),
+      .tag_i         (tag_i),
+      .reread_o      (commit_reread),
+      .reread_idx_o  (commit_reread_idx),
+      .ift_rd_i      (ift_rd_i),
       .stats_o       (stats),
       .credits_o     (credits)
   );
@@ -638,8 +674,8 @@ module lug_sched
     busy_valid[0] = r_valid_q;
     busy_qp[0] = r_op_q.qp;
     for (int i = 0; i < TurnQueueDepth; i++) begin
-      busy_valid[1+i] = tq_valid_q[i];
-      busy_qp[1+i] = tq_q[i].op.qp;
+      busy_valid[1+i] = tq_busy_valid[i];
+      busy_qp[1+i] = tq_busy_qp[i];
     end
     busy_valid[TurnQueueDepth+1] = commit_busy_valid[0];
     busy_qp[TurnQueueDepth+1] = commit_busy_qp[0];
@@ -648,263 +684,84 @@ module lug_sched
   end
 
   // control requests take a whole decision slot ahead of any commit
-  logic [CtrlSrcs-1:0] ctrl_valid;
-  logic [CtrlSrcs-1:0] ctrl_ready;
-  ctrl_req_t [CtrlSrcs-1:0] ctrl_in;
-  logic [1:0] ctrl_last_q;
-  logic ctrl_push_ready;
-  logic ctrl_push;
-  ctrl_req_t ctrl_push_data;
-  logic [1:0] ctrl_count;
-
-  assign ctrl_valid = {path_ctrl_valid_i, trk_ctrl_valid_i, fb_ctrl_valid_i};
-  assign ctrl_in = {path_ctrl_i, trk_ctrl_i, fb_ctrl_i};
-
-  // round robin from the source after the last winner, granted in the even cycle before the
-  // odd cycle that takes the request, so the readies come from registers
-  logic [CtrlSrcs-1:0] ctrl_grant;
-  logic [CtrlSrcs-1:0] ctrl_grant_q;
-  logic ctrl_room_next;
-
-  assign ctrl_room_next = 32'(ctrl_count) - 32'(ctrl_valid_o && ctrl_ready_i) < 2;
-
-  always_comb begin
-    for (int i = 0; i < CtrlSrcs; i++) begin
-      logic ahead;
-      ahead = 1'b0;
-      for (int d = 1; d < CtrlSrcs; d++) begin
-        int j;
-        j = (i + CtrlSrcs - d) % CtrlSrcs;
-        // j comes before i when it lies between the last winner and i
-        if (((j + CtrlSrcs - int'(ctrl_last_q) - 1) % CtrlSrcs) <
-            ((i + CtrlSrcs - int'(ctrl_last_q) - 1) % CtrlSrcs)) begin
-          ahead |= ctrl_valid[j];
-        end
-      end
-      ctrl_grant[i] = !odd_q && ctrl_room_next && ctrl_valid[i] && !ahead;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctrl_grant_q <= '0;
-    end else begin
-      ctrl_grant_q <= ctrl_grant;
-    end
-  end
-
-  assign ctrl_ready = ctrl_grant_q;
-  assign {path_ctrl_ready_o, trk_ctrl_ready_o, fb_ctrl_ready_o} = ctrl_ready;
-  assign ctrl_push = |ctrl_grant_q;
-  assign slot_taken = ctrl_push;
-
-  always_comb begin
-    ctrl_push_data = ctrl_in[0];
-    for (int i = 0; i < CtrlSrcs; i++) begin
-      if (ctrl_grant_q[i]) begin
-        ctrl_push_data = ctrl_in[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctrl_last_q <= 2'(CtrlSrcs - 1);
-    end else begin
-      for (int i = 0; i < CtrlSrcs; i++) begin
-        if (ctrl_grant_q[i]) begin
-          ctrl_last_q <= 2'(i);
-        end
-      end
-    end
-  end
-
-  lug_fifo #(
-      .Depth(2),
-      .Width($bits(ctrl_req_t))
-  ) u_ctrl_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(ctrl_push),
-      .push_ready_o(ctrl_push_ready),
-      .push_data_i (ctrl_push_data),
-      .pop_valid_o (ctrl_valid_o),
-      .pop_ready_i (ctrl_ready_i),
-      .pop_data_o  (ctrl_o),
-      .count_o     (ctrl_count)
+  lug_sched_ctrl u_ctrl (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .odd_i            (odd_q),
+      .fb_ctrl_valid_i  (fb_ctrl_valid_i),
+      .fb_ctrl_ready_o  (fb_ctrl_ready_o),
+      .fb_ctrl_i        (fb_ctrl_i),
+      .trk_ctrl_valid_i (trk_ctrl_valid_i),
+      .trk_ctrl_ready_o (trk_ctrl_ready_o),
+      .trk_ctrl_i       (trk_ctrl_i),
+      .path_ctrl_valid_i(path_ctrl_valid_i),
+      .path_ctrl_ready_o(path_ctrl_ready_o),
+      .path_ctrl_i      (path_ctrl_i),
+      .ctrl_valid_o     (ctrl_valid_o),
+      .ctrl_ready_i     (ctrl_ready_i),
+      .ctrl_o           (ctrl_o),
+      .slot_taken_o     (slot_taken)
   );
 
-  // configuration bus
-  always_comb begin
-    unit_row = '0;
-    if (cfg_q.index == StatsUnitRow) begin
-      unit_row[31:0] = stats.data_pkts;
-      unit_row[95:32] = 64'(stats.data_bytes);
-      unit_row[127:96] = stats.retx_pkts;
-      unit_row[159:128] = stats.ctrl_frames;
-      unit_row[191:160] = stats.releases;
-      unit_row[223:192] = stats.releases_dropped;
-      unit_row[255:224] = stats.err_markers;
-      unit_row[287:256] = stats.retx_dropped;
-      unit_row[319:288] = stats.resident_retx;
-    end else begin
-      unit_row[15:0]  = 16'(credits.ift_free);
-      unit_row[31:16] = 16'(credits.line_free);
-      unit_row[47:32] = 16'(credits.blk_free);
-      unit_row[63:48] = 16'(credits.pins);
-      unit_row[79:64] = 16'(ring_count);
-    end
-  end
-
-  assign cfg_direct = cfg_direct_q;
-
-  // configuration lane: the row read in the even cycle is answered, and for a context write
-  // written back, in the odd cycle after it
-  assign cfg_qp = QpW'(cfg_q.index);
-  assign cfg_row = cfg_lane_row_valid_q ? sched_row_t'(row_rdata) : '0;
-  assign cfg_write = cfg_lane_q && cfg_q.write && cfg_q.table_id == TblQpc;
-
-  always_comb begin
-    cfg_row_new = cfg_row;
-    cfg_row_new.mtu = cfg_q.qpc.mtu;
-    cfg_row_new.quantum = cfg_q.qpc.quantum;
-    cfg_row_new.mpr_max_blocks = cfg_q.qpc.mpr_max_blocks;
-    cfg_row_new.imm_ring_log2 = cfg_q.qpc.imm_ring_log2;
-  end
-
-  always_comb begin
-    cfg_qpc_read = '0;
-    cfg_qpc_read.mtu = cfg_row.mtu;
-    cfg_qpc_read.quantum = cfg_row.quantum;
-    cfg_qpc_read.mpr_max_blocks = cfg_row.mpr_max_blocks;
-    cfg_qpc_read.imm_ring_log2 = cfg_row.imm_ring_log2;
-    cfg_lane_rdata = '0;
-    if (cfg_q.write) begin
-      cfg_lane_rdata = '0;
-    end else if (cfg_q.table_id == TblStats) begin
-      cfg_lane_rdata[31:0]   = cfg_row.stat_pkts;
-      cfg_lane_rdata[95:32]  = 64'(cfg_row.stat_bytes);
-      cfg_lane_rdata[127:96] = cfg_row.stat_retx;
-    end else begin
-      cfg_lane_rdata[$bits(qpc_t)-1:0] = cfg_qpc_read;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_lane_q <= 1'b0;
-    end else begin
-      cfg_lane_q <= cfg_read;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cfg_read) begin
-      cfg_lane_row_valid_q <= row_valid_q[cfg_qp];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_busy_q <= 1'b0;
-      cfg_op_pending_q <= 1'b0;
-      cfg_age_q <= '0;
-      cfg_rsp_valid_q <= 1'b0;
-      cfg_rsp_q <= '0;
-      cfg_direct_q <= 1'b0;
-    end else begin
-      cfg_rsp_valid_q <= 1'b0;
-      if (cfg_accept) begin
-        cfg_busy_q <= 1'b1;
-        cfg_op_pending_q <= cfg_row_table;
-        cfg_direct_q <= !cfg_row_table;
-        cfg_age_q <= '0;
-      end
-      if (cfg_op_pending_q && !odd_q && cfg_age_q != '1) begin
-        cfg_age_q <= cfg_age_q + 1'b1;
-      end
-      if (sel_q == SelCfg || sel_q == SelCfgAged) begin
-        cfg_op_pending_q <= 1'b0;
-      end
-      if (cfg_direct) begin
-        cfg_busy_q <= 1'b0;
-        cfg_direct_q <= 1'b0;
-        cfg_rsp_valid_q <= 1'b1;
-        cfg_rsp_q.err <= !(cfg_q.table_id == TblStats && !cfg_q.write &&
-                           (cfg_q.index == StatsUnitRow || cfg_q.index == StatsCreditRow));
-        cfg_rsp_q.rdata <= cfg_q.write ? '0 : unit_row;
-      end else if (cfg_lane_q) begin
-        cfg_busy_q <= 1'b0;
-        cfg_rsp_valid_q <= 1'b1;
-        cfg_rsp_q.err <= 1'b0;
-        cfg_rsp_q.rdata <= cfg_lane_rdata;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_q <= '0;
-    end else if (cfg_accept) begin
-      cfg_q <= '{
-          write: cfg_req_i.write,
-          table_id: cfg_req_i.table_id,
-          index: cfg_req_i.index,
-          qpc: '{
-              mtu: cfg_req_qpc.mtu,
-              quantum: cfg_req_qpc.quantum,
-              mpr_max_blocks: cfg_req_qpc.mpr_max_blocks,
-              imm_ring_log2: cfg_req_qpc.imm_ring_log2
-          }
-      };
-    end
-  end
-
-  assign cfg_rsp_valid_o = cfg_rsp_valid_q;
-  assign cfg_rsp_o = cfg_rsp_q;
+  // configuration bus and lane
+  lug_sched_cfg u_cfg (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .odd_i          (odd_q),
+      .cfg_req_valid_i(cfg_req_valid_i),
+      .cfg_req_ready_o(cfg_req_ready_o),
+      .cfg_req_i      (cfg_req_i),
+      .cfg_rsp_valid_o(cfg_rsp_valid_o),
+      .cfg_rsp_o      (cfg_rsp_o),
+      .lane_read_i    (cfg_read),
+      .row_written_i  (row_valid_q[cfg_qp]),
+      .row_rdata_i    (row_rdata),
+      .stats_i        (stats),
+      .credits_i      (credits),
+      .ring_count_i   (ring_count),
+      .op_pending_o   (cfg_op_pending),
+      .aged_o         (cfg_aged),
+      .write_o        (cfg_write),
+      .qp_o           (cfg_qp),
+      .qpc_o          (cfg_qpc),
+      .row_new_o      (cfg_row_new)
+  );
 
   // the global settings and the bus unit field carry nothing for this unit
   logic unused_inputs;
-  assign unused_inputs = ^{glb_i, cfg_req_i.unit};
+  assign unused_inputs = ^glb_i;
 
   // checks
   `LUG_ASSERT(msg_req_count_in_range, 32'(msg_req_count) <= 2)
   `LUG_ASSERT(msg_rsp_count_in_range, 32'(msg_rsp_count) <= MsgRspDepth)
-  `LUG_ASSERT(ctrl_count_in_range, 32'(ctrl_count) <= 2)
   `LUG_ASSERT(msg_rsp_never_refused, !msg_rsp_valid_i || msg_rsp_push_ready)
   `LUG_ASSERT(msg_req_taken, !msg_req_push || msg_req_push_ready)
   `LUG_ASSERT(tq_push_taken, !tq_push || tq_room)
-  `LUG_ASSERT(tq_pointers_in_range,
-              32'(tq_head_q) < TurnQueueDepth && 32'(tq_tail_q) < TurnQueueDepth)
   `LUG_ASSERT_ONEHOT0(row_port_shared, {admit, row_we, cfg_read, cfg_write})
   `LUG_ASSERT(cfg_write_after_lane_read, !cfg_write || !r_valid_q)
   `LUG_ASSERT(granted_retx_offered, sel_q != SelRetx || retx_valid_i)
   `LUG_ASSERT(granted_edge_offered, sel_q != SelEdge || edge_evt_valid_i)
   `LUG_ASSERT(granted_imm_offered, sel_q != SelImm || imm_cpl_valid_i)
   `LUG_ASSERT(granted_release_offered, sel_q != SelRelease || release_valid_i)
-  `LUG_ASSERT(granted_ctrl_offered, (ctrl_grant_q & ~ctrl_valid) == '0)
   `LUG_ASSERT(granted_op_as_chosen,
               sel_q != SelGateOp || (gate_op_valid && gate_op.qp == admit_qp_q))
   `LUG_ASSERT(granted_turn_as_chosen, sel_q != SelTurn || (turn_valid && turn_qp == admit_qp_q))
   `LUG_ASSERT(tq_room_as_predicted, !admit || tq_room)
   `LUG_ASSERT(msg_req_room_as_predicted, !admit || msg_req_push_ready)
-  `LUG_ASSERT(ctrl_room_as_predicted, !ctrl_push || ctrl_push_ready)
   `LUG_ASSERT_HANDSHAKE(retx_offer_held, retx_valid_i, retx_ready_o, retx_i)
   `LUG_ASSERT_HANDSHAKE(edge_offer_held, edge_evt_valid_i, edge_evt_ready_o, edge_evt_i)
   `LUG_ASSERT_HANDSHAKE(imm_offer_held, imm_cpl_valid_i, imm_cpl_ready_o, imm_cpl_qp_i)
   `LUG_ASSERT_HANDSHAKE(release_offer_held, release_valid_i, release_ready_o, release_i)
   `LUG_ASSERT(admit_on_even, !admit || !odd_q)
+  `LUG_ASSERT(one_entry_read, !(check_read && commit_reread))
   `LUG_ASSERT(one_qp_in_flight, !admit || !is_busy(admit_op.qp, busy_valid, busy_qp))
-  `LUG_ASSERT(cfg_lane_expected, !cfg_lane_q || (cfg_busy_q && !cfg_op_pending_q))
   `LUG_ASSERT(cfg_read_on_even, !cfg_read || !odd_q)
-  `LUG_ASSERT_ONEHOT0(one_ctrl_grant, ctrl_valid & ctrl_ready)
   `LUG_ASSERT_HANDSHAKE(cmd_hold, cmd_valid_o, cmd_ready_i, cmd_o)
-  `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
   `LUG_ASSERT_HANDSHAKE(msg_req_hold, msg_req_valid_o, msg_req_ready_i, msg_req_o)
   `LUG_ASSERT_HANDSHAKE(msg_done_hold, msg_done_valid_o, msg_done_ready_i, msg_done_o)
   `LUG_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
-  `LUG_ASSERT_KNOWN(ctrl_valid_known, ctrl_valid_o)
   `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ok && admit_ok)
+  `LUG_COVER(retx_held_without_path, retx_valid_i && retx_held && !retx_aged && admit_ok)
+  `LUG_COVER(retx_taken_after_age, retx_ready_o && retx_held)
 
 endmodule
