@@ -236,7 +236,7 @@ read that frees its line clears it. Every read frees its line unless the
 packet is resident.
 
 The owner tag event is sent in the cycle of the buffer read of the packet's
-last line. ``tag_o`` carries the command's ``qp``,
+last line. ``tag_o`` carries the command's ``qp``, ``psn``,
 ``lap``, ``ift`` and ``gen``, the packet's first line as ``line``, and
 ``rtx`` for a ``CmdRtx``. Resident retransmits send one too. A packet
 without lines and a command that leaves without a frame send none, so their

@@ -220,21 +220,29 @@ duplicate.
      - ``ift_state_t`` (live, generation, PSN), valid in the cycle after the
        enable and never stalled
 
-Every payload line has an owner tag: a valid bit, an in-flight index and a
-generation. A commit that allocates lines clears the valid bit of each of
-them, in the cycle of the commit. The framer reports each packet whose last
-line it has read (``tag_valid_i``, ``tag_i`` of type ``line_tag_t``) with the
-packet's first line, the lap that the command carried for that line, and the
-packet's in-flight index and generation. The report writes the tag into the
-first line and sets its valid bit only if the line has not been allocated
-again since that commit, which is the case exactly when the report's lap
-equals the lap of the line's latest allocation. A report arrives within a
-few cycles of the read, so the line has been allocated again at most once
-and the lap test is exact. An allocation in the same cycle as a report wins.
+Every payload line has an owner tag: a valid bit, a QP and a PSN. A commit
+that allocates lines clears the valid bit of each of them, in the cycle of the
+commit. The framer reports each packet whose last line it has read
+(``tag_valid_i``, ``tag_i`` of type ``line_tag_t``) with the packet's first
+line, the lap that the command carried for that line, and the packet's QP and
+PSN. The report writes the tag into the first line and sets its valid bit only
+if the line has not been allocated again since that commit, which is the case
+exactly when the report's lap equals the lap of the line's latest allocation.
+A report arrives within a few cycles of the read, so the line has been
+allocated again at most once and the lap test is exact. An allocation in the
+same cycle as a report wins.
+
+The owner is the QP and PSN, not the in-flight index and generation, because
+the scheduler assigns both at commit while the tracker allocates the in-flight
+entry later, so a new-data command carries no entry. The pair is exact: a QP
+never has two packets with one PSN inside its window, a retransmit is only
+made while its PSN is inside the window, and every allocation clears the
+tags of the lines it takes, so a valid tag with the retransmit's QP and PSN
+can only have been written by a framing of that packet's own payload.
 
 Residency rule: a retransmit is framed from resident lines only when it has
-at least one line, the tag of its first line is valid and equal to its
-in-flight index and generation, and a pin slot is free. Because lines are
+at least one line, the tag of its first line is valid and equal to its QP
+and PSN, and a pin slot is free. Because lines are
 allocated in order, none of the packet's later lines can have been allocated
 again either. The retransmit is then committed with ``resident = 1``, its
 first line and that line's current lap, takes no line credit, and pins the
@@ -378,7 +386,7 @@ RAMs
      - 2 x ``fakeram7_2048x39`` in two banks
      - flops
    * - owner tags
-     - ``PbufLines`` x (``IftW`` + ``IftGenW``)
+     - ``PbufLines`` x (``QpW`` + ``PsnW``)
      - one read per retransmit entering C, one write per kept report
      - register file
      - register file

@@ -149,6 +149,7 @@ module lug_framer_hdr
     rd_desc.qp               = rd_cmd_i.qp;
     rd_desc.rtx              = rd_cmd_i.kind == CmdRtx;
     rd_desc.lap              = rd_cmd_i.lap;
+    rd_desc.psn              = rd_cmd_i.psn;
     rd_desc.ift              = rd_cmd_i.ift;
     rd_desc.gen              = rd_cmd_i.gen;
 

@@ -151,6 +151,7 @@ module lug_framer_read
       tag_q.rtx  <= desc.rtx;
       tag_q.line <= desc.line;
       tag_q.lap  <= desc.lap;
+      tag_q.psn  <= desc.psn;
       tag_q.ift  <= desc.ift;
       tag_q.gen  <= desc.gen;
     end

@@ -78,6 +78,7 @@ package lug_framer_pkg;
     logic [QpW-1:0]     qp;
     logic               rtx;
     logic [LapW-1:0]    lap;
+    logic [PsnW-1:0]    psn;
     logic [IftW-1:0]    ift;
     logic [IftGenW-1:0] gen;
   } rd_desc_t;

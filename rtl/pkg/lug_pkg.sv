@@ -571,6 +571,7 @@ package lug_pkg;
     logic               rtx;
     logic [LineW-1:0]   line;
     logic [LapW-1:0]    lap;
+    logic [PsnW-1:0]    psn;
     logic [IftW-1:0]    ift;
     logic [IftGenW-1:0] gen;
   } line_tag_t;

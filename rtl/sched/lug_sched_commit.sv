@@ -326,8 +326,8 @@ module lug_sched_commit
       .look_valid_i (odd_i && p_valid_q && p_entry_q.op.kind == OpRetx),
       .look_load_i  (c_load),
       .look_line_i  (p_entry_q.op.retx.line),
-      .look_ift_i   (p_entry_q.op.retx.ift),
-      .look_gen_i   (p_entry_q.op.retx.gen),
+      .look_qp_i    (p_entry_q.op.retx.qp),
+      .look_psn_i   (p_entry_q.op.retx.psn),
       .look_match_o (tag_match),
       .look_lap_o   (tag_lap)
   );

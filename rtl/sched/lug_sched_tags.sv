@@ -13,7 +13,7 @@ module lug_sched_tags
     input logic [ LineW:0] alloc_lines_i,
 
     input logic      tag_valid_i,
-    // the QP and retransmit flag are for the tracker
+    // the retransmit flag and the entry are for the tracker
     /* verilator lint_off UNUSEDSIGNAL */
     input line_tag_t tag_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -21,13 +21,13 @@ module lug_sched_tags
     input  logic               look_valid_i,
     input  logic               look_load_i,
     input  logic [  LineW-1:0] look_line_i,
-    input  logic [   IftW-1:0] look_ift_i,
-    input  logic [IftGenW-1:0] look_gen_i,
+    input  logic [    QpW-1:0] look_qp_i,
+    input  logic [   PsnW-1:0] look_psn_i,
     output logic               look_match_o,
     output logic [   LapW-1:0] look_lap_o
 );
 
-  localparam int unsigned OwnerW = IftW + IftGenW;
+  localparam int unsigned OwnerW = QpW + PsnW;
 
   // line held by lap l of a position counter at (alloc lap, alloc line)
   function automatic logic [LapW-1:0] line_lap(input logic [PosW-1:0] alloc_pos,
@@ -46,8 +46,8 @@ module lug_sched_tags
   typedef struct packed {
     logic [LineW-1:0]   line;
     logic [LapW-1:0]    lap;
-    logic [IftW-1:0]    ift;
-    logic [IftGenW-1:0] gen;
+    logic [QpW-1:0]     qp;
+    logic [PsnW-1:0]    psn;
   } owner_event_t;
 
   logic ev_valid_q;
@@ -65,7 +65,7 @@ module lug_sched_tags
 
   always_ff @(posedge clk_i) begin
     if (tag_valid_i) begin
-      ev_q <= '{line: tag_i.line, lap: tag_i.lap, ift: tag_i.ift, gen: tag_i.gen};
+      ev_q <= '{line: tag_i.line, lap: tag_i.lap, qp: tag_i.qp, psn: tag_i.psn};
     end
   end
 
@@ -73,7 +73,7 @@ module lug_sched_tags
   // hold another packet, so it is dropped. The lap test is exact because the event trails the
   // read by fewer cycles than a lap of allocation takes.
   assign ev_keep = ev_valid_q && ev_q.lap == line_lap(alloc_pos_i, ev_q.line);
-  assign ev_tag  = {ev_q.ift, ev_q.gen};
+  assign ev_tag  = {ev_q.qp, ev_q.psn};
 
   // range clear of the lines a commit allocates
   for (genvar i = 0; i < PbufLines; i++) begin : g_clear
@@ -137,7 +137,7 @@ module lug_sched_tags
     fwd_tag_q <= ev_tag;
     if (look_valid_i && look_load_i) begin
       look_line_q <= look_line_i;
-      look_tag_q  <= {look_ift_i, look_gen_i};
+      look_tag_q  <= {look_qp_i, look_psn_i};
     end
   end
 

@@ -542,6 +542,7 @@ module tb_txdp;
     t.rtx = c.kind == CmdRtx;
     t.line = c.line;
     t.lap = c.lap;
+    t.psn = c.psn;
     t.ift = c.ift;
     t.gen = c.gen;
     tag_expected.push_back(t);

@@ -652,6 +652,7 @@ module lug_sched_tb;
     t.rtx = rtx;
     t.line = c.line;
     t.lap = c.lap;
+    t.psn = c.psn;
     t.ift = IftW'(ift);
     t.gen = IftGenW'(gen);
     return t;
