@@ -656,13 +656,24 @@ at once (unit 15), then moves the QP to ready. Word 0 is bits 31:0 of the row.
    * - 12
      - 31:16
      - initial window in KB, 0 for the congestion profile's
-   * - 13-15
+   * - 13
+     - 23:0
+     - starting PSN of the requester (transmit) direction
+   * - 14
+     - 23:0
+     - starting PSN of the responder (receive) direction
+   * - 15
      -
      - reserved, 0
 
-Every QP starts at PSN 0 in both directions when it becomes ready. Each unit
-keeps the fields it uses; a read of table 0x00 from one unit returns that
-unit's fields and zeros elsewhere.
+Software writes both starting PSNs before it moves the QP to ready, and any
+value in the 24-bit PSN space is allowed. The controller keeps them and sends
+them with the QP state event of the move to ready (``tx_psn`` and ``rx_psn``
+of ``qp_state_evt_t``), from which every unit loads its PSN state. A QP whose
+context has not been written since reset starts at PSN 0 in both directions.
+A context written while the QP is ready takes effect at its next move to
+ready. Each unit keeps the fields it uses; a read of table 0x00 from one unit
+returns that unit's fields and zeros elsewhere.
 
 Registers
 ---------
@@ -1003,8 +1014,7 @@ error answer or a refused command.
    * - 15, read
      - refused at once with error set and no request
    * - 0 (``UnitCtrl``)
-     - served inside the controller in the cycle of the command (see
-       `Controller statistics`_)
+     - served inside the controller (see `Controller tables`_)
    * - 11 to 14
      - refused at once with error set and no request
 
@@ -1012,11 +1022,16 @@ A broadcast write is meant for ``TblQpc``, whose row every unit keeps part of,
 but any table can be broadcast. Units that do not know the table answer with
 ``err``, which sets the error bit.
 
-Controller statistics
-^^^^^^^^^^^^^^^^^^^^^
+Controller tables
+^^^^^^^^^^^^^^^^^
 
-The controller serves ``TblStats`` row 0 on unit 0. Any other table or row on
-unit 0 completes at once with the error bit set. A read returns the row below
+The controller serves ``TblQpc`` rows 0 to ``NumQp`` - 1 and ``TblStats`` row 0
+on unit 0. Any other table or row on unit 0 completes at once with the error
+bit set. A ``TblQpc`` write, on unit 0 or broadcast on unit 15, stores words 13
+and 14 of the row, and a read on unit 0 returns them with every other bit
+zero. A ``TblQpc`` access on unit 0 keeps busy set for one cycle (write) or two
+(read).
+ A read returns the row below
 and a write loads the four counters from staging words 0 to 3, so software can
 clear them by writing zeros. Every counter saturates at 0xFFFFFFFF. A count
 reaches its counter one cycle after the error, and one that arrives in the

@@ -157,6 +157,11 @@
 #define LUG_TBL_CQ_CTX              0x40u
 #define LUG_TBL_SQ_CTX              0x41u
 
+/* starting PSNs in the QP context row, words of LUG_TBL_DATA */
+#define LUG_QPC_TX_START_PSN_WORD   13u
+#define LUG_QPC_RX_START_PSN_WORD   14u
+#define LUG_QPC_START_PSN_MASK      0x00FFFFFFu
+
 /* control interface statistics, row 0 of LUG_TBL_STATS on LUG_UNIT_CTRL */
 #define LUG_CTRL_STAT_WRITE_ERRORS  0u
 #define LUG_CTRL_STAT_READ_ERRORS   1u

@@ -22,7 +22,8 @@ The unit is built from five modules.
    * - ``lug_ctrl_tbl``
      - staging row, table commands, configuration bus master, own statistics
    * - ``lug_ctrl_qp``
-     - QP state RAM, error request queues, transitions and their broadcast
+     - QP state and starting PSN RAMs, error request queues, transitions and
+       their broadcast
    * - ``lug_ctrl_evtq``
      - controller event queue, overflow and interrupt
 
@@ -153,10 +154,11 @@ Each error source feeds a two-entry queue whose ready comes from a register.
 The four queue heads and the software command are served round robin, one
 request at a time. A served request reads the QP's state in one cycle, checks
 the transition in the next, and if it is allowed writes the new state and
-broadcasts ``qp_evt_o`` with the QP, the new state and an error code. The code
-is that of the served request for a move to error and ``ErrNone`` for any other
-move. For a move to error the
-controller then posts an ``EvtQpError`` event (info bits 4:0 the error code,
+broadcasts ``qp_evt_o`` with the QP, the new state, an error code and the
+starting PSNs. The code is that of the served request for a move to error and
+``ErrNone`` for any other move. The starting PSNs (``tx_psn``, ``rx_psn``) are
+read from the PSN RAM with the state and are sent only with a move to ready,
+zero otherwise. For a move to error the controller then posts an ``EvtQpError`` event (info bits 4:0 the error code,
 ``ErrNone`` for a software request, index the QP). The software write is
 answered once the event has been accepted, or at once with SLVERR if refused.
 A refused request holds the state machine for two cycles, an allowed one for at
@@ -186,6 +188,11 @@ Storage
        two 128 x 64 register-file macros instead of 8,192 flops. The small
        build is flops. A valid bit per row in flops makes a row read
        as all reset until its first write, so nothing is cleared at reset.
+   * - starting PSNs
+     - 4,096 x 48 (large), 256 x 48 (small)
+     - ``lug_ram_sp``, transmit PSN in bits 23:0 and receive PSN in bits
+       47:24. A written flag per QP in flops makes a QP read as PSN 0 until
+       its context is first written after reset.
    * - event queue
      - 64 x 32
      - ``lug_fifo`` in flops
@@ -199,6 +206,13 @@ the read, and the next request's read comes at least two cycles after the
 write. A state readback from software takes the read port in any cycle other
 than a request's write cycle, ahead of a new request's read, and the RAM's
 no-collision assertion checks that no read meets a write.
+
+The table engine writes the starting PSNs of a ``TblQpc`` write (unit 0 or
+broadcast) in the cycle after the command, and reads them for a ``TblQpc``
+read on unit 0. The write takes the single port ahead of everything else and
+a read ahead of a new request, and a request is served only in a cycle where
+neither is asked for. A QP command waits for the table command to finish, so
+a move to ready always sees the PSNs written before it.
 
 Reset clears every register, the QP row valid bits, the table engine, the
 event queue and all counters. RAM contents are not relied on.
@@ -222,10 +236,13 @@ Assertions
    * - ``lug_ctrl_tbl``
      - start only when idle, no staging write while busy, bit 0 never raised,
        request stable until accepted, valid bits dropped only on ready, no
-       unexpected response, answer within 64 cycles of the last acceptance
+       unexpected response, answer within 64 cycles of the last acceptance,
+       busy during a PSN write, PSN answers only when asked
    * - ``lug_ctrl_qp``
      - state event held until every unit has taken it, own event handshake,
-       no state 3 written, one grant, one RAM reader per cycle
+       no state 3 written, one grant, one RAM reader per cycle, one access of
+       the PSN RAM per cycle, PSN accesses within the QPs, PSN read request
+       held until granted
    * - ``lug_ctrl_evtq``
      - pop only when not empty, drop only when full, no event with code 0
 
@@ -267,6 +284,10 @@ random backpressure. The steps cover the following.
   broadcast ``TblQpc`` writes read back from every unit, and refused units
 - every QP operation from every state, random commands with units holding
   their ready low, and state readback
+- starting PSNs written by broadcast and on unit 0 (the last QP, the top of
+  the PSN space), read back from unit 0, and checked in every state event; a
+  QP never written since reset (after the mid-traffic reset) starting at 0;
+  an error request racing a context write
 - error requests from all four sources in one cycle, two for one QP in one
   cycle, one for a QP in reset, and one racing a software command
 - the event queue with interrupt enable, fill past 64 with the drop count

@@ -110,6 +110,14 @@ module lug_ctrl
   logic evt_overflow;
   logic irq_enable;
   logic [NumCtrlStats-1:0] stat_inc;
+  logic psn_we;
+  logic [QpW-1:0] psn_wqp;
+  qp_psn_t psn_wdata;
+  logic psn_rd_req;
+  logic [QpW-1:0] psn_rd_qp;
+  logic psn_rd_gnt;
+  logic psn_rd_valid;
+  qp_psn_t psn_rd;
 
   lug_ctrl_axil u_axil (
       .clk_i           (clk_i),
@@ -213,6 +221,14 @@ module lug_ctrl
       .stage_o        (tbl_stage),
       .index_o        (tbl_index),
       .stat_inc_i     (stat_inc),
+      .psn_we_o       (psn_we),
+      .psn_wqp_o      (psn_wqp),
+      .psn_wdata_o    (psn_wdata),
+      .psn_rd_req_o   (psn_rd_req),
+      .psn_rd_qp_o    (psn_rd_qp),
+      .psn_rd_gnt_i   (psn_rd_gnt),
+      .psn_rd_valid_i (psn_rd_valid),
+      .psn_rd_i       (psn_rd),
       .cfg_req_valid_o(cfg_req_valid_o),
       .cfg_req_ready_i(cfg_req_ready_i),
       .cfg_req_o      (cfg_req_o),
@@ -235,6 +251,14 @@ module lug_ctrl
       .state_rd_gnt_o  (state_rd_gnt),
       .state_rd_valid_o(state_rd_valid),
       .state_rd_o      (state_rd),
+      .psn_we_i        (psn_we),
+      .psn_wqp_i       (psn_wqp),
+      .psn_wdata_i     (psn_wdata),
+      .psn_rd_req_i    (psn_rd_req),
+      .psn_rd_qp_i     (psn_rd_qp),
+      .psn_rd_gnt_o    (psn_rd_gnt),
+      .psn_rd_valid_o  (psn_rd_valid),
+      .psn_rd_o        (psn_rd),
       .qp_evt_valid_o  (qp_evt_valid_o),
       .qp_evt_ready_i  (qp_evt_ready_i),
       .qp_evt_o        (qp_evt_o),

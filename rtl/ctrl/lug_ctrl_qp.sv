@@ -26,6 +26,16 @@ module lug_ctrl_qp
     output logic                state_rd_valid_o,
     output qp_state_e           state_rd_o,
 
+    // starting PSNs, written by the table engine and read back through it
+    input  logic           psn_we_i,
+    input  logic [QpW-1:0] psn_wqp_i,
+    input  qp_psn_t        psn_wdata_i,
+    input  logic           psn_rd_req_i,
+    input  logic [QpW-1:0] psn_rd_qp_i,
+    output logic           psn_rd_gnt_o,
+    output logic           psn_rd_valid_o,
+    output qp_psn_t        psn_rd_o,
+
     // broadcast to every unit
     output logic          [NumUnits-1:0] qp_evt_valid_o,
     input  logic          [NumUnits-1:0] qp_evt_ready_i,
@@ -80,6 +90,14 @@ module lug_ctrl_qp
   logic [QpSlotW-1:0] rd_slot_q;
   logic rd_row_valid_q;
   logic [AxilDataW-1:0] rd_row;
+  logic [NumQp-1:0] psn_written_q;
+  logic psn_req;
+  logic [QpW-1:0] psn_addr;
+  qp_psn_t psn_rdata;
+  logic psn_take_valid_q;
+  qp_psn_t psn_q;
+  logic psn_rd_pending_q;
+  logic psn_rd_written_q;
 
   // error request queues
   for (genvar s = 0; s < NumErrSrcs; s++) begin : g_err
@@ -105,7 +123,8 @@ module lug_ctrl_qp
 
   // round robin over the sources and software, after any state readback so
   // that a stream of dropped requests cannot starve it
-  assign req  = (phase_q == Idle && !state_rd_req_i) ? {cmd_valid_i, fifo_valid} : '0;
+  assign req = (phase_q == Idle && !state_rd_req_i && !psn_we_i && !psn_rd_req_i) ?
+      {cmd_valid_i, fifo_valid} : '0;
   assign take = gnt_valid;
 
   // winner taken from the one-hot grant
@@ -244,7 +263,13 @@ module lug_ctrl_qp
 
   // each unit sees the event until it has taken it once
   assign qp_evt_valid_o = {NumUnits{phase_q == Broadcast}} & ~acked_q;
-  assign qp_evt_o = '{qp: qp_q, state: target_q, code: (target_q == QpError) ? code_q : ErrNone, tx_psn: '0, rx_psn: '0};
+  assign qp_evt_o = '{
+          qp: qp_q,
+          state: target_q,
+          code: (target_q == QpError) ? code_q : ErrNone,
+          tx_psn: (target_q == QpReady) ? psn_q.tx : '0,
+          rx_psn: (target_q == QpReady) ? psn_q.rx : '0
+      };
 
   assign own_evt_valid_o = phase_q == Post;
   assign own_evt_o = '{code: EvtQpError, info: 12'(code_q), index: 16'(qp_q)};
@@ -277,6 +302,58 @@ module lug_ctrl_qp
   assign state_rd_valid_o = rd_pending_q;
   assign state_rd_o = qp_state_e'(rd_row[2*rd_slot_q+:2]);
 
+  // starting psn ram
+  // A table write takes the port ahead of everything, and a table read ahead
+  // of a new request. The QP's PSNs are read with its state, and a QP whose
+  // row was never written since reset starts at 0.
+  assign psn_rd_gnt_o = psn_rd_req_i && !psn_we_i;
+  assign psn_req = psn_we_i || psn_rd_gnt_o || take;
+  assign psn_addr = psn_we_i ? psn_wqp_i : (take ? chosen.qp : psn_rd_qp_i);
+
+  lug_ram_sp #(
+      .Depth(NumQp),
+      .Width($bits(qp_psn_t))
+  ) u_psn (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  (psn_req),
+      .we_i   (psn_we_i),
+      .addr_i (psn_addr),
+      .wdata_i(psn_wdata_i),
+      .rdata_o(psn_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psn_written_q <= '0;
+    end else if (psn_we_i) begin
+      psn_written_q[psn_wqp_i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psn_take_valid_q <= 1'b0;
+      psn_q            <= '0;
+      psn_rd_pending_q <= 1'b0;
+      psn_rd_written_q <= 1'b0;
+    end else begin
+      psn_rd_pending_q <= psn_rd_gnt_o;
+      if (take) begin
+        psn_take_valid_q <= psn_written_q[chosen.qp];
+      end
+      if (psn_rd_gnt_o) begin
+        psn_rd_written_q <= psn_written_q[psn_rd_qp_i];
+      end
+      if (phase_q == Lookup) begin
+        psn_q <= psn_take_valid_q ? psn_rdata : '0;
+      end
+    end
+  end
+
+  assign psn_rd_valid_o = psn_rd_pending_q;
+  assign psn_rd_o = psn_rd_written_q ? psn_rdata : '0;
+
   `LUG_ASSERT(cmd_done_when_asked, cmd_done_o |-> cmd_valid_i)
   `LUG_ASSERT(cmd_held, cmd_valid_i && !cmd_done_o |=> cmd_valid_i && $stable(cmd_i))
   `LUG_ASSERT(cmd_target_known, cmd_valid_i |-> cmd_i.target inside {QpReset, QpReady, QpError})
@@ -286,6 +363,10 @@ module lug_ctrl_qp
   `LUG_ASSERT(no_state_three, ram_we |-> target_q != qp_state_e'(2'd3))
   `LUG_ASSERT_ONEHOT0(one_grant, gnt)
   `LUG_ASSERT(one_reader, !(take && state_rd_gnt_o))
+  `LUG_ASSERT(one_psn_access, $countones({psn_we_i, psn_rd_gnt_o, take}) <= 1)
+  `LUG_ASSERT(psn_wqp_in_range, psn_we_i |-> 32'(psn_wqp_i) < NumQp)
+  `LUG_ASSERT(psn_rqp_in_range, psn_rd_req_i |-> 32'(psn_rd_qp_i) < NumQp)
+  `LUG_ASSERT(psn_rd_held, psn_rd_req_i && !psn_rd_gnt_o |=> psn_rd_req_i && $stable(psn_rd_qp_i))
   `LUG_COVER(err_collide, $countones(err_valid_i & err_ready_o) > 1)
   `LUG_COVER(err_dropped, err_dropped_o)
   `LUG_COVER(sw_refused, cmd_done_o && cmd_refused_o)

@@ -30,6 +30,16 @@ module lug_ctrl_tbl
     // controller statistics
     input logic [NumCtrlStats-1:0] stat_inc_i,
 
+    // starting PSNs kept by the QP state machine
+    output logic           psn_we_o,
+    output logic [QpW-1:0] psn_wqp_o,
+    output qp_psn_t        psn_wdata_o,
+    output logic           psn_rd_req_o,
+    output logic [QpW-1:0] psn_rd_qp_o,
+    input  logic           psn_rd_gnt_i,
+    input  logic           psn_rd_valid_i,
+    input  qp_psn_t        psn_rd_i,
+
     // configuration bus
     output logic     [NumUnits-1:0] cfg_req_valid_o,
     input  logic     [NumUnits-1:0] cfg_req_ready_i,
@@ -65,6 +75,14 @@ module lug_ctrl_tbl
   logic local_ok;
   logic local_write;
   logic local_read;
+  logic qpc_index_ok;
+  logic local_qpc;
+  logic qpc_write;
+  logic qpc_read;
+  logic psn_we_q;
+  logic psn_rd_q;
+  logic psn_wait_q;
+  logic psn_done;
   logic [NumCtrlStats-1:0] stat_inc_q;
   logic [NumCtrlStats-1:0][AxilDataW-1:0] stat_q;
   logic [RspWaitW-1:0] rsp_wait_q;
@@ -84,9 +102,16 @@ module lug_ctrl_tbl
     end
   end
 
-  assign local_ok = cmd_local && cmd_table == TblStats && index_q == '0;
-  assign local_write = start_i && local_ok && cmd_write;
-  assign local_read = start_i && local_ok && !cmd_write;
+  // the controller keeps the starting PSNs of TblQpc, from a broadcast write
+  // or its own
+  assign qpc_index_ok = 32'(index_q) < NumQp;
+  assign local_qpc = cmd_local && cmd_table == TblQpc && qpc_index_ok;
+  assign local_ok = (cmd_local && cmd_table == TblStats && index_q == '0) || local_qpc;
+  assign local_write = start_i && local_ok && !local_qpc && cmd_write;
+  assign local_read = start_i && local_ok && !local_qpc && !cmd_write;
+  assign qpc_write = start_i && cmd_write && cmd_table == TblQpc && qpc_index_ok &&
+      (cmd_local || cmd_unit == UnitAll);
+  assign qpc_read = start_i && local_qpc && !cmd_write;
 
   // bus handshakes
   assign accepted = cfg_req_valid_o & cfg_req_ready_i;
@@ -125,16 +150,46 @@ module lug_ctrl_tbl
         unit_q  <= cmd_unit;
         write_q <= cmd_write;
         table_q <= cmd_table;
-        busy_q  <= cmd_targets != '0;
+        busy_q  <= cmd_targets != '0 || local_qpc;
         error_q <= cmd_targets == '0 && !local_ok;
       end else if (busy_q) begin
         error_q <= error_q || rsp_err;
-        if (req_valid_d == '0 && pending_d == '0) begin
+        if (req_valid_d == '0 && pending_d == '0 && psn_done) begin
           busy_q <= 1'b0;
         end
       end
     end
   end
+
+  // starting PSN write in the cycle after the command, read through the
+  // QP state machine's port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      psn_we_q   <= 1'b0;
+      psn_rd_q   <= 1'b0;
+      psn_wait_q <= 1'b0;
+    end else begin
+      psn_we_q <= qpc_write;
+      if (qpc_read) begin
+        psn_rd_q   <= 1'b1;
+        psn_wait_q <= 1'b1;
+      end else begin
+        if (psn_rd_gnt_i) begin
+          psn_rd_q <= 1'b0;
+        end
+        if (psn_rd_valid_i) begin
+          psn_wait_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign psn_done = !psn_wait_q || psn_rd_valid_i;
+  assign psn_we_o = psn_we_q;
+  assign psn_wqp_o = QpW'(index_q);
+  assign psn_wdata_o = '{rx: stage_q[QpcRxPsnWord][PsnW-1:0], tx: stage_q[QpcTxPsnWord][PsnW-1:0]};
+  assign psn_rd_req_o = psn_rd_q;
+  assign psn_rd_qp_o = QpW'(index_q);
 
   // staging words and index
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -144,6 +199,10 @@ module lug_ctrl_tbl
     end else begin
       if (rsp_load) begin
         stage_q <= rsp_rdata;
+      end else if (psn_rd_valid_i) begin
+        stage_q <= '0;
+        stage_q[QpcTxPsnWord] <= AxilDataW'(psn_rd_i.tx);
+        stage_q[QpcRxPsnWord] <= AxilDataW'(psn_rd_i.rx);
       end else if (local_read) begin
         stage_q <= '0;
         for (int c = 0; c < NumCtrlStats; c++) begin
@@ -220,7 +279,11 @@ module lug_ctrl_tbl
                           (cfg_req_valid_o & ~cfg_req_ready_i))
   `LUG_ASSERT(rsp_expected, (rsp_valid & ~(pending_q | accepted)) == '0)
   `LUG_ASSERT(rsp_within_64, 32'(rsp_wait_q) <= 64)
-  `LUG_ASSERT(busy_has_work, busy_q |-> req_valid_q != '0 || pending_q != '0)
+  `LUG_ASSERT(busy_has_work, busy_q |-> req_valid_q != '0 || pending_q != '0 || psn_we_q || psn_wait_q)
+  `LUG_ASSERT(psn_write_busy, psn_we_q |-> busy_q)
+  `LUG_ASSERT(psn_rd_expected, psn_rd_valid_i |-> psn_wait_q && !psn_rd_q)
+  `LUG_ASSERT(psn_gnt_expected, psn_rd_gnt_i |-> psn_rd_q)
+  `LUG_COVER(qpc_local_read, psn_rd_valid_i)
   `LUG_COVER(broadcast, start_i && cmd_targets == AllUnits)
   `LUG_COVER(slow_answer, 32'(rsp_wait_q) > 32)
 

@@ -117,4 +117,13 @@ package lug_ctrl_pkg;
     qp_state_e      target;
   } qp_cmd_t;
 
+  // starting PSNs, words 13 and 14 of TblQpc
+  localparam int unsigned QpcTxPsnWord = 13;
+  localparam int unsigned QpcRxPsnWord = 14;
+
+  typedef struct packed {
+    logic [PsnW-1:0] rx;
+    logic [PsnW-1:0] tx;
+  } qp_psn_t;
+
 endpackage

@@ -301,7 +301,11 @@ package lug_pkg;
   // QP context as software writes it: sixteen 32-bit words, word 0 in the
   // least significant bits; every unit keeps the fields it uses
   typedef struct packed {
-    logic [95:0] resv_w13_15;
+    logic [31:0] resv_w15;
+    logic [7:0]  resv_w14;
+    logic [23:0] rx_start_psn;
+    logic [7:0]  resv_w13;
+    logic [23:0] tx_start_psn;
     logic [15:0] init_window_kb;
     logic [7:0]  resv_w12;
     logic [7:0]  resource_retry_limit;

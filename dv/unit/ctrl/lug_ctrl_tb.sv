@@ -738,6 +738,8 @@ module lug_ctrl_tb;
   // qp model
 
   qp_state_e qp_model[int unsigned];
+  // starting PSNs as {rx, tx}, kept for every QP context written since reset
+  logic [47:0] psn_model[int unsigned];
   int unsigned err_dropped_model = 0;
 
   function automatic void expect_own(input int unsigned qp, input err_code_e code,
@@ -758,6 +760,21 @@ module lug_ctrl_tb;
         (from == QpError && to == QpReset);
   endfunction
 
+  function automatic logic [47:0] model_psn(input int unsigned qp);
+    return psn_model.exists(qp) ? psn_model[qp] : '0;
+  endfunction
+
+  // only a move to ready carries the starting PSNs
+  function automatic qp_state_evt_t expected_event(input int unsigned qp, input qp_state_e state);
+    logic [47:0] psn;
+    psn = (state == QpReady) ? model_psn(qp) : '0;
+    return '{qp: QpW'(qp), state: state, code: ErrNone, tx_psn: psn[23:0], rx_psn: psn[47:24]};
+  endfunction
+
+  function automatic void model_qpc_write(input int unsigned qp, input logic [511:0] row);
+    if (qp < NumQp) psn_model[qp] = {row[14*32+:24], row[13*32+:24]};
+  endfunction
+
   task automatic qp_command(input int unsigned qp, input int unsigned op,
                             input bit expect_known = 1'b1, output logic [1:0] resp);
     int unsigned prior;
@@ -770,9 +787,7 @@ module lug_ctrl_tb;
       if (resp !== Okay) fail($sformatf("QP %0d op %0d: response %b, expected OKAY", qp, op, resp));
       if (qp_seen.size() != prior + 1) begin
         fail($sformatf("QP %0d op %0d: %0d state events before B", qp, op, qp_seen.size() - prior));
-      end else if (qp_seen[prior] !== qp_state_evt_t
-'{qp: QpW'(qp), state: qp_state_e'(op), code: ErrNone}
-          ) begin
+      end else if (qp_seen[prior] !== expected_event(qp, qp_state_e'(op))) begin
         fail($sformatf("QP %0d op %0d: event %p", qp, op, qp_seen[prior]));
       end
       qp_model[qp] = qp_state_e'(op);
@@ -938,6 +953,7 @@ module lug_ctrl_tb;
     abort = 1'b0;
     model_reset();
     qp_model.delete();
+    psn_model.delete();
     qp_seen.delete();
     own_expected.delete();
     err_sent.delete();
@@ -1206,6 +1222,7 @@ module lug_ctrl_tb;
     stage_row(row);
     table_command(15, 8'h00, 20'd9, 1'b1, status);
     if (status !== 0) fail($sformatf("broadcast status %h", status));
+    model_qpc_write(9, row);
     for (int u = 1; u < NumUnits; u++) begin
       if (unit_requests[u] != requests[u] + 1)
         fail($sformatf("unit %0d saw %0d broadcast requests", u, unit_requests[u] - requests[u]));
@@ -1233,8 +1250,10 @@ module lug_ctrl_tb;
       table_command(u, 8'h00, 20'd9, 1'b1, status);
       if (status !== 32'h2) fail($sformatf("unit %0d not refused", u));
     end
-    table_command(0, 8'h00, 20'd0, 1'b0, status);
-    if (status !== 32'h2) fail("unit 0 table 0 not refused");
+    table_command(0, 8'h00, 20'(NumQp), 1'b0, status);
+    if (status !== 32'h2) fail("unit 0 table 0 beyond the QPs not refused");
+    table_command(0, 8'h00, 20'(NumQp), 1'b1, status);
+    if (status !== 32'h2) fail("unit 0 table 0 write beyond the QPs not refused");
     table_command(0, 8'h01, 20'd1, 1'b0, status);
     if (status !== 32'h2) fail("unit 0 row 1 not refused");
     for (int u = 1; u < NumUnits; u++) begin
@@ -1272,6 +1291,88 @@ module lug_ctrl_tb;
 
     // partial write of the command register is refused
     write_expect(AddrQpCmd, {16'h1, 16'd0}, Slverr, 4'h3);
+  endtask
+
+  // starting PSNs through broadcast and own QP context writes, read back from
+  // unit 0 and carried by the move to ready
+  task automatic step_start_psn(input int unsigned count);
+    logic [31:0] status;
+    logic [511:0] row;
+    logic [511:0] expected;
+    logic [1:0] resp;
+    int unsigned qp;
+    int unsigned unwritten;
+    int unsigned requests[NumUnits];
+
+    // a QP never written since reset starts at 0 and reads back as 0
+    unwritten = NumQp;
+    for (int k = 0; k < 20 && unwritten == NumQp; k++) begin
+      qp = $urandom_range(0, NumQp - 1);
+      if (!psn_model.exists(qp)) unwritten = qp;
+    end
+    if (unwritten != NumQp) begin
+      stage_row(random_row());
+      table_command(0, 8'h00, 20'(unwritten), 1'b0, status);
+      if (status !== 0) fail($sformatf("unit 0 context read status %h", status));
+      check_staged('0, "unwritten starting PSNs");
+      if (model_state(unwritten) == QpError) qp_command(unwritten, 32'(QpReset), 1'b1, resp);
+      if (model_state(unwritten) == QpReady) begin
+        qp_command(unwritten, 32'(QpError), 1'b1, resp);
+        qp_command(unwritten, 32'(QpReset), 1'b1, resp);
+      end
+      qp_command(unwritten, 32'(QpReady), 1'b1, resp);
+    end
+
+    for (int n = 0; n < count; n++) begin
+      bit own;
+      qp = (n == 0) ? NumQp - 1 : $urandom_range(0, NumQp - 1);
+      own = $urandom_range(0, 2) == 0;
+      row = random_row();
+      // the top of the PSN space, so that wrap is reachable
+      if (n == 1) begin
+        row[13*32+:24] = 24'hFFFFFF;
+        row[14*32+:24] = 24'hFFFFC0;
+      end
+      for (int u = 0; u < NumUnits; u++) requests[u] = unit_requests[u];
+      stage_row(row);
+      table_command(own ? 0 : 15, 8'h00, 20'(qp), 1'b1, status);
+      if (status !== 0) fail($sformatf("context write status %h", status));
+      for (int u = 1; u < NumUnits; u++) begin
+        if (unit_requests[u] != requests[u] + (own ? 0 : 1))
+          fail($sformatf("context write reached unit %0d %0d times", u,
+                         unit_requests[u] - requests[u]));
+      end
+      model_qpc_write(qp, row);
+
+      stage_row(random_row());
+      table_command(0, 8'h00, 20'(qp), 1'b0, status);
+      if (status !== 0) fail($sformatf("unit 0 context read status %h", status));
+      expected = '0;
+      expected[13*32+:24] = row[13*32+:24];
+      expected[14*32+:24] = row[14*32+:24];
+      check_staged(expected, "starting PSNs");
+
+      // the move to ready carries them, the moves to error and reset do not
+      evt_ready_percent = $urandom_range(30, 95);
+      if (model_state(qp) == QpReady) qp_command(qp, 32'(QpError), 1'b1, resp);
+      if (model_state(qp) == QpError) qp_command(qp, 32'(QpReset), 1'b1, resp);
+      qp_command(qp, 32'(QpReady), 1'b1, resp);
+      if (resp !== Okay) fail($sformatf("QP %0d not made ready", qp));
+    end
+
+    // an error request racing the context write of another QP
+    qp = $urandom_range(0, NumQp - 1);
+    make_ready(qp);
+    row = random_row();
+    stage_row(row);
+    fork
+      table_command(15, 8'h00, 20'((qp + 1) % NumQp), 1'b1, status);
+      send_err($urandom_range(0, NumErrSrcs - 1), QpW'(qp), ErrRetryExc);
+    join
+    model_qpc_write((qp + 1) % NumQp, row);
+    wait_events(qp_seen.size() + 1);
+    qp_model[qp] = QpError;
+    expect_own(qp, ErrRetryExc);
   endtask
 
   // every operation from every state, on one QP
@@ -1569,6 +1670,7 @@ module lug_ctrl_tb;
     db_ready_percent = 60;
     model_reset();
     qp_model.delete();
+    psn_model.delete();
     qp_seen.delete();
     own_expected.delete();
     err_sent.delete();
@@ -1634,6 +1736,7 @@ module lug_ctrl_tb;
       step_tables(8);
       step_qp(40);
       step_qp_all_pairs();
+      step_start_psn(6);
       step_errors();
       step_events();
       step_statistics();
