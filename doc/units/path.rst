@@ -147,9 +147,9 @@ A reply (``hdr_i``, ``OpEpReply`` with EETH op ``EpPathProbe``) is matched by
 its request ID alone. A reply whose ID names a QP beyond the build or has
 bits set above the QP field is dropped. If the path is still ASSUMED_BAD it
 returns to GOOD with loss count and score zero and the manager posts
-``EvtPathGood``. A reply for a QP that is not ready (after ``QpReset`` and
-before ``QpReady``) changes nothing, because ``QpReady`` returns every path
-to GOOD anyway.
+``EvtPathGood``, whether the QP is ready or not. Only a ready QP has its gate
+reopened by the reply. A QP between ``QpReset`` and ``QpReady`` keeps its gate
+flag, which ``QpReady`` clears.
 
 Path gate
 ---------
@@ -206,7 +206,11 @@ table is marked pending too, so it learns the local mask once.
        sequence, timestamp ``now_i``
 
 A reply (``OpEpReply`` with EETH op ``EpPortStatus``) clears the pending mark
-of the peer its request ID names when its sequence equals the local one.
+of the peer its request ID names when its sequence equals the local one, and
+only such a reply counts in totals word 14. The comparison is made in stage 3,
+which a held header can reach tens of cycles after ``hdr_i`` took it. A reply
+taken just before a local change is therefore compared with the new sequence,
+leaves the peer pending and is not counted, so the peer is sent the new mask.
 
 A received update (``OpEpReq`` with ERTH op ``EpPortStatus``) finds its sender
 by the source GID. The GID lookup is four-way set associative with
@@ -603,10 +607,12 @@ change is accepted with either the old or the new choice.
        usable one
    * - ``path_all_skip``
      - SKIP entry, expiry, and the all-SKIP rule with equal and with
-       different scores
+       different scores and on a one-path profile whose only path is marked
+       again and again
    * - ``path_probe``
      - ASSUMED_BAD after two timeouts, probe rotation and rate, recovery by
-       replies, a gate closed by all-bad paths and reopened by a reply
+       replies, a gate closed by all-bad paths and reopened by a reply, a
+       reply between ``QpReset`` and ``QpReady``
    * - ``path_denied``
      - DENIED paths never picked and untouched by reports, then cleared
    * - ``path_plane_denied``, ``path_plane_denied_large``
@@ -616,7 +622,8 @@ change is accepted with either the old or the new choice.
      - a single-plane profile whose plane fails and recovers
    * - ``path_port_status``, ``path_port_status_large``
      - local plane failure and recovery with repeats until replies, a lost
-       first update, replies with an old sequence, received updates with a
+       first update on the way down and on the way up, replies with an old
+       sequence, received updates with a
        lost and a reordered one, a peer with no plane left, an unknown
        sender, a full GID set, peer removal and reinsertion
 

@@ -322,14 +322,15 @@ module lug_path_exec
         end
 
         PopProbeReply: begin
-          if (live_i && entry.state == PathAssumedBad) begin
+          // a QP out of ready keeps its gate, which QpReady reopens
+          if (entry.state == PathAssumedBad) begin
             row_we_o = 1'b1;
             row_o[op_i.path] = PathReset;
             evt_push_o = 1'b1;
             evt_o.code = EvtPathGood;
             count_o[TotProbeReply] = 1'b1;
             selectable_after = selectable_i | (path_bit & usable_i);
-            if (meta_i.closed && selectable_after != '0) begin
+            if (live_i && meta_i.closed && selectable_after != '0) begin
               meta_we_o = 1'b1;
               meta_o.closed = 1'b0;
               gate_push_o = 1'b1;

@@ -328,12 +328,12 @@ package lug_path_model_pkg;
     // returns 1 when the gate reopens
     function bit probe_reply(int q, int e, output bit restored);
       restored = 0;
-      if (!live[q] || st[q][e] != PathAssumedBad) return 0;
+      if (st[q][e] != PathAssumedBad) return 0;
       st[q][e] = PathGood;
       loss[q][e] = 0;
       score[q][e] = 0;
       restored = 1;
-      if (closed[q] && selectable(q)) begin
+      if (live[q] && closed[q] && selectable(q)) begin
         closed[q] = 0;
         return 1;
       end

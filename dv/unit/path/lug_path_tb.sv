@@ -1296,6 +1296,28 @@ module lug_path_tb;
     if (m.st[q][1] != PathGood) fail("model: the lowest-scored SKIP path did not return first");
     if (no_path_seen != 0) fail("a QP whose paths are all SKIP found no path");
     if (m.recoveries == 0) fail("no SKIP path was recovered");
+    // a one-path profile whose only path is marked keeps sending
+    q = 2;
+    make_profile(2, 1, 1);
+    set_profile_settings(2, 2, 3, 2);
+    setup_qp(q, 2, 0);
+    configured_qps = 3;
+    for (int i = 0; i < 4; i++) send_cmd(q, CmdData);
+    quiesce();
+    send_evt(q, 0, PathEvtEcn, 8'hff, 0);
+    quiesce();
+    if (m.st[q][0] != PathSkip) fail("setup: the only path is not in SKIP");
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 5; i++) send_cmd(q, CmdData);
+      quiesce();
+      send_evt(q, 0, PathEvtTrim, 8'hff, 1);
+      quiesce();
+    end
+    for (int i = 0; i < 5; i++) send_cmd(q, CmdData);
+    quiesce();
+    expect_gates_drained("one path");
+    if (no_path_seen != 0) fail("a QP with its only path in SKIP found no path");
+    if (!gate_open[q]) fail("a QP with its only path in SKIP closed its gate");
     final_checks("all_skip");
   endtask
 
@@ -1341,6 +1363,29 @@ module lug_path_tb;
     expect_gates_drained("probe reopen");
     if (!gate_open[q]) fail("gate did not reopen after a probe reply");
     for (int i = 0; i < 16; i++) send_cmd(q, CmdData);
+    quiesce();
+    // a reply that arrives between QpReset and QpReady still restores its path
+    probe_reply_ppm = 0;
+    q = 1;
+    send_evt(q, 0, PathEvtTimeout, 8'd1, 1);
+    send_evt(q, 0, PathEvtTimeout, 8'd1, 1);
+    quiesce();
+    if (m.st[q][0] != PathAssumedBad) fail("setup: path 0 of QP 1 is not ASSUMED_BAD");
+    qp_state(q, QpReset);
+    wait_cycles(20);
+    begin
+      ctrl_req_t c = '0;
+      erth_t req = '0;
+      c.psn = PsnW'(q * PathsPerProfile);
+      c.plane = PlaneIdxW'(m.pplane[m.profile[q]][0]);
+      req.ev = m.pev[m.profile[q]][0];
+      probe_answer(q, 0, c, req);
+    end
+    quiesce();
+    if (m.st[q][0] != PathGood) fail("model: the reply for a QP in reset did not restore");
+    check_states(q);
+    qp_state(q, QpReady);
+    for (int i = 0; i < 8; i++) send_cmd(q, CmdData);
     final_checks("probe");
   endtask
 
@@ -1457,9 +1502,21 @@ module lug_path_tb;
     end
     for (int i = 0; i < 20; i++) send_cmd(q, CmdData);
     quiesce();
+    // plane 1 recovers and the first update to peer 1 is lost: a repeat with
+    // the new sequence and the whole mask follows
+    ps_drop_next[1] = 1;
+    for (int r = 0; r < 3; r++) ps_count[r] = 0;
     set_planes(all_planes());
-    wait_cycles(100);
+    wait_cycles(200);
     quiesce();
+    if (ps_count[1] < 2) fail($sformatf("peer 1 got %0d updates after plane up", ps_count[1]));
+    for (int r = 0; r < 3; r++) begin
+      if (ps_last_seq[r] != m.local_seq) fail("plane up: port status sequence is not the latest");
+      cfg_read(TblPeerMask, r, row);
+      if (row[9] || row[39:32] != 8'(all_planes()) || row[63:48] != m.local_seq)
+        fail($sformatf("peer %0d after plane up: pending %0d local mask %b seq %0d", r, row[9],
+                       row[39:32], row[63:48]));
+    end
     // peer 1 (QP 1) reports plane 0 down
     q = 1;
     peer_update(1, all_planes() & ~NumPlanes'(1), 16'd5);
