@@ -264,10 +264,15 @@ first command. Commands and the other sources then take slots in turn when
 both wait, and the other sources share a round robin: configuration,
 received headers, tracker reports, congestion reports, probes, port status
 sends and walk steps. An operation issues only when its output queues have
-room for it and the two operations ahead of it. From its handshake on
-``cmd_i`` to ``fetch_cmd_valid_o`` a command took 6 to 8 cycles in
-``path_rotation`` without output backpressure (6 when it meets a free even
-cycle).
+room for it and the two operations ahead of it.
+
+A command that finds a free even cycle, nothing held in its input register
+and no state event arriving issues in the cycle of its handshake on ``cmd_i``.
+A command pushed into an empty output queue is offered to the three consumers
+in the same cycle, and it is stored only if one of them has not taken it.
+From its handshake on ``cmd_i`` to ``fetch_cmd_valid_o`` a command alone took
+4 to 5 cycles, and a command in a stream 4 to 7 cycles, in ``path_latency``
+without output backpressure.
 
 Read-modify-write hazards
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,7 +566,8 @@ Assertions
        usable
    * - ``lug_path_issue``
      - one source per slot, issue in even cycles only, a held request ends
-       only after it issued
+       only after it issued, a command issued from ``cmd_i`` only with none
+       held
    * - ``lug_path_out``
      - room on every push, handshake stability on every output, no event
        with code 0
@@ -620,6 +626,9 @@ change is accepted with either the old or the new choice.
        and with none left: commands without a path, gate closed and reopened
    * - ``path_single_plane``
      - a single-plane profile whose plane fails and recovers
+   * - ``path_latency``, ``path_latency_budget``
+     - commands alone and in a stream on an idle unit, the latency from
+       ``cmd_i`` to ``fetch_cmd_valid_o`` against 5 and against 3 cycles
    * - ``path_port_status``, ``path_port_status_large``
      - local plane failure and recovery with repeats until replies, a lost
        first update on the way down and on the way up, replies with an old
@@ -641,8 +650,10 @@ fail.
 Known limits
 ------------
 
-- A command takes 6 to 8 cycles through the unit, against the 3 cycles the
-  NACK-to-retransmit budget gives the path manager.
+- A command takes 4 to 5 cycles through the unit, against the 3 cycles the
+  NACK-to-retransmit budget gives the path manager, and the unit takes one
+  command every two cycles. ``path_latency_budget`` checks the 3 cycles and
+  is a known issue.
 - A configuration request waits while the gate queue is full, so it depends
   on the scheduler taking gate events.
 - The path row is 512 bits per QP (2 Mbit in the large build). A 6-bit path

@@ -79,6 +79,9 @@ module lug_path_issue
   logic cmd_valid;
   logic cmd_take;
   tx_cmd_t cmd;
+  logic cmd_held;
+  tx_cmd_t cmd_held_data;
+  logic cmd_direct;
   logic trk_valid;
   logic trk_take;
   path_evt_t trk_evt;
@@ -98,17 +101,24 @@ module lug_path_issue
   logic cfg_take;
   cfg_req_t cfg_in;
 
+  // A command that meets a free slot with nothing held issues in the cycle of
+  // its handshake instead of passing the register. It waits for a state event
+  // arriving in the same cycle, which keeps QP initialization first.
+  assign cmd_direct = !cmd_held && cmd_valid_i && cmd_ready_o && !qp_evt_valid_i;
+  assign cmd_valid = cmd_held || cmd_direct;
+  assign cmd = cmd_held ? cmd_held_data : cmd_i;
+
   lug_skid #(
       .Width($bits(tx_cmd_t))
   ) u_cmd_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cmd_valid_i),
+      .in_valid_i (cmd_valid_i && !(cmd_direct && cmd_take)),
       .in_ready_o (cmd_ready_o),
       .in_data_i  (cmd_i),
-      .out_valid_o(cmd_valid),
-      .out_ready_i(cmd_take),
-      .out_data_o (cmd)
+      .out_valid_o(cmd_held),
+      .out_ready_i(cmd_take && cmd_held),
+      .out_data_o (cmd_held_data)
   );
 
   lug_skid #(
@@ -369,6 +379,7 @@ module lug_path_issue
   `LUG_ASSERT(cfg_done_when_issued, !cfg_done_i || (cfg_full_q && cfg_issued_q))
   `LUG_ASSERT(hdr_done_when_issued, !hdr_done_i || (hdr_full_q && hdr_issued_q))
   `LUG_ASSERT(issue_in_even_cycle, !issue_o || even_q)
+  `LUG_ASSERT(direct_cmd_behind_nothing, !(issue_cmd && cmd_direct) || !cmd_held)
   `LUG_ASSERT_ONEHOT0(one_source, {issue_qp, issue_cmd, issue_bg})
 
 endmodule

@@ -61,6 +61,10 @@ module lug_path_out
   logic [2:0] taken_q;
   logic [2:0] take;
   logic [2:0] done;
+  logic bypass;
+  logic passed;
+  logic offer_valid;
+  tx_cmd_t offer;
 
   lug_fifo #(
       .Depth(CmdDepth),
@@ -69,7 +73,7 @@ module lug_path_out
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
-      .push_valid_i(cmd_push_i),
+      .push_valid_i(cmd_push_i && !passed),
       .push_ready_o(cmd_push_ready),
       .push_data_i (cmd_i),
       .pop_valid_o (head_valid),
@@ -78,12 +82,19 @@ module lug_path_out
       .count_o     (cmd_count_o)
   );
 
-  assign fetch_cmd_valid_o = head_valid && !taken_q[0];
-  assign trk_cmd_valid_o = head_valid && !taken_q[1];
-  assign cc_cmd_valid_o = head_valid && !taken_q[2];
-  assign fetch_cmd_o = head;
-  assign trk_cmd_o = head;
-  assign cc_cmd_o = head;
+  // A command pushed into an empty queue is offered in the same cycle and
+  // stored only if some consumer has not taken it, so an idle fork adds no
+  // cycle. The stored copy keeps the taken bits.
+  assign bypass = cmd_push_i && !head_valid;
+  assign offer_valid = head_valid || cmd_push_i;
+  assign offer = head_valid ? head : cmd_i;
+
+  assign fetch_cmd_valid_o = offer_valid && !taken_q[0];
+  assign trk_cmd_valid_o = offer_valid && !taken_q[1];
+  assign cc_cmd_valid_o = offer_valid && !taken_q[2];
+  assign fetch_cmd_o = offer;
+  assign trk_cmd_o = offer;
+  assign cc_cmd_o = offer;
 
   assign take = {
     cc_cmd_valid_o && cc_cmd_ready_i,
@@ -92,11 +103,12 @@ module lug_path_out
   };
   assign done = taken_q | take;
   assign head_pop = head_valid && done == 3'b111;
+  assign passed = bypass && done == 3'b111;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_q <= '0;
-    end else if (head_pop) begin
+    end else if (head_pop || passed) begin
       taken_q <= '0;
     end else begin
       taken_q <= done;

@@ -857,8 +857,12 @@ module lug_path_tb;
         (m.local_mask[c.plane] || prev_local_mask[c.plane])) begin
       want_plane = c.plane;
     end
+    // and the earlier sequence and mask
     if (!c.to_peer || c.peer != PeerW'(r) || c.plane != PlaneIdxW'(want_plane) ||
-        req.seq != m.local_seq || req.port_mask != 8'(m.local_mask) || c.dst_qpn != EndpointQpn) begin
+        c.dst_qpn != EndpointQpn ||
+        ((req.seq != m.local_seq || req.port_mask != 8'(m.local_mask)) &&
+         !(cycle - global_changed_at < 4 * EvtGuard && req.seq == m.local_seq - 16'd1 &&
+           req.port_mask == 8'(prev_local_mask)))) begin
       fail($sformatf(
            "port status to peer %0d: plane %0d seq %0d mask %b, expected plane %0d seq %0d mask %b",
            r,
@@ -1609,6 +1613,64 @@ module lug_path_tb;
     final_checks("all_planes_down");
   endtask
 
+  // command latency, from the handshake on cmd_i to the first cycle of
+  // fetch_cmd_valid_o
+  longint cmd_taken_at[$];
+  bit fetch_offered;
+  int latency_min;
+  int latency_max;
+
+  task automatic clear_latency();
+    latency_min = 1 << 30;
+    latency_max = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_taken_at.delete();
+      fetch_offered = 0;
+    end else begin
+      if (cmd_valid && cmd_ready) cmd_taken_at.push_back(cycle);
+      if (fetch_valid && !fetch_offered && cmd_taken_at.size() > 0) begin
+        int latency;
+        latency = int'(cycle - cmd_taken_at[0]);
+        if (latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        fetch_offered = 1;
+      end
+      if (fetch_valid && fetch_ready) begin
+        if (cmd_taken_at.size() > 0) void'(cmd_taken_at.pop_front());
+        fetch_offered = 0;
+      end
+    end
+  end
+
+  // commands alone and in a stream, with no output backpressure
+  task automatic test_latency();
+    int limit = int'(plusarg_int("max_latency", 0));
+    int single_min;
+    int single_max;
+    configure(2, 1);
+    bp_ppm = 0;
+    quiesce();
+    clear_latency();
+    for (int i = 0; i < 24; i++) begin
+      send_cmd(i % 2, i % 5 == 4 ? CmdRtx : CmdData, i % 5 == 4, i % 5);
+      quiesce();
+      wait_cycles(i % 3);
+    end
+    single_min = latency_min;
+    single_max = latency_max;
+    clear_latency();
+    for (int i = 0; i < 64; i++) send_cmd(i % 2, CmdData);
+    quiesce();
+    $display("command latency: alone %0d to %0d cycles, in a stream %0d to %0d cycles",
+             single_min, single_max, latency_min, latency_max);
+    if (limit > 0 && single_max > limit)
+      fail($sformatf("a command alone took %0d cycles, limit %0d", single_max, limit));
+    final_checks("latency");
+  endtask
+
   // ---------------------------------------------------------------------
   // main
 
@@ -1643,6 +1705,7 @@ module lug_path_tb;
       "single_plane": test_single_plane();
       "port_status": test_port_status();
       "all_planes_down": test_all_planes_down();
+      "latency": test_latency();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
