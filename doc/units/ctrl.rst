@@ -279,7 +279,8 @@ random backpressure. The steps cover the following.
   some with a read and a write in flight together
 - doorbells with backpressure, checked to be forwarded exactly once before
   their write response, and refused beyond the build
-- table round trips on every unit, unknown tables and out-of-range rows,
+- table round trips on every unit, statistics rows at indexes up to 0xFFFFF
+  on every unit, unknown tables and out-of-range rows,
   writes refused while busy, a doorbell held behind a busy table command,
   broadcast ``TblQpc`` writes read back from every unit, and refused units
 - every QP operation from every state, random commands with units holding

@@ -578,7 +578,9 @@ module lug_ctrl_tb;
         cfg_rsp_valid[u] <= 1'b0;
         if (pend[u].size() > 0 && pend[u][0].due <= cycle) begin
           p = pend[u].pop_front();
-          error = !unit_knows(u, p.table_id) || 32'(p.index) >= TblRowIndexes;
+          // statistics rows of whole units sit high in the index space
+          error = !unit_knows(u, p.table_id) ||
+              (32'(p.index) >= TblRowIndexes && p.table_id != 8'h01);
           cfg_rsp_valid[u] <= 1'b1;
           cfg_rsp[u].err <= error;
           cfg_rsp[u].rdata <= (p.write || error) ? 512'($urandom) : unit_row(
@@ -1167,7 +1169,10 @@ module lug_ctrl_tb;
       bad = n < 2 || $urandom_range(0, 5) == 0;
       if (bad) begin
         if (n == 0 || (n > 1 && $urandom_range(0, 1) == 0)) table_id = 8'h7F;
-        else index = 20'(TblRowIndexes + $urandom_range(0, 1000));
+        else begin
+          index = 20'(TblRowIndexes + $urandom_range(0, 1000));
+          if (table_id == 8'h01) table_id = 8'h00;
+        end
       end
 
       // write, then read back into cleared staging words
@@ -1233,6 +1238,24 @@ module lug_ctrl_tb;
       table_command(u, 8'h00, 20'd9, 1'b0, status);
       if (status !== 0) fail("broadcast readback status");
       check_staged(row, $sformatf("broadcast row from unit %0d", u));
+    end
+
+    // statistics rows at the top of the index space reach every unit
+    for (int u = 1; u < NumUnits; u++) begin
+      logic [19:0] high[4];
+      high = '{20'(NumQp), 20'h10000, 20'h80000, 20'hFFFFF};
+      foreach (high[k]) begin
+        row = random_row();
+        stage_row(row);
+        table_command(u, 8'h01, high[k], 1'b1, status);
+        if (status !== 0) fail($sformatf("unit %0d statistics row %h write status %h", u, high[k],
+                                         status));
+        stage_row(random_row());
+        table_command(u, 8'h01, high[k], 1'b0, status);
+        if (status !== 0) fail($sformatf("unit %0d statistics row %h read status %h", u, high[k],
+                                         status));
+        check_staged(row, $sformatf("unit %0d statistics row %h", u, high[k]));
+      end
     end
 
     // broadcast of a table only some units know
