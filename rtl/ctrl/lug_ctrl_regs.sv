@@ -133,30 +133,33 @@ module lug_ctrl_regs
     return addr >= RegTblData && 32'(addr) < 32'(RegTblData) + 4 * TblWords;
   endfunction
 
+  // each arm assigns the result rather than returning, so that coverage counts it
   function automatic kind_e classify(input logic [AxilAddrW-1:0] addr);
-    if (is_plane_addr(addr[AxilAddrW-1:2])) begin
-      return KindPlain;
-    end
-    if (is_stage_addr(addr)) begin
-      return KindStage;
-    end
+    kind_e kind;
     case (addr)
       RegId, RegVersion, RegNow, RegPlaneStatus, RegConstPlanes, RegConstDpWidth, RegConstQps,
       RegConstBlocks, RegConstIftEntries, RegConstMsgEntries, RegConstCqs, RegConstPeers,
       RegTblStatus, RegQpState, RegEvtData, RegEvtCount:
-      return KindReadOnly;
+      kind = KindReadOnly;
       RegScratch, RegGlbEnable, RegGlbDscp, RegGlbQpnBase, RegGlbTick, RegGlbSack,
       RegGlbSackTimeout, RegGlbAckTimeout, RegGlbMpr, RegGlbEgress, RegGlbHopLimit,
       RegQpStateIndex, RegEvtIrqEnable:
-      return KindPlain;
-      RegTblIndex: return KindIndex;
-      RegTblCmd: return KindTblCmd;
-      RegQpCmd: return KindQpCmd;
-      RegEvtStatus: return KindEvtStatus;
-      RegSqDb: return KindSqDb;
-      RegCqDb: return KindCqDb;
-      default: return KindDecerr;
+      kind = KindPlain;
+      RegTblIndex: kind = KindIndex;
+      RegTblCmd: kind = KindTblCmd;
+      RegQpCmd: kind = KindQpCmd;
+      RegEvtStatus: kind = KindEvtStatus;
+      RegSqDb: kind = KindSqDb;
+      RegCqDb: kind = KindCqDb;
+      default: kind = KindDecerr;
     endcase
+    if (is_stage_addr(addr)) begin
+      kind = KindStage;
+    end
+    if (is_plane_addr(addr[AxilAddrW-1:2])) begin
+      kind = KindPlain;
+    end
+    return kind;
   endfunction
 
   function automatic logic [AxilDataW-1:0] merge(
@@ -174,34 +177,36 @@ module lug_ctrl_regs
       input plane_addr_t [NumPlanes-1:0] local_addr, input logic [QpW-1:0] state_index,
       input logic irq_enable);
     plane_addr_t plane;
+    logic [AxilDataW-1:0] value;
+    case (addr)
+      RegScratch: value = scratch;
+      RegGlbEnable: value = AxilDataW'({glb.plane_enable, 6'd0, glb.rx_enable, glb.tx_enable});
+      RegGlbDscp:
+      value = {2'd0, glb.dscp_trim, 2'd0, glb.dscp_ctrl, 2'd0, glb.dscp_rtx, 2'd0, glb.dscp_data};
+      RegGlbQpnBase: value = AxilDataW'(glb.qpn_base);
+      RegGlbTick: value = AxilDataW'(glb.tick_cycles);
+      RegGlbSack: value = {glb.sack_byte_thresh_kb, 8'd0, glb.sack_pkt_thresh};
+      RegGlbSackTimeout: value = AxilDataW'(glb.sack_timeout);
+      RegGlbAckTimeout: value = {glb.ack_timeout_cap, 8'd0, glb.ack_timeout_linear};
+      RegGlbMpr: value = {glb.mpr_idle_ticks, 8'd0, glb.mpr_reserve_blocks};
+      RegGlbEgress: value = AxilDataW'(glb.egress_high_mark);
+      RegGlbHopLimit: value = AxilDataW'(glb.hop_limit);
+      RegQpStateIndex: value = AxilDataW'(state_index);
+      RegEvtIrqEnable: value = AxilDataW'(irq_enable);
+      default: value = '0;
+    endcase
     if (is_plane_addr(addr[AxilAddrW-1:2])) begin
       plane = local_addr[addr[5+:PlaneSelW]];
       case (addr[4:2])
-        3'd0: return plane.mac[31:0];
-        3'd1: return AxilDataW'(plane.mac[47:32]);
-        3'd2: return plane.gid[31:0];
-        3'd3: return plane.gid[63:32];
-        3'd4: return plane.gid[95:64];
-        default: return plane.gid[127:96];
+        3'd0: value = plane.mac[31:0];
+        3'd1: value = AxilDataW'(plane.mac[47:32]);
+        3'd2: value = plane.gid[31:0];
+        3'd3: value = plane.gid[63:32];
+        3'd4: value = plane.gid[95:64];
+        default: value = plane.gid[127:96];
       endcase
     end
-    case (addr)
-      RegScratch: return scratch;
-      RegGlbEnable: return AxilDataW'({glb.plane_enable, 6'd0, glb.rx_enable, glb.tx_enable});
-      RegGlbDscp:
-      return {2'd0, glb.dscp_trim, 2'd0, glb.dscp_ctrl, 2'd0, glb.dscp_rtx, 2'd0, glb.dscp_data};
-      RegGlbQpnBase: return AxilDataW'(glb.qpn_base);
-      RegGlbTick: return AxilDataW'(glb.tick_cycles);
-      RegGlbSack: return {glb.sack_byte_thresh_kb, 8'd0, glb.sack_pkt_thresh};
-      RegGlbSackTimeout: return AxilDataW'(glb.sack_timeout);
-      RegGlbAckTimeout: return {glb.ack_timeout_cap, 8'd0, glb.ack_timeout_linear};
-      RegGlbMpr: return {glb.mpr_idle_ticks, 8'd0, glb.mpr_reserve_blocks};
-      RegGlbEgress: return AxilDataW'(glb.egress_high_mark);
-      RegGlbHopLimit: return AxilDataW'(glb.hop_limit);
-      RegQpStateIndex: return AxilDataW'(state_index);
-      RegEvtIrqEnable: return AxilDataW'(irq_enable);
-      default: return '0;
-    endcase
+    return value;
   endfunction
 
   // write decode
