@@ -23,11 +23,14 @@ cycle.
    * - module
      - contents
    * - ``lug_path``
-     - RAMs, stage registers, forwarding, lists of closed gates and of QPs to
-       probe, per-QP flags, settings, totals
+     - row, GID and EV RAMs, stage 0 and 4 registers, lists of closed gates
+       and of QPs to probe, per-QP flags, settings, totals
    * - ``lug_path_issue``
      - input registers, the held configuration request and header, slot
        arbitration, header decode
+   * - ``lug_path_mid``
+     - stages 1 and 2: profile and sequence RAMs, GID way compare,
+       forwarding, stage 2 and 3 registers
    * - ``lug_path_cand``
      - stage 2: usable and preferred paths, the lowest-scored SKIP paths
    * - ``lug_path_exec``
@@ -554,10 +557,13 @@ Assertions
      - checks
    * - ``lug_path``
      - row reads only in even and writes only in odd cycles; no read and
-       write of the profile, sequence or GID RAM in one cycle; room in the
+       write of the GID RAM in one cycle; room in the
        command hold queue, the closed list and the probe queue; a QP listed
        once; commands only for live QPs; a command without a path leaves the
        gate closed; outputs known; one answer per request
+   * - ``lug_path_mid``
+     - no read and write of the profile or sequence RAM in one cycle; rows
+       forwarded only from an operation in stage 3
    * - ``lug_path_exec``
      - the pick is in the candidate mask; a picked path is GOOD after the
        update

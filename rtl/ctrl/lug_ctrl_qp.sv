@@ -27,14 +27,14 @@ module lug_ctrl_qp
     output qp_state_e           state_rd_o,
 
     // starting PSNs, written by the table engine and read back through it
-    input  logic           psn_we_i,
-    input  logic [QpW-1:0] psn_wqp_i,
-    input  qp_psn_t        psn_wdata_i,
-    input  logic           psn_rd_req_i,
-    input  logic [QpW-1:0] psn_rd_qp_i,
-    output logic           psn_rd_gnt_o,
-    output logic           psn_rd_valid_o,
-    output qp_psn_t        psn_rd_o,
+    input  logic              psn_we_i,
+    input  logic    [QpW-1:0] psn_wqp_i,
+    input  qp_psn_t           psn_wdata_i,
+    input  logic              psn_rd_req_i,
+    input  logic    [QpW-1:0] psn_rd_qp_i,
+    output logic              psn_rd_gnt_o,
+    output logic              psn_rd_valid_o,
+    output qp_psn_t           psn_rd_o,
 
     // broadcast to every unit
     output logic          [NumUnits-1:0] qp_evt_valid_o,

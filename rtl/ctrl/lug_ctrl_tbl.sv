@@ -31,14 +31,14 @@ module lug_ctrl_tbl
     input logic [NumCtrlStats-1:0] stat_inc_i,
 
     // starting PSNs kept by the QP state machine
-    output logic           psn_we_o,
-    output logic [QpW-1:0] psn_wqp_o,
-    output qp_psn_t        psn_wdata_o,
-    output logic           psn_rd_req_o,
-    output logic [QpW-1:0] psn_rd_qp_o,
-    input  logic           psn_rd_gnt_i,
-    input  logic           psn_rd_valid_i,
-    input  qp_psn_t        psn_rd_i,
+    output logic              psn_we_o,
+    output logic    [QpW-1:0] psn_wqp_o,
+    output qp_psn_t           psn_wdata_o,
+    output logic              psn_rd_req_o,
+    output logic    [QpW-1:0] psn_rd_qp_o,
+    input  logic              psn_rd_gnt_i,
+    input  logic              psn_rd_valid_i,
+    input  qp_psn_t           psn_rd_i,
 
     // configuration bus
     output logic     [NumUnits-1:0] cfg_req_valid_o,
@@ -187,7 +187,10 @@ module lug_ctrl_tbl
   assign psn_done = !psn_wait_q || psn_rd_valid_i;
   assign psn_we_o = psn_we_q;
   assign psn_wqp_o = QpW'(index_q);
-  assign psn_wdata_o = '{rx: stage_q[QpcRxPsnWord][PsnW-1:0], tx: stage_q[QpcTxPsnWord][PsnW-1:0]};
+  assign psn_wdata_o = '{
+          rx: stage_q[QpcRxPsnWord][PsnW-1:0],
+          tx: stage_q[QpcTxPsnWord][PsnW-1:0]
+      };
   assign psn_rd_req_o = psn_rd_q;
   assign psn_rd_qp_o = QpW'(index_q);
 
@@ -279,7 +282,8 @@ module lug_ctrl_tbl
                           (cfg_req_valid_o & ~cfg_req_ready_i))
   `LUG_ASSERT(rsp_expected, (rsp_valid & ~(pending_q | accepted)) == '0)
   `LUG_ASSERT(rsp_within_64, 32'(rsp_wait_q) <= 64)
-  `LUG_ASSERT(busy_has_work, busy_q |-> req_valid_q != '0 || pending_q != '0 || psn_we_q || psn_wait_q)
+  `LUG_ASSERT(busy_has_work,
+              busy_q |-> req_valid_q != '0 || pending_q != '0 || psn_we_q || psn_wait_q)
   `LUG_ASSERT(psn_write_busy, psn_we_q |-> busy_q)
   `LUG_ASSERT(psn_rd_expected, psn_rd_valid_i |-> psn_wait_q && !psn_rd_q)
   `LUG_ASSERT(psn_gnt_expected, psn_rd_gnt_i |-> psn_rd_q)

@@ -119,10 +119,6 @@ module lug_path
   // stages
   logic s1_valid_q;
   path_op_t s1_q;
-  logic s2_valid_q;
-  path_op_t s2_q;
-  logic s3_valid_q;
-  path_op_t s3_q;
   logic s4_valid_q;
   path_op_t s4_q;
 
@@ -187,14 +183,9 @@ module lug_path
   logic [PeerSetW-1:0] hash_addr;
   peer_set_t hash_wdata;
   peer_set_t hash_rdata;
-  logic profile_read;
   logic profile_we;
-  logic [PathProfW-1:0] profile_addr;
   plane_masks_t profile_wdata;
-  plane_masks_t profile_rdata;
-  logic seq_read;
   logic seq_we;
-  logic [PeerW-1:0] seq_addr;
   logic [15:0] seq_rdata;
   logic ev_req;
   logic ev_we;
@@ -318,7 +309,7 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (rows_read || meta_we),
       .we_i   (meta_we),
-      .addr_i (meta_we ? s3_q.qp : op.qp),
+      .addr_i (meta_we ? s3_op.qp : op.qp),
       .wdata_i(meta_wdata),
       .rdata_o(meta_rdata)
   );
@@ -331,7 +322,7 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (rows_read || row_we),
       .we_i   (row_we),
-      .addr_i (row_we ? s3_q.qp : op.qp),
+      .addr_i (row_we ? s3_op.qp : op.qp),
       .wdata_i(row_wdata),
       .rdata_o(row_rdata)
   );
@@ -344,14 +335,12 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (rows_read || stats_we),
       .we_i   (stats_we),
-      .addr_i (stats_we ? s3_q.qp : op.qp),
+      .addr_i (stats_we ? s3_op.qp : op.qp),
       .wdata_i(stats_wdata),
       .rdata_o(stats_rdata)
   );
 
   logic [PeerSetW-1:0] s1_set_q;
-  logic [PeerSetW-1:0] s2_set_q;
-  logic [PeerSetW-1:0] s3_set_q;
 
   lug_ram_sp #(
       .Depth(PeerSets),
@@ -361,7 +350,7 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (hash_read || hash_we),
       .we_i   (hash_we),
-      .addr_i (hash_we ? s3_set_q : hash_addr),
+      .addr_i (hash_we ? s3_set : hash_addr),
       .wdata_i(hash_wdata),
       .rdata_o(hash_rdata)
   );
@@ -382,215 +371,86 @@ module lug_path
   end
 
   // ---------------------------------------------------------------------
-  // stage 1: profile, peer mask and GID lookups
+  // stages 1 and 2: profile, GID lookups, forwarding and candidates
 
-  logic s1_cfg;
-  logic [NumPlanes-1:0] s1_usable;
-  peer_set_t hash_set;
-  logic [PeerWays-1:0] way_hit;
-  logic [PeerWays-1:0] way_free;
-  logic hit_found;
-  logic [PeerWayW-1:0] hit_way;
-  logic free_found;
-  logic [PeerWayW-1:0] free_way;
+  logic s2_valid;
+  logic s3_valid;
+  path_op_t s3_op;
+  path_row_t s3_row;
+  path_meta_t s3_meta;
+  plane_counts_t s3_stats;
+  plane_counts_t s3_stats_inc;
+  plane_masks_t s3_masks;
+  logic [PathsPerProfile-1:0] s3_valid_mask;
+  logic [PathsPerProfile-1:0] s3_usable_mask;
+  logic [PathsPerProfile-1:0] s3_selectable;
+  logic [PathsPerProfile-1:0] s3_pick_mask;
+  logic s3_recover;
+  prof_set_t s3_prof_set;
+  peer_set_t s3_set_rdata;
+  logic [PeerSetW-1:0] s3_set;
+  logic s3_hit;
+  logic [PeerW-1:0] s3_hit_peer;
+  logic s3_free_found;
+  logic [PeerWayW-1:0] s3_free_way;
 
-  assign s1_cfg = s1_valid_q && s1_q.kind == PopCfg;
-  // a QP context write needs no profile
-  assign profile_read = s1_valid_q && ((s1_q.rows && !(s1_cfg && cfg_q.table_id == TblQpc)) ||
-                                       (s1_cfg && cfg_profile_read));
-  // a QP whose context was never written reads profile 0, since its meta row is undefined
-  assign profile_addr = (profile_we || (s1_cfg && !s1_q.rows)) ? cfg_profile :
-      known_q[s1_q.qp] ? meta_rdata.profile : '0;
-
-  lug_ram_sp #(
-      .Depth(NumPathProfiles),
-      .Width($bits(plane_masks_t))
-  ) u_profile (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (profile_read || profile_we),
-      .we_i   (profile_we),
-      .addr_i (profile_addr),
-      .wdata_i(profile_wdata),
-      .rdata_o(profile_rdata)
+  lug_path_mid u_mid (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .s1_valid_i        (s1_valid_q),
+      .s1_i              (s1_q),
+      .s1_set_i          (s1_set_q),
+      .meta_rdata_i      (meta_rdata),
+      .row_rdata_i       (row_rdata),
+      .stats_rdata_i     (stats_rdata),
+      .hash_rdata_i      (hash_rdata),
+      .set_init_i        (set_init_q[s1_set_q]),
+      .known_i           (known_q[s1_q.qp]),
+      .profile_init_i    (profile_init_q),
+      .prof_set_i        (prof_set_q),
+      .local_mask_i      (local_mask),
+      .peer_mask_i       (sel_peer_mask),
+      .egress_high_i     (egress_high_i),
+      .src_gid_i         (hdr_q.src_gid),
+      .check_live_i      (check_live),
+      .check_peer_o      (check_peer),
+      .cfg_table_i       (cfg_q.table_id),
+      .cfg_profile_read_i(cfg_profile_read),
+      .cfg_profile_i     (cfg_profile),
+      .cfg_peer_read_i   (cfg_peer_read),
+      .cfg_peer_i        (cfg_peer),
+      .profile_we_i      (profile_we),
+      .profile_wdata_i   (profile_wdata),
+      .row_we_i          (row_we),
+      .meta_we_i         (meta_we),
+      .stats_we_i        (stats_we),
+      .row_wdata_i       (row_wdata),
+      .meta_wdata_i      (meta_wdata),
+      .stats_wdata_i     (stats_wdata),
+      .seq_we_i          (seq_we),
+      .seq_wdata_i       (hdr_erth.seq),
+      .seq_rdata_o       (seq_rdata),
+      .s2_valid_o        (s2_valid),
+      .s3_valid_o        (s3_valid),
+      .s3_op_o           (s3_op),
+      .s3_row_o          (s3_row),
+      .s3_meta_o         (s3_meta),
+      .s3_stats_o        (s3_stats),
+      .s3_stats_inc_o    (s3_stats_inc),
+      .s3_masks_o        (s3_masks),
+      .s3_valid_mask_o   (s3_valid_mask),
+      .s3_usable_mask_o  (s3_usable_mask),
+      .s3_selectable_o   (s3_selectable),
+      .s3_pick_mask_o    (s3_pick_mask),
+      .s3_recover_o      (s3_recover),
+      .s3_prof_set_o     (s3_prof_set),
+      .s3_set_rdata_o    (s3_set_rdata),
+      .s3_set_o          (s3_set),
+      .s3_hit_o          (s3_hit),
+      .s3_hit_peer_o     (s3_hit_peer),
+      .s3_free_found_o   (s3_free_found),
+      .s3_free_way_o     (s3_free_way)
   );
-
-  assign s1_usable = local_mask & sel_peer_mask;
-  assign hash_set  = set_init_q[s1_set_q] ? hash_rdata : '0;
-
-  always_comb begin
-    for (int unsigned w = 0; w < PeerWays; w++) begin
-      check_peer[w] = hash_set[w].peer;
-      way_hit[w] = hash_set[w].valid && check_live[w] && hash_set[w].gid == hdr_q.src_gid;
-      way_free[w] = !hash_set[w].valid || !check_live[w] || hash_set[w].peer == cfg_peer;
-    end
-  end
-
-  lug_lowest_set #(
-      .Width(PeerWays)
-  ) u_hit (
-      .in_i   (way_hit),
-      .found_o(hit_found),
-      .idx_o  (hit_way)
-  );
-
-  lug_lowest_set #(
-      .Width(PeerWays)
-  ) u_free (
-      .in_i   (way_free),
-      .found_o(free_found),
-      .idx_o  (free_way)
-  );
-
-  logic [NumPlanes-1:0] s2_usable_q;
-  logic s2_profile_init_q;
-  path_meta_t s2_meta_q;
-  path_row_t s2_row_q;
-  plane_counts_t s2_stats_q;
-  peer_set_t s2_set_rdata_q;
-  logic s2_hit_q;
-  logic [PeerW-1:0] s2_hit_peer_q;
-  logic s2_free_found_q;
-  logic [PeerWayW-1:0] s2_free_way_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_q              <= s1_q;
-      s2_usable_q       <= s1_usable;
-      s2_profile_init_q <= profile_init_q[profile_addr];
-      s2_meta_q         <= meta_rdata;
-      s2_row_q          <= row_rdata;
-      s2_stats_q        <= stats_rdata;
-      s2_set_rdata_q    <= hash_set;
-      s2_set_q          <= s1_set_q;
-      s2_hit_q          <= hit_found;
-      s2_hit_peer_q     <= hash_set[hit_way].peer;
-      s2_free_found_q   <= free_found;
-      s2_free_way_q     <= free_way;
-    end
-  end
-
-  // ---------------------------------------------------------------------
-  // stage 2: forwarding and candidates
-
-  logic wb_row_q;
-  logic wb_meta_q;
-  logic wb_stats_q;
-  logic [QpW-1:0] wb_qp_q;
-  path_row_t wb_row_data_q;
-  path_meta_t wb_meta_data_q;
-  plane_counts_t wb_stats_data_q;
-  path_row_t s2_row;
-  plane_masks_t s2_masks;
-  path_meta_t s2_meta;
-  plane_counts_t s2_stats;
-  plane_counts_t s2_stats_inc;
-  logic [NumPlanes-1:0] s2_room;
-  logic [PathsPerProfile-1:0] s2_valid_mask;
-  logic [PathsPerProfile-1:0] s2_usable_mask;
-  logic [PathsPerProfile-1:0] s2_selectable;
-  logic [PathsPerProfile-1:0] s2_pick_mask;
-  logic s2_recover;
-  logic [PeerW-1:0] s3_hit_peer_q;
-
-  // the operation one slot ahead wrote its rows after this one read them
-  assign s2_row   = (wb_row_q && wb_qp_q == s2_q.qp) ? wb_row_data_q : s2_row_q;
-  assign s2_meta  = (wb_meta_q && wb_qp_q == s2_q.qp) ? wb_meta_data_q : s2_meta_q;
-  assign s2_stats = (wb_stats_q && wb_qp_q == s2_q.qp) ? wb_stats_data_q : s2_stats_q;
-  assign s2_room  = s2_usable_q & ~egress_high_i;
-  assign s2_masks = s2_profile_init_q ? profile_rdata : '0;
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumPlanes; k++) begin
-      s2_stats_inc[k] = s2_stats[k] + 32'd1;
-    end
-  end
-
-  lug_path_cand u_cand (
-      .kind_i       (s2_q.kind),
-      .avoid_valid_i(s2_q.avoid_valid),
-      .avoid_path_i (s2_q.avoid_path),
-      .row_i        (s2_row),
-      .masks_i      (s2_masks),
-      .usable_i     (s2_usable_q),
-      .room_i       (s2_room),
-      .valid_o      (s2_valid_mask),
-      .usable_o     (s2_usable_mask),
-      .selectable_o (s2_selectable),
-      .pick_mask_o  (s2_pick_mask),
-      .recover_o    (s2_recover)
-  );
-
-  assign seq_read = s2_valid_q && (s2_q.kind == PopPsRx || (s2_q.kind == PopCfg && cfg_peer_read));
-  assign seq_addr = seq_we ? s3_hit_peer_q : ((s2_q.kind == PopPsRx) ? s2_hit_peer_q : cfg_peer);
-
-  lug_ram_sp #(
-      .Depth(NumPeers),
-      .Width(16)
-  ) u_seq (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (seq_read || seq_we),
-      .we_i   (seq_we),
-      .addr_i (seq_addr),
-      .wdata_i(hdr_erth.seq),
-      .rdata_o(seq_rdata)
-  );
-
-  path_row_t s3_row_q;
-  path_meta_t s3_meta_q;
-  plane_counts_t s3_stats_q;
-  plane_counts_t s3_stats_inc_q;
-  plane_masks_t s3_masks_q;
-  logic [PathsPerProfile-1:0] s3_valid_mask_q;
-  logic [PathsPerProfile-1:0] s3_usable_mask_q;
-  logic [PathsPerProfile-1:0] s3_selectable_q;
-  logic [PathsPerProfile-1:0] s3_pick_mask_q;
-  logic s3_recover_q;
-  prof_set_t s3_prof_set_q;
-  peer_set_t s3_set_rdata_q;
-  logic s3_hit_q;
-  logic s3_free_found_q;
-  logic [PeerWayW-1:0] s3_free_way_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s3_valid_q <= 1'b0;
-    end else begin
-      s3_valid_q <= s2_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_q             <= s2_q;
-      s3_row_q         <= s2_row;
-      s3_meta_q        <= s2_meta;
-      s3_stats_q       <= s2_stats;
-      s3_stats_inc_q   <= s2_stats_inc;
-      s3_masks_q       <= s2_masks;
-      s3_valid_mask_q  <= s2_valid_mask;
-      s3_usable_mask_q <= s2_usable_mask;
-      s3_selectable_q  <= s2_selectable;
-      s3_pick_mask_q   <= s2_pick_mask;
-      s3_recover_q     <= s2_recover;
-      s3_prof_set_q    <= prof_set_q[s2_meta.profile];
-      s3_set_rdata_q   <= s2_set_rdata_q;
-      s3_set_q         <= s2_set_q;
-      s3_hit_q         <= s2_hit_q;
-      s3_hit_peer_q    <= s2_hit_peer_q;
-      s3_free_found_q  <= s2_free_found_q;
-      s3_free_way_q    <= s2_free_way_q;
-    end
-  end
 
   // ---------------------------------------------------------------------
   // stage 3: decisions and writes
@@ -621,31 +481,31 @@ module lug_path
   logic x_walk;
   logic [NumTotals-1:0] x_count;
 
-  assign s3_cfg = s3_valid_q && s3_q.kind == PopCfg;
+  assign s3_cfg = s3_valid && s3_op.kind == PopCfg;
 
   lug_path_exec u_exec (
-      .valid_i           (s3_valid_q),
-      .op_i              (s3_q),
-      .live_i            (live_q[s3_q.qp]),
-      .known_i           (known_q[s3_q.qp]),
-      .gate_listed_i     (gate_listed_q[s3_q.qp]),
-      .probe_listed_i    (probe_listed_q[s3_q.qp]),
-      .row_i             (s3_row_q),
-      .meta_i            (s3_meta_q),
-      .stats_i           (s3_stats_q),
-      .stats_inc_i       (s3_stats_inc_q),
-      .masks_i           (s3_masks_q),
-      .valid_mask_i      (s3_valid_mask_q),
-      .usable_i          (s3_usable_mask_q),
-      .selectable_i      (s3_selectable_q),
-      .pick_mask_i       (s3_pick_mask_q),
-      .recover_i         (s3_recover_q),
-      .set_i             (s3_prof_set_q),
+      .valid_i           (s3_valid),
+      .op_i              (s3_op),
+      .live_i            (live_q[s3_op.qp]),
+      .known_i           (known_q[s3_op.qp]),
+      .gate_listed_i     (gate_listed_q[s3_op.qp]),
+      .probe_listed_i    (probe_listed_q[s3_op.qp]),
+      .row_i             (s3_row),
+      .meta_i            (s3_meta),
+      .stats_i           (s3_stats),
+      .stats_inc_i       (s3_stats_inc),
+      .masks_i           (s3_masks),
+      .valid_mask_i      (s3_valid_mask),
+      .usable_i          (s3_usable_mask),
+      .selectable_i      (s3_selectable),
+      .pick_mask_i       (s3_pick_mask),
+      .recover_i         (s3_recover),
+      .set_i             (s3_prof_set),
       .rx_mask_i         (hdr_erth.port_mask[NumPlanes-1:0]),
       .rx_seq_i          (hdr_erth.seq),
       .local_seq_i       (local_seq),
-      .hit_i             (s3_hit_q),
-      .hit_peer_i        (s3_hit_peer_q),
+      .hit_i             (s3_hit),
+      .hit_peer_i        (s3_hit_peer),
       .hit_mask_i        (info_mask),
       .hit_seq_valid_i   (info_seq_valid),
       .hit_seq_i         (seq_rdata),
@@ -705,7 +565,7 @@ module lug_path
   logic [CfgRowW-1:0] c_rsp_rdata;
   logic [NumTotals-1:0][31:0] totals_q;
 
-  assign info_peer = (s3_q.kind == PopPsRx) ? s3_hit_peer_q : cfg_peer;
+  assign info_peer = (s3_op.kind == PopPsRx) ? s3_hit_peer : cfg_peer;
 
   lug_path_cfg u_cfg (
       .req_i           (cfg_q),
@@ -718,15 +578,15 @@ module lug_path
       .peer_read_o     (cfg_peer_read),
       .peer_o          (cfg_peer),
       .gid_set_o       (cfg_gid_set),
-      .row_i           (s3_row_q),
-      .meta_profile_i  (s3_meta_q.profile),
-      .meta_peer_i     (s3_meta_q.peer),
-      .stats_i         (s3_stats_q),
-      .masks_i         (s3_masks_q),
-      .valid_mask_i    (s3_valid_mask_q),
-      .set_rdata_i     (s3_set_rdata_q),
-      .free_found_i    (s3_free_found_q),
-      .free_way_i      (s3_free_way_q),
+      .row_i           (s3_row),
+      .meta_profile_i  (s3_meta.profile),
+      .meta_peer_i     (s3_meta.peer),
+      .stats_i         (s3_stats),
+      .masks_i         (s3_masks),
+      .valid_mask_i    (s3_valid_mask),
+      .set_rdata_i     (s3_set_rdata),
+      .free_found_i    (s3_free_found),
+      .free_way_i      (s3_free_way),
       .peer_valid_i    (info_valid),
       .peer_way_i      (info_way),
       .peer_mask_i     (info_mask),
@@ -761,9 +621,9 @@ module lug_path
 
   assign profile_we = s3_cfg && c_profile_we;
   assign hash_we = s3_cfg && c_hash_we;
-  assign ev_req = (s3_valid_q && x_ev_read) || (s3_cfg && c_ev_req);
+  assign ev_req = (s3_valid && x_ev_read) || (s3_cfg && c_ev_req);
   assign ev_we = s3_cfg && c_ev_we;
-  assign ev_addr = s3_cfg ? c_ev_addr : {s3_meta_q.profile, x_pick};
+  assign ev_addr = s3_cfg ? c_ev_addr : {s3_meta.profile, x_pick};
 
   lug_ram_sp #(
       .Depth(ProfileEntries),
@@ -795,25 +655,25 @@ module lug_path
         profile_init_q[cfg_profile] <= 1'b1;
       end
       if (hash_we) begin
-        set_init_q[s3_set_q] <= 1'b1;
+        set_init_q[s3_set] <= 1'b1;
       end
       if (x_known_set) begin
-        known_q[s3_q.qp] <= 1'b1;
+        known_q[s3_op.qp] <= 1'b1;
       end
       if (x_live_set) begin
-        live_q[s3_q.qp] <= 1'b1;
+        live_q[s3_op.qp] <= 1'b1;
       end else if (x_live_clr) begin
-        live_q[s3_q.qp] <= 1'b0;
+        live_q[s3_op.qp] <= 1'b0;
       end
       if (closed_push) begin
-        gate_listed_q[s3_q.qp] <= 1'b1;
+        gate_listed_q[s3_op.qp] <= 1'b1;
       end else if (x_gate_listed_clr) begin
-        gate_listed_q[s3_q.qp] <= 1'b0;
+        gate_listed_q[s3_op.qp] <= 1'b0;
       end
       if (probe_push) begin
-        probe_listed_q[s3_q.qp] <= 1'b1;
+        probe_listed_q[s3_op.qp] <= 1'b1;
       end else if (x_probe_listed_clr) begin
-        probe_listed_q[s3_q.qp] <= 1'b0;
+        probe_listed_q[s3_op.qp] <= 1'b0;
       end
       if (s3_cfg && c_prof_set_we) begin
         prof_set_q[cfg_q.index[PathProfW-1:0]] <= c_prof_set;
@@ -822,34 +682,6 @@ module lug_path
         probe_interval_q <= cfg_q.wdata[15:0];
         ps_interval_q    <= cfg_q.wdata[31:16];
       end
-    end
-  end
-
-  // forwarding to the next slot
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wb_row_q   <= 1'b0;
-      wb_meta_q  <= 1'b0;
-      wb_stats_q <= 1'b0;
-    end else begin
-      wb_row_q   <= row_we;
-      wb_meta_q  <= meta_we;
-      wb_stats_q <= stats_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (row_we || meta_we || stats_we) begin
-      wb_qp_q <= s3_q.qp;
-    end
-    if (row_we) begin
-      wb_row_data_q <= row_wdata;
-    end
-    if (meta_we) begin
-      wb_meta_data_q <= meta_wdata;
-    end
-    if (stats_we) begin
-      wb_stats_data_q <= stats_wdata;
     end
   end
 
@@ -866,7 +698,7 @@ module lug_path
       .clr_i       (1'b0),
       .push_valid_i(closed_push),
       .push_ready_o(closed_push_ready),
-      .push_data_i (s3_q.qp),
+      .push_data_i (s3_op.qp),
       .pop_valid_o (closed_head_valid),
       .pop_ready_i (walk_pop),
       .pop_data_o  (closed_head),
@@ -882,7 +714,7 @@ module lug_path
       .clr_i       (1'b0),
       .push_valid_i(probe_push),
       .push_ready_o(probe_push_ready),
-      .push_data_i ({s3_q.qp, tick_q + tick_sat(probe_interval_q)}),
+      .push_data_i ({s3_op.qp, tick_q + tick_sat(probe_interval_q)}),
       .pop_valid_o (probe_head_valid),
       .pop_ready_i (probe_pop),
       .pop_data_o  (probe_head),
@@ -893,7 +725,7 @@ module lug_path
 
   // a walk visits every closed QP once after anything that can reopen one;
   // the slots already in flight may add up to InFlight more
-  assign walk_trigger = local_rise || (s3_valid_q && x_walk) || (s3_cfg && c_walk);
+  assign walk_trigger = local_rise || (s3_valid && x_walk) || (s3_cfg && c_walk);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -902,7 +734,7 @@ module lug_path
       walk_left_q <= WalkW'(closed_count) + WalkW'(InFlight);
     end else if (walk_pop) begin
       walk_left_q <= walk_left_q - 1'b1;
-    end else if (closed_count == '0 && !s1_valid_q && !s2_valid_q && !s3_valid_q) begin
+    end else if (closed_count == '0 && !s1_valid_q && !s2_valid && !s3_valid) begin
       walk_left_q <= '0;
     end
   end
@@ -935,16 +767,16 @@ module lug_path
       .check_set_i      (s1_set_q),
       .check_peer_i     (check_peer),
       .check_live_o     (check_live),
-      .apply_valid_i    (s3_valid_q && x_apply),
-      .apply_peer_i     (s3_hit_peer_q),
+      .apply_valid_i    (s3_valid && x_apply),
+      .apply_peer_i     (s3_hit_peer),
       .apply_mask_i     (hdr_erth.port_mask[NumPlanes-1:0]),
-      .reply_valid_i    (s3_valid_q && x_reply),
-      .reply_peer_i     (s3_q.peer),
+      .reply_valid_i    (s3_valid && x_reply),
+      .reply_peer_i     (s3_op.peer),
       .reply_seq_i      (hdr_erth.seq),
       .insert_valid_i   (s3_cfg && c_insert),
       .insert_peer_i    (cfg_peer),
-      .insert_set_i     (s3_set_q),
-      .insert_way_i     (s3_free_way_q),
+      .insert_set_i     (s3_set),
+      .insert_way_i     (s3_free_way),
       .remove_valid_i   (s3_cfg && c_remove),
       .remove_peer_i    (cfg_peer),
       .ps_take_i        (ps_take),
@@ -983,17 +815,17 @@ module lug_path
     if (!rst_ni) begin
       s4_valid_q <= 1'b0;
     end else begin
-      s4_valid_q <= s3_valid_q;
+      s4_valid_q <= s3_valid;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s3_valid_q) begin
-      s4_q           <= s3_q;
+    if (s3_valid) begin
+      s4_q           <= s3_op;
       s4_pick_q      <= x_pick;
       s4_plane_q     <= x_plane;
       s4_no_path_q   <= x_no_path;
-      s4_peer_q      <= s3_meta_q.peer[PeerW-1:0];
+      s4_peer_q      <= s3_meta.peer[PeerW-1:0];
       s4_gate_push_q <= x_gate_push;
       s4_gate_open_q <= x_gate_open;
       s4_ctrl_push_q <= x_ctrl_push;
@@ -1104,25 +936,23 @@ module lug_path
 
   `LUG_ASSERT(rows_read_in_even_cycle, !rows_read || even)
   `LUG_ASSERT(rows_written_in_odd_cycle, !(row_we || meta_we || stats_we) || !even)
-  `LUG_ASSERT(profile_no_collision, !(profile_read && profile_we))
-  `LUG_ASSERT(seq_no_collision, !(seq_read && seq_we))
   `LUG_ASSERT(hash_no_collision, !(hash_read && hash_we))
   `LUG_ASSERT(hold_room, !(issue && op.kind == PopCmd) || hold_push_ready)
   `LUG_ASSERT(hold_matches, !hold_pop || (hold_valid && hold_cmd.qp == s4_q.qp))
   `LUG_ASSERT(closed_list_room, !closed_push || closed_push_ready)
   `LUG_ASSERT(probe_list_room, !probe_push || probe_push_ready)
-  `LUG_ASSERT(closed_listed_once, !closed_push || s3_q.kind == PopWalk || !gate_listed_q[s3_q.qp])
-  `LUG_ASSERT(cmd_for_live_qp, !(s3_valid_q && s3_q.kind == PopCmd && s3_q.rows) || live_q[s3_q.qp])
-  `LUG_ASSERT(
-      no_path_keeps_gate_closed,
-      !(s3_valid_q && x_no_path && live_q[s3_q.qp]) || meta_wdata.closed || s3_meta_q.closed)
+  `LUG_ASSERT(closed_listed_once, !closed_push || s3_op.kind == PopWalk || !gate_listed_q[s3_op.qp])
+  `LUG_ASSERT(cmd_for_live_qp,
+              !(s3_valid && s3_op.kind == PopCmd && s3_op.rows) || live_q[s3_op.qp])
+  `LUG_ASSERT(no_path_keeps_gate_closed,
+              !(s3_valid && x_no_path && live_q[s3_op.qp]) || meta_wdata.closed || s3_meta.closed)
   `LUG_ASSERT_KNOWN(issue_known, issue)
   `LUG_ASSERT_KNOWN(outputs_known, {fetch_cmd_valid_o, trk_cmd_valid_o, cc_cmd_valid_o,
                                     gate_valid_o, ctrl_valid_o, evt_valid_o, cfg_rsp_valid_o})
   `LUG_ASSERT(cfg_answered_once, !(cfg_rsp_valid_o && $past(cfg_rsp_valid_o)))
-  `LUG_COVER(path_good_picked, x_count[TotCmd] && s3_row_q[x_pick].state == PathGood)
-  `LUG_COVER(path_skip_picked, x_count[TotCmd] && s3_row_q[x_pick].state == PathSkip)
-  `LUG_COVER(path_denied_written, row_we && s3_cfg && row_wdata[s3_q.path].state == PathDenied)
+  `LUG_COVER(path_good_picked, x_count[TotCmd] && s3_row[x_pick].state == PathGood)
+  `LUG_COVER(path_skip_picked, x_count[TotCmd] && s3_row[x_pick].state == PathSkip)
+  `LUG_COVER(path_denied_written, row_we && s3_cfg && row_wdata[s3_op.path].state == PathDenied)
   `LUG_COVER(path_assumed_bad_written, x_count[TotAssumedBad])
 
 endmodule

@@ -1,4 +1,5 @@
 rtl/path/lug_path_cand.sv
+rtl/path/lug_path_mid.sv
 rtl/path/lug_path_exec.sv
 rtl/path/lug_path_cfg.sv
 rtl/path/lug_path_peer.sv
