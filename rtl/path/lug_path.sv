@@ -291,6 +291,7 @@ module lug_path
 
   // Rows are read in the even cycle an operation issues and written in the odd
   // cycle of its stage 3, so a single port serves one slot every two cycles.
+  // The cycle, not the late write decision, selects the address.
   assign rows_read = issue && op.rows;
   assign hash_read = issue && (op.kind == PopPsRx || (op.kind == PopCfg && cfg_hash_read));
 
@@ -309,7 +310,7 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (rows_read || meta_we),
       .we_i   (meta_we),
-      .addr_i (meta_we ? s3_op.qp : op.qp),
+      .addr_i (even ? op.qp : s3_op.qp),
       .wdata_i(meta_wdata),
       .rdata_o(meta_rdata)
   );
@@ -322,7 +323,7 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (rows_read || row_we),
       .we_i   (row_we),
-      .addr_i (row_we ? s3_op.qp : op.qp),
+      .addr_i (even ? op.qp : s3_op.qp),
       .wdata_i(row_wdata),
       .rdata_o(row_rdata)
   );
@@ -335,7 +336,7 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (rows_read || stats_we),
       .we_i   (stats_we),
-      .addr_i (stats_we ? s3_op.qp : op.qp),
+      .addr_i (even ? op.qp : s3_op.qp),
       .wdata_i(stats_wdata),
       .rdata_o(stats_rdata)
   );
@@ -350,7 +351,7 @@ module lug_path
       .rst_ni (rst_ni),
       .req_i  (hash_read || hash_we),
       .we_i   (hash_we),
-      .addr_i (hash_we ? s3_set : hash_addr),
+      .addr_i (even ? hash_addr : s3_set),
       .wdata_i(hash_wdata),
       .rdata_o(hash_rdata)
   );
@@ -937,6 +938,7 @@ module lug_path
   `LUG_ASSERT(rows_read_in_even_cycle, !rows_read || even)
   `LUG_ASSERT(rows_written_in_odd_cycle, !(row_we || meta_we || stats_we) || !even)
   `LUG_ASSERT(hash_no_collision, !(hash_read && hash_we))
+  `LUG_ASSERT(hash_written_in_odd_cycle, !hash_we || !even)
   `LUG_ASSERT(hold_room, !(issue && op.kind == PopCmd) || hold_push_ready)
   `LUG_ASSERT(hold_matches, !hold_pop || (hold_valid && hold_cmd.qp == s4_q.qp))
   `LUG_ASSERT(closed_list_room, !closed_push || closed_push_ready)

@@ -230,7 +230,9 @@ module lug_path_mid
   );
 
   assign seq_read = s2_valid_q && (s2_q.kind == PopPsRx || (s2_q.kind == PopCfg && cfg_peer_read_i));
-  assign seq_addr = seq_we_i ? s3_hit_peer_q : ((s2_q.kind == PopPsRx) ? s2_hit_peer_q : cfg_peer_i);
+  // the address follows the early read request, because the write decision
+  // comes late in stage 3 and the two never meet
+  assign seq_addr = !seq_read ? s3_hit_peer_q : ((s2_q.kind == PopPsRx) ? s2_hit_peer_q : cfg_peer_i);
 
   lug_ram_sp #(
       .Depth(NumPeers),
