@@ -178,8 +178,9 @@ Weaknesses
   by the responder.
 - A retransmit whose payload lines were allocated 4,096 laps of the payload
   ring ago (256 MB of later traffic) could be judged resident wrongly.
-- The path manager takes 6 to 8 cycles per command against the 3 cycles of
-  the NACK-to-retransmit budget.
+- The path manager takes 4 to 5 cycles per command (``path_latency``)
+  against the 3 cycles of the NACK-to-retransmit budget, and takes one
+  command every two cycles (``path_latency_budget`` fails).
 - The feedback engine always reports backpressure level 0, because no unit
   reports receive-side fill to it.
 - The presence query between framer and fetch unit is registered, which
