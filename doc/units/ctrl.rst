@@ -334,7 +334,13 @@ queue is popped, a timestamp that skips a count), and each made the test
 fail.
 
 The unit is lint clean under Verilator ``-Wall`` and slang in both builds,
-and the synthesis lint finds no latch, loop or undriven net. Code coverage,
-formal proofs and runs against the real units at the top level have not been
-done.
+and the synthesis lint finds no latch, loop or undriven net. Formal proofs
+have not been done.
+
+The unit's own tests alone cover 477 of its 478 lines and 292 of its 296
+branch arms in Verilator (``dv/coverage/run_coverage.py`` given only
+``dv/unit/ctrl/tests.txt``). The arms left are the saturation of the answer
+watchdog (a unit silent for 255 cycles, which the 64-cycle assertion forbids),
+a QP error event that waits for room in the event queue's own source queue,
+and the default arm of the plain register writes, which no address reaches.
 
