@@ -339,8 +339,9 @@ have not been done.
 
 The unit's own tests alone cover 477 of its 478 lines and 292 of its 296
 branch arms in Verilator (``dv/coverage/run_coverage.py`` given only
-``dv/unit/ctrl/tests.txt``). The arms left are the saturation of the answer
-watchdog (a unit silent for 255 cycles, which the 64-cycle assertion forbids),
-a QP error event that waits for room in the event queue's own source queue,
-and the default arm of the plain register writes, which no address reaches.
+``dv/unit/ctrl/tests.txt``). The arms left are two in the answer watchdog
+(its saturation needs a unit silent for 255 cycles, which the 64-cycle
+assertion forbids), a QP error event that waits for room in the event
+queue's own source queue, and the default arm of the plain register writes,
+which no address reaches and which the coverage exclusions list.
 
