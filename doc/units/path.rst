@@ -57,8 +57,8 @@ valid and its plane is up both locally (``plane_up_i`` and the plane enable)
 and in the peer's mask. Among the usable GOOD paths the manager prefers, in
 this order:
 
-#. paths whose plane the framer does not report as high (``egress_high_i``)
-   and that are not the command's original path,
+#. paths whose plane the framer does not report as high (``egress_high_i``,
+   registered once) and that are not the command's original path,
 #. paths that are not the original path,
 #. any usable GOOD path.
 
@@ -181,7 +181,8 @@ flight, so a QP closed by a command already in the pipeline is visited too.
 Port status
 -----------
 
-The local port mask is ``plane_up_i & plane_enable``, registered. Every change
+The local port mask is ``plane_up_i & plane_enable``, registered twice, so it
+follows the inputs two cycles later. Every change
 of it, up or down, increments the local 16-bit sequence, posts
 ``EvtPlaneDown`` or ``EvtPlaneUp`` for each plane that changed (info the new
 mask, index the plane), marks every valid peer pending and starts a round.
@@ -544,7 +545,8 @@ Controller events
      - arrival plane
      - source GID bits 15:0
 
-Events wait in a six-entry queue; an event that finds it full is dropped and
+Events wait in a six-entry queue followed by a two-entry output register; an
+event that finds the queue full is dropped and
 counted, so the pipeline never stalls on the controller.
 
 Assertions

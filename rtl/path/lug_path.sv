@@ -198,12 +198,30 @@ module lug_path
   assign ctrl_room = 32'(out_ctrl_count) + InFlight <= SideDepth;
   assign hdr_erth  = erth_t'(hdr_q.ext[ExtHdrW-1-:ErthBytes*8]);
 
+  // inputs from other units' registers are registered again, so that they
+  // reach the selection and the tick logic early in the cycle
+  logic [15:0] tick_cycles_q;
+  logic [NumPlanes-1:0] local_up_q;
+  logic [NumPlanes-1:0] egress_high_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tick_cycles_q <= '0;
+      local_up_q    <= '0;
+      egress_high_q <= '0;
+    end else begin
+      tick_cycles_q <= glb_i.tick_cycles;
+      local_up_q    <= plane_up_i & glb_i.plane_enable;
+      egress_high_q <= egress_high_i;
+    end
+  end
+
   // ticks
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tick_div_q <= '0;
       tick_q     <= '0;
-    end else if (tick_div_q + 16'd1 >= glb_i.tick_cycles) begin
+    end else if (tick_div_q + 16'd1 >= tick_cycles_q) begin
       tick_div_q <= '0;
       tick_q     <= tick_q + 1'b1;
     end else begin
@@ -411,7 +429,7 @@ module lug_path
       .prof_set_i        (prof_set_q),
       .local_mask_i      (local_mask),
       .peer_mask_i       (sel_peer_mask),
-      .egress_high_i     (egress_high_i),
+      .egress_high_i     (egress_high_q),
       .src_gid_i         (hdr_q.src_gid),
       .check_live_i      (check_live),
       .check_peer_o      (check_peer),
@@ -746,7 +764,7 @@ module lug_path
   lug_path_peer u_peer (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .local_up_i       (plane_up_i & glb_i.plane_enable),
+      .local_up_i       (local_up_q),
       .tick_count_i     (tick_q),
       .ps_interval_i    (ps_interval_q),
       .local_mask_o     (local_mask),

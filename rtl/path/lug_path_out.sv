@@ -155,6 +155,9 @@ module lug_path_out
 
   // controller events
   logic evt_push_ready;
+  logic evt_head_valid;
+  logic evt_head_ready;
+  evt_t evt_head;
   logic evt_push;
   evt_t evt_push_data;
 
@@ -173,12 +176,27 @@ module lug_path_out
       .push_valid_i(evt_push),
       .push_ready_o(evt_push_ready),
       .push_data_i (evt_push_data),
-      .pop_valid_o (evt_valid_o),
-      .pop_ready_i (evt_ready_i),
-      .pop_data_o  (evt_o),
+      .pop_valid_o (evt_head_valid),
+      .pop_ready_i (evt_head_ready),
+      .pop_data_o  (evt_head),
       /* verilator lint_off PINCONNECTEMPTY */  /* fill level not needed */
       .count_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // the port is driven from registers, because the queue's read mux leaves
+  // too little of the half cycle the controller is given
+  lug_skid #(
+      .Width($bits(evt_t))
+  ) u_evt_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (evt_head_valid),
+      .in_ready_o (evt_head_ready),
+      .in_data_i  (evt_head),
+      .out_valid_o(evt_valid_o),
+      .out_ready_i(evt_ready_i),
+      .out_data_o (evt_o)
   );
 
   `LUG_ASSERT(cmd_room, !cmd_push_i || cmd_push_ready)
