@@ -705,8 +705,34 @@ module lug_path
   end
 
   // lists of closed gates and of QPs with paths to probe
+  // A push waits one cycle in a register, because the stage 3 decision comes
+  // too late for the list's counter. The listed flags are set at once.
+  logic closed_push_q;
+  logic [QpW-1:0] closed_qp_q;
+  logic probe_push_q;
+  logic [QpW+TickW-1:0] probe_entry_q;
+
   assign closed_push = x_closed_push;
   assign probe_push  = x_probe_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_push_q <= 1'b0;
+      probe_push_q  <= 1'b0;
+    end else begin
+      closed_push_q <= closed_push;
+      probe_push_q  <= probe_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (closed_push) begin
+      closed_qp_q <= s3_op.qp;
+    end
+    if (probe_push) begin
+      probe_entry_q <= {s3_op.qp, tick_q + tick_sat(probe_interval_q)};
+    end
+  end
 
   lug_fifo_ram #(
       .Depth(NumQp),
@@ -715,9 +741,9 @@ module lug_path
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
-      .push_valid_i(closed_push),
+      .push_valid_i(closed_push_q),
       .push_ready_o(closed_push_ready),
-      .push_data_i (s3_op.qp),
+      .push_data_i (closed_qp_q),
       .pop_valid_o (closed_head_valid),
       .pop_ready_i (walk_pop),
       .pop_data_o  (closed_head),
@@ -731,9 +757,9 @@ module lug_path
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
-      .push_valid_i(probe_push),
+      .push_valid_i(probe_push_q),
       .push_ready_o(probe_push_ready),
-      .push_data_i ({s3_op.qp, tick_q + tick_sat(probe_interval_q)}),
+      .push_data_i (probe_entry_q),
       .pop_valid_o (probe_head_valid),
       .pop_ready_i (probe_pop),
       .pop_data_o  (probe_head),
@@ -743,7 +769,7 @@ module lug_path
   );
 
   // a walk visits every closed QP once after anything that can reopen one;
-  // the slots already in flight may add up to InFlight more
+  // the slots already in flight and a waiting push may add up to InFlight more
   assign walk_trigger = local_rise || (s3_valid && x_walk) || (s3_cfg && c_walk);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -753,7 +779,7 @@ module lug_path
       walk_left_q <= WalkW'(closed_count) + WalkW'(InFlight);
     end else if (walk_pop) begin
       walk_left_q <= walk_left_q - 1'b1;
-    end else if (closed_count == '0 && !s1_valid_q && !s2_valid && !s3_valid) begin
+    end else if (closed_count == '0 && !closed_push_q && !s1_valid_q && !s2_valid && !s3_valid) begin
       walk_left_q <= '0;
     end
   end
@@ -959,8 +985,8 @@ module lug_path
   `LUG_ASSERT(hash_written_in_odd_cycle, !hash_we || !even)
   `LUG_ASSERT(hold_room, !(issue && op.kind == PopCmd) || hold_push_ready)
   `LUG_ASSERT(hold_matches, !hold_pop || (hold_valid && hold_cmd.qp == s4_q.qp))
-  `LUG_ASSERT(closed_list_room, !closed_push || closed_push_ready)
-  `LUG_ASSERT(probe_list_room, !probe_push || probe_push_ready)
+  `LUG_ASSERT(closed_list_room, !closed_push_q || closed_push_ready)
+  `LUG_ASSERT(probe_list_room, !probe_push_q || probe_push_ready)
   `LUG_ASSERT(closed_listed_once, !closed_push || s3_op.kind == PopWalk || !gate_listed_q[s3_op.qp])
   `LUG_ASSERT(cmd_for_live_qp,
               !(s3_valid && s3_op.kind == PopCmd && s3_op.rows) || live_q[s3_op.qp])
