@@ -69,10 +69,13 @@ module lug_path_cand
   assign skip_usable = skip & usable_o;
 
   // lowest score among usable skip paths
+  // The lowest score is kept one-hot and never encoded, because an index
+  // would only be decoded again to select its paths.
   logic [ScoreValues-1:0] score_hit;
+  logic [ScoreValues-1:0] score_first;
   logic [ScoreValues-1:0][PathsPerProfile-1:0] score_mask;
   logic min_found;
-  logic [ScoreW-1:0] min_score;
+  logic [PathsPerProfile-1:0] min_mask;
 
   always_comb begin
     for (int unsigned v = 0; v < ScoreValues; v++) begin
@@ -83,13 +86,17 @@ module lug_path_cand
     end
   end
 
-  lug_lowest_set #(
-      .Width(ScoreValues)
-  ) u_min_score (
-      .in_i   (score_hit),
-      .found_o(min_found),
-      .idx_o  (min_score)
-  );
+  always_comb begin
+    min_mask = '0;
+    for (int unsigned v = 0; v < ScoreValues; v++) begin
+      score_first[v] = score_hit[v] && (score_hit & ScoreValues'((1 << v) - 1)) == '0;
+      if (score_first[v]) begin
+        min_mask |= score_mask[v];
+      end
+    end
+  end
+
+  assign min_found = score_hit != '0;
 
   always_comb begin
     pick_mask_o = '0;
@@ -103,7 +110,7 @@ module lug_path_cand
     end else if (good_usable != '0) begin
       pick_mask_o = good_usable;
     end else if (min_found) begin
-      pick_mask_o = score_mask[min_score];
+      pick_mask_o = min_mask;
       recover_o   = 1'b1;
     end
   end
