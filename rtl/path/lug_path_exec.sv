@@ -84,6 +84,9 @@ module lug_path_exec
   logic any_found;
   logic [PathW-1:0] any_idx;
   logic [PathW-1:0] pick;
+  logic [PathsPerProfile-1:0] upper_first;
+  logic [PathsPerProfile-1:0] any_first;
+  logic [PathsPerProfile-1:0] pick_bit;
   logic wrap;
 
   assign ptr = (op_i.kind == PopProbe) ? meta_i.probe_ptr : meta_i.ptr;
@@ -105,14 +108,20 @@ module lug_path_exec
       .idx_o  (any_idx)
   );
 
-  assign pick   = upper_found ? upper_idx : any_idx;
-  assign wrap   = !upper_found || pick == PathW'(PathsPerProfile - 1);
+  assign pick = upper_found ? upper_idx : any_idx;
   assign pick_o = pick;
+
+  // The row update, the plane and the rotation end use the pick one-hot, so
+  // they need not wait for its index to be encoded and decoded again.
+  assign upper_first = upper_mask & (~upper_mask + 1'b1);
+  assign any_first = pick_mask_i & (~pick_mask_i + 1'b1);
+  assign pick_bit = upper_found ? upper_first : any_first;
+  assign wrap = !upper_found || pick_bit[PathsPerProfile-1];
 
   always_comb begin
     plane_o = '0;
     for (int unsigned k = 0; k < NumPlanes; k++) begin
-      if (masks_i[k][pick]) begin
+      if ((masks_i[k] & pick_bit) != '0) begin
         plane_o = PlaneIdxW'(k);
       end
     end
@@ -257,8 +266,12 @@ module lug_path_exec
               row_o = decayed;
             end
             if (recover_i) begin
-              row_o[pick].state = PathGood;
-              row_o[pick].score = '0;
+              for (int unsigned p = 0; p < PathsPerProfile; p++) begin
+                if (pick_bit[p]) begin
+                  row_o[p].state = PathGood;
+                  row_o[p].score = '0;
+                end
+              end
               count_o[TotSkipRecover] = 1'b1;
             end
             meta_o.ptr = pick + 1'b1;
