@@ -181,6 +181,7 @@ module lug_path
   logic hash_read;
   logic hash_we;
   logic [PeerSetW-1:0] hash_addr;
+  logic [PeerSetW-1:0] cfg_set_q;
   peer_set_t hash_wdata;
   peer_set_t hash_rdata;
   logic profile_we;
@@ -313,10 +314,21 @@ module lug_path
   assign rows_read = issue && op.rows;
   assign hash_read = issue && (op.kind == PopPsRx || (op.kind == PopCfg && cfg_hash_read));
 
+  // The held request's GID set is registered, and the request issues no
+  // earlier than the cycle after it was taken. Only the request itself can
+  // move a peer between sets.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cfg_set_q <= '0;
+    end else begin
+      cfg_set_q <= (cfg_q.write && cfg_q.wdata[0]) ? cfg_gid_set : loc_set;
+    end
+  end
+
   always_comb begin
     hash_addr = peer_hash(hdr_q.src_gid);
     if (op.kind == PopCfg) begin
-      hash_addr = (cfg_q.write && cfg_q.wdata[0]) ? cfg_gid_set : loc_set;
+      hash_addr = cfg_set_q;
     end
   end
 
@@ -393,6 +405,7 @@ module lug_path
   // stages 1 and 2: profile, GID lookups, forwarding and candidates
 
   logic s2_valid;
+  logic [QpW-1:0] s2_qp;
   logic s3_valid;
   path_op_t s3_op;
   path_row_t s3_row;
@@ -450,6 +463,7 @@ module lug_path
       .seq_wdata_i       (hdr_erth.seq),
       .seq_rdata_o       (seq_rdata),
       .s2_valid_o        (s2_valid),
+      .s2_qp_o           (s2_qp),
       .s3_valid_o        (s3_valid),
       .s3_op_o           (s3_op),
       .s3_row_o          (s3_row),
@@ -502,13 +516,29 @@ module lug_path
 
   assign s3_cfg = s3_valid && s3_op.kind == PopCfg;
 
+  // The per-QP flags are read in stage 2, which no stage 3 write falls
+  // between, to keep the wide flag selection out of stage 3.
+  logic s3_live_q;
+  logic s3_known_q;
+  logic s3_gate_listed_q;
+  logic s3_probe_listed_q;
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid) begin
+      s3_live_q         <= live_q[s2_qp];
+      s3_known_q        <= known_q[s2_qp];
+      s3_gate_listed_q  <= gate_listed_q[s2_qp];
+      s3_probe_listed_q <= probe_listed_q[s2_qp];
+    end
+  end
+
   lug_path_exec u_exec (
       .valid_i           (s3_valid),
       .op_i              (s3_op),
-      .live_i            (live_q[s3_op.qp]),
-      .known_i           (known_q[s3_op.qp]),
-      .gate_listed_i     (gate_listed_q[s3_op.qp]),
-      .probe_listed_i    (probe_listed_q[s3_op.qp]),
+      .live_i            (s3_live_q),
+      .known_i           (s3_known_q),
+      .gate_listed_i     (s3_gate_listed_q),
+      .probe_listed_i    (s3_probe_listed_q),
       .row_i             (s3_row),
       .meta_i            (s3_meta),
       .stats_i           (s3_stats),
@@ -987,6 +1017,9 @@ module lug_path
   `LUG_ASSERT(hold_matches, !hold_pop || (hold_valid && hold_cmd.qp == s4_q.qp))
   `LUG_ASSERT(closed_list_room, !closed_push_q || closed_push_ready)
   `LUG_ASSERT(probe_list_room, !probe_push_q || probe_push_ready)
+  `LUG_ASSERT(
+      flags_read_early,
+      !s3_valid || (s3_live_q == live_q[s3_op.qp] && s3_gate_listed_q == gate_listed_q[s3_op.qp] && s3_probe_listed_q == probe_listed_q[s3_op.qp]))
   `LUG_ASSERT(closed_listed_once, !closed_push || s3_op.kind == PopWalk || !gate_listed_q[s3_op.qp])
   `LUG_ASSERT(cmd_for_live_qp,
               !(s3_valid && s3_op.kind == PopCmd && s3_op.rows) || live_q[s3_op.qp])

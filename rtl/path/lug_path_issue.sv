@@ -189,6 +189,7 @@ module lug_path_issue
   // one configuration request and one received header at a time
   logic cfg_full_q;
   logic cfg_issued_q;
+  logic cfg_new_q;
   cfg_req_t cfg_q;
   logic hdr_full_q;
   logic hdr_issued_q;
@@ -219,7 +220,8 @@ module lug_path_issue
   assign even_o = even_q;
 
   assign cmd_req = cmd_valid && cmd_room_i && gate_room_i;
-  assign bg_req[BgCfg] = cfg_full_q && !cfg_issued_q && gate_room_i;
+  // a request waits one cycle after it is taken, while its GID set is registered
+  assign bg_req[BgCfg] = cfg_full_q && !cfg_issued_q && !cfg_new_q && gate_room_i;
   assign bg_req[BgHdr] = hdr_full_q && !hdr_issued_q && ctrl_room_i && gate_room_i;
   assign bg_req[BgTrk] = trk_valid;
   assign bg_req[BgCc] = cc_valid;
@@ -336,10 +338,12 @@ module lug_path_issue
       turn_q       <= 1'b0;
       cfg_full_q   <= 1'b0;
       cfg_issued_q <= 1'b0;
+      cfg_new_q    <= 1'b0;
       hdr_full_q   <= 1'b0;
       hdr_issued_q <= 1'b0;
     end else begin
       even_q <= !even_q;
+      cfg_new_q <= cfg_take;
       if (even_q) begin
         bubble_q <= issue_bg && bg_gnt[BgCfg] && cfg_q.write;
       end

@@ -51,6 +51,7 @@ module lug_path_mid
 
     // stage 3 operation
     output logic                                s2_valid_o,
+    output logic          [            QpW-1:0] s2_qp_o,
     output logic                                s3_valid_o,
     output path_op_t                            s3_op_o,
     output path_row_t                           s3_row_o,
@@ -324,6 +325,7 @@ module lug_path_mid
   end
 
   assign s2_valid_o       = s2_valid_q;
+  assign s2_qp_o          = s2_q.qp;
   assign s3_valid_o       = s3_valid_q;
   assign s3_op_o          = s3_q;
   assign s3_row_o         = s3_row_q;
