@@ -254,11 +254,12 @@ Pipeline
    * - 2
      - even
      - forward the rows written one slot earlier, usable masks, preference
-       classes, lowest SKIP score, read the peer's last sequence
+       classes, lowest SKIP score, read the peer's last sequence and the
+       per-QP flags
    * - 3
      - odd
-     - rotating pick, row updates, RAM writes, list pushes, flag and peer
-       updates, EV read
+     - rotating pick, row updates, RAM writes, flag and peer updates, EV
+       read; list pushes are registered and reach the lists a cycle later
    * - 4
      - even
      - command, gate, control and event outputs, configuration answer
@@ -291,10 +292,13 @@ profile row, and every configuration write leaves the next slot empty. The
 empty slot also keeps the profile RAM's stage-1 read and stage-3 write apart.
 A QP whose context has not been written since reset reads profile 0, because
 its meta row is undefined. Configuration requests and received headers are
-held one at a time until their operation completes. Per-QP flags (live,
-context written, listed for the gate, listed for probing) and peer records
-are flops written in stage 3 and read in stage 3 (the context flag also in
-stage 1), so the next slot sees them.
+held one at a time until their operation completes. A configuration request
+issues no earlier than the cycle after it was taken, because its GID set is
+registered in that cycle. Per-QP flags (live, context written, listed for the
+gate, listed for probing) are flops written in stage 3 and read in stage 2
+(the context flag also in stage 1). No stage 3 falls between an operation's
+stage 2 and its stage 3, so it sees the flags of the slot ahead. Peer records
+are flops written and read in stage 3.
 
 Memories
 --------
@@ -356,7 +360,7 @@ Configuration tables
 
 Every request is answered once, in order. A request waits for at most one
 command slot and one turn of the round robin of the other six sources, and
-then takes five stages, so it is answered well within 64 cycles while the
+then takes one cycle and five stages, so it is answered well within 64 cycles while the
 gate queue drains; this bound follows from the design and was not measured
 under full command load. A request with an unknown table or an index beyond
 the table is answered with ``err`` and changes nothing.
