@@ -648,16 +648,19 @@ change is accepted with either the old or the new choice.
        lost and a reordered one, a peer with no plane left, an unknown
        sender, a full GID set, peer removal and reinsertion
 
-All 15 tests pass in the simulator, and so do 135 further runs of every
-test on seeds 20 to 34 (small build, some random runs with backpressure or a
-reset). An earlier run of that sweep found one testbench fault, a model that
-kept a stale egress mark across a reset, which is fixed. The testbench also builds and runs in Verilator (small build
-checked). As a check on the checks, faults were put into copies of the RTL
-outside the repository: a missed rotation end at path 63, a SKIP threshold
-off by one, a loss limit off by one, a lost avoid rule, a SKIP recovery that
-ignores scores, a port status reply accepted with any sequence, and
-forwarding of the path or meta row removed. Each made at least one test
-fail.
+Every test of the list passes in the simulator except
+``path_latency_budget``, a known issue. The tests of this list and of the
+independent testbench also passed on seeds 20 to 27 (240 runs). An earlier
+sweep found one testbench fault, a model that kept a stale egress mark across
+a reset, which is fixed. The testbench built and ran in Verilator (small
+build) before the latency and timing changes and was not run there again. As
+a check on the checks, faults were put into copies of the RTL outside the
+repository: a missed rotation end at path 63, a SKIP threshold off by one, a
+loss limit off by one, a lost avoid rule, a SKIP recovery that ignores
+scores, a port status reply accepted with any sequence, forwarding of the
+path or meta row removed, a probe reply ignored while its QP is out of ready,
+and the input and output bypasses removed (against ``path_latency``). Each
+made at least one test fail.
 
 Known limits
 ------------
@@ -682,5 +685,7 @@ Known limits
 - Received headers are processed one at a time, about one every six
   cycles, which is ample for probe replies and port status traffic but not a
   general header path.
-- Timing of stages 2 and 3 (64-bit preference classes, lowest SKIP score,
-  rotating pick and row update) has not been checked by synthesis.
+- ``make synth`` of the large build (``SYNTH_TOPS=lug_path``) meets the
+  clock by 28 ps, short of a 100 ps margin. The worst paths run from the
+  stage 3 operation through the rotating pick and the row update into the
+  path RAM's write data, and through the stage 2 candidates.
