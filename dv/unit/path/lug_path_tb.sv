@@ -1147,13 +1147,14 @@ module lug_path_tb;
     end
   endtask
 
-  task automatic quiet_changes();
+  // each kind of change once in the first rounds, then at random
+  task automatic quiet_changes(int kind = -1);
     int q;
     int e;
     quiesce();
-    case (rng.below(
+    case ((kind < 0) ? int'(rng.below(
         5
-    ))
+    )) : kind)
       0: begin
         egress_high <= NumPlanes'(rng.next());
         m.egress_high = egress_high;
@@ -1208,7 +1209,7 @@ module lug_path_tb;
         configure(num_qps, num_peers);
         continue;
       end
-      quiet_changes();
+      quiet_changes(round < 5 ? 4 - round : -1);
     end
     set_planes(all_planes());
     final_checks("random");
