@@ -119,6 +119,27 @@ module lug_path
   // stages
   logic s1_valid_q;
   path_op_t s1_q;
+  logic s2_valid;
+  logic [QpW-1:0] s2_qp;
+  logic s3_valid;
+  path_op_t s3_op;
+  path_row_t s3_row;
+  path_meta_t s3_meta;
+  plane_counts_t s3_stats;
+  plane_counts_t s3_stats_inc;
+  plane_masks_t s3_masks;
+  logic [PathsPerProfile-1:0] s3_valid_mask;
+  logic [PathsPerProfile-1:0] s3_usable_mask;
+  logic [PathsPerProfile-1:0] s3_selectable;
+  logic [PathsPerProfile-1:0] s3_pick_mask;
+  logic s3_recover;
+  prof_set_t s3_prof_set;
+  peer_set_t s3_set_rdata;
+  logic [PeerSetW-1:0] s3_set;
+  logic s3_hit;
+  logic [PeerW-1:0] s3_hit_peer;
+  logic s3_free_found;
+  logic [PeerWayW-1:0] s3_free_way;
   logic s4_valid_q;
   path_op_t s4_q;
 
@@ -403,28 +424,6 @@ module lug_path
 
   // ---------------------------------------------------------------------
   // stages 1 and 2: profile, GID lookups, forwarding and candidates
-
-  logic s2_valid;
-  logic [QpW-1:0] s2_qp;
-  logic s3_valid;
-  path_op_t s3_op;
-  path_row_t s3_row;
-  path_meta_t s3_meta;
-  plane_counts_t s3_stats;
-  plane_counts_t s3_stats_inc;
-  plane_masks_t s3_masks;
-  logic [PathsPerProfile-1:0] s3_valid_mask;
-  logic [PathsPerProfile-1:0] s3_usable_mask;
-  logic [PathsPerProfile-1:0] s3_selectable;
-  logic [PathsPerProfile-1:0] s3_pick_mask;
-  logic s3_recover;
-  prof_set_t s3_prof_set;
-  peer_set_t s3_set_rdata;
-  logic [PeerSetW-1:0] s3_set;
-  logic s3_hit;
-  logic [PeerW-1:0] s3_hit_peer;
-  logic s3_free_found;
-  logic [PeerWayW-1:0] s3_free_way;
 
   lug_path_mid u_mid (
       .clk_i             (clk_i),
