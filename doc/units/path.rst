@@ -571,7 +571,8 @@ Assertions
      - no read and write of the profile or sequence RAM in one cycle; rows
        forwarded only from an operation in stage 3
    * - ``lug_path_exec``
-     - the pick is in the candidate mask; a picked path is GOOD after the
+     - the pick is in the candidate mask (for commands of a ready QP that
+       read its rows, because a marker finds stale stage registers); a picked path is GOOD after the
        update
    * - ``lug_path_cand``
      - the all-SKIP rule acts only without a usable GOOD path; candidates are
@@ -626,7 +627,8 @@ change is accepted with either the old or the new choice.
    * - ``path_all_skip``
      - SKIP entry, expiry, and the all-SKIP rule with equal and with
        different scores and on a one-path profile whose only path is marked
-       again and again
+       again and again; markers right after the path states of a context not
+       yet ready were written
    * - ``path_probe``
      - ASSUMED_BAD after two timeouts, probe rotation and rate, recovery by
        replies, a gate closed by all-bad paths and reopened by a reply, a

@@ -454,8 +454,12 @@ module lug_path_exec
     end
   end
 
-  `LUG_ASSERT_COMB(pick_selectable, $isunknown({valid_i, op_i, row_i, pick_mask_i})
-                   || !valid_i || op_i.kind != PopCmd || !any_found || pick_mask_i[pick])
+  // A marker reads no rows, so its stage registers hold whatever the last
+  // read left, which can be undefined. The check therefore covers only the
+  // commands of a ready QP that read its rows.
+  `LUG_ASSERT_COMB(
+      pick_selectable, $isunknown({valid_i, op_i, row_i, pick_mask_i})
+      || !valid_i || op_i.kind != PopCmd || !op_i.rows || !live_i || !any_found || pick_mask_i[pick])
   `LUG_ASSERT_COMB(
       only_good_selected, $isunknown({valid_i, op_i, row_i, pick_mask_i, recover_i})
       || !valid_i || op_i.kind != PopCmd || !any_found || !live_i || op_i.cmd_kind == CmdErr || op_i.cmd_kind == CmdRelease || row_o[pick].state == PathGood)

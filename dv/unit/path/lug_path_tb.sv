@@ -1323,6 +1323,22 @@ module lug_path_tb;
     expect_gates_drained("one path");
     if (no_path_seen != 0) fail("a QP with its only path in SKIP found no path");
     if (!gate_open[q]) fail("a QP with its only path in SKIP closed its gate");
+    // a marker right after the path states of a context not yet ready were
+    // written, so the rows it finds in the stage registers are not its own
+    begin
+      qpc_t ctx = '0;
+      ctx.path_profile = 5'd1;
+      cfg_write(TblQpc, 3, CfgRowW'(ctx));
+      m.profile[3] = 1;
+      m.known[3] = 1;
+      m.peer[3] = 0;
+      for (int e = 0; e < PathsPerProfile; e++) write_state(3, e, PathGood);
+      // one more, so that the row it reads is whole
+      write_state(3, 0, PathGood);
+      send_cmd(0, CmdErr);
+      send_cmd(0, CmdRelease);
+      quiesce();
+    end
     final_checks("all_skip");
   endtask
 
