@@ -23,11 +23,14 @@ cycle.
    * - module
      - contents
    * - ``lug_path``
-     - RAMs, stage registers, forwarding, lists of closed gates and of QPs to
-       probe, per-QP flags, settings, totals
+     - row, GID and EV RAMs, stage 0 and 4 registers, lists of closed gates
+       and of QPs to probe, per-QP flags, settings, totals
    * - ``lug_path_issue``
      - input registers, the held configuration request and header, slot
        arbitration, header decode
+   * - ``lug_path_mid``
+     - stages 1 and 2: profile and sequence RAMs, GID way compare,
+       forwarding, stage 2 and 3 registers
    * - ``lug_path_cand``
      - stage 2: usable and preferred paths, the lowest-scored SKIP paths
    * - ``lug_path_exec``
@@ -54,8 +57,8 @@ valid and its plane is up both locally (``plane_up_i`` and the plane enable)
 and in the peer's mask. Among the usable GOOD paths the manager prefers, in
 this order:
 
-#. paths whose plane the framer does not report as high (``egress_high_i``)
-   and that are not the command's original path,
+#. paths whose plane the framer does not report as high (``egress_high_i``,
+   registered once) and that are not the command's original path,
 #. paths that are not the original path,
 #. any usable GOOD path.
 
@@ -147,9 +150,9 @@ A reply (``hdr_i``, ``OpEpReply`` with EETH op ``EpPathProbe``) is matched by
 its request ID alone. A reply whose ID names a QP beyond the build or has
 bits set above the QP field is dropped. If the path is still ASSUMED_BAD it
 returns to GOOD with loss count and score zero and the manager posts
-``EvtPathGood``. A reply for a QP that is not ready (after ``QpReset`` and
-before ``QpReady``) changes nothing, because ``QpReady`` returns every path
-to GOOD anyway.
+``EvtPathGood``, whether the QP is ready or not. Only a ready QP has its gate
+reopened by the reply. A QP between ``QpReset`` and ``QpReady`` keeps its gate
+flag, which ``QpReady`` clears.
 
 Path gate
 ---------
@@ -178,7 +181,8 @@ flight, so a QP closed by a command already in the pipeline is visited too.
 Port status
 -----------
 
-The local port mask is ``plane_up_i & plane_enable``, registered. Every change
+The local port mask is ``plane_up_i & plane_enable``, registered twice, so it
+follows the inputs two cycles later. Every change
 of it, up or down, increments the local 16-bit sequence, posts
 ``EvtPlaneDown`` or ``EvtPlaneUp`` for each plane that changed (info the new
 mask, index the plane), marks every valid peer pending and starts a round.
@@ -206,7 +210,11 @@ table is marked pending too, so it learns the local mask once.
        sequence, timestamp ``now_i``
 
 A reply (``OpEpReply`` with EETH op ``EpPortStatus``) clears the pending mark
-of the peer its request ID names when its sequence equals the local one.
+of the peer its request ID names when its sequence equals the local one, and
+only such a reply counts in totals word 14. The comparison is made in stage 3,
+which a held header can reach tens of cycles after ``hdr_i`` took it. A reply
+taken just before a local change is therefore compared with the new sequence,
+leaves the peer pending and is not counted, so the peer is sent the new mask.
 
 A received update (``OpEpReq`` with ERTH op ``EpPortStatus``) finds its sender
 by the source GID. The GID lookup is four-way set associative with
@@ -246,11 +254,12 @@ Pipeline
    * - 2
      - even
      - forward the rows written one slot earlier, usable masks, preference
-       classes, lowest SKIP score, read the peer's last sequence
+       classes, lowest SKIP score, read the peer's last sequence and the
+       per-QP flags
    * - 3
      - odd
-     - rotating pick, row updates, RAM writes, list pushes, flag and peer
-       updates, EV read
+     - rotating pick, row updates, RAM writes, flag and peer updates, EV
+       read; list pushes are registered and reach the lists a cycle later
    * - 4
      - even
      - command, gate, control and event outputs, configuration answer
@@ -260,10 +269,15 @@ first command. Commands and the other sources then take slots in turn when
 both wait, and the other sources share a round robin: configuration,
 received headers, tracker reports, congestion reports, probes, port status
 sends and walk steps. An operation issues only when its output queues have
-room for it and the two operations ahead of it. From its handshake on
-``cmd_i`` to ``fetch_cmd_valid_o`` a command took 6 to 8 cycles in
-``path_rotation`` without output backpressure (6 when it meets a free even
-cycle).
+room for it and the two operations ahead of it.
+
+A command that finds a free even cycle, nothing held in its input register
+and no state event arriving issues in the cycle of its handshake on ``cmd_i``.
+A command pushed into an empty output queue is offered to the three consumers
+in the same cycle, and it is stored only if one of them has not taken it.
+From its handshake on ``cmd_i`` to ``fetch_cmd_valid_o`` a command alone took
+4 to 5 cycles, and a command in a stream 4 to 7 cycles, in ``path_latency``
+without output backpressure.
 
 Read-modify-write hazards
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -278,10 +292,13 @@ profile row, and every configuration write leaves the next slot empty. The
 empty slot also keeps the profile RAM's stage-1 read and stage-3 write apart.
 A QP whose context has not been written since reset reads profile 0, because
 its meta row is undefined. Configuration requests and received headers are
-held one at a time until their operation completes. Per-QP flags (live,
-context written, listed for the gate, listed for probing) and peer records
-are flops written in stage 3 and read in stage 3 (the context flag also in
-stage 1), so the next slot sees them.
+held one at a time until their operation completes. A configuration request
+issues no earlier than the cycle after it was taken, because its GID set is
+registered in that cycle. Per-QP flags (live, context written, listed for the
+gate, listed for probing) are flops written in stage 3 and read in stage 2
+(the context flag also in stage 1). No stage 3 falls between an operation's
+stage 2 and its stage 3, so it sees the flags of the slot ahead. Peer records
+are flops written and read in stage 3.
 
 Memories
 --------
@@ -343,7 +360,7 @@ Configuration tables
 
 Every request is answered once, in order. A request waits for at most one
 command slot and one turn of the round robin of the other six sources, and
-then takes five stages, so it is answered well within 64 cycles while the
+then takes one cycle and five stages, so it is answered well within 64 cycles while the
 gate queue drains; this bound follows from the design and was not measured
 under full command load. A request with an unknown table or an index beyond
 the table is answered with ``err`` and changes nothing.
@@ -532,7 +549,8 @@ Controller events
      - arrival plane
      - source GID bits 15:0
 
-Events wait in a six-entry queue; an event that finds it full is dropped and
+Events wait in a six-entry queue followed by a two-entry output register; an
+event that finds the queue full is dropped and
 counted, so the pipeline never stalls on the controller.
 
 Assertions
@@ -545,19 +563,24 @@ Assertions
      - checks
    * - ``lug_path``
      - row reads only in even and writes only in odd cycles; no read and
-       write of the profile, sequence or GID RAM in one cycle; room in the
+       write of the GID RAM in one cycle; room in the
        command hold queue, the closed list and the probe queue; a QP listed
        once; commands only for live QPs; a command without a path leaves the
        gate closed; outputs known; one answer per request
+   * - ``lug_path_mid``
+     - no read and write of the profile or sequence RAM in one cycle; rows
+       forwarded only from an operation in stage 3
    * - ``lug_path_exec``
-     - the pick is in the candidate mask; a picked path is GOOD after the
+     - the pick is in the candidate mask (for commands of a ready QP that
+       read its rows, because a marker finds stale stage registers); a picked path is GOOD after the
        update
    * - ``lug_path_cand``
      - the all-SKIP rule acts only without a usable GOOD path; candidates are
        usable
    * - ``lug_path_issue``
      - one source per slot, issue in even cycles only, a held request ends
-       only after it issued
+       only after it issued, a command issued from ``cmd_i`` only with none
+       held
    * - ``lug_path_out``
      - room on every push, handshake stability on every output, no event
        with code 0
@@ -603,10 +626,13 @@ change is accepted with either the old or the new choice.
        usable one
    * - ``path_all_skip``
      - SKIP entry, expiry, and the all-SKIP rule with equal and with
-       different scores
+       different scores and on a one-path profile whose only path is marked
+       again and again; markers right after the path states of a context not
+       yet ready were written
    * - ``path_probe``
      - ASSUMED_BAD after two timeouts, probe rotation and rate, recovery by
-       replies, a gate closed by all-bad paths and reopened by a reply
+       replies, a gate closed by all-bad paths and reopened by a reply, a
+       reply between ``QpReset`` and ``QpReady``
    * - ``path_denied``
      - DENIED paths never picked and untouched by reports, then cleared
    * - ``path_plane_denied``, ``path_plane_denied_large``
@@ -614,28 +640,37 @@ change is accepted with either the old or the new choice.
        and with none left: commands without a path, gate closed and reopened
    * - ``path_single_plane``
      - a single-plane profile whose plane fails and recovers
+   * - ``path_latency``, ``path_latency_budget``
+     - commands alone and in a stream on an idle unit, the latency from
+       ``cmd_i`` to ``fetch_cmd_valid_o`` against 5 and against 3 cycles
    * - ``path_port_status``, ``path_port_status_large``
      - local plane failure and recovery with repeats until replies, a lost
-       first update, replies with an old sequence, received updates with a
+       first update on the way down and on the way up, replies with an old
+       sequence, received updates with a
        lost and a reordered one, a peer with no plane left, an unknown
        sender, a full GID set, peer removal and reinsertion
 
-All 15 tests pass in the simulator, and so do 135 further runs of every
-test on seeds 20 to 34 (small build, some random runs with backpressure or a
-reset). An earlier run of that sweep found one testbench fault, a model that
-kept a stale egress mark across a reset, which is fixed. The testbench also builds and runs in Verilator (small build
-checked). As a check on the checks, faults were put into copies of the RTL
-outside the repository: a missed rotation end at path 63, a SKIP threshold
-off by one, a loss limit off by one, a lost avoid rule, a SKIP recovery that
-ignores scores, a port status reply accepted with any sequence, and
-forwarding of the path or meta row removed. Each made at least one test
-fail.
+Every test of the list passes in the simulator except
+``path_latency_budget``, a known issue. The tests of this list and of the
+independent testbench also passed on seeds 20 to 27 (240 runs). An earlier
+sweep found one testbench fault, a model that kept a stale egress mark across
+a reset, which is fixed. The testbench built and ran in Verilator (small
+build) before the latency and timing changes and was not run there again. As
+a check on the checks, faults were put into copies of the RTL outside the
+repository: a missed rotation end at path 63, a SKIP threshold off by one, a
+loss limit off by one, a lost avoid rule, a SKIP recovery that ignores
+scores, a port status reply accepted with any sequence, forwarding of the
+path or meta row removed, a probe reply ignored while its QP is out of ready,
+and the input and output bypasses removed (against ``path_latency``). Each
+made at least one test fail.
 
 Known limits
 ------------
 
-- A command takes 6 to 8 cycles through the unit, against the 3 cycles the
-  NACK-to-retransmit budget gives the path manager.
+- A command takes 4 to 5 cycles through the unit, against the 3 cycles the
+  NACK-to-retransmit budget gives the path manager, and the unit takes one
+  command every two cycles. ``path_latency_budget`` checks the 3 cycles and
+  is a known issue.
 - A configuration request waits while the gate queue is full, so it depends
   on the scheduler taking gate events.
 - The path row is 512 bits per QP (2 Mbit in the large build). A 6-bit path
@@ -652,5 +687,7 @@ Known limits
 - Received headers are processed one at a time, about one every six
   cycles, which is ample for probe replies and port status traffic but not a
   general header path.
-- Timing of stages 2 and 3 (64-bit preference classes, lowest SKIP score,
-  rotating pick and row update) has not been checked by synthesis.
+- ``make synth`` of the large build (``SYNTH_TOPS=lug_path``) meets the
+  clock by 28 ps, short of a 100 ps margin. The worst paths run from the
+  stage 3 operation through the rotating pick and the row update into the
+  path RAM's write data, and through the stage 2 candidates.

@@ -84,6 +84,9 @@ module lug_path_exec
   logic any_found;
   logic [PathW-1:0] any_idx;
   logic [PathW-1:0] pick;
+  logic [PathsPerProfile-1:0] upper_first;
+  logic [PathsPerProfile-1:0] any_first;
+  logic [PathsPerProfile-1:0] pick_bit;
   logic wrap;
 
   assign ptr = (op_i.kind == PopProbe) ? meta_i.probe_ptr : meta_i.ptr;
@@ -105,14 +108,20 @@ module lug_path_exec
       .idx_o  (any_idx)
   );
 
-  assign pick   = upper_found ? upper_idx : any_idx;
-  assign wrap   = !upper_found || pick == PathW'(PathsPerProfile - 1);
+  assign pick = upper_found ? upper_idx : any_idx;
   assign pick_o = pick;
+
+  // The row update, the plane and the rotation end use the pick one-hot, so
+  // they need not wait for its index to be encoded and decoded again.
+  assign upper_first = upper_mask & (~upper_mask + 1'b1);
+  assign any_first = pick_mask_i & (~pick_mask_i + 1'b1);
+  assign pick_bit = upper_found ? upper_first : any_first;
+  assign wrap = !upper_found || pick_bit[PathsPerProfile-1];
 
   always_comb begin
     plane_o = '0;
     for (int unsigned k = 0; k < NumPlanes; k++) begin
-      if (masks_i[k][pick]) begin
+      if ((masks_i[k] & pick_bit) != '0) begin
         plane_o = PlaneIdxW'(k);
       end
     end
@@ -257,8 +266,12 @@ module lug_path_exec
               row_o = decayed;
             end
             if (recover_i) begin
-              row_o[pick].state = PathGood;
-              row_o[pick].score = '0;
+              for (int unsigned p = 0; p < PathsPerProfile; p++) begin
+                if (pick_bit[p]) begin
+                  row_o[p].state = PathGood;
+                  row_o[p].score = '0;
+                end
+              end
               count_o[TotSkipRecover] = 1'b1;
             end
             meta_o.ptr = pick + 1'b1;
@@ -322,14 +335,15 @@ module lug_path_exec
         end
 
         PopProbeReply: begin
-          if (live_i && entry.state == PathAssumedBad) begin
+          // a QP out of ready keeps its gate, which QpReady reopens
+          if (entry.state == PathAssumedBad) begin
             row_we_o = 1'b1;
             row_o[op_i.path] = PathReset;
             evt_push_o = 1'b1;
             evt_o.code = EvtPathGood;
             count_o[TotProbeReply] = 1'b1;
             selectable_after = selectable_i | (path_bit & usable_i);
-            if (meta_i.closed && selectable_after != '0) begin
+            if (live_i && meta_i.closed && selectable_after != '0) begin
               meta_we_o = 1'b1;
               meta_o.closed = 1'b0;
               gate_push_o = 1'b1;
@@ -440,8 +454,12 @@ module lug_path_exec
     end
   end
 
-  `LUG_ASSERT_COMB(pick_selectable, $isunknown({valid_i, op_i, row_i, pick_mask_i})
-                   || !valid_i || op_i.kind != PopCmd || !any_found || pick_mask_i[pick])
+  // A marker reads no rows, so its stage registers hold whatever the last
+  // read left, which can be undefined. The check therefore covers only the
+  // commands of a ready QP that read its rows.
+  `LUG_ASSERT_COMB(
+      pick_selectable, $isunknown({valid_i, op_i, row_i, pick_mask_i})
+      || !valid_i || op_i.kind != PopCmd || !op_i.rows || !live_i || !any_found || pick_mask_i[pick])
   `LUG_ASSERT_COMB(
       only_good_selected, $isunknown({valid_i, op_i, row_i, pick_mask_i, recover_i})
       || !valid_i || op_i.kind != PopCmd || !any_found || !live_i || op_i.cmd_kind == CmdErr || op_i.cmd_kind == CmdRelease || row_o[pick].state == PathGood)

@@ -857,8 +857,12 @@ module lug_path_tb;
         (m.local_mask[c.plane] || prev_local_mask[c.plane])) begin
       want_plane = c.plane;
     end
+    // and the earlier sequence and mask
     if (!c.to_peer || c.peer != PeerW'(r) || c.plane != PlaneIdxW'(want_plane) ||
-        req.seq != m.local_seq || req.port_mask != 8'(m.local_mask) || c.dst_qpn != EndpointQpn) begin
+        c.dst_qpn != EndpointQpn ||
+        ((req.seq != m.local_seq || req.port_mask != 8'(m.local_mask)) &&
+         !(cycle - global_changed_at < 4 * EvtGuard && req.seq == m.local_seq - 16'd1 &&
+           req.port_mask == 8'(prev_local_mask)))) begin
       fail($sformatf(
            "port status to peer %0d: plane %0d seq %0d mask %b, expected plane %0d seq %0d mask %b",
            r,
@@ -1143,13 +1147,14 @@ module lug_path_tb;
     end
   endtask
 
-  task automatic quiet_changes();
+  // each kind of change once in the first rounds, then at random
+  task automatic quiet_changes(int kind = -1);
     int q;
     int e;
     quiesce();
-    case (rng.below(
+    case ((kind < 0) ? int'(rng.below(
         5
-    ))
+    )) : kind)
       0: begin
         egress_high <= NumPlanes'(rng.next());
         m.egress_high = egress_high;
@@ -1204,7 +1209,7 @@ module lug_path_tb;
         configure(num_qps, num_peers);
         continue;
       end
-      quiet_changes();
+      quiet_changes(round < 5 ? 4 - round : -1);
     end
     set_planes(all_planes());
     final_checks("random");
@@ -1296,6 +1301,44 @@ module lug_path_tb;
     if (m.st[q][1] != PathGood) fail("model: the lowest-scored SKIP path did not return first");
     if (no_path_seen != 0) fail("a QP whose paths are all SKIP found no path");
     if (m.recoveries == 0) fail("no SKIP path was recovered");
+    // a one-path profile whose only path is marked keeps sending
+    q = 2;
+    make_profile(2, 1, 1);
+    set_profile_settings(2, 2, 3, 2);
+    setup_qp(q, 2, 0);
+    configured_qps = 3;
+    for (int i = 0; i < 4; i++) send_cmd(q, CmdData);
+    quiesce();
+    send_evt(q, 0, PathEvtEcn, 8'hff, 0);
+    quiesce();
+    if (m.st[q][0] != PathSkip) fail("setup: the only path is not in SKIP");
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 5; i++) send_cmd(q, CmdData);
+      quiesce();
+      send_evt(q, 0, PathEvtTrim, 8'hff, 1);
+      quiesce();
+    end
+    for (int i = 0; i < 5; i++) send_cmd(q, CmdData);
+    quiesce();
+    expect_gates_drained("one path");
+    if (no_path_seen != 0) fail("a QP with its only path in SKIP found no path");
+    if (!gate_open[q]) fail("a QP with its only path in SKIP closed its gate");
+    // a marker right after the path states of a context not yet ready were
+    // written, so the rows it finds in the stage registers are not its own
+    begin
+      qpc_t ctx = '0;
+      ctx.path_profile = 5'd1;
+      cfg_write(TblQpc, 3, CfgRowW'(ctx));
+      m.profile[3] = 1;
+      m.known[3] = 1;
+      m.peer[3] = 0;
+      for (int e = 0; e < PathsPerProfile; e++) write_state(3, e, PathGood);
+      // one more, so that the row it reads is whole
+      write_state(3, 0, PathGood);
+      send_cmd(0, CmdErr);
+      send_cmd(0, CmdRelease);
+      quiesce();
+    end
     final_checks("all_skip");
   endtask
 
@@ -1341,6 +1384,29 @@ module lug_path_tb;
     expect_gates_drained("probe reopen");
     if (!gate_open[q]) fail("gate did not reopen after a probe reply");
     for (int i = 0; i < 16; i++) send_cmd(q, CmdData);
+    quiesce();
+    // a reply that arrives between QpReset and QpReady still restores its path
+    probe_reply_ppm = 0;
+    q = 1;
+    send_evt(q, 0, PathEvtTimeout, 8'd1, 1);
+    send_evt(q, 0, PathEvtTimeout, 8'd1, 1);
+    quiesce();
+    if (m.st[q][0] != PathAssumedBad) fail("setup: path 0 of QP 1 is not ASSUMED_BAD");
+    qp_state(q, QpReset);
+    wait_cycles(20);
+    begin
+      ctrl_req_t c = '0;
+      erth_t req = '0;
+      c.psn = PsnW'(q * PathsPerProfile);
+      c.plane = PlaneIdxW'(m.pplane[m.profile[q]][0]);
+      req.ev = m.pev[m.profile[q]][0];
+      probe_answer(q, 0, c, req);
+    end
+    quiesce();
+    if (m.st[q][0] != PathGood) fail("model: the reply for a QP in reset did not restore");
+    check_states(q);
+    qp_state(q, QpReady);
+    for (int i = 0; i < 8; i++) send_cmd(q, CmdData);
     final_checks("probe");
   endtask
 
@@ -1457,9 +1523,21 @@ module lug_path_tb;
     end
     for (int i = 0; i < 20; i++) send_cmd(q, CmdData);
     quiesce();
+    // plane 1 recovers and the first update to peer 1 is lost: a repeat with
+    // the new sequence and the whole mask follows
+    ps_drop_next[1] = 1;
+    for (int r = 0; r < 3; r++) ps_count[r] = 0;
     set_planes(all_planes());
-    wait_cycles(100);
+    wait_cycles(200);
     quiesce();
+    if (ps_count[1] < 2) fail($sformatf("peer 1 got %0d updates after plane up", ps_count[1]));
+    for (int r = 0; r < 3; r++) begin
+      if (ps_last_seq[r] != m.local_seq) fail("plane up: port status sequence is not the latest");
+      cfg_read(TblPeerMask, r, row);
+      if (row[9] || row[39:32] != 8'(all_planes()) || row[63:48] != m.local_seq)
+        fail($sformatf("peer %0d after plane up: pending %0d local mask %b seq %0d", r, row[9],
+                       row[39:32], row[63:48]));
+    end
     // peer 1 (QP 1) reports plane 0 down
     q = 1;
     peer_update(1, all_planes() & ~NumPlanes'(1), 16'd5);
@@ -1552,6 +1630,64 @@ module lug_path_tb;
     final_checks("all_planes_down");
   endtask
 
+  // command latency, from the handshake on cmd_i to the first cycle of
+  // fetch_cmd_valid_o
+  longint cmd_taken_at[$];
+  bit fetch_offered;
+  int latency_min;
+  int latency_max;
+
+  task automatic clear_latency();
+    latency_min = 1 << 30;
+    latency_max = 0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cmd_taken_at.delete();
+      fetch_offered = 0;
+    end else begin
+      if (cmd_valid && cmd_ready) cmd_taken_at.push_back(cycle);
+      if (fetch_valid && !fetch_offered && cmd_taken_at.size() > 0) begin
+        int latency;
+        latency = int'(cycle - cmd_taken_at[0]);
+        if (latency < latency_min) latency_min = latency;
+        if (latency > latency_max) latency_max = latency;
+        fetch_offered = 1;
+      end
+      if (fetch_valid && fetch_ready) begin
+        if (cmd_taken_at.size() > 0) void'(cmd_taken_at.pop_front());
+        fetch_offered = 0;
+      end
+    end
+  end
+
+  // commands alone and in a stream, with no output backpressure
+  task automatic test_latency();
+    int limit = int'(plusarg_int("max_latency", 0));
+    int single_min;
+    int single_max;
+    configure(2, 1);
+    bp_ppm = 0;
+    quiesce();
+    clear_latency();
+    for (int i = 0; i < 24; i++) begin
+      send_cmd(i % 2, i % 5 == 4 ? CmdRtx : CmdData, i % 5 == 4, i % 5);
+      quiesce();
+      wait_cycles(i % 3);
+    end
+    single_min = latency_min;
+    single_max = latency_max;
+    clear_latency();
+    for (int i = 0; i < 64; i++) send_cmd(i % 2, CmdData);
+    quiesce();
+    $display("command latency: alone %0d to %0d cycles, in a stream %0d to %0d cycles",
+             single_min, single_max, latency_min, latency_max);
+    if (limit > 0 && single_max > limit)
+      fail($sformatf("a command alone took %0d cycles, limit %0d", single_max, limit));
+    final_checks("latency");
+  endtask
+
   // ---------------------------------------------------------------------
   // main
 
@@ -1586,6 +1722,7 @@ module lug_path_tb;
       "single_plane": test_single_plane();
       "port_status": test_port_status();
       "all_planes_down": test_all_planes_down();
+      "latency": test_latency();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
