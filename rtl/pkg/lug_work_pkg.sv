@@ -49,21 +49,74 @@ package lug_work_pkg;
     logic               stop;
   } sq_row_t;
 
-  // message list and completion state, one row per QP
+  // link side of a QP's message list
   typedef struct packed {
-    logic [MsgW-1:0]      head;
     logic [MsgW-1:0]      tail;
-    logic [MsgCountW-1:0] linked;
-    logic [MsgCountW-1:0] done;
+    logic [MsgW-1:0]      chain_head;
+    logic [MsgCountW-1:0] open_count;
+    logic [SqIdxW-1:0]    link_idx;
     logic                 gate;
     logic                 epoch;
-    logic                 held_valid;
-    logic [MsgW-1:0]      held;
+    logic                 chain_done;
     logic                 halt;
     logic                 flushed;
+  } link_row_t;
+
+  // completion side of a QP's message list
+  typedef struct packed {
+    logic [MsgW-1:0]      head;
+    logic [PsnW-1:0]      head_psn;
+    logic [MsgW-1:0]      last;
+    logic [MsgCountW-1:0] done;
+    logic                 last_closed;
     logic [PsnW-1:0]      placed;
     logic [SqIdxW-1:0]    cpl_idx;
-  } list_row_t;
+    logic                 held_valid;
+    logic [MsgW-1:0]      held;
+    logic                 flushed;
+  } cpl_row_t;
+
+  // next committed message and its last PSN
+  typedef struct packed {
+    logic [MsgW-1:0] msg;
+    logic [PsnW-1:0] psn;
+  } cpl_next_t;
+
+  // from the link side to the completion side, in order
+  typedef enum logic [1:0] {
+    HandDone  = 2'd0,
+    HandFlush = 2'd1,
+    HandReset = 2'd2
+  } hand_kind_e;
+
+  typedef struct packed {
+    hand_kind_e      kind;
+    logic [QpW-1:0]  qp;
+    logic [MsgW-1:0] msg;
+    logic [PsnW-1:0] psn;
+    logic            closed;
+  } hand_t;
+
+  // completion work that reads the message's completion fields or frees it
+  typedef enum logic [1:0] {
+    FillCqe   = 2'd0,
+    FillFree  = 2'd1,
+    FillFence = 2'd2
+  } fill_kind_e;
+
+  typedef enum logic [1:0] {
+    KeepFree   = 2'd0,
+    KeepHold   = 2'd1,
+    KeepRetire = 2'd2
+  } keep_e;
+
+  typedef struct packed {
+    fill_kind_e        kind;
+    keep_e             keep;
+    logic [QpW-1:0]    qp;
+    logic [MsgW-1:0]   msg;
+    logic [SqIdxW-1:0] sq_idx;
+  } fill_t;
 
   // completion queue context, one row per CQ
   typedef struct packed {
@@ -165,9 +218,14 @@ package lug_work_pkg;
     cqe_status_e       status;
   } sq_ctl_t;
 
+  // Init goes to both sides, Next reads a scheduler link on the link side,
+  // Free and Drop free a message on the completion side (Free also returns
+  // the next committed message)
   typedef enum logic [1:0] {
     ListCtlInit = 2'd0,
-    ListCtlFree = 2'd1
+    ListCtlFree = 2'd1,
+    ListCtlDrop = 2'd2,
+    ListCtlNext = 2'd3
   } list_ctl_e;
 
   typedef struct packed {

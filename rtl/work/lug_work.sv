@@ -121,7 +121,7 @@ module lug_work
   logic sq_cfg_done;
   sq_row_t sq_cfg_row;
   logic sq_cfg_queued;
-  logic credit_ret;
+  logic [1:0] credit_ret;
   logic [MsgCountW-1:0] credit;
   logic [NumRdIds-1:0] rd_free;
   logic rd_req_valid;
@@ -154,7 +154,7 @@ module lug_work
   logic flush_busy;
   logic walk_busy;
 
-  // list pipeline and message store
+  // list pipelines and message store
   logic done_valid;
   logic done_ready;
   logic [DoneW-1:0] done_data;
@@ -168,15 +168,48 @@ module lug_work
   list_ctl_t list_ctl;
   logic list_ctl_done;
   logic [MsgW-1:0] list_ctl_next;
+  logic link_ctl_ready;
+  logic link_ctl_done;
+  logic [MsgW-1:0] link_ctl_next;
+  logic cpl_ctl_ready;
+  logic cpl_ctl_done;
+  logic [MsgW-1:0] cpl_ctl_next;
+  logic link_ctl_go;
+  logic cpl_ctl_go;
   logic start_done;
   logic start_flushed;
-  logic [MsgW-1:0] start_head;
-  logic [MsgCountW-1:0] start_linked;
-  logic [SqIdxW-1:0] start_cpl_idx;
-  logic list_cfg_valid;
-  logic list_cfg_ready;
-  logic list_cfg_done;
-  list_row_t list_cfg_row;
+  logic [MsgW-1:0] start_chain_head;
+  logic start_chain_done;
+  logic [MsgCountW-1:0] start_open;
+  logic cpl_start_done;
+  logic [MsgW-1:0] cpl_start_head;
+  logic [MsgCountW-1:0] cpl_start_count;
+  logic [MsgW-1:0] cpl_start_last;
+  logic cpl_start_held_valid;
+  logic [MsgW-1:0] cpl_start_held;
+  logic [SqIdxW-1:0] cpl_start_cpl_idx;
+  logic link_cfg_valid;
+  logic link_cfg_ready;
+  logic link_cfg_done;
+  // a table read returns a subset of each row
+  /* verilator lint_off UNUSEDSIGNAL */
+  link_row_t link_cfg_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic cpl_cfg_valid;
+  logic cpl_cfg_ready;
+  logic cpl_cfg_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  cpl_row_t cpl_cfg_row;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic hand_valid;
+  logic hand_ready;
+  hand_t hand;
+  logic fill_valid;
+  logic fill_ready;
+  fill_t fill;
+  logic [QpW-1:0] retire_qp;
+  logic retire_blocked;
+  logic sched_wait;
   logic body_we;
   logic [MsgW-1:0] body_addr;
   msg_body_t body_wdata;
@@ -189,11 +222,15 @@ module lug_work
   logic [QpW-1:0] tail_qp;
   logic tail_epoch;
   logic [MsgW-1:0] tail_wdata;
+  logic side_we;
+  logic [MsgW-1:0] side_addr;
+  msg_side_t side_wdata;
   logic free;
   logic [MsgW-1:0] free_msg;
   logic alloc;
   logic alloc_valid;
   logic [MsgW-1:0] alloc_msg;
+  logic credit_drop;
   logic req_job_valid;
   logic req_job_ready;
   cq_job_t req_job;
@@ -323,9 +360,16 @@ module lug_work
       .start_o        (start),
       .start_done_i   (start_done),
       .start_flushed_i(start_flushed),
-      .start_head_i   (start_head),
-      .start_linked_i (start_linked),
-      .start_cpl_idx_i(start_cpl_idx),
+      .start_chain_head_i(start_chain_head),
+      .start_chain_done_i(start_chain_done),
+      .start_open_i   (start_open),
+      .cpl_start_done_i(cpl_start_done),
+      .cpl_start_head_i(cpl_start_head),
+      .cpl_start_count_i(cpl_start_count),
+      .cpl_start_last_i(cpl_start_last),
+      .cpl_start_held_valid_i(cpl_start_held_valid),
+      .cpl_start_held_i(cpl_start_held),
+      .cpl_start_cpl_idx_i(cpl_start_cpl_idx),
       .stats_valid_o  (stats_init_valid),
       .stats_ready_i  (stats_init_ready),
       .stats_qp_o     (stats_init_qp),
@@ -423,68 +467,143 @@ module lug_work
       .flush_busy_o   (flush_busy)
   );
 
-  lug_work_list u_list (
+  // Init goes to both sides at once, Next to the link side, Free and Drop to
+  // the completion side
+  always_comb begin
+    link_ctl_go = 1'b0;
+    cpl_ctl_go  = 1'b0;
+    case (list_ctl.op)
+      ListCtlInit: begin
+        link_ctl_go = list_ctl_valid && link_ctl_ready && cpl_ctl_ready;
+        cpl_ctl_go  = link_ctl_go;
+      end
+      ListCtlNext: link_ctl_go = list_ctl_valid && link_ctl_ready;
+      default: cpl_ctl_go = list_ctl_valid && cpl_ctl_ready;
+    endcase
+  end
+
+  assign list_ctl_ready = link_ctl_go || cpl_ctl_go;
+  assign list_ctl_done = link_ctl_done || cpl_ctl_done;
+  assign list_ctl_next = link_ctl_done ? link_ctl_next : cpl_ctl_next;
+
+  lug_work_link u_link (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .live_i            (live),
+      .link_valid_i      (link_valid),
+      .link_ready_o      (link_ready),
+      .link_i            (link),
+      .done_valid_i      (done_valid),
+      .done_ready_o      (done_ready),
+      .done_i            (msg_done_t'(done_data)),
+      .ctl_valid_i       (list_ctl_valid),
+      .ctl_ready_o       (link_ctl_ready),
+      .ctl_go_i          (link_ctl_go),
+      .ctl_i             (list_ctl),
+      .ctl_done_o        (link_ctl_done),
+      .ctl_next_o        (link_ctl_next),
+      .start_done_o      (start_done),
+      .start_flushed_o   (start_flushed),
+      .start_chain_head_o(start_chain_head),
+      .start_chain_done_o(start_chain_done),
+      .start_open_o      (start_open),
+      .cfg_valid_i       (link_cfg_valid),
+      .cfg_ready_o       (link_cfg_ready),
+      .cfg_qp_i          (cfg_qp),
+      .cfg_done_o        (link_cfg_done),
+      .cfg_row_o         (link_cfg_row),
+      .sched_wait_i      (sched_wait),
+      .body_we_o         (body_we),
+      .body_addr_o       (body_addr),
+      .body_wdata_o      (body_wdata),
+      .link_req_o        (link_req),
+      .link_we_o         (link_we),
+      .link_addr_o       (link_addr),
+      .link_wdata_o      (link_wdata),
+      .link_rdata_i      (link_rdata),
+      .tail_we_o         (tail_we),
+      .tail_qp_o         (tail_qp),
+      .tail_epoch_o      (tail_epoch),
+      .tail_wdata_o      (tail_wdata),
+      .side_we_o         (side_we),
+      .side_addr_o       (side_addr),
+      .side_wdata_o      (side_wdata),
+      .alloc_o           (alloc),
+      .alloc_valid_i     (alloc_valid),
+      .alloc_msg_i       (alloc_msg),
+      .work_evt_valid_o  (work_evt_valid_o),
+      .work_evt_ready_i  (work_evt_ready_i),
+      .work_evt_o        (work_evt_o),
+      .hand_valid_o      (hand_valid),
+      .hand_ready_i      (hand_ready),
+      .hand_o            (hand),
+      .retire_qp_i       (retire_qp),
+      .retire_blocked_o  (retire_blocked),
+      .credit_drop_o     (credit_drop)
+  );
+
+  lug_work_cpl u_cpl (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .live_i            (live),
+      .hand_valid_i      (hand_valid),
+      .hand_ready_o      (hand_ready),
+      .hand_i            (hand),
+      .placed_valid_i    (placed_valid && !placed.flush),
+      .placed_ready_o    (list_placed_ready),
+      .placed_i          (placed),
+      .ctl_valid_i       (list_ctl_valid),
+      .ctl_ready_o       (cpl_ctl_ready),
+      .ctl_go_i          (cpl_ctl_go),
+      .ctl_i             (list_ctl),
+      .ctl_done_o        (cpl_ctl_done),
+      .ctl_next_o        (cpl_ctl_next),
+      .start_done_o      (cpl_start_done),
+      .start_head_o      (cpl_start_head),
+      .start_count_o     (cpl_start_count),
+      .start_last_o      (cpl_start_last),
+      .start_held_valid_o(cpl_start_held_valid),
+      .start_held_o      (cpl_start_held),
+      .start_cpl_idx_o   (cpl_start_cpl_idx),
+      .walk_qp_i         (busy_qp),
+      .walk_busy_o       (walk_busy),
+      .cfg_valid_i       (cpl_cfg_valid),
+      .cfg_ready_o       (cpl_cfg_ready),
+      .cfg_qp_i          (cfg_qp),
+      .cfg_done_o        (cpl_cfg_done),
+      .cfg_row_o         (cpl_cfg_row),
+      .fill_valid_o      (fill_valid),
+      .fill_ready_i      (fill_ready),
+      .fill_o            (fill)
+  );
+
+  lug_work_fill u_fill (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .live_i          (live),
-      .link_valid_i    (link_valid),
-      .link_ready_o    (link_ready),
-      .link_i          (link),
-      .done_valid_i    (done_valid),
-      .done_ready_o    (done_ready),
-      .done_i          (msg_done_t'(done_data)),
-      .placed_valid_i  (placed_valid && !placed.flush),
-      .placed_ready_o  (list_placed_ready),
-      .placed_i        (placed),
-      .ctl_valid_i     (list_ctl_valid),
-      .ctl_ready_o     (list_ctl_ready),
-      .ctl_i           (list_ctl),
-      .ctl_done_o      (list_ctl_done),
-      .ctl_next_o      (list_ctl_next),
-      .start_done_o    (start_done),
-      .start_flushed_o (start_flushed),
-      .start_head_o    (start_head),
-      .start_linked_o  (start_linked),
-      .start_cpl_idx_o (start_cpl_idx),
-      .walk_qp_i       (busy_qp),
-      .walk_busy_o     (walk_busy),
-      .cfg_valid_i     (list_cfg_valid),
-      .cfg_ready_o     (list_cfg_ready),
-      .cfg_qp_i        (cfg_qp),
-      .cfg_done_o      (list_cfg_done),
-      .cfg_row_o       (list_cfg_row),
-      .body_we_o       (body_we),
-      .body_addr_o     (body_addr),
-      .body_wdata_o    (body_wdata),
-      .link_req_o      (link_req),
-      .link_we_o       (link_we),
-      .link_addr_o     (link_addr),
-      .link_wdata_o    (link_wdata),
-      .link_rdata_i    (link_rdata),
-      .tail_we_o       (tail_we),
-      .tail_qp_o       (tail_qp),
-      .tail_epoch_o    (tail_epoch),
-      .tail_wdata_o    (tail_wdata),
-      .free_o          (free),
-      .free_msg_o      (free_msg),
-      .alloc_o         (alloc),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_msg_i     (alloc_msg),
-      .work_evt_valid_o(work_evt_valid_o),
-      .work_evt_ready_i(work_evt_ready_i),
-      .work_evt_o      (work_evt_o),
-      .imm_cpl_valid_o (imm_cpl_valid_o),
-      .imm_cpl_ready_i (imm_cpl_ready_i),
-      .imm_cpl_qp_o    (imm_cpl_qp_o),
+      .fill_valid_i    (fill_valid),
+      .fill_ready_o    (fill_ready),
+      .fill_i          (fill),
+      .side_we_i       (side_we),
+      .side_addr_i     (side_addr),
+      .side_wdata_i    (side_wdata),
       .job_valid_o     (req_job_valid),
       .job_ready_i     (req_job_ready),
       .job_o           (req_job),
-      .credit_ret_o    (credit_ret)
+      .imm_cpl_valid_o (imm_cpl_valid_o),
+      .imm_cpl_ready_i (imm_cpl_ready_i),
+      .imm_cpl_qp_o    (imm_cpl_qp_o),
+      .retire_qp_o     (retire_qp),
+      .retire_blocked_i(retire_blocked),
+      .free_o          (free),
+      .free_msg_o      (free_msg)
   );
+
+  assign credit_ret = 2'(credit_drop) + 2'(free);
 
   lug_work_msg u_msg (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .sched_wait_o   (sched_wait),
       .body_we_i      (body_we),
       .body_addr_i    (body_addr),
       .body_wdata_i   (body_wdata),
@@ -656,8 +775,8 @@ module lug_work
   logic [CfgRowW-1:0] cfg_wdata_q;
   cfg_kind_e cfg_kind_q;
   logic cfg_err_q;
-  logic [3:0] cfg_issue_q;
-  logic [3:0] cfg_wait_q;
+  logic [4:0] cfg_issue_q;
+  logic [4:0] cfg_wait_q;
   logic cfg_accept;
   cfg_kind_e cfg_kind;
   logic cfg_bad;
@@ -672,6 +791,7 @@ module lug_work
   localparam int unsigned CfgList = 1;
   localparam int unsigned CfgCq = 2;
   localparam int unsigned CfgStat = 3;
+  localparam int unsigned CfgCpl = 4;
 
   logic cfg_ready_q;
 
@@ -710,7 +830,8 @@ module lug_work
   end
 
   assign sq_cfg_valid = cfg_issue_q[CfgSq];
-  assign list_cfg_valid = cfg_issue_q[CfgList];
+  assign link_cfg_valid = cfg_issue_q[CfgList];
+  assign cpl_cfg_valid = cfg_issue_q[CfgCpl];
   assign cq_cfg_valid = cfg_issue_q[CfgCq];
   assign stats_cfg_valid = cfg_issue_q[CfgStat];
 
@@ -731,9 +852,9 @@ module lug_work
     };
   end
 
-  logic [3:0] cfg_done;
+  logic [4:0] cfg_done;
 
-  assign cfg_done = {stats_cfg_done, cq_cfg_done, list_cfg_done, sq_cfg_done};
+  assign cfg_done = {cpl_cfg_done, stats_cfg_done, cq_cfg_done, link_cfg_done, sq_cfg_done};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -747,15 +868,16 @@ module lug_work
     end else begin
       cfg_rsp_valid_o <= 1'b0;
       cfg_ready_q <= !cfg_busy_q && !cfg_accept;
-      cfg_issue_q <= cfg_issue_q & ~{stats_cfg_ready, cq_cfg_ready, list_cfg_ready, sq_cfg_ready};
+      cfg_issue_q <= cfg_issue_q &
+          ~{cpl_cfg_ready, stats_cfg_ready, cq_cfg_ready, link_cfg_ready, sq_cfg_ready};
       cfg_wait_q <= cfg_wait_q & ~cfg_done;
       if (cfg_accept) begin
-        logic [3:0] targets;
+        logic [4:0] targets;
         targets = '0;
         if (!cfg_bad) begin
           case (cfg_kind)
             CfgQpc:   targets = (1 << CfgSq) | (1 << CfgCq);
-            CfgSqCtx: targets = (1 << CfgSq) | (1 << CfgList);
+            CfgSqCtx: targets = (1 << CfgSq) | (1 << CfgList) | (1 << CfgCpl);
             CfgCqCtx: targets = 1 << CfgCq;
             CfgStats: targets = 1 << CfgStat;
             default:  targets = '0;
@@ -797,19 +919,27 @@ module lug_work
           cfg_qpc_q.sq_log2 <= sq_cfg_row.log2;
         end
       end
-      if (list_cfg_done) begin
-        cfg_rdata_q[47:32] <= list_cfg_row.cpl_idx;
-        cfg_rdata_q[50] <= list_cfg_row.gate;
-        cfg_rdata_q[51] <= list_cfg_row.halt;
-        cfg_rdata_q[52] <= list_cfg_row.flushed;
-        cfg_rdata_q[54] <= list_cfg_row.epoch;
-        cfg_rdata_q[55] <= list_cfg_row.held_valid;
-        cfg_rdata_q[224+:MsgW] <= list_cfg_row.held;
-        cfg_rdata_q[64+:MsgCountW] <= list_cfg_row.linked;
-        cfg_rdata_q[96+:MsgCountW] <= list_cfg_row.done;
-        cfg_rdata_q[128+:MsgW] <= list_cfg_row.head;
-        cfg_rdata_q[160+:MsgW] <= list_cfg_row.tail;
-        cfg_rdata_q[192+:PsnW] <= list_cfg_row.placed;
+      if (link_cfg_done) begin
+        cfg_rdata_q[50] <= link_cfg_row.gate;
+        cfg_rdata_q[51] <= link_cfg_row.halt;
+        cfg_rdata_q[52] <= link_cfg_row.flushed;
+        cfg_rdata_q[54] <= link_cfg_row.epoch;
+        cfg_rdata_q[160+:MsgW] <= link_cfg_row.tail;
+      end
+      if (cpl_cfg_done) begin
+        cfg_rdata_q[47:32] <= cpl_cfg_row.cpl_idx;
+        cfg_rdata_q[55] <= cpl_cfg_row.held_valid;
+        cfg_rdata_q[224+:MsgW] <= cpl_cfg_row.held;
+        cfg_rdata_q[96+:MsgCountW] <= cpl_cfg_row.done;
+        cfg_rdata_q[128+:MsgW] <= cpl_cfg_row.head;
+        cfg_rdata_q[192+:PsnW] <= cpl_cfg_row.placed;
+      end
+      // messages in the list: those not yet committed plus those committed
+      // and not completed, answered by the two sides in either order
+      if (link_cfg_done || cpl_cfg_done) begin
+        cfg_rdata_q[64+:MsgCountW] <= cfg_rdata_q[64+:MsgCountW] +
+            (link_cfg_done ? link_cfg_row.open_count : '0) +
+            (cpl_cfg_done ? cpl_cfg_row.done : '0);
       end
       if (cq_cfg_done) begin
         if (cfg_kind_q == CfgQpc) begin

@@ -8,7 +8,8 @@ module lug_work_msg
     input logic clk_i,
     input logic rst_ni,
 
-    // list pipeline, which has the RAMs whenever it asks
+    // link side, which has the RAMs unless a scheduler read waits
+    output logic                 sched_wait_o,
     input  logic                 body_we_i,
     input  logic      [MsgW-1:0] body_addr_i,
     input  msg_body_t            body_wdata_i,
@@ -49,6 +50,7 @@ module lug_work_msg
   msg_rd_req_t serve_req;
 
   assign ram_free = !(body_we_i || link_req_i || tail_we_i);
+  assign sched_wait_o = buf_valid_q;
   logic ready_q;
 
   // ready is a register so that it is low in reset
@@ -197,8 +199,8 @@ module lug_work_msg
   `LUG_ASSERT(handles_conserved, 32'(free_count) + MsgEntries - 32'(fresh_q) <= MsgEntries)
   `LUG_ASSERT(free_in_range, !free_i || 32'(free_msg_i) < MsgEntries)
   `LUG_ASSERT(request_in_range, !take || 32'(msg_req_i.msg) < MsgEntries)
-  // the list pipeline never holds these RAMs for more than two cycles in a row
-  `LUG_ASSERT(list_leaves_gaps, ram_free || $past(ram_free) || $past(ram_free, 2))
+  // the link side lets a waiting read go within two cycles
+  `LUG_ASSERT(read_waits_two, !(buf_valid_q && $past(buf_valid_q) && $past(buf_valid_q, 2)))
   `LUG_ASSERT_KNOWN(rsp_valid_known, msg_rsp_valid_o)
 
 endmodule

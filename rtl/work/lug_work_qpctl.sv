@@ -42,9 +42,16 @@ module lug_work_qpctl
     output link_req_t                 start_o,
     input  logic                      start_done_i,
     input  logic                      start_flushed_i,
-    input  logic      [     MsgW-1:0] start_head_i,
-    input  logic      [MsgCountW-1:0] start_linked_i,
-    input  logic      [   SqIdxW-1:0] start_cpl_idx_i,
+    input  logic      [     MsgW-1:0] start_chain_head_i,
+    input  logic                      start_chain_done_i,
+    input  logic      [MsgCountW-1:0] start_open_i,
+    input  logic                      cpl_start_done_i,
+    input  logic      [     MsgW-1:0] cpl_start_head_i,
+    input  logic      [MsgCountW-1:0] cpl_start_count_i,
+    input  logic      [     MsgW-1:0] cpl_start_last_i,
+    input  logic                      cpl_start_held_valid_i,
+    input  logic      [     MsgW-1:0] cpl_start_held_i,
+    input  logic      [   SqIdxW-1:0] cpl_start_cpl_idx_i,
 
     // statistics
     output logic           stats_valid_o,
@@ -76,14 +83,23 @@ module lug_work_qpctl
     err_code_e      code;
   } job_t;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StIdle,
     StWalks,
     StDrain,
     StStart,
     StStartWait,
+    StCplWait,
+    StFirst,
+    StFirstWait,
     StFree,
     StFreeWait,
+    StOpen,
+    StOpenWait,
+    StDrop,
+    StDropWait,
+    StHeld,
+    StHeldWait,
     StInfo,
     StInfoWait,
     StFence,
@@ -221,7 +237,14 @@ module lug_work_qpctl
 
   // flush and reset sequence, one QP at a time
   logic [MsgW-1:0] msg_q;
+  logic [MsgW-1:0] next_q;
   logic [MsgCountW-1:0] left_q;
+  logic [MsgW-1:0] open_first_q;
+  logic [MsgCountW-1:0] open_q;
+  logic chain_done_q;
+  logic [MsgW-1:0] last_q;
+  logic held_valid_q;
+  logic [MsgW-1:0] held_q;
   logic [SqIdxW-1:0] idx_q;
   logic [SqIdxW-1:0] remain_q;
   logic first_q;
@@ -231,7 +254,8 @@ module lug_work_qpctl
 
   assign job_pop  = state_q == StIdle && job_count_q != '0;
   assign job_sq   = state_q inside {StInfo, StRead};
-  assign job_list = state_q == StFree;
+  assign job_list = (state_q inside {StFirst, StDrop}) || (state_q == StFree && left_q != '0) ||
+      (state_q == StOpen && left_q != '0) || (state_q == StHeld && held_valid_q);
 
   always_comb begin
     sq_valid_o = front_sq || job_sq;
@@ -252,6 +276,14 @@ module lug_work_qpctl
   always_comb begin
     list_valid_o = front_list || job_list;
     list_o = '{op: ListCtlFree, qp: active_q.qp, msg: msg_q};
+    case (state_q)
+      StFirst: list_o = '{op: ListCtlNext, qp: active_q.qp, msg: last_q};
+      StOpen: list_o.op = ListCtlNext;
+      StDrop: list_o.op = ListCtlDrop;
+      StHeld: list_o = '{op: ListCtlDrop, qp: active_q.qp, msg: held_q};
+      default: begin
+      end
+    endcase
     if (front_list) begin
       list_o = '{op: ListCtlInit, qp: qp_evt_i.qp, msg: '0};
     end
@@ -279,7 +311,14 @@ module lug_work_qpctl
       state_q <= StIdle;
       active_q <= '0;
       msg_q <= '0;
+      next_q <= '0;
       left_q <= '0;
+      open_first_q <= '0;
+      open_q <= '0;
+      chain_done_q <= 1'b0;
+      last_q <= '0;
+      held_valid_q <= 1'b0;
+      held_q <= '0;
       idx_q <= '0;
       remain_q <= '0;
       first_q <= 1'b0;
@@ -315,20 +354,48 @@ module lug_work_qpctl
         end
         StStartWait: begin
           if (start_done_i) begin
-            msg_q  <= start_head_i;
-            left_q <= start_linked_i;
-            idx_q  <= start_cpl_idx_i;
+            open_first_q <= start_chain_head_i;
+            open_q <= start_open_i;
+            chain_done_q <= start_chain_done_i;
             if (!active_q.reset && start_flushed_i) begin
               state_q <= StIdle;
-            end else if (start_linked_i != '0) begin
-              state_q <= StFree;
             end else begin
-              state_q <= active_q.reset ? StIdle : StInfo;
+              state_q <= StCplWait;
             end
           end
         end
-        StFree: begin
+        // The first message not yet committed follows the last committed one
+        // when that one belongs to the current chain, and is the chain head
+        // otherwise. It is read before anything is freed.
+        StCplWait: begin
+          if (cpl_start_done_i) begin
+            msg_q <= cpl_start_head_i;
+            left_q <= cpl_start_count_i;
+            last_q <= cpl_start_last_i;
+            held_valid_q <= cpl_start_held_valid_i;
+            held_q <= cpl_start_held_i;
+            idx_q <= cpl_start_cpl_idx_i;
+            state_q <= (open_q != '0 && chain_done_q) ? StFirst : StFree;
+          end
+        end
+        StFirst: begin
           if (list_ready_i && !front_list) begin
+            state_q <= StFirstWait;
+          end
+        end
+        StFirstWait: begin
+          if (list_done_i) begin
+            open_first_q <= list_next_i;
+            state_q <= StFree;
+          end
+        end
+        // committed messages, along the completion chain
+        StFree: begin
+          if (left_q == '0) begin
+            msg_q <= open_first_q;
+            left_q <= open_q;
+            state_q <= StOpen;
+          end else if (list_ready_i && !front_list) begin
             state_q <= StFreeWait;
           end
         end
@@ -336,11 +403,45 @@ module lug_work_qpctl
           if (list_done_i) begin
             msg_q  <= list_next_i;
             left_q <= left_q - 1'b1;
-            if (left_q != MsgCountW'(1)) begin
-              state_q <= StFree;
-            end else begin
-              state_q <= active_q.reset ? StIdle : StInfo;
-            end
+            state_q <= StFree;
+          end
+        end
+        // messages not yet committed, along the scheduler's links
+        StOpen: begin
+          if (left_q == '0) begin
+            state_q <= StHeld;
+          end else if (list_ready_i && !front_list) begin
+            state_q <= StOpenWait;
+          end
+        end
+        StOpenWait: begin
+          if (list_done_i) begin
+            next_q  <= list_next_i;
+            state_q <= StDrop;
+          end
+        end
+        StDrop: begin
+          if (list_ready_i && !front_list) begin
+            state_q <= StDropWait;
+          end
+        end
+        StDropWait: begin
+          if (list_done_i) begin
+            msg_q  <= next_q;
+            left_q <= left_q - 1'b1;
+            state_q <= StOpen;
+          end
+        end
+        StHeld: begin
+          if (!held_valid_q) begin
+            state_q <= active_q.reset ? StIdle : StInfo;
+          end else if (list_ready_i && !front_list) begin
+            state_q <= StHeldWait;
+          end
+        end
+        StHeldWait: begin
+          if (list_done_i) begin
+            state_q <= active_q.reset ? StIdle : StInfo;
           end
         end
         StInfo: begin

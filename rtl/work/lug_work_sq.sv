@@ -34,7 +34,7 @@ module lug_work_sq
     output logic                  cfg_queued_o,
 
     // message credits
-    input  logic                 credit_ret_i,
+    input  logic [          1:0] credit_ret_i,
     output logic [MsgCountW-1:0] credit_o,
 
     // descriptor reads

@@ -991,7 +991,10 @@ module tb_lug_work;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int c = 0; c < NumTbCqs; c++) begin
+        // the small CQ of the overflow test is drained at once until it is
+        // left to fill, so that no doorbell in flight makes it overflow early
         if (cq_consume[c] && cq_prod[c] != cq_cons[c] && rng.chance(
+                (overflow_test && c == 0) ? 1_000_000 :
                 (draining || perf_test) ? 300_000 : 50_000
             )) begin
           cq_cons[c] = cq_prod[c];
@@ -1491,16 +1494,16 @@ module tb_lug_work;
   endtask
 
   // pipeline occupancy, measured in the second half of a performance run
-  int op_count[8];
-  int op_idle;
+  int link_ops[8];
+  int cpl_ops[8];
   int sq_ops;
   int cq_jobs;
   bit measure;
 
   always @(posedge clk) begin
     if (measure) begin
-      if (u_dut.u_list.start) op_count[u_dut.u_list.start_op]++;
-      else if (!u_dut.u_list.p1_valid_q && u_dut.u_list.src_want != '0) op_idle++;
+      if (u_dut.u_link.start) link_ops[u_dut.u_link.start_op]++;
+      if (u_dut.u_cpl.start) cpl_ops[u_dut.u_cpl.start_op]++;
       if (u_dut.u_sq.start) sq_ops++;
       if (u_dut.u_cq.start) cq_jobs++;
     end
@@ -1517,10 +1520,9 @@ module tb_lug_work;
     wait_cycles(int'(cycles - cycles / 2));
     measure = 0;
     if (perf_test) begin
-      $display(
-          "perf: list pipeline ops %0d (link %0d done %0d placed %0d step %0d) idle-with-work %0d",
-          op_count[0] + op_count[1] + op_count[2] + op_count[3] + op_count[4] + op_count[5],
-          op_count[1], op_count[2], op_count[3], op_count[4], op_idle);
+      $display("perf: link side ops: link %0d done %0d", link_ops[1], link_ops[2]);
+      $display("perf: completion side ops: done %0d placed %0d step %0d", cpl_ops[1], cpl_ops[3],
+               cpl_ops[4]);
       $display("perf: SQ ops %0d, cq jobs %0d", sq_ops, cq_jobs);
     end
     if (perf_test && real'(tot_cqe_req - start_count) / real'(cycles - cycles / 2) <

@@ -1,0 +1,181 @@
+`include "lug_assert.svh"
+
+// A row is read when its operation enters the pipeline and written back one
+// cycle later. The write waits in a per-bank buffer and reaches the RAM in a
+// cycle that does not read its bank. A buffered write to a row that is read
+// again replaces the read data, so back-to-back operations on one row see
+// each other's results. A write to a row already buffered overwrites it in
+// place, so a single busy row never fills its bank's buffer.
+module lug_work_rmw #(
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    parameter  int unsigned Banks = 4,
+    parameter  int unsigned Slots = 2,
+    localparam int unsigned AddrW = (Depth > 1) ? $clog2(Depth) : 1
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // read of the operation entering the pipeline
+    input  logic [AddrW-1:0] rd_addr_i,
+    output logic             rd_ok_o,
+    input  logic             rd_i,
+
+    // the next cycle: the row as the operation must see it
+    output logic [Width-1:0] rdata_o,
+
+    // write-back of the operation that reads rdata_o
+    input logic             wr_may_i,
+    input logic [AddrW-1:0] wr_may_addr_i,
+    input logic             wr_i,
+    input logic [AddrW-1:0] wr_addr_i,
+    input logic [Width-1:0] wr_data_i
+);
+
+  localparam int unsigned BankW = (Banks > 1) ? $clog2(Banks) : 1;
+  localparam int unsigned BankDepth = Depth / Banks;
+  localparam int unsigned BankAddrW = (BankDepth > 1) ? $clog2(BankDepth) : 1;
+  localparam int unsigned SlotW = (Slots > 1) ? $clog2(Slots) : 1;
+  localparam int unsigned CountW = $clog2(Slots + 1);
+
+  // the bank is the low address bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [BankW-1:0] bank_of(input logic [AddrW-1:0] addr);
+    if (Banks > 1) return BankW'(addr);
+    return '0;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [BankAddrW-1:0] row_of(input logic [AddrW-1:0] addr);
+    if (Banks > 1) return BankAddrW'(addr >> BankW);
+    return BankAddrW'(addr);
+  endfunction
+
+  logic [Banks-1:0][Slots-1:0] valid_q;
+  logic [Banks-1:0][Slots-1:0][AddrW-1:0] addr_q;
+  logic [Banks-1:0][Slots-1:0][Width-1:0] data_q;
+  logic [Banks-1:0][CountW-1:0] count;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      count[b] = '0;
+      for (int s = 0; s < Slots; s++) count[b] = count[b] + CountW'(valid_q[b][s]);
+    end
+  end
+
+  // admission: a read stops its bank from draining, so a full bank is read
+  // only when the operation ahead cannot add to it
+  assign rd_ok_o = !(wr_may_i && bank_of(wr_may_addr_i) == bank_of(rd_addr_i) &&
+                     32'(count[bank_of(rd_addr_i)]) == Slots);
+
+  // drain one buffered write per bank that is not read
+  logic [Banks-1:0] retire;
+  logic [Banks-1:0][SlotW-1:0] retire_slot;
+
+  always_comb begin
+    for (int b = 0; b < Banks; b++) begin
+      retire[b] = 1'b0;
+      retire_slot[b] = '0;
+      if (!(rd_i && bank_of(rd_addr_i) == BankW'(b))) begin
+        for (int s = Slots - 1; s >= 0; s--) begin
+          if (valid_q[b][s]) begin
+            retire[b] = 1'b1;
+            retire_slot[b] = SlotW'(s);
+          end
+        end
+      end
+    end
+  end
+
+  // write-back into the buffer
+  logic [BankW-1:0] wr_bank;
+  logic wr_match;
+  logic wr_found;
+  logic [SlotW-1:0] wr_slot;
+
+  assign wr_bank = bank_of(wr_addr_i);
+
+  always_comb begin
+    wr_match = 1'b0;
+    wr_found = 1'b0;
+    wr_slot  = '0;
+    for (int s = Slots - 1; s >= 0; s--) begin
+      if (valid_q[wr_bank][s] && addr_q[wr_bank][s] == wr_addr_i) begin
+        wr_match = 1'b1;
+        wr_slot  = SlotW'(s);
+      end
+    end
+    if (!wr_match) begin
+      for (int s = Slots - 1; s >= 0; s--) begin
+        if (!valid_q[wr_bank][s] || (retire[wr_bank] && retire_slot[wr_bank] == SlotW'(s))) begin
+          wr_found = 1'b1;
+          wr_slot  = SlotW'(s);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      for (int b = 0; b < Banks; b++) begin
+        if (retire[b]) valid_q[b][retire_slot[b]] <= 1'b0;
+      end
+      if (wr_i) valid_q[wr_bank][wr_slot] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_i) begin
+      addr_q[wr_bank][wr_slot] <= wr_addr_i;
+      data_q[wr_bank][wr_slot] <= wr_data_i;
+    end
+  end
+
+  // banks
+  logic [Banks-1:0][Width-1:0] bank_rdata;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    logic bank_read;
+
+    assign bank_read = rd_i && bank_of(rd_addr_i) == BankW'(b);
+
+    lug_ram_sp #(
+        .Depth(BankDepth),
+        .Width(Width)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (bank_read || retire[b]),
+        .we_i   (!bank_read),
+        .addr_i (bank_read ? row_of(rd_addr_i) : row_of(addr_q[b][retire_slot[b]])),
+        .wdata_i(data_q[b][retire_slot[b]]),
+        .rdata_o(bank_rdata[b])
+    );
+  end
+
+  // read data with the buffered writes applied
+  logic [AddrW-1:0] rd_addr_q;
+  logic [BankW-1:0] rd_bank;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_i) rd_addr_q <= rd_addr_i;
+  end
+
+  assign rd_bank = bank_of(rd_addr_q);
+
+  always_comb begin
+    rdata_o = bank_rdata[rd_bank];
+    for (int s = 0; s < Slots; s++) begin
+      if (valid_q[rd_bank][s] && addr_q[rd_bank][s] == rd_addr_q) rdata_o = data_q[rd_bank][s];
+    end
+  end
+
+  `LUG_ASSERT(write_has_slot, !wr_i || wr_match || wr_found)
+  `LUG_ASSERT(read_admitted, !rd_i || rd_ok_o)
+  `LUG_ASSERT(write_announced, !wr_i || (wr_may_i && wr_may_addr_i == wr_addr_i) || Banks == 1)
+  `LUG_ASSERT(addr_in_range, !rd_i || 32'(rd_addr_i) < Depth)
+  `LUG_COVER(bank_full, 32'(count[wr_bank]) == Slots && wr_i)
+
+endmodule
