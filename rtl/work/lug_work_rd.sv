@@ -101,17 +101,20 @@ module lug_work_rd
   logic [ArW-1:0] ar_pop_data;
   // fill levels of the FIFOs are not needed, ready tells all
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] ar_count;
   logic [2:0] link_count;
   logic [2:0] flush_count;
   logic [1:0] err_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // the SQ pipeline may decide a read while the one before it is being pushed
+  localparam int unsigned ArDepth = 4;
+  logic [$clog2(ArDepth + 1)-1:0] ar_count;
+
   assign ar_push = rd_req_valid_i;
   assign ar_push_data = {rd_req_i.qp[DescIdW-1:0], rd_req_i.addr, 8'(2 * 32'(rd_req_i.count) - 1)};
 
   lug_fifo #(
-      .Depth(2),
+      .Depth(ArDepth),
       .Width(ArW)
   ) u_ar (
       .clk_i       (clk_i),
@@ -145,7 +148,7 @@ module lug_work_rd
   assign req_id = rd_req_i.qp[DescIdW-1:0];
 
   for (genvar id = 0; id < NumRdIds; id++) begin : g_free
-    assign rd_free_o[id] = 32'(used_q[id]) < RdSlots && ar_push_ready;
+    assign rd_free_o[id] = 32'(used_q[id]) < RdSlots && 32'(ar_count) + 2 <= ArDepth;
   end
 
   // read data

@@ -117,11 +117,12 @@ module lug_work_sq
       .count_o     (fetch_count)
   );
 
-  // operation select
+  // operation select, one per cycle
   logic s1_valid_q;
   op_t s1_q;
   logic s2_valid_q;
-  logic busy;
+  logic row_ok;
+  logic cand_valid;
   logic db_live;
   logic fetch_want;
   logic datapath_want;
@@ -133,7 +134,6 @@ module lug_work_sq
   op_t start_op;
   logic [MsgCountW-1:0] credit_q;
 
-  assign busy = s1_valid_q || s2_valid_q;
   assign db_live = live_i[db.qp];
   assign fetch_want = fetch_pop_valid && credit_q != '0;
   assign datapath_want = db_valid || fetch_want;
@@ -142,18 +142,20 @@ module lug_work_sq
   // a request that has waited goes ahead even of the QP control, whose flush
   // can keep the pipeline busy for thousands of cycles
   assign cfg_urgent = cfg_valid_i && cfg_age_q == 4'(CfgPatience);
-  assign ctl_ready_o = !busy && !cfg_urgent;
-  assign cfg_ready_o = !busy && (cfg_urgent || (!ctl_valid_i && cfg_go));
+  assign ctl_ready_o = row_ok && !cfg_urgent;
+  assign cfg_ready_o = row_ok && (cfg_urgent || (!ctl_valid_i && cfg_go));
 
+  // a candidate that would read a full bank waits one cycle, and nothing
+  // else starts in its place, so the choice never depends on the bank
   always_comb begin
-    start = 1'b0;
+    cand_valid = 1'b0;
     start_op = '0;
     db_pop = 1'b0;
     fetch_pop = 1'b0;
     db_drop_o = 1'b0;
-    if (!busy) begin
+    begin
       if (ctl_valid_i && !cfg_urgent) begin
-        start = 1'b1;
+        cand_valid = 1'b1;
         start_op.qp = ctl_i.qp;
         start_op.value = ctl_i.idx;
         start_op.remain = ctl_i.remain;
@@ -166,25 +168,27 @@ module lug_work_sq
           default: start_op.op = OpFlushRead;
         endcase
       end else if (cfg_valid_i && (cfg_urgent || cfg_go)) begin
-        start = 1'b1;
+        cand_valid = 1'b1;
         start_op.op = cfg_write_i ? OpCfgWrite : OpCfgRead;
         start_op.qp = cfg_qp_i;
       end else if (db_valid && (!fetch_want || !prefer_fetch_q)) begin
         // a doorbell for a QP that is not ready is dropped here
-        db_pop = 1'b1;
+        db_pop = row_ok || !db_live;
         db_drop_o = !db_live;
-        start = db_live;
+        cand_valid = db_live;
         start_op.op = OpDoorbell;
         start_op.qp = db.qp;
         start_op.value = db.producer;
       end else if (fetch_want) begin
-        fetch_pop = 1'b1;
-        start = 1'b1;
+        fetch_pop = row_ok;
+        cand_valid = 1'b1;
         start_op.op = OpFetch;
         start_op.qp = fetch_head;
       end
     end
   end
+
+  assign start = cand_valid && row_ok;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -204,32 +208,30 @@ module lug_work_sq
     end
   end
 
-  // context RAM, read in stage 0 and written in stage 2
-  logic ram_req;
-  logic ram_we;
-  logic [QpW-1:0] ram_addr;
+  logic [QpW-1:0] s2_qp_q;
+  logic s2_issue_q;
+
+  // context rows, read in stage 0 and written back from stage 1
   sq_row_t ram_wdata;
   logic [RowW-1:0] ram_rdata;
   sq_row_t row;
-  logic [QpW-1:0] s2_qp_q;
-  sq_row_t s2_row_q;
-  logic s2_write_q;
+  logic s1_write;
 
-  assign ram_req  = start || (s2_valid_q && s2_write_q);
-  assign ram_we   = s2_valid_q;
-  assign ram_addr = s2_valid_q ? s2_qp_q : start_op.qp;
-
-  lug_ram_sp #(
+  lug_work_rmw #(
       .Depth(NumQp),
       .Width(RowW)
   ) u_ctx (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (ram_req),
-      .we_i   (ram_we),
-      .addr_i (ram_addr),
-      .wdata_i(ram_wdata),
-      .rdata_o(ram_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_addr_i    (start_op.qp),
+      .rd_ok_o      (row_ok),
+      .rd_i         (start),
+      .rdata_o      (ram_rdata),
+      .wr_may_i     (s1_valid_q),
+      .wr_may_addr_i(s1_q.qp),
+      .wr_i         (s1_valid_q && s1_write),
+      .wr_addr_i    (s1_q.qp),
+      .wr_data_i    (ram_wdata)
   );
 
   assign row = sq_row_t'(ram_rdata);
@@ -258,7 +260,6 @@ module lug_work_sq
   logic [SqIdxW:0] ring_size;
   logic [SqIdxW-1:0] slot;
 
-  logic s1_write;
   logic s1_issue;
   logic s1_requeue;
   logic s1_unqueue;
@@ -270,7 +271,9 @@ module lug_work_sq
   assign avail = row.producer - row.fetch;
   assign credit_cap = (credit_q >= MsgCountW'(MaxWqesPerRead)) ? ChunkW'(MaxWqesPerRead) :
       ChunkW'(credit_q);
-  assign slot_free = rd_free_i[s1_q.qp[DescIdW-1:0]];
+  // the read issued in the cycle before may have taken the last tag of the ID
+  assign slot_free = rd_free_i[s1_q.qp[DescIdW-1:0]] &&
+      !(s2_issue_q && s2_qp_q[DescIdW-1:0] == s1_q.qp[DescIdW-1:0]);
   assign flush_pending = row.producer - s1_q.value;
   assign ring_size = (SqIdxW + 1)'(1) << row.log2;
 
@@ -338,12 +341,10 @@ module lug_work_sq
   assign slot = s1_idx & ring_mask(row.log2);
 
   // stage 2 registers
+  sq_row_t s2_row_q;
   op_e s2_op_q;
   logic s2_first_q;
   cqe_status_e s2_status_q;
-  logic s2_issue_q;
-  logic s2_requeue_q;
-  logic s2_unqueue_q;
   logic [ChunkW-1:0] s2_count_q;
   logic [SqIdxW-1:0] s2_idx_q;
   logic [SqIdxW-1:0] s2_slot_q;
@@ -351,17 +352,11 @@ module lug_work_sq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q   <= 1'b0;
-      s2_write_q   <= 1'b0;
-      s2_issue_q   <= 1'b0;
-      s2_requeue_q <= 1'b0;
-      s2_unqueue_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_issue_q <= 1'b0;
     end else begin
-      s2_valid_q   <= s1_valid_q;
-      s2_write_q   <= s1_valid_q && s1_write;
-      s2_issue_q   <= s1_valid_q && s1_issue;
-      s2_requeue_q <= s1_valid_q && s1_requeue;
-      s2_unqueue_q <= s1_valid_q && s1_unqueue;
+      s2_valid_q <= s1_valid_q;
+      s2_issue_q <= s1_valid_q && s1_issue;
     end
   end
 
@@ -379,13 +374,15 @@ module lug_work_sq
     end
   end
 
-  // stage 2: write back and issue
+  // write back
   always_comb begin
-    ram_wdata = s2_row_q;
-    if (s2_op_q == OpFetch) begin
-      ram_wdata.fetch = s2_row_q.fetch + SqIdxW'(s2_count_q);
+    ram_wdata = s1_row;
+    if (s1_q.op == OpFetch) begin
+      ram_wdata.fetch = row.fetch + SqIdxW'(s1_count);
     end
   end
+
+  // stage 2: issue
 
   assign rd_req_valid_o = s2_issue_q;
   assign rd_req_o.qp = s2_qp_q;
@@ -396,8 +393,8 @@ module lug_work_sq
   assign rd_req_o.first = s2_first_q;
   assign rd_req_o.status = s2_status_q;
 
-  assign fetch_push = s2_requeue_q;
-  assign fetch_push_qp = s2_qp_q;
+  assign fetch_push = s1_valid_q && s1_requeue;
+  assign fetch_push_qp = s1_q.qp;
 
   assign ctl_done_o = s2_valid_q && s2_op_q inside {OpFlushInfo, OpFlushRead};
   assign ctl_remain_o = s2_remain_q;
@@ -407,15 +404,16 @@ module lug_work_sq
   assign cfg_row_o = s2_row_q;
   assign cfg_queued_o = queued_q[s2_qp_q];
 
-  // queued flags stay set while the QP is in the fetch ring
+  // queued flags stay set while the QP is in the fetch ring, and change in
+  // stage 1 so that the next operation sees them
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
-    end else begin
-      if (s2_requeue_q) begin
-        queued_q[s2_qp_q] <= 1'b1;
-      end else if (s2_unqueue_q) begin
-        queued_q[s2_qp_q] <= 1'b0;
+    end else if (s1_valid_q) begin
+      if (s1_requeue) begin
+        queued_q[s1_q.qp] <= 1'b1;
+      end else if (s1_unqueue) begin
+        queued_q[s1_q.qp] <= 1'b0;
       end
     end
   end
@@ -426,7 +424,7 @@ module lug_work_sq
       credit_q <= MsgCountW'(MsgEntries);
     end else begin
       credit_q <= credit_q + MsgCountW'(credit_ret_i) -
-          ((s2_issue_q && s2_op_q == OpFetch) ? MsgCountW'(s2_count_q) : '0);
+          ((s1_valid_q && s1_issue && s1_q.op == OpFetch) ? MsgCountW'(s1_count) : '0);
     end
   end
 
@@ -435,11 +433,11 @@ module lug_work_sq
   `LUG_ASSERT(fetch_ring_has_room, !fetch_push || fetch_push_ready)
   `LUG_ASSERT(fetch_ring_in_range, 32'(fetch_count) <= NumQp)
   `LUG_ASSERT(credit_in_range, 32'(credit_q) <= MsgEntries)
-  `LUG_ASSERT(issue_has_slot, !rd_req_valid_o || rd_free_i[rd_req_o.qp[DescIdW-1:0]])
   `LUG_ASSERT(issue_count_nonzero, !rd_req_valid_o || rd_req_o.count != '0)
   `LUG_ASSERT(fetch_within_credit,
-              !(s2_issue_q && s2_op_q == OpFetch) || MsgCountW'(s2_count_q) <= credit_q)
-  `LUG_ASSERT(one_op_at_a_time, !(s1_valid_q && s2_valid_q))
+              !(s1_valid_q && s1_issue && s1_q.op == OpFetch) || MsgCountW'(s1_count) <= credit_q)
+  `LUG_COVER(fetch_behind_doorbell, s1_valid_q && s1_q.op == OpDoorbell && start &&
+                                    start_op.op == OpFetch && start_op.qp == s1_q.qp)
   `LUG_ASSERT_KNOWN(rd_req_known, rd_req_valid_o)
 
 endmodule
