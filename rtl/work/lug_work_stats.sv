@@ -35,7 +35,7 @@ module lug_work_stats
     output logic [NumTotals-1:0][31:0] totals_o
 );
 
-  localparam int unsigned InDepth = 4;
+  localparam int unsigned InDepth = 8;
   localparam int unsigned InCountW = $clog2(InDepth + 1);
   localparam int unsigned CplW = $bits(stat_cpl_t);
   localparam int unsigned CfgPatience = 8;
@@ -86,139 +86,134 @@ module lug_work_stats
 
   assign cpl = stat_cpl_t'(cpl_data);
 
-  // the completion pipeline may have one event ahead of its admission check
-  assign cpl_room_o = 32'(cpl_count) <= InDepth - 2;
+  // the completion pipeline may have three events ahead of its admission check
+  assign cpl_room_o = 32'(cpl_count) + 4 <= InDepth;
 
-  // both counter RAMs run read-modify-write in two cycles; a clear or a
-  // configuration read takes both at once
-  logic fetch_p1_q;
-  logic cpl_p1_q;
-  logic both_idle;
+  // Each counter table counts one event per cycle: the row is read when the
+  // event is taken and written back a cycle later, and an event right behind
+  // one of the same QP sees the new count. A clear or a configuration read
+  // takes both tables at once.
+  typedef enum logic [1:0] {
+    OpCount = 2'd0,
+    OpInit  = 2'd1,
+    OpRead  = 2'd2
+  } op_e;
+
   logic cfg_go;
   logic [3:0] cfg_age_q;
-  logic init_go;
-  logic read_go;
-  logic read_p1_q;
-  logic [QpW-1:0] fetch_p1_qp_q;
-  stat_cpl_t cpl_event_q;
+  logic ctl_init;
+  logic ctl_read;
+  logic fetch_ok;
+  logic cpl_ok;
+  logic [QpW-1:0] fetch_addr;
+  logic [QpW-1:0] cpl_addr;
+  logic fetch_start;
+  logic cpl_start;
+  op_e start_op;
 
-  assign both_idle = !fetch_p1_q && !cpl_p1_q && !read_p1_q;
   assign cfg_go = cfg_age_q == 4'(CfgPatience) || (!fetch_valid && !cpl_valid);
-  assign init_ready_o = both_idle;
-  assign init_go = init_valid_i && both_idle;
-  assign cfg_ready_o = both_idle && !init_valid_i && cfg_go;
-  assign read_go = cfg_valid_i && cfg_ready_o;
-  assign fetch_pop = fetch_valid && !fetch_p1_q && !read_p1_q && !init_go && !read_go;
-  assign cpl_pop = cpl_valid && !cpl_p1_q && !read_p1_q && !init_go && !read_go;
+  assign ctl_init = init_valid_i;
+  assign ctl_read = !init_valid_i && cfg_valid_i && cfg_go;
+  assign fetch_addr = ctl_init ? init_qp_i : (ctl_read ? cfg_qp_i : fetch_qp);
+  assign cpl_addr = ctl_init ? init_qp_i : (ctl_read ? cfg_qp_i : cpl.qp);
+  assign init_ready_o = ctl_init && fetch_ok && cpl_ok;
+  assign cfg_ready_o = ctl_read && fetch_ok && cpl_ok;
+  assign fetch_pop = !ctl_init && !ctl_read && fetch_valid && fetch_ok;
+  assign cpl_pop = !ctl_init && !ctl_read && cpl_valid && cpl_ok;
+  assign fetch_start = init_ready_o || cfg_ready_o || fetch_pop;
+  assign cpl_start = init_ready_o || cfg_ready_o || cpl_pop;
+  assign start_op = ctl_init ? OpInit : (ctl_read ? OpRead : OpCount);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_age_q  <= '0;
+      cfg_age_q <= '0;
+    end else if (!cfg_valid_i || cfg_ready_o) begin
+      cfg_age_q <= '0;
+    end else if (cfg_age_q != 4'(CfgPatience)) begin
+      cfg_age_q <= cfg_age_q + 1'b1;
+    end
+  end
+
+  logic fetch_p1_q;
+  logic cpl_p1_q;
+  op_e fetch_op_q;
+  op_e cpl_op_q;
+  logic [QpW-1:0] fetch_p1_qp_q;
+  logic [QpW-1:0] cpl_p1_qp_q;
+  logic cpl_cqe_q;
+  logic cpl_err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       fetch_p1_q <= 1'b0;
       cpl_p1_q   <= 1'b0;
-      read_p1_q  <= 1'b0;
     end else begin
-      if (!cfg_valid_i || cfg_ready_o) begin
-        cfg_age_q <= '0;
-      end else if (cfg_age_q != 4'(CfgPatience)) begin
-        cfg_age_q <= cfg_age_q + 1'b1;
-      end
-      fetch_p1_q <= fetch_pop;
-      cpl_p1_q   <= cpl_pop;
-      read_p1_q  <= read_go;
+      fetch_p1_q <= fetch_start;
+      cpl_p1_q   <= cpl_start;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fetch_pop) begin
-      fetch_p1_qp_q <= fetch_qp;
+    if (fetch_start) begin
+      fetch_op_q <= start_op;
+      fetch_p1_qp_q <= fetch_addr;
     end
-    if (cpl_pop) begin
-      cpl_event_q <= cpl;
+    if (cpl_start) begin
+      cpl_op_q <= start_op;
+      cpl_p1_qp_q <= cpl_addr;
+      cpl_cqe_q <= cpl.cqe;
+      cpl_err_q <= cpl.err;
     end
   end
 
   // WQEs fetched per QP
-  logic fetch_req;
-  logic fetch_we;
-  logic [QpW-1:0] fetch_addr;
-  logic [31:0] fetch_wdata;
   logic [31:0] fetch_rdata;
+  logic [31:0] fetch_wdata;
 
-  always_comb begin
-    fetch_req = 1'b1;
-    fetch_we = 1'b1;
-    fetch_addr = fetch_p1_qp_q;
-    fetch_wdata = fetch_rdata + 1'b1;
-    if (fetch_p1_q) begin
-      fetch_addr = fetch_p1_qp_q;
-    end else if (init_go) begin
-      fetch_addr  = init_qp_i;
-      fetch_wdata = '0;
-    end else if (read_go) begin
-      fetch_we   = 1'b0;
-      fetch_addr = cfg_qp_i;
-    end else begin
-      fetch_req  = fetch_pop;
-      fetch_we   = 1'b0;
-      fetch_addr = fetch_qp;
-    end
-  end
+  assign fetch_wdata = (fetch_op_q == OpInit) ? '0 : fetch_rdata + 1'b1;
 
-  lug_ram_sp #(
+  lug_work_rmw #(
       .Depth(NumQp),
       .Width(32)
   ) u_fetched (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (fetch_req),
-      .we_i   (fetch_we),
-      .addr_i (fetch_addr),
-      .wdata_i(fetch_wdata),
-      .rdata_o(fetch_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_addr_i    (fetch_addr),
+      .rd_ok_o      (fetch_ok),
+      .rd_i         (fetch_start),
+      .rdata_o      (fetch_rdata),
+      .wr_may_i     (fetch_p1_q && fetch_op_q != OpRead),
+      .wr_may_addr_i(fetch_p1_qp_q),
+      .wr_i         (fetch_p1_q && fetch_op_q != OpRead),
+      .wr_addr_i    (fetch_p1_qp_q),
+      .wr_data_i    (fetch_wdata)
   );
 
   // CQEs written and error requests per QP
-  logic cpl_req;
-  logic cpl_we;
-  logic [QpW-1:0] cpl_addr;
-  logic [47:0] cpl_wdata;
   logic [47:0] cpl_rdata;
+  logic [47:0] cpl_wdata;
 
-  always_comb begin
-    cpl_req = 1'b1;
-    cpl_we = 1'b1;
-    cpl_addr = cpl_event_q.qp;
-    cpl_wdata = {cpl_rdata[47:16] + 32'(cpl_event_q.cqe), cpl_rdata[15:0] + 16'(cpl_event_q.err)};
-    if (cpl_p1_q) begin
-      cpl_addr = cpl_event_q.qp;
-    end else if (init_go) begin
-      cpl_addr  = init_qp_i;
-      cpl_wdata = '0;
-    end else if (read_go) begin
-      cpl_we   = 1'b0;
-      cpl_addr = cfg_qp_i;
-    end else begin
-      cpl_req  = cpl_pop;
-      cpl_we   = 1'b0;
-      cpl_addr = cpl.qp;
-    end
-  end
+  assign cpl_wdata = (cpl_op_q == OpInit) ? '0 :
+      {cpl_rdata[47:16] + 32'(cpl_cqe_q), cpl_rdata[15:0] + 16'(cpl_err_q)};
 
-  lug_ram_sp #(
+  lug_work_rmw #(
       .Depth(NumQp),
       .Width(48)
   ) u_cpl (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (cpl_req),
-      .we_i   (cpl_we),
-      .addr_i (cpl_addr),
-      .wdata_i(cpl_wdata),
-      .rdata_o(cpl_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_addr_i    (cpl_addr),
+      .rd_ok_o      (cpl_ok),
+      .rd_i         (cpl_start),
+      .rdata_o      (cpl_rdata),
+      .wr_may_i     (cpl_p1_q && cpl_op_q != OpRead),
+      .wr_may_addr_i(cpl_p1_qp_q),
+      .wr_i         (cpl_p1_q && cpl_op_q != OpRead),
+      .wr_addr_i    (cpl_p1_qp_q),
+      .wr_data_i    (cpl_wdata)
   );
 
-  assign cfg_done_o = read_p1_q;
+  assign cfg_done_o = fetch_p1_q && fetch_op_q == OpRead;
   assign cfg_fetched_o = fetch_rdata;
   assign cfg_cqes_o = cpl_rdata[47:16];
   assign cfg_errors_o = cpl_rdata[15:0];
@@ -237,7 +232,9 @@ module lug_work_stats
   end
 
   `LUG_ASSERT(cpl_has_room, !cpl_valid_i || cpl_push_ready)
-  `LUG_ASSERT(control_alone, !(init_go && read_go))
+  `LUG_ASSERT(control_alone, !(init_ready_o && cfg_ready_o))
+  `LUG_ASSERT(both_tables_together, (fetch_p1_q && fetch_op_q != OpCount) ==
+                                    (cpl_p1_q && cpl_op_q != OpCount))
   `LUG_ASSERT(counts_in_range, 32'(fetch_count) <= InDepth && 32'(cpl_count) <= InDepth)
 
 endmodule
