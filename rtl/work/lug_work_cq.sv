@@ -85,9 +85,9 @@ module lug_work_cq
   localparam int unsigned MapW = $bits(cq_map_t);
   localparam int unsigned RespW = $bits(resp_cpl_t);
   localparam int unsigned DbW = $bits(cq_db_t);
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 8;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned BDepth = 8;
+  localparam int unsigned BDepth = 32;
   localparam int unsigned BCountW = $clog2(BDepth + 1);
   localparam int unsigned CfgPatience = 8;
   localparam logic [11:0] InfoOverflow = 12'd1;
@@ -178,7 +178,7 @@ module lug_work_cq
   logic write_pop;
   logic [WriteW-1:0] write_data;
   write_t write_head;
-  logic [2:0] write_count;
+  logic [$clog2(OutDepth + 1)-1:0] write_count;
   logic evt_push;
   evt_t evt_push_data;
   logic evt_push_ready;
@@ -244,8 +244,9 @@ module lug_work_cq
 
   assign err_o = err_req_t'(err_pop_data);
 
-  // stage A: select, one operation every other cycle
+  // stage A: select, one operation per cycle
   logic b_valid_q;
+  logic b_hold;
   logic a_go;
   logic room;
   logic [2:0] src_want;
@@ -262,10 +263,11 @@ module lug_work_cq
   cq_job_t resp_job;
   cq_job_t chosen_job;
 
-  // room for the one operation that may still be ahead of this one
-  assign room = 32'(write_count) <= OutDepth - 2 && 32'(evt_count) <= OutDepth - 2 &&
-      32'(err_count) <= OutDepth - 2 && stat_room_i;
-  assign a_go = !b_valid_q;
+  // room for the operations still ahead of this one, each of which may push
+  // once into every output FIFO
+  assign room = 32'(write_count) + 4 <= OutDepth && 32'(evt_count) + 3 <= OutDepth &&
+      32'(err_count) + 3 <= OutDepth && stat_room_i;
+  assign a_go = !b_hold;
 
   assign src_want = {resp_valid && room, flush_valid_i && room, req_valid_i && room};
   assign cfg_go = cfg_age_q == 4'(CfgPatience) || (src_want == '0 && !db_valid);
@@ -372,7 +374,11 @@ module lug_work_cq
 
   assign map = cq_map_t'(map_rdata);
 
-  // stage B
+  logic c_valid_q;
+  op_e c_op_q;
+  logic [CqW-1:0] c_cq_q;
+
+  // stage B, held for a cycle when its CQ's bank has no room for a write-back
   op_e b_op_q;
   cq_job_t b_job_q;
   logic [CqW-1:0] b_index_q;
@@ -388,7 +394,7 @@ module lug_work_cq
       b_valid_q <= 1'b0;
       b_map_write_q <= 1'b0;
     end else begin
-      b_valid_q <= start;
+      b_valid_q <= start || b_hold;
       b_map_write_q <= map_we;
     end
   end
@@ -409,16 +415,15 @@ module lug_work_cq
       b_cq = b_job_q.resp ? map.resp_cq : map.req_cq;
       b_present = b_job_q.resp ? map.resp_valid : map.req_valid;
     end
-    b_present = b_present && (b_op_q == OpCfgWrite || cq_valid_q[b_cq]);
+    // a context write just ahead in stage C counts as configured
+    b_present = b_present && (b_op_q == OpCfgWrite || cq_valid_q[b_cq] ||
+                              (c_valid_q && c_op_q == OpCfgWrite && c_cq_q == b_cq));
     b_read = b_valid_q && ((b_op_q == OpJob && b_job_q.kind == JobCqe) ||
                            b_op_q inside {OpDoorbell, OpCfgRead});
   end
 
-  // CQ RAM: read in stage B, written in stage C
-  logic c_valid_q;
-  op_e c_op_q;
+  // CQ rows: read in stage B, written back from stage C
   cq_job_t c_job_q;
-  logic [CqW-1:0] c_cq_q;
   logic c_present_q;
   logic [CqIdxW-1:0] c_consumer_q;
   logic c_write;
@@ -426,18 +431,26 @@ module lug_work_cq
   cq_row_t c_new_row;
   logic [RowW-1:0] cq_rdata;
 
-  lug_ram_sp #(
+  logic cq_ok;
+
+  lug_work_rmw #(
       .Depth(NumCq),
       .Width(RowW)
   ) u_cq (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .req_i  (b_read || c_write),
-      .we_i   (c_write),
-      .addr_i (c_write ? c_cq_q : b_cq),
-      .wdata_i(c_new_row),
-      .rdata_o(cq_rdata)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .rd_addr_i    (b_cq),
+      .rd_ok_o      (cq_ok),
+      .rd_i         (b_read && cq_ok),
+      .rdata_o      (cq_rdata),
+      .wr_may_i     (c_valid_q),
+      .wr_may_addr_i(c_cq_q),
+      .wr_i         (c_write),
+      .wr_addr_i    (c_cq_q),
+      .wr_data_i    (c_new_row)
   );
+
+  assign b_hold = b_read && !cq_ok;
 
   assign c_row = cq_row_t'(cq_rdata);
 
@@ -445,12 +458,12 @@ module lug_work_cq
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
     end else begin
-      c_valid_q <= b_valid_q && b_op_q != OpMapRead;
+      c_valid_q <= b_valid_q && !b_hold && b_op_q != OpMapRead;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_valid_q) begin
+    if (b_valid_q && !b_hold) begin
       c_op_q <= b_op_q;
       c_job_q <= b_job_q;
       c_cq_q <= b_cq;
@@ -720,8 +733,8 @@ module lug_work_cq
   `LUG_ASSERT(b_has_room, !b_push || b_push_ready || write_head.marker)
   `LUG_ASSERT(response_expected, !rsp_valid || b_valid)
   `LUG_ASSERT(single_id, !m_axi_bvalid_i || m_axi_bid_i == '0)
-  `LUG_ASSERT(alternate_slots, !(start && b_valid_q))
-  `LUG_ASSERT(ram_stages_apart, !(b_valid_q && c_valid_q))
+  `LUG_COVER(job_behind_job, b_valid_q && c_valid_q && b_op_q == OpJob && c_op_q == OpJob &&
+                            b_cq == c_cq_q)
   `LUG_ASSERT_HANDSHAKE(aw_hold, m_axi_awvalid_o, m_axi_awready_i, m_axi_awaddr_o)
   `LUG_ASSERT_HANDSHAKE(w_hold, m_axi_wvalid_o, m_axi_wready_i, m_axi_wdata_o)
   `LUG_ASSERT_HANDSHAKE(evt_hold, evt_valid_o, evt_ready_i, evt_o)
