@@ -110,12 +110,15 @@ package lug_work_pkg;
     KeepRetire = 2'd2
   } keep_e;
 
+  // free_held frees the held message in the same item as a completion
   typedef struct packed {
     fill_kind_e        kind;
     keep_e             keep;
     logic [QpW-1:0]    qp;
     logic [MsgW-1:0]   msg;
     logic [SqIdxW-1:0] sq_idx;
+    logic              free_held;
+    logic [MsgW-1:0]   held_msg;
   } fill_t;
 
   // completion queue context, one row per CQ

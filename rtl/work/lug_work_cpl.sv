@@ -187,7 +187,7 @@ module lug_work_cpl
     end else begin
       src_want[SrcHand] = hand_valid_i && fill_room && !walk_due(hand_i.qp);
     end
-    src_want[SrcPlaced] = placed_valid_i && walk_room;
+    src_want[SrcPlaced] = placed_valid_i && walk_room && fill_room;
     // a step taken from the walk queue frees the place its own walk may need
     src_want[SrcWalk]   = walk_valid && fill_room;
   end
@@ -384,7 +384,9 @@ module lug_work_cpl
         keep: KeepFree,
         qp: p1_qp_q,
         msg: p1_msg_q,
-        sq_idx: row.cpl_idx
+        sq_idx: row.cpl_idx,
+        free_held: 1'b0,
+        held_msg: '0
     };
     start_done_o = 1'b0;
     ctl_done_o = 1'b0;
@@ -404,7 +406,6 @@ module lug_work_cpl
             if (row.done == '0) begin
               new_row.head = p1_msg_q;
               new_row.head_psn = p1_psn_q;
-              walk_now = psn_lt(p1_psn_q, row.placed);
               walk_now_msg = p1_msg_q;
             end else begin
               next_write = 1'b1;
@@ -415,6 +416,25 @@ module lug_work_cpl
               fill_push = 1'b1;
               fill_push_data.kind = FillFree;
               fill_push_data.msg = row.held;
+            end
+            // a message placed before it is reported completes at once, and
+            // the same item frees the message held before it
+            if (row.done == '0 && psn_lt(p1_psn_q, row.placed)) begin
+              step_ok = 1'b1;
+              new_row.done = '0;
+              new_row.cpl_idx = row.cpl_idx + 1'b1;
+              fill_push = 1'b1;
+              fill_push_data.kind = FillCqe;
+              fill_push_data.msg = p1_msg_q;
+              fill_push_data.free_held = row.held_valid;
+              fill_push_data.held_msg = row.held;
+              if (p1_closed_q) begin
+                fill_push_data.keep = KeepRetire;
+              end else begin
+                fill_push_data.keep = KeepHold;
+                new_row.held_valid = 1'b1;
+                new_row.held = p1_msg_q;
+              end
             end
           end
         end
@@ -433,7 +453,26 @@ module lug_work_cpl
           if (active && psn_lt(row.placed, p1_psn_q)) begin
             row_write = 1'b1;
             new_row.placed = p1_psn_q;
-            walk_now = row.done != '0 && psn_lt(row.head_psn, p1_psn_q);
+            // the only committed message completes in this operation, and a
+            // longer run is walked one step per cycle
+            if (row.done != '0 && psn_lt(row.head_psn, p1_psn_q)) begin
+              if (row.done != MsgCountW'(1)) begin
+                walk_now = 1'b1;
+              end else begin
+                step_ok = 1'b1;
+                new_row.done = '0;
+                new_row.cpl_idx = row.cpl_idx + 1'b1;
+                fill_push = 1'b1;
+                fill_push_data.msg = row.head;
+                if (row.last_closed) begin
+                  fill_push_data.keep = KeepRetire;
+                end else begin
+                  fill_push_data.keep = KeepHold;
+                  new_row.held_valid = 1'b1;
+                  new_row.held = row.head;
+                end
+              end
+            end
           end
         end
         OpStep: begin
@@ -492,7 +531,8 @@ module lug_work_cpl
   `LUG_ASSERT(walk_has_room, !walk_push || 32'(walk_count_q) < WalkDepth)
   `LUG_ASSERT(counts_in_order, !(p1_valid_q && active && p1_op_q == OpStep && step_ok) ||
                                row.done != '0)
-  `LUG_ASSERT(hold_once, !(step_ok && fill_push_data.keep == KeepHold) || !row.held_valid)
+  `LUG_ASSERT(hold_once, !(step_ok && fill_push_data.keep == KeepHold) || !row.held_valid ||
+                        fill_push_data.free_held)
   `LUG_ASSERT(start_after_walks, !(hand_ready_o && hand_i.kind != HandDone) ||
                                  !walk_due(hand_i.qp))
   `LUG_COVER(step_completes, step_ok)

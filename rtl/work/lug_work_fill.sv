@@ -125,7 +125,7 @@ module lug_work_fill
           job_push_data.wr_id = side.wr_id;
           job_push_data.byte_len = side.len;
           imm_push = side.imm;
-          f1_free = f1_q.keep == KeepFree;
+          f1_free = f1_q.keep == KeepFree || f1_q.free_held;
           retire_push = f1_q.keep == KeepRetire;
         end
         FillFree: begin
@@ -193,9 +193,10 @@ module lug_work_fill
   assign retire_pop = retire_valid && !retire_blocked_i && !f1_free;
 
   assign free_o = f1_free || retire_pop;
-  assign free_msg_o = f1_free ? f1_q.msg : retire_msg;
+  assign free_msg_o = !f1_free ? retire_msg : (f1_q.free_held ? f1_q.held_msg : f1_q.msg);
 
   `LUG_ASSERT(job_has_room, !job_push || job_push_ready)
+  `LUG_ASSERT(one_free_per_item, !(f1_valid_q && f1_q.free_held && f1_q.keep == KeepFree))
   `LUG_ASSERT(imm_has_room, !imm_push || imm_push_ready)
   `LUG_ASSERT(retire_has_room, !retire_push || retire_push_ready)
   `LUG_ASSERT_HANDSHAKE(job_hold, job_valid_o, job_ready_i, job_o)

@@ -993,10 +993,9 @@ module tb_lug_work;
       for (int c = 0; c < NumTbCqs; c++) begin
         // the small CQ of the overflow test is drained at once until it is
         // left to fill, so that no doorbell in flight makes it overflow early
-        if (cq_consume[c] && cq_prod[c] != cq_cons[c] && rng.chance(
-                (overflow_test && c == 0) ? 1_000_000 :
-                (draining || perf_test) ? 300_000 : 50_000
-            )) begin
+        if (cq_consume[c] && cq_prod[c] != cq_cons[c] &&
+            ((overflow_test && c == 0) ? cq_db_q.size() == 0 :
+             rng.chance((draining || perf_test) ? 300_000 : 50_000))) begin
           cq_cons[c] = cq_prod[c];
           cq_db_q.push_back('{cq: CqW'(cq_id[c]), consumer: 16'(cq_prod[c])});
         end
