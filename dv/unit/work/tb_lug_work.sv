@@ -23,6 +23,9 @@ module tb_lug_work;
   bit race_test = plusarg_int("race", 0) != 0;
   bit mid_reset = plusarg_int("mid_reset", 0) != 0;
   bit perf_test = plusarg_int("perf", 0) != 0;
+  // back-to-back operations on few QPs and one CQ, every hazard counted
+  bit hazard_test = plusarg_int("hazard", 0) != 0;
+  int hazard_min = int'(plusarg_int("hazard_min", 0));
   // few QPs, quick reuse of freed messages and a scheduler that comes back late
   bit hold_test = plusarg_int("hold", 0) != 0;
   // the flush request follows the QP's last msg_done at once
@@ -30,6 +33,7 @@ module tb_lug_work;
   int ready_ppm = int'(plusarg_int("ready_ppm", 700_000));
   int evt_ready_ppm = int'(plusarg_int("evt_ready_ppm", race_test ? 250_000 : 700_000));
   int eager_ppm = int'(plusarg_int("eager_ppm", 300_000));
+  int resp_ppm = int'(plusarg_int("resp_ppm", (race_test || perf_test) ? 0 : 60_000));
   int mem_ready_ppm = int'(plusarg_int("mem_ready_ppm", 800_000));
   lug_tb_rng rng = new(64'(plusarg_int("seed", longint'($urandom))) * 64'd7919 + 64'd17);
 
@@ -420,7 +424,7 @@ module tb_lug_work;
   int errors_injected;
 
   function automatic bit offer(int unsigned ppm);
-    return perf_test || rng.chance(ppm);
+    return perf_test || hazard_test || rng.chance(ppm);
   endfunction
 
   function automatic int find_slot(int qp);
@@ -510,7 +514,7 @@ module tb_lug_work;
     flush_expected[s] = 0;
     cqes_written[s] = 0;
     // an eager tracker places messages right after they commit
-    eager[s] = race_test || perf_test || hold_test || rng.chance(eager_ppm);
+    eager[s] = race_test || perf_test || hold_test || hazard_test || rng.chance(eager_ppm);
     sq_log2[s] = race_test ? 5 : int'(rng.between(3, 6));
     sq_base[s] = 64'h1000_0000 + 64'(s) * 64'h10_0000 + 64'(incarnation[s] % 4) * 64'h1_0000 +
         64'(rng.below(64)) * 64;
@@ -770,6 +774,9 @@ module tb_lug_work;
                   300_000
               ))
             post(s, int'(rng.between(1, 3)));
+        end else if (hazard_test) begin
+          if (rng.chance(500_000) && space(s) >= 1)
+            post(s, int'(rng.between(1, space(s) < 4 ? space(s) : 4)));
         end else if (rng.chance(
                 perf_test ? 1_000_000 : hold_test ? 100_000 : 40_000
             ) && space(
@@ -839,8 +846,9 @@ module tb_lug_work;
     last_psn[s].push_back(next_psn[s] + count - 1);
     next_psn[s] += count;
     commit_idx[s]++;
-    entry.due = cycle +
-        longint'(rng.below((race_test || hold_test) ? (rng.chance(500_000) ? 4 : 40) : 25));
+    entry.due = cycle + longint'(rng.below(hazard_test ? 3 :
+                                          (race_test || hold_test) ? (rng.chance(500_000) ? 4 : 40) :
+                                          25));
     if (done_q.size() > 0 && done_q[$].due > entry.due) entry.due = done_q[$].due;
     entry.slot = s;
     entry.incarnation = incarnation[s];
@@ -944,7 +952,8 @@ module tb_lug_work;
         automatic int target;
         if (!(state[s] inside {QpReadyState, QpErrPending, QpErrAccepted})) continue;
         if (placed_psn[s] >= next_psn[s]) continue;
-        if (!draining && !rng.chance(eager[s] ? 500_000 : 30_000)) continue;
+        if (!draining && !rng.chance(hazard_test ? 1_000_000 : eager[s] ? 500_000 : 30_000))
+          continue;
         if (draining && !rng.chance(200_000)) continue;
         target = next_psn[s];
         if (!draining && !eager[s] && rng.chance(500_000))
@@ -958,7 +967,7 @@ module tb_lug_work;
 
   // ---- delivery layer model: responder completions ----
   always @(posedge clk) begin
-    if (rst_n && traffic_on && !draining && rng.chance((race_test || perf_test) ? 0 : 60_000)) begin
+    if (rst_n && traffic_on && !draining && rng.chance(resp_ppm)) begin
       automatic int s = int'(rng.below(slots));
       if (state[s] == QpReadyState && !cq_failed[resp_cq[s]]) begin
         automatic resp_m e;
@@ -1375,8 +1384,9 @@ module tb_lug_work;
     end
     for (int s = 0; s < slots; s++) begin
       fresh_qp(s);
-      req_cq[s]  = overflow_test ? (s < 2 ? 0 : 1 + s % 3) : int'(rng.below(NumTbCqs));
-      resp_cq[s] = overflow_test ? 1 + (s % 3) : int'(rng.below(NumTbCqs));
+      req_cq[s]  = hazard_test ? 0 : overflow_test ? (s < 2 ? 0 : 1 + s % 3) :
+          int'(rng.below(NumTbCqs));
+      resp_cq[s] = hazard_test ? 0 : overflow_test ? 1 + (s % 3) : int'(rng.below(NumTbCqs));
       cfg_push(qpc_write(s), 3);
     end
     cfg_wait_all();
@@ -1508,6 +1518,89 @@ module tb_lug_work;
     end
   end
 
+  // back-to-back operations on one QP or one CQ, seen inside the DUT
+  int hz_link_step;
+  int hz_placed_open;
+  int hz_cq_pair;
+  int hz_done_link;
+  int hz_step_run;
+  bit prev_link;
+  bit prev_link_open;
+  bit prev_done;
+  bit prev_closed;
+  bit prev_step;
+  bit prev_placed;
+  bit prev_cqe;
+  int prev_link_qp;
+  int prev_old_tail;
+  int prev_done_qp;
+  int prev_step_qp;
+  int prev_placed_qp;
+  int prev_cq;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      prev_link = 0;
+      prev_done = 0;
+      prev_step = 0;
+      prev_placed = 0;
+      prev_cqe = 0;
+    end else begin
+      automatic bit link = u_dut.u_link.fresh_link;
+      automatic bit link_open = link && !u_dut.u_link.row.gate;
+      automatic int link_qp = int'(u_dut.u_link.p1_qp_q);
+      automatic bit done = u_dut.u_link.p1_valid_q && u_dut.u_link.p1_op_q == 2 &&
+          u_dut.u_link.active;
+      automatic int done_msg = int'(u_dut.u_link.p1_msg_q);
+      automatic bit step = u_dut.u_cpl.step_ok;
+      automatic int cpl_qp = int'(u_dut.u_cpl.p1_qp_q);
+      automatic bit placed_move = u_dut.u_cpl.p1_valid_q && u_dut.u_cpl.p1_op_q == 3 &&
+          u_dut.u_cpl.row_write;
+      automatic bit cqe = u_dut.u_cq.c_written;
+      automatic int cq = int'(u_dut.u_cq.c_cq_q);
+      // a link and a completion of one QP in the same or the next cycle
+      if ((link && step && link_qp == cpl_qp) || (link && prev_step && link_qp == prev_step_qp) ||
+          (step && prev_link && cpl_qp == prev_link_qp))
+        hz_link_step++;
+      // a placed-through move and a link into an empty list within a cycle
+      if ((link_open && placed_move && link_qp == cpl_qp) ||
+          (link_open && prev_placed && link_qp == prev_placed_qp) ||
+          (placed_move && prev_link_open && cpl_qp == prev_link_qp))
+        hz_placed_open++;
+      // CQEs of one CQ in consecutive cycles
+      if (cqe && prev_cqe && cq == prev_cq) hz_cq_pair++;
+      // msg_done of the last message right before or after a link of its QP
+      if ((link && prev_done && prev_closed && link_qp == prev_done_qp) ||
+          (done && prev_link && link_qp == prev_link_qp && done_msg == prev_old_tail))
+        hz_done_link++;
+      // completions of one QP in consecutive cycles
+      if (step && prev_step && cpl_qp == prev_step_qp) hz_step_run++;
+      prev_link = link;
+      prev_link_open = link_open;
+      prev_link_qp = link_qp;
+      prev_old_tail = int'(u_dut.u_link.row.tail);
+      prev_done = done;
+      prev_closed = u_dut.u_link.closed;
+      prev_done_qp = link_qp;
+      prev_step = step;
+      prev_step_qp = cpl_qp;
+      prev_placed = placed_move;
+      prev_placed_qp = cpl_qp;
+      prev_cqe = cqe;
+      prev_cq = cq;
+    end
+  end
+
+  task automatic check_hazards();
+    $display(
+        "hazards: link/step %0d, placed/link into empty %0d, CQE pairs %0d, done/link %0d, step runs %0d",
+        hz_link_step, hz_placed_open, hz_cq_pair, hz_done_link, hz_step_run);
+    if (hazard_test && (hz_link_step < hazard_min || hz_placed_open < hazard_min ||
+                        hz_cq_pair < hazard_min || hz_done_link < hazard_min ||
+                        hz_step_run < hazard_min))
+      fail($sformatf("a hazard was seen fewer than %0d times", hazard_min));
+  endtask
+
   task automatic run_traffic(longint cycles);
     longint stop;
     int start_count;
@@ -1587,13 +1680,15 @@ module tb_lug_work;
     if (race_test) slots = 1;
     if (overflow_test && slots < 4) slots = 4;
     if (hold_test) slots = 2;
-    if (perf_test) begin
+    if (perf_test || hazard_test) begin
       ready_ppm = 1_000_000;
       evt_ready_ppm = 1_000_000;
       mem_ready_ppm = 1_000_000;
     end
-    u_mem.cfg.read_latency = int'(plusarg_int("mem_latency", (race_test || hold_test) ? 2 : 30));
-    u_mem.cfg.read_jitter = int'(plusarg_int("mem_jitter", (race_test || hold_test) ? 8 : 60));
+    u_mem.cfg.read_latency = int'(plusarg_int("mem_latency",
+                                              (race_test || hold_test || hazard_test) ? 2 : 30));
+    u_mem.cfg.read_jitter = int'(plusarg_int("mem_jitter",
+                                             (race_test || hold_test || hazard_test) ? 8 : 60));
     u_mem.cfg.write_latency = 10;
     u_mem.cfg.write_jitter = 20;
     u_mem.cfg.interleave = 1;
@@ -1651,6 +1746,7 @@ module tb_lug_work;
         fail("the overflowed CQ is not full");
     end
     if (errors_injected != 0) $display("%0d QP errors injected", errors_injected);
+    check_hazards();
     final_checks();
     $display("%s", u_mem.report());
     finish_test();
