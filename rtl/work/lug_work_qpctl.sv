@@ -242,6 +242,7 @@ module lug_work_qpctl
   logic [MsgW-1:0] open_first_q;
   logic [MsgCountW-1:0] open_q;
   logic chain_done_q;
+  logic was_flushed_q;
   logic [MsgW-1:0] last_q;
   logic held_valid_q;
   logic [MsgW-1:0] held_q;
@@ -316,6 +317,7 @@ module lug_work_qpctl
       open_first_q <= '0;
       open_q <= '0;
       chain_done_q <= 1'b0;
+      was_flushed_q <= 1'b0;
       last_q <= '0;
       held_valid_q <= 1'b0;
       held_q <= '0;
@@ -357,18 +359,18 @@ module lug_work_qpctl
             open_first_q <= start_chain_head_i;
             open_q <= start_open_i;
             chain_done_q <= start_chain_done_i;
-            if (!active_q.reset && start_flushed_i) begin
-              state_q <= StIdle;
-            end else begin
-              state_q <= StCplWait;
-            end
+            was_flushed_q <= start_flushed_i;
+            state_q <= StCplWait;
           end
         end
-        // The first message not yet committed follows the last committed one
-        // when that one belongs to the current chain, and is the chain head
+        // Both sides answer every start, so no answer is left over for a later
+        // one. The first message not yet committed follows the last committed
+        // one when that one belongs to the current chain, and is the chain head
         // otherwise. It is read before anything is freed.
         StCplWait: begin
-          if (cpl_start_done_i) begin
+          if (cpl_start_done_i && !active_q.reset && was_flushed_q) begin
+            state_q <= StIdle;
+          end else if (cpl_start_done_i) begin
             msg_q <= cpl_start_head_i;
             left_q <= cpl_start_count_i;
             last_q <= cpl_start_last_i;
