@@ -9,9 +9,13 @@ has-work gate, and writes CQEs in order per CQ through the descriptor master.
 On a QP error it writes one error CQE and a flush CQE for every later WQE and
 releases the QP's messages.
 
-Every per-QP and per-CQ table sits in single-port RAM. Each table is worked by
-one pipeline that reads a row, decides, and writes it back before the next
-operation on that table starts, so no pipeline needs forwarding.
+Every pipeline takes one operation per cycle. A per-QP or per-CQ row is read
+when its operation starts and written back in the next cycle, and an operation
+that follows on the same row is given the row as written back (see Forwarding
+below). The message list of a QP is split by field into a link side, which
+owns the tail, the chain and the has-work gate, and a completion side, which
+owns the head of the committed messages, the placed-through PSN and the
+completion index. Each side is a pipeline of its own.
 
 .. list-table::
    :header-rows: 1
@@ -25,10 +29,16 @@ operation on that table starts, so no pipeline needs forwarding.
      - SQ contexts, doorbells, round robin of QPs with posted WQEs, read requests
    * - ``lug_work_rd``
      - descriptor reads, read tags per AXI ID, WQE assembly and validation
-   * - ``lug_work_list``
-     - per-QP message lists, has-work gate, completion walks, requester CQE jobs
+   * - ``lug_work_link``
+     - link side: links, ``msg_done`` reports, has-work gate, halts, flush and reset starts
+   * - ``lug_work_cpl``
+     - completion side: committed messages, placed-through PSNs, completion steps
+   * - ``lug_work_fill``
+     - completion fields of each message, requester CQE jobs, ``imm_cpl``, frees and retires
+   * - ``lug_work_rmw``
+     - banked row table with a write-back buffer and forwarding, used by every pipeline
    * - ``lug_work_msg``
-     - message body and link RAMs, free list, the scheduler's read port
+     - message body, link and tail RAMs, free list, the scheduler's read port
    * - ``lug_work_cq``
      - QP to CQ map, CQ contexts, CQE writes, overflow, flushed events
    * - ``lug_work_qpctl``
@@ -105,9 +115,9 @@ posted WQEs that is not already queued joins the fetch ring, a FIFO of QP
 indexes with one place per QP. A per-QP flag in flops records that the QP is in
 the ring.
 
-The SQ pipeline takes one operation every three cycles: the context row is
-read, the next read is decided from the row, and the row is written back. A
-fetch takes the QP at the head of the ring and reads up to eight consecutive
+The SQ pipeline takes one operation per cycle: the context row is read, the
+next read is decided from the row and written back in the following cycle, and
+the read request leaves a cycle later. A fetch takes the QP at the head of the ring and reads up to eight consecutive
 WQEs in one burst. The count is the smallest of eight, the posted WQEs not yet
 fetched, the WQEs left before the ring end, the WQEs left before the 4 KB page
 end, and the free message credits. WQE ``i`` lies at ``sq_base + 64 * (i mod
@@ -142,13 +152,16 @@ Message table
 
 The table has ``MsgEntries`` messages. Handles come from a free list. Handles
 never used since reset come from a counter, so reset needs no loop over a RAM.
-Each message is kept in four RAMs: the body the scheduler reads, the next link,
-the completion fields (work request ID, length, WriteIMM flag) and the last PSN.
-The first PSN is not stored because no completion rule reads it.
+Each message is kept in four RAMs: the body the scheduler reads, the
+scheduler's next link, the completion fields (work request ID, length,
+WriteIMM flag), and the next committed message with its last PSN. The first
+PSN is not stored because no completion rule reads it.
 
-A link request allocates a handle, writes the body and completion fields, and
-appends the message to the QP's list. If the QP's gate is closed it opens with
-the new message as head. The scheduler reads a message with ``msg_req``. The
+A link request allocates a handle and writes the body and completion fields.
+If the QP's gate is open, the message is appended to the current chain by
+writing the old tail's next link. If the gate is closed, the gate opens with
+the new message as head and a new chain starts, and no link is written, so a
+tail that may already be freed is never touched. The scheduler reads a message with ``msg_req``. The
 response carries the body and the next link, and ``next_valid`` is set when the
 message is not the list tail and belongs to the current chain. A message linked
 while the gate was closed starts a new chain (a per-QP epoch bit toggles), so a
@@ -158,30 +171,59 @@ scheduler only as the head of the open event.
 Has-work gate
 ~~~~~~~~~~~~~
 
-The work engine alone opens and closes the gate. It opens when a message is
-linked to a QP whose gate is closed, and the event carries that message as
-head. ``msg_done`` reports a message whose packets are all committed, and the
-gate closes only if that message is still the list tail. Events leave in the
-order they are decided, so a close and a following open can never swap.
+The work engine alone opens and closes the gate, on the link side. It opens
+when a message is linked to a QP whose gate is closed, and the event carries
+that message as head. ``msg_done`` reports a message whose packets are all
+committed. It passes the link side first, and the gate closes only if that
+message is still the list tail. The report then goes on to the completion side
+in order with the flush and reset starts, marked with whether it closed the
+gate. Events leave in the order they are decided, so a close and a following
+open can never swap. ``msg_done`` reports of a QP must arrive in list order.
 
 Requester completion
 ~~~~~~~~~~~~~~~~~~~~
 
-``placed_evt`` carries the placed-through PSN of a QP. The list row keeps the
-largest one seen and the count of committed messages at the head of the list.
-A placed-through PSN that moves, or a ``msg_done`` for a message already below
-it, starts a walk. A walk step completes the head message when it is committed
-and ``psn_lt(last_psn, placed_psn)`` holds: it sends a requester CQE job
-(``CqeReqWrite`` or ``CqeReqWriteImm``, status OK, work request ID, SQ index,
-length), advances the completion index, and for a WriteIMM message sends
-``imm_cpl`` with the QP. The walk continues while committed messages remain.
+``placed_evt`` carries the placed-through PSN of a QP. The completion row keeps
+the largest one seen, the committed messages not yet completed (their count,
+the head and its last PSN, and the last one), and the completion index. Each
+``msg_done`` appends its message to the QP's chain of committed messages, whose
+next links and last PSNs are kept in a RAM of their own, so completion never
+waits for a link written by the link side.
+
+A message completes when it is the head of the committed messages and
+``psn_lt(last_psn, placed_psn)`` holds. The completion sends a requester CQE
+job (``CqeReqWrite`` or ``CqeReqWriteImm``, status OK, work request ID, SQ
+index, length), advances the completion index, and for a WriteIMM message
+sends ``imm_cpl`` with the QP. The completion fields are read after the
+decision, in order, by ``lug_work_fill``, which also frees the message.
+
+.. list-table:: Completion triggers
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Operation
+     - Completion
+   * - ``msg_done`` for a message already placed, no other committed message
+     - the message completes in the same operation
+   * - placed-through PSN that moves, one committed message
+     - the message completes in the same operation
+   * - placed-through PSN that moves, two or more committed messages
+     - a walk starts at the head
+   * - walk step
+     - the head completes, and the next step starts in the next cycle while
+       the next committed message is placed
+
+A run of placed messages thus completes at one message per cycle. A walk step
+that cannot start at once (another operation was chosen, or its bank is full)
+waits in an eight-entry walk queue, and a step that finds the head already
+completed does nothing.
 
 The scheduler may read the last message it reported done once more to find
 its next link. That message is therefore not freed at completion while it is
-the last committed one: with the gate open it is held in the list row and
-freed when the next ``msg_done`` of the QP arrives, and with the gate closed it
-waits in a retire queue until the QP's close event has been taken by the
-scheduler and four more cycles have passed.
+the last committed one. If its ``msg_done`` did not close the gate, it is held
+in the completion row and freed with the next ``msg_done`` of the QP. If it
+closed the gate, it waits in a retire queue until the QP's close event has
+been taken by the scheduler and four more cycles have passed.
 
 Responder completion
 ~~~~~~~~~~~~~~~~~~~~
@@ -193,9 +235,11 @@ status, an SQ index and work request ID of zero, in the QP's responder CQ.
 CQE writes
 ~~~~~~~~~~
 
-The CQ pipeline takes one job every two cycles from the requester, flush and
+The CQ pipeline takes one job per cycle from the requester, flush and
 responder job queues in round robin, with CQ doorbells and configuration ahead
-of jobs. A job reads the QP's CQ number, then the CQ context. The CQE goes to
+of jobs. A job reads the QP's CQ number, then the CQ context, and writes the
+context back in the next cycle, so two CQEs of one CQ can be decided in
+consecutive cycles. The CQE goes to
 ``base + 32 * producer`` with the CQ's current phase, and the producer
 advances modulo the ring size. The phase is 1 on the first pass and flips
 each time the producer wraps. A CQ doorbell sets the consumer index (taken
@@ -204,7 +248,7 @@ consumer, so a ring of ``2^log2`` entries holds ``2^log2 - 1`` CQEs.
 
 Every CQE is one 32-byte beat (``awsize`` 5, ``awlen`` 0, all strobes) on AXI
 ID 0, and address and data are offered together, so CQEs reach memory in the
-order they were decided. The unit keeps up to eight writes awaiting their
+order they were decided. The unit keeps up to 32 writes awaiting their
 response. Write responses pass a two-entry skid buffer, so ``bready`` comes
 from a flop and a response is matched one cycle after it is taken. The CQN in a CQE is ``qpn_base + QP index``.
 
@@ -250,10 +294,16 @@ the error marker reaches it) runs in the QP control, one QP at a time:
 1. It waits until every ``msg_done`` taken before the flush request has been
    applied and no completion walk of the QP is queued or in flight, so every
    message the tracker reported placed completes with status OK.
-2. A flush start passes the link FIFO behind any WQE of the QP still in it,
-   marks the list flushed, closes the gate, frees a held message and pushes a
-   fence into the requester job queue.
-3. Each message still in the list is freed, with no CQE.
+2. A flush start passes the link FIFO behind any WQE of the QP still in it.
+   The link side marks the QP flushed, closes the gate and hands the start to
+   the completion side behind every ``msg_done`` it has taken. The completion
+   side takes it once no walk of the QP is due, marks the QP flushed and pushes
+   a fence into the requester job queue.
+3. Each message still in the list is freed, with no CQE: the committed
+   messages along the completion chain, then the messages not yet committed
+   along the scheduler's links, from the one after the last committed message
+   of the current chain (or from the chain head), then the held message. The
+   first message not yet committed is found before anything is freed.
 4. The SQ pipeline stops fetching for the QP and reports the WQEs from the
    completion index to the producer index (at most one ring).
 5. Once the fence has left the requester job queue, those WQEs are read again
@@ -317,43 +367,73 @@ belong to the closed chain and must be ignored. A ``msg_done`` must reach the
 work engine before the QP's error marker reaches the tracker. One arriving
 after the flush is ignored.
 
-Per-QP hazards
---------------
+Forwarding
+----------
+
+Every per-QP or per-CQ row (SQ context, link row, completion row, CQ context,
+counters) and the committed-message chain sit in ``lug_work_rmw``. The rows
+are banked by the low index bits over single-port RAMs (four banks for rows,
+one for the chain). An operation reads its row when it starts and writes it
+back in the next cycle. The write waits in its bank's buffer (two entries for
+rows, four for the chain) and reaches the RAM in a cycle that does not read
+that bank.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 78
+   :widths: 28 72
 
-   * - Pipeline
-     - Rule
-   * - SQ context
-     - one operation at a time over three cycles (read, decide, write)
-   * - message list
-     - one operation at a time over two cycles (read, write). A walk step
-       re-enters through the walk queue, so steps on one QP are serialized
-   * - CQ context
-     - a job reads the CQ row in one cycle and writes it in the next, and the
-       next job reads it two cycles later
-   * - counters
-     - read and written back over two cycles per RAM
+   * - Rule
+     - Effect
+   * - read data
+     - a buffered write of the same row replaces the RAM data, so an operation
+       right behind another on the same QP or CQ sees its result
+   * - write-back
+     - a write to a row already buffered overwrites that entry, so one busy row
+       never fills its bank
+   * - admission
+     - an operation whose bank buffer is full, while the operation ahead may
+       write the same bank, waits one cycle (a CQ job is held in its read stage)
+   * - link and completion sides
+     - hold disjoint fields, so they never forward to each other. They meet
+       only through the in-order hand-over of ``msg_done`` reports and starts
    * - message store
-     - the list pipeline has the body, link and tail RAMs when it asks, and a
-       scheduler read waits for a free cycle, at most two
+     - the link side writes body, link and tail RAMs. It starts no link while a
+       scheduler read waits, so that read is served within two cycles
 
 Throughput
 ----------
 
-The list pipeline does one operation every two cycles. A message costs a link,
-a ``msg_done``, one completion step and part of a placed-through event and of
-a failed step. With one placed-through event per message, about 4.3 operations
-per message, the ``work_rate`` test measured 0.112 completions per cycle (47 M
-messages per second at 425 MHz) with the pipeline busy every cycle, against the
-43.2 M per second target (0.1016 per cycle). The test fails below the target.
-SACK coalescing sends far fewer placed-through events, which lowers the cost to
-about 3.3 operations. The SQ pipeline needs at most a doorbell and a fetch per
-message (six cycles). With 64 reads outstanding, 64 QPs that each post one WQE
-at a time keep about one WQE per eight cycles in flight at 510 cycles of read
-latency, and the same test ran at that latency.
+.. list-table::
+   :header-rows: 1
+   :widths: 24 36 40
+
+   * - Pipeline
+     - Rate
+     - Operations per message
+   * - SQ
+     - one operation per cycle
+     - a doorbell and a fetch of up to eight WQEs
+   * - link side
+     - one operation per cycle
+     - a link and a ``msg_done``
+   * - completion side
+     - one operation per cycle
+     - a ``msg_done`` and, for each placed-through event, one operation plus
+       one step for each further message of a run
+   * - completion fields
+     - one item per cycle, less the cycles the link side writes the RAM
+     - one
+   * - CQ
+     - one job per cycle
+     - one requester CQE (plus one per responder record)
+   * - counters
+     - one event per cycle in each table
+     - one fetch and one CQE event
+
+With 64 QPs and every input offered each cycle, the ``work_rate_cycle`` test
+measured 0.398 requester completions per cycle, with responder records at 0.15
+per cycle, against the 0.30 it requires (``make test``). The ``work_rate`` test
+(64 QPs, 510 cycles of read latency) measured 0.313.
 
 RAMs
 ----
@@ -366,17 +446,27 @@ RAMs
      - Large
      - Small
      - Access
-     - Macros, large build
+     - Organization, large build
    * - SQ context
      - 4,096 x 95
      - 256 x 95
      - read and written per SQ operation
-     - 6 of 2048x39
-   * - list row
-     - 4,096 x 112
-     - 256 x 102
-     - read and written per list operation
-     - 6 of 2048x39
+     - four banks
+   * - link row
+     - 4,096 x 61
+     - 256 x 55
+     - read and written per link-side operation
+     - four banks
+   * - completion row
+     - 4,096 x 120
+     - 256 x 112
+     - read and written per completion-side operation
+     - four banks
+   * - committed chain
+     - 4,608 x 37
+     - 1,152 x 35
+     - written at ``msg_done``, read by a step or a flush
+     - one bank
    * - message body
      - 4,608 x 226
      - 1,152 x 226
@@ -385,7 +475,7 @@ RAMs
    * - next link
      - 4,608 x 13
      - 1,152 x 11
-     - written at link, read by steps, frees and the scheduler
+     - written at link, read by the scheduler and a flush
      - 18 of 256x32
    * - list tail and epoch
      - 4,096 x 14
@@ -395,18 +485,13 @@ RAMs
    * - completion fields
      - 4,608 x 97
      - 1,152 x 97
-     - written at link, read by a step
+     - written at link, read after each completion
      - 54 of 256x34
-   * - last PSN
-     - 4,608 x 24
-     - 1,152 x 24
-     - written at ``msg_done``, read by a step
-     - 18 of 256x32
    * - CQ context
      - 1,024 x 98
      - 64 x 98
      - read and written per CQ operation
-     - 12 of 256x34
+     - four banks
    * - QP to CQ map
      - 4,096 x 22
      - 256 x 14
@@ -416,12 +501,12 @@ RAMs
      - 4,096 x 32
      - 256 x 32
      - read and written per WQE
-     - 2 of 2048x39
+     - four banks
    * - CQEs and errors
      - 4,096 x 48
      - 256 x 48
      - read and written per CQE or error
-     - 4 of 2048x39
+     - four banks
    * - fetch ring
      - 4,096 x 12
      - 256 x 8
@@ -590,18 +675,25 @@ Assertions
 ----------
 
 Each module carries concurrent assertions (``lug_assert.svh``): the
-handshake rule on every valid/ready output, room in every internal FIFO at each
-push, one operation in flight per pipeline, a read tag available for every
-issued read and ``rlast`` on the last beat of each read, a message handle
-available at each link, links in SQ order (``sq_idx`` equal to completion
-index plus list length), ``msg_done`` only for a QP with uncommitted messages,
-committed count never above the list length, a held message only while a later
-message waits, credits and handles conserved, CQE writes and responses on ID
-0, a response only while a write is outstanding, the list pipeline leaving the
-message RAMs free at least one cycle in three, and the fence seen before any
-flush re-read. Cover points mark a gate closed by ``msg_done``, a
-``msg_done`` that is not the tail, a completion step, an overflow, a phase
-flip and a ``QpReady`` held behind its reset.
+handshake rule on every valid/ready output, room in every internal FIFO, walk
+queue and write-back buffer at each push, a read admitted only when its bank
+allows it, a write-back announced by the operation that makes it, a read tag
+and address-channel room for every issued read and ``rlast`` on the last beat
+of each read, a message handle available at each link, links in SQ order
+(``sq_idx`` equal to the link side's count of links), ``msg_done`` only for a
+QP with uncommitted messages, the gate open only while an uncommitted message
+exists, a held message never replaced, one free per completion item, a
+flush or reset start taken by the completion side only with no walk of its QP
+due, credits and handles conserved, CQE writes and responses on ID 0, a
+response only while a write is outstanding, a waiting scheduler read served
+within two cycles, both counter tables cleared and read together, and the
+fence seen before any flush re-read. Cover points mark a gate closed by
+``msg_done``, a ``msg_done`` that is not the tail, a link right behind a link
+of the same QP, a completion right behind a completion of the same QP, a
+placed-through event right behind a ``msg_done`` of the same QP, a fetch
+right behind a doorbell of the same QP, two jobs of one CQ in adjacent stages,
+a full write-back bank, a retire waiting for its close event, an overflow, a
+phase flip and a ``QpReady`` held behind its reset.
 
 Verification
 ------------
@@ -627,7 +719,20 @@ The testbench also reads tables at random during traffic and checks that
 every configuration request is answered within 64 cycles, and that every ready
 and valid output is low in reset.
 
-The following was run, with the results given.
+The hazard tests (``+hazard=1``) run a few QPs that share one CQ, with every
+input offered each cycle, ``msg_done`` within two cycles of the message read,
+placed-through PSNs every cycle and a read latency of two cycles. The
+testbench counts, inside the unit, each of the following and fails when one is
+seen fewer times than ``+hazard_min``: a link and a completion of one QP in the
+same or adjacent cycles, a placed-through move within a cycle of a link into
+an empty list, CQEs of one CQ decided in consecutive cycles, a ``msg_done`` of
+the last message in the cycle before or after a link of its QP, and
+completions of one QP in consecutive cycles. The rate tests offer every input
+each cycle on 48 or 64 QPs, with responder records at 0.15 per cycle, and fail
+when fewer than ``+perf_target_ppm`` requester completions per million cycles
+are written in the second half of the run.
+
+The following was run on this design, with the results given.
 
 .. list-table::
    :header-rows: 1
@@ -635,89 +740,74 @@ The following was run, with the results given.
 
    * - Run
      - Result
-   * - the 22 tests of ``dv/unit/work/tests.txt`` in the simulator, both
+   * - the 29 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
        16 QPs, malformed WQE, WQE read error, CQ overflow, CQE write error,
-       reset in mid-traffic with a doorbell and a table read in the first
-       cycle after reset, mixed errors, the hold window, the rate test)
-     - 22 passed
-   * - eleven scenarios over eight further seeds (large build) and three
-       (small build)
-     - 121 passed
-   * - random initial state of the unit (``--two-state=random``), three seeds
-     - 3 passed
-   * - the testbench built with Verilator (``--binary --timing --assert``),
-       eleven scenarios
-     - 11 passed
-   * - Verilator ``-Wall`` and slang ``-Werror``, both builds
-     - clean
-   * - slang elaboration of ``lug_top`` with this unit, other units ignored
+       reset in mid-traffic, mixed errors, the hold window, the hazard tests,
+       the rate tests, a random initial state)
+     - 29 passed
+   * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
+     - 2,836 link and completion pairs, 164 placed-through moves next to a
+       link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``
+       and link pairs, 57 completion runs
+   * - Verilator ``-Wall`` and slang ``-Werror`` of ``lug_top``, both builds
      - clean
 
 Deliberate test bugs were applied to copies of the RTL, never to the RTL
-itself. Each was run on seeds 1 to 3 of the scenario named.
+itself.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 22 34
+   :widths: 44 24 32
 
    * - Deliberate test bug
-     - Scenario
+     - Tests
      - Result
    * - gate closed on any ``msg_done``
-     - has-work race
+     - has-work race, seeds 1 to 3
      - caught 3 of 3
-   * - chain epoch ignored in ``next_valid``
-     - has-work race
-     - caught 2 of 3
-   * - last committed message freed at completion
-     - hold
-     - caught 3 of 3 (0 of 3 in the has-work race)
-   * - flush does not wait for due walks
-     - flush under load
+   * - row forwarding removed
+     - hazard seeds 1 and 2, random seed 3
      - caught 3 of 3
-   * - flush does not wait for ``msg_done`` reports ahead of it
-     - flush under load
-     - caught 1 of 3
-   * - flush re-reads do not wait for the fence
-     - flush
-     - caught 1 of 3, by an assertion only
-   * - phase never flips
-     - random
-     - caught 3 of 3
-   * - ring never full
-     - overflow
-     - caught 3 of 3
-   * - halted WQE keeps its credit
-     - malformed
-     - caught 3 of 3
-   * - flush CQE status not taken from the code
-     - flush
-     - caught 3 of 3
-   * - completion at ``psn_le`` instead of ``psn_lt``
-     - random
-     - caught 3 of 3
-   * - CQE write error not reported
-     - CQE write error
-     - caught 3 of 3
-   * - stopped QP keeps fetching
-     - flush
-     - caught 3 of 3
-   * - message read ready high in reset
-     - reset in traffic
-     - caught 3 of 3
+   * - last committed message freed when a walk step completes it
+     - hold seeds 1 and 2, has-work race seed 3
+     - caught 0 of 3
+   * - last committed message freed when a placed-through event completes it
+     - hold seeds 1 and 2
+     - caught 0 of 2
+   * - completion side takes a flush start while a walk of its QP is due
+     - flush under load seeds 2 and 3, hazard with flushes seed 4
+     - caught 0 of 3
+   * - next step started from the walk queue only
+     - rate and hazard, seed 1
+     - caught 0 of 2
+   * - CQ context write in stage C not seen by a job in stage B
+     - random and overflow, seed 1
+     - caught 0 of 2
 
-What was not run: synthesis and timing, formal proofs, coverage measurement,
-and any test with the real scheduler, tracker or delivery layer.
+What was not run: synthesis and timing, formal proofs and coverage
+measurement of this design.
 
 Known limits
 ------------
 
-* Timing at 425 MHz is unmeasured. The list and CQ pipelines go from RAM read
-  data through a 24-bit serial compare and count updates to the RAM write in
-  one cycle, which is the path most at risk.
-* The list pipeline has about 9% margin at one placed-through event per
-  message (see Throughput).
+* Timing at 425 MHz is unmeasured. The path most at risk starts at the
+  completion row's RAM data, passes the forwarding mux, a 24-bit PSN compare
+  and the admission choice, and ends at the address of the next step's row and
+  chain reads, within one cycle.
+* ``msg_done`` reports of a QP must arrive in list order. The completion side
+  appends each report to its chain of committed messages and does not check
+  the order.
+* The completion fields RAM is written by the link side and read after each
+  completion. Its reader yields to every write, so a long burst of links
+  delays completions and frees.
+* A write-back bank whose buffer is full stops the next operation for a cycle
+  if the operation ahead may write the same bank. No test measures how often.
+* Three deliberate test bugs are not caught (see Verification): freeing the
+  last committed message at completion, a flush start on the completion side
+  that does not wait for the walks of its QP (the QP control also waits for
+  them), and the loss of the direct start of the next step, which slows a run
+  of completions to one message every two cycles without failing a rate test.
 * The fence before flush re-reads could not be observed to matter, because a
   re-read takes far longer than any job ahead of it. Only the assertion
   checks it.
