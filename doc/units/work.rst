@@ -727,7 +727,10 @@ seen fewer times than ``+hazard_min``: a link and a completion of one QP in the
 same or adjacent cycles, a placed-through move within a cycle of a link into
 an empty list, CQEs of one CQ decided in consecutive cycles, a ``msg_done`` of
 the last message in the cycle before or after a link of its QP, and
-completions of one QP in consecutive cycles. The rate tests offer every input
+completions of one QP in consecutive cycles. The hazard runs tests place
+messages in batches (``+placed_ppm``) and also fail when fewer than
+``+run_min`` runs of three completions of one QP in three consecutive cycles
+are seen. The rate tests offer every input
 each cycle on 48 or 64 QPs, with responder records at 0.15 per cycle, and fail
 when fewer than ``+perf_target_ppm`` requester completions per million cycles
 are written in the second half of the run.
@@ -740,16 +743,19 @@ The following was run on this design, with the results given.
 
    * - Run
      - Result
-   * - the 29 tests of ``dv/unit/work/tests.txt`` in the simulator, both
+   * - the 32 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
        16 QPs, malformed WQE, WQE read error, CQ overflow, CQE write error,
        reset in mid-traffic, mixed errors, the hold window, the hazard tests,
        the rate tests, a random initial state)
-     - 29 passed
+     - 32 passed
    * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
      - 2,836 link and completion pairs, 164 placed-through moves next to a
        link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``
-       and link pairs, 57 completion runs
+       and link pairs, 57 completion pairs of one QP
+   * - runs of three completions of one QP in three cycles in
+       ``work_hazard_runs`` (seed 5)
+     - 817
    * - Verilator ``-Wall`` and slang ``-Werror`` of ``lug_top``, both builds
      - clean
 
@@ -770,17 +776,17 @@ itself.
      - hazard seeds 1 and 2, random seed 3
      - caught 3 of 3
    * - last committed message freed when a walk step completes it
-     - hold seeds 1 and 2, has-work race seed 3
-     - caught 0 of 3
+     - hold seeds 1 and 2, has-work race seed 3, hazard runs seed 5
+     - caught 1 of 4 (hazard runs)
    * - last committed message freed when a placed-through event completes it
-     - hold seeds 1 and 2
-     - caught 0 of 2
+     - hold seeds 1 and 2, hazard runs seed 5
+     - caught 1 of 3 (hazard runs)
    * - completion side takes a flush start while a walk of its QP is due
-     - flush under load seeds 2 and 3, hazard with flushes seed 4
-     - caught 0 of 3
+     - flush under load seeds 2 and 3, hazard with flushes seeds 4 and 5
+     - caught 0 of 4
    * - next step started from the walk queue only
-     - rate and hazard, seed 1
-     - caught 0 of 2
+     - rate and hazard seed 1, hazard runs seed 5
+     - caught 1 of 3 (hazard runs: 1 run of three against 200 required)
    * - CQ context write in stage C not seen by a job in stage B
      - random and overflow, seed 1
      - caught 0 of 2
@@ -803,11 +809,11 @@ Known limits
   delays completions and frees.
 * A write-back bank whose buffer is full stops the next operation for a cycle
   if the operation ahead may write the same bank. No test measures how often.
-* Three deliberate test bugs are not caught (see Verification): freeing the
-  last committed message at completion, a flush start on the completion side
-  that does not wait for the walks of its QP (the QP control also waits for
-  them), and the loss of the direct start of the next step, which slows a run
-  of completions to one message every two cycles without failing a rate test.
+* Two deliberate test bugs are not caught (see Verification): a flush start
+  on the completion side that does not wait for the walks of its QP (the QP
+  control also waits for them), and a CQ context write not seen by a job right
+  behind it. Freeing the last committed message at completion is caught only
+  by the hazard runs test.
 * The fence before flush re-reads could not be observed to matter, because a
   re-read takes far longer than any job ahead of it. Only the assertion
   checks it.

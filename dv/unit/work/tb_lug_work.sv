@@ -26,6 +26,10 @@ module tb_lug_work;
   // back-to-back operations on few QPs and one CQ, every hazard counted
   bit hazard_test = plusarg_int("hazard", 0) != 0;
   int hazard_min = int'(plusarg_int("hazard_min", 0));
+  // placed-through PSNs in the hazard tests, per QP and cycle, and the runs of
+  // three completions in three cycles that a test requires
+  int placed_ppm = int'(plusarg_int("placed_ppm", 1_000_000));
+  int run_min = int'(plusarg_int("run_min", 0));
   // few QPs, quick reuse of freed messages and a scheduler that comes back late
   bit hold_test = plusarg_int("hold", 0) != 0;
   // the flush request follows the QP's last msg_done at once
@@ -952,7 +956,7 @@ module tb_lug_work;
         automatic int target;
         if (!(state[s] inside {QpReadyState, QpErrPending, QpErrAccepted})) continue;
         if (placed_psn[s] >= next_psn[s]) continue;
-        if (!draining && !rng.chance(hazard_test ? 1_000_000 : eager[s] ? 500_000 : 30_000))
+        if (!draining && !rng.chance(hazard_test ? placed_ppm : eager[s] ? 500_000 : 30_000))
           continue;
         if (draining && !rng.chance(200_000)) continue;
         target = next_psn[s];
@@ -1524,6 +1528,8 @@ module tb_lug_work;
   int hz_cq_pair;
   int hz_done_link;
   int hz_step_run;
+  int hz_step_run3;
+  int step_run;
   bit prev_link;
   bit prev_link_open;
   bit prev_done;
@@ -1541,6 +1547,7 @@ module tb_lug_work;
   always @(posedge clk) begin
     if (!rst_n) begin
       prev_link = 0;
+      step_run = 0;
       prev_done = 0;
       prev_step = 0;
       prev_placed = 0;
@@ -1575,6 +1582,9 @@ module tb_lug_work;
         hz_done_link++;
       // completions of one QP in consecutive cycles
       if (step && prev_step && cpl_qp == prev_step_qp) hz_step_run++;
+      // three completions of one QP in three consecutive cycles
+      step_run = !step ? 0 : (prev_step && cpl_qp == prev_step_qp) ? step_run + 1 : 1;
+      if (step_run == 3) hz_step_run3++;
       prev_link = link;
       prev_link_open = link_open;
       prev_link_qp = link_qp;
@@ -1593,12 +1603,14 @@ module tb_lug_work;
 
   task automatic check_hazards();
     $display(
-        "hazards: link/step %0d, placed/link into empty %0d, CQE pairs %0d, done/link %0d, step runs %0d",
-        hz_link_step, hz_placed_open, hz_cq_pair, hz_done_link, hz_step_run);
+        "hazards: link/step %0d, placed/link into empty %0d, CQE pairs %0d, done/link %0d, step runs %0d, runs of three %0d",
+        hz_link_step, hz_placed_open, hz_cq_pair, hz_done_link, hz_step_run, hz_step_run3);
     if (hazard_test && (hz_link_step < hazard_min || hz_placed_open < hazard_min ||
                         hz_cq_pair < hazard_min || hz_done_link < hazard_min ||
                         hz_step_run < hazard_min))
       fail($sformatf("a hazard was seen fewer than %0d times", hazard_min));
+    if (hz_step_run3 < run_min)
+      fail($sformatf("%0d runs of three completions, fewer than %0d", hz_step_run3, run_min));
   endtask
 
   task automatic run_traffic(longint cycles);
