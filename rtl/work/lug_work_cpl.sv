@@ -219,16 +219,16 @@ module lug_work_cpl
 
   always_comb begin
     cand_valid = 1'b0;
-    cand_row = 1'b1;
-    cand_next = 1'b0;
+    cand_row   = 1'b1;
+    cand_next  = 1'b0;
     cand_chain = 1'b0;
-    start_op = OpInit;
-    start_qp = hand_i.qp;
-    start_msg = hand_i.msg;
+    start_op   = OpInit;
+    start_qp   = hand_i.qp;
+    start_msg  = hand_i.msg;
     if (ctl_mine && !cfg_urgent) begin
       cand_valid = ctl_i.op == ListCtlInit || fill_room;
-      cand_row = ctl_i.op == ListCtlInit;
-      cand_next = ctl_i.op == ListCtlFree;
+      cand_row   = ctl_i.op == ListCtlInit;
+      cand_next  = ctl_i.op == ListCtlFree;
       case (ctl_i.op)
         ListCtlInit: start_op = OpInit;
         ListCtlFree: start_op = OpFree;
@@ -238,23 +238,23 @@ module lug_work_cpl
       start_msg = ctl_i.msg;
     end else if (cfg_valid_i && (cfg_urgent || (cfg_go && !ctl_mine))) begin
       cand_valid = 1'b1;
-      start_op = OpCfgRead;
-      start_qp = cfg_qp_i;
+      start_op   = OpCfgRead;
+      start_qp   = cfg_qp_i;
     end else if (walk_now && fill_room && !ctl_mine) begin
       // a step right behind the one that found it, so a run completes one
       // message per cycle
       cand_valid = 1'b1;
-      cand_next = 1'b1;
+      cand_next  = 1'b1;
       cand_chain = 1'b1;
-      start_op = OpStep;
-      start_qp = walk_now_qp;
-      start_msg = walk_now_msg;
+      start_op   = OpStep;
+      start_qp   = walk_now_qp;
+      start_msg  = walk_now_msg;
     end else if (src_any && !ctl_mine) begin
       cand_valid = 1'b1;
       case (src_idx)
         2'(SrcHand): begin
-          start_op = (hand_i.kind == HandDone) ? OpDone : OpStart;
-          start_qp = hand_i.qp;
+          start_op  = (hand_i.kind == HandDone) ? OpDone : OpStart;
+          start_qp  = hand_i.qp;
           start_msg = hand_i.msg;
         end
         2'(SrcPlaced): begin
@@ -262,8 +262,8 @@ module lug_work_cpl
           start_qp = placed_i.qp;
         end
         default: begin
-          start_op = OpStep;
-          start_qp = walk_qp;
+          start_op  = OpStep;
+          start_qp  = walk_qp;
           start_msg = walk_msg;
           cand_next = 1'b1;
         end
@@ -522,22 +522,23 @@ module lug_work_cpl
   assign cfg_row_o = row;
 
   always_comb begin
-    walk_busy_o = walk_due(walk_qp_i) || (p1_valid_q && p1_qp_q == walk_qp_i &&
-                                          p1_op_q inside {OpDone, OpPlaced, OpStep}) ||
+    walk_busy_o = walk_due(walk_qp_i) ||
+        (p1_valid_q && p1_qp_q == walk_qp_i && p1_op_q inside {OpDone, OpPlaced, OpStep}) ||
         (start && start_qp == walk_qp_i && start_op inside {OpDone, OpPlaced});
   end
 
   `LUG_ASSERT(fill_has_room, !fill_push || fill_push_ready)
   `LUG_ASSERT(walk_has_room, !walk_push || 32'(walk_count_q) < WalkDepth)
-  `LUG_ASSERT(counts_in_order, !(p1_valid_q && active && p1_op_q == OpStep && step_ok) ||
-                               row.done != '0)
-  `LUG_ASSERT(hold_once, !(step_ok && fill_push_data.keep == KeepHold) || !row.held_valid ||
-                        fill_push_data.free_held)
-  `LUG_ASSERT(start_after_walks, !(hand_ready_o && hand_i.kind != HandDone) ||
-                                 !walk_due(hand_i.qp))
+  `LUG_ASSERT(counts_in_order,
+              !(p1_valid_q && active && p1_op_q == OpStep && step_ok) || row.done != '0)
+  `LUG_ASSERT(
+      hold_once,
+      !(step_ok && fill_push_data.keep == KeepHold) || !row.held_valid || fill_push_data.free_held)
+  `LUG_ASSERT(start_after_walks, !(hand_ready_o && hand_i.kind != HandDone) || !walk_due(hand_i.qp))
   `LUG_COVER(step_completes, step_ok)
   `LUG_COVER(step_behind_step, step_ok && start && cand_chain && start_qp == p1_qp_q)
-  `LUG_COVER(placed_behind_done, p1_valid_q && p1_op_q == OpDone && start &&
-                                 start_op == OpPlaced && start_qp == p1_qp_q)
+  `LUG_COVER(
+      placed_behind_done,
+      p1_valid_q && p1_op_q == OpDone && start && start_op == OpPlaced && start_qp == p1_qp_q)
 
 endmodule

@@ -452,7 +452,7 @@ module lug_work_cq
 
   assign b_hold = b_read && !cq_ok;
 
-  assign c_row = cq_row_t'(cq_rdata);
+  assign c_row  = cq_row_t'(cq_rdata);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -733,8 +733,8 @@ module lug_work_cq
   `LUG_ASSERT(b_has_room, !b_push || b_push_ready || write_head.marker)
   `LUG_ASSERT(response_expected, !rsp_valid || b_valid)
   `LUG_ASSERT(single_id, !m_axi_bvalid_i || m_axi_bid_i == '0)
-  `LUG_COVER(job_behind_job, b_valid_q && c_valid_q && b_op_q == OpJob && c_op_q == OpJob &&
-                            b_cq == c_cq_q)
+  `LUG_COVER(job_behind_job,
+             b_valid_q && c_valid_q && b_op_q == OpJob && c_op_q == OpJob && b_cq == c_cq_q)
   `LUG_ASSERT_HANDSHAKE(aw_hold, m_axi_awvalid_o, m_axi_awready_i, m_axi_awaddr_o)
   `LUG_ASSERT_HANDSHAKE(w_hold, m_axi_wvalid_o, m_axi_wready_i, m_axi_wdata_o)
   `LUG_ASSERT_HANDSHAKE(evt_hold, evt_valid_o, evt_ready_i, evt_o)

@@ -19,12 +19,12 @@ module lug_work_fill
     input msg_side_t            side_wdata_i,
 
     // requester completion jobs and WriteIMM completions
-    output logic                job_valid_o,
-    input  logic                job_ready_i,
-    output cq_job_t             job_o,
-    output logic                imm_cpl_valid_o,
-    input  logic                imm_cpl_ready_i,
-    output logic      [QpW-1:0] imm_cpl_qp_o,
+    output logic              job_valid_o,
+    input  logic              job_ready_i,
+    output cq_job_t           job_o,
+    output logic              imm_cpl_valid_o,
+    input  logic              imm_cpl_ready_i,
+    output logic    [QpW-1:0] imm_cpl_qp_o,
 
     // retired messages wait for their QP's close event
     output logic [QpW-1:0] retire_qp_o,

@@ -69,11 +69,11 @@ module lug_work_link
     output work_evt_t work_evt_o,
 
     // completion side
-    output logic           hand_valid_o,
-    input  logic           hand_ready_i,
-    output hand_t          hand_o,
-    input  logic [QpW-1:0] retire_qp_i,
-    output logic           retire_blocked_o,
+    output logic            hand_valid_o,
+    input  logic            hand_ready_i,
+    output hand_t           hand_o,
+    input  logic  [QpW-1:0] retire_qp_i,
+    output logic            retire_blocked_o,
 
     output logic credit_drop_o
 );
@@ -220,29 +220,29 @@ module lug_work_link
 
   always_comb begin
     cand_valid = 1'b0;
-    cand_row = 1'b1;
-    start_op = OpInit;
-    start_qp = link_i.qp;
-    start_msg = '0;
-    start_psn = done_i.last_psn;
+    cand_row   = 1'b1;
+    start_op   = OpInit;
+    start_qp   = link_i.qp;
+    start_msg  = '0;
+    start_psn  = done_i.last_psn;
     if (ctl_mine && !cfg_urgent) begin
       cand_valid = ctl_i.op == ListCtlInit || !sched_wait_i;
-      cand_row = ctl_i.op == ListCtlInit;
-      start_op = (ctl_i.op == ListCtlInit) ? OpInit : OpNext;
-      start_qp = ctl_i.qp;
-      start_msg = ctl_i.msg;
+      cand_row   = ctl_i.op == ListCtlInit;
+      start_op   = (ctl_i.op == ListCtlInit) ? OpInit : OpNext;
+      start_qp   = ctl_i.qp;
+      start_msg  = ctl_i.msg;
     end else if (cfg_valid_i && (cfg_urgent || (cfg_go && !ctl_mine))) begin
       cand_valid = 1'b1;
-      start_op = OpCfgRead;
-      start_qp = cfg_qp_i;
+      start_op   = OpCfgRead;
+      start_qp   = cfg_qp_i;
     end else if (src_any && !ctl_mine) begin
       cand_valid = 1'b1;
       if (src_idx == 1'(SrcLink)) begin
         start_op = OpLink;
         start_qp = link_i.qp;
       end else begin
-        start_op = OpDone;
-        start_qp = done_i.qp;
+        start_op  = OpDone;
+        start_qp  = done_i.qp;
         start_msg = done_i.msg;
       end
     end
@@ -318,7 +318,7 @@ module lug_work_link
   logic append;
   logic closed;
 
-  assign active  = live_i[p1_qp_q] && !row.flushed;
+  assign active = live_i[p1_qp_q] && !row.flushed;
 
   always_comb begin
     new_row = row;
@@ -330,7 +330,13 @@ module lug_work_link
     evt_push = 1'b0;
     evt_push_data = '{qp: p1_qp_q, open: 1'b0, head: '0};
     hand_push = 1'b0;
-    hand_push_data = '{kind: HandDone, qp: p1_qp_q, msg: p1_msg_q, psn: p1_psn_q, closed: 1'b0};
+    hand_push_data = '{
+        kind: HandDone,
+        qp: p1_qp_q,
+        msg: p1_msg_q,
+        psn: p1_psn_q,
+        closed: 1'b0
+    };
     start_done_o = 1'b0;
     cfg_done_o = 1'b0;
     if (p1_valid_q) begin
@@ -466,8 +472,7 @@ module lug_work_link
     for (int index = 0; index < EvtDepth; index++) begin
       logic [EvtPtrW-1:0] age;
       age = EvtPtrW'(index) - evt_rd_q;
-      if (32'(age) < 32'(evt_count_q) && !evt_q[index].open && evt_q[index].qp == retire_qp_i)
-      begin
+      if (32'(age) < 32'(evt_count_q) && !evt_q[index].open && evt_q[index].qp == retire_qp_i) begin
         retire_blocked_o = 1'b1;
       end
     end
@@ -480,16 +485,16 @@ module lug_work_link
   `LUG_ASSERT(hand_has_room, !hand_push || hand_push_ready)
   `LUG_ASSERT(alloc_available, !fresh_link || alloc_valid_i)
   `LUG_ASSERT(link_in_sq_order, !fresh_link || p1_link_q.sq_idx == row.link_idx)
-  `LUG_ASSERT(done_within_list, !(p1_valid_q && p1_op_q == OpDone && active) ||
-                                row.open_count != '0)
-  `LUG_ASSERT(gate_means_open, !(p1_valid_q && active && p1_op_q != OpInit && row.gate) ||
-                               row.open_count != '0)
+  `LUG_ASSERT(done_within_list,
+              !(p1_valid_q && p1_op_q == OpDone && active) || row.open_count != '0)
+  `LUG_ASSERT(gate_means_open,
+              !(p1_valid_q && active && p1_op_q != OpInit && row.gate) || row.open_count != '0)
   `LUG_ASSERT(store_free_for_waiting_read, !(sched_wait_i && $past(sched_wait_i) && link_req_o))
   `LUG_ASSERT_HANDSHAKE(evt_hold, work_evt_valid_o, work_evt_ready_i, work_evt_o)
   `LUG_COVER(gate_closed_on_done, p1_valid_q && p1_op_q == OpDone && closed)
   `LUG_COVER(done_not_last,
              p1_valid_q && p1_op_q == OpDone && active && row.gate && row.tail != p1_msg_q)
-  `LUG_COVER(link_behind_link, p1_valid_q && p1_op_q == OpLink && start && start_op == OpLink &&
-                               start_qp == p1_qp_q)
+  `LUG_COVER(link_behind_link,
+             p1_valid_q && p1_op_q == OpLink && start && start_op == OpLink && start_qp == p1_qp_q)
 
 endmodule

@@ -253,8 +253,8 @@ module lug_work_qpctl
   logic job_sq;
   logic job_list;
 
-  assign job_pop  = state_q == StIdle && job_count_q != '0;
-  assign job_sq   = state_q inside {StInfo, StRead};
+  assign job_pop = state_q == StIdle && job_count_q != '0;
+  assign job_sq = state_q inside {StInfo, StRead};
   assign job_list = (state_q inside {StFirst, StDrop}) || (state_q == StFree && left_q != '0) ||
       (state_q == StOpen && left_q != '0) || (state_q == StHeld && held_valid_q);
 
@@ -279,9 +279,9 @@ module lug_work_qpctl
     list_o = '{op: ListCtlFree, qp: active_q.qp, msg: msg_q};
     case (state_q)
       StFirst: list_o = '{op: ListCtlNext, qp: active_q.qp, msg: last_q};
-      StOpen: list_o.op = ListCtlNext;
-      StDrop: list_o.op = ListCtlDrop;
-      StHeld: list_o = '{op: ListCtlDrop, qp: active_q.qp, msg: held_q};
+      StOpen:  list_o.op = ListCtlNext;
+      StDrop:  list_o.op = ListCtlDrop;
+      StHeld:  list_o = '{op: ListCtlDrop, qp: active_q.qp, msg: held_q};
       default: begin
       end
     endcase
@@ -394,8 +394,8 @@ module lug_work_qpctl
         // committed messages, along the completion chain
         StFree: begin
           if (left_q == '0) begin
-            msg_q <= open_first_q;
-            left_q <= open_q;
+            msg_q   <= open_first_q;
+            left_q  <= open_q;
             state_q <= StOpen;
           end else if (list_ready_i && !front_list) begin
             state_q <= StFreeWait;
@@ -403,8 +403,8 @@ module lug_work_qpctl
         end
         StFreeWait: begin
           if (list_done_i) begin
-            msg_q  <= list_next_i;
-            left_q <= left_q - 1'b1;
+            msg_q   <= list_next_i;
+            left_q  <= left_q - 1'b1;
             state_q <= StFree;
           end
         end
@@ -429,8 +429,8 @@ module lug_work_qpctl
         end
         StDropWait: begin
           if (list_done_i) begin
-            msg_q  <= next_q;
-            left_q <= left_q - 1'b1;
+            msg_q   <= next_q;
+            left_q  <= left_q - 1'b1;
             state_q <= StOpen;
           end
         end

@@ -1,11 +1,5 @@
 `include "lug_assert.svh"
 
-// A row is read when its operation enters the pipeline and written back one
-// cycle later. The write waits in a per-bank buffer and reaches the RAM in a
-// cycle that does not read its bank. A buffered write to a row that is read
-// again replaces the read data, so back-to-back operations on one row see
-// each other's results. A write to a row already buffered overwrites it in
-// place, so a single busy row never fills its bank's buffer.
 module lug_work_rmw #(
     parameter  int unsigned Depth = 256,
     parameter  int unsigned Width = 32,
@@ -65,8 +59,13 @@ module lug_work_rmw #(
 
   // admission: a read stops its bank from draining, so a full bank is read
   // only when the operation ahead cannot add to it
-  assign rd_ok_o = !(wr_may_i && bank_of(wr_may_addr_i) == bank_of(rd_addr_i) &&
-                     32'(count[bank_of(rd_addr_i)]) == Slots);
+  assign rd_ok_o = !(wr_may_i && bank_of(
+      wr_may_addr_i
+  ) == bank_of(
+      rd_addr_i
+  ) && 32'(count[bank_of(
+      rd_addr_i
+  )]) == Slots);
 
   // drain one buffered write per bank that is not read
   logic [Banks-1:0] retire;
@@ -87,7 +86,8 @@ module lug_work_rmw #(
     end
   end
 
-  // write-back into the buffer
+  // write-back into the buffer; a row already buffered is overwritten in
+  // place, so a single busy row never fills its bank
   logic [BankW-1:0] wr_bank;
   logic wr_match;
   logic wr_found;
@@ -155,7 +155,8 @@ module lug_work_rmw #(
     );
   end
 
-  // read data with the buffered writes applied
+  // A buffered write of the row replaces the RAM data, because the RAM still
+  // holds the row as it was before the operation ahead.
   logic [AddrW-1:0] rd_addr_q;
   logic [BankW-1:0] rd_bank;
 

@@ -168,7 +168,7 @@ module lug_work_sq
           default: start_op.op = OpFlushRead;
         endcase
       end else if (cfg_valid_i && (cfg_urgent || cfg_go)) begin
-        cand_valid = 1'b1;
+        cand_valid  = 1'b1;
         start_op.op = cfg_write_i ? OpCfgWrite : OpCfgRead;
         start_op.qp = cfg_qp_i;
       end else if (db_valid && (!fetch_want || !prefer_fetch_q)) begin
@@ -180,8 +180,8 @@ module lug_work_sq
         start_op.qp = db.qp;
         start_op.value = db.producer;
       end else if (fetch_want) begin
-        fetch_pop = row_ok;
-        cand_valid = 1'b1;
+        fetch_pop   = row_ok;
+        cand_valid  = 1'b1;
         start_op.op = OpFetch;
         start_op.qp = fetch_head;
       end
@@ -436,8 +436,9 @@ module lug_work_sq
   `LUG_ASSERT(issue_count_nonzero, !rd_req_valid_o || rd_req_o.count != '0)
   `LUG_ASSERT(fetch_within_credit,
               !(s1_valid_q && s1_issue && s1_q.op == OpFetch) || MsgCountW'(s1_count) <= credit_q)
-  `LUG_COVER(fetch_behind_doorbell, s1_valid_q && s1_q.op == OpDoorbell && start &&
-                                    start_op.op == OpFetch && start_op.qp == s1_q.qp)
+  `LUG_COVER(
+      fetch_behind_doorbell,
+      s1_valid_q && s1_q.op == OpDoorbell && start && start_op.op == OpFetch && start_op.qp == s1_q.qp)
   `LUG_ASSERT_KNOWN(rd_req_known, rd_req_valid_o)
 
 endmodule

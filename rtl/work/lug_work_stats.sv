@@ -233,8 +233,8 @@ module lug_work_stats
 
   `LUG_ASSERT(cpl_has_room, !cpl_valid_i || cpl_push_ready)
   `LUG_ASSERT(control_alone, !(init_ready_o && cfg_ready_o))
-  `LUG_ASSERT(both_tables_together, (fetch_p1_q && fetch_op_q != OpCount) ==
-                                    (cpl_p1_q && cpl_op_q != OpCount))
+  `LUG_ASSERT(both_tables_together,
+              (fetch_p1_q && fetch_op_q != OpCount) == (cpl_p1_q && cpl_op_q != OpCount))
   `LUG_ASSERT(counts_in_range, 32'(fetch_count) <= InDepth && 32'(cpl_count) <= InDepth)
 
 endmodule
