@@ -791,16 +791,19 @@ itself.
      - random and overflow, seed 1
      - caught 0 of 2
 
-What was not run: synthesis and timing, formal proofs and coverage
-measurement of this design.
+Synthesis of the unit alone (``make synth``, large build) met the clock
+with 1 ps of slack, at 204,707 um2, 147,685 cells and 321 macros. The worst
+path runs from the completion row's read address to the read engine's link
+FIFO. Layout, formal proofs and coverage measurement were not run on this
+design.
 
 Known limits
 ------------
 
-* Timing at 425 MHz is unmeasured. The path most at risk starts at the
-  completion row's RAM data, passes the forwarding mux, a 24-bit PSN compare
-  and the admission choice, and ends at the address of the next step's row and
-  chain reads, within one cycle.
+* Timing at 425 MHz has 1 ps of margin in the synthesis estimate and has not
+  been laid out. The paths most at risk start at a row's RAM data, pass the
+  forwarding mux, a 24-bit PSN compare and the admission choice, and end at
+  the address of the next operation's reads, within one cycle.
 * ``msg_done`` reports of a QP must arrive in list order. The completion side
   appends each report to its chain of committed messages and does not check
   the order.
