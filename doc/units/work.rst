@@ -431,9 +431,9 @@ Throughput
      - one fetch and one CQE event
 
 With 64 QPs and every input offered each cycle, the ``work_rate_cycle`` test
-measured 0.398 requester completions per cycle, with responder records at 0.15
+measured 0.388 requester completions per cycle, with responder records at 0.15
 per cycle, against the 0.30 it requires (``make test``). The ``work_rate`` test
-(64 QPs, 510 cycles of read latency) measured 0.313.
+(64 QPs, 510 cycles of read latency) measured 0.398.
 
 RAMs
 ----
