@@ -756,6 +756,11 @@ The following was run on this design, with the results given.
    * - runs of three completions of one QP in three cycles in
        ``work_hazard_runs`` (seed 5)
      - 817
+   * - seeds 11 to 16 of four further scenarios: batched placement with
+       flushes, back-to-back traffic with flushes, malformed WQEs and read
+       errors, flush under load (small build), and reset in back-to-back
+       traffic
+     - 24 passed
    * - Verilator ``-Wall`` and slang ``-Werror`` of ``lug_top``, both builds
      - clean
 
