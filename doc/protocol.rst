@@ -15,8 +15,14 @@ PSN arithmetic
 PSNs are 24 bits wide and compared in serial arithmetic: ``a`` is below ``b``
 when bit 23 of ``a - b`` (modulo 2^24) is set. Windows never exceed 1,024
 PSNs, far below half the PSN space, so the comparison is always decided.
-Every QP starts at PSN 0 in both directions when it becomes ready. A window
-that crosses 2^24 is handled by the same arithmetic and needs no special case.
+Each QP context holds a starting PSN per direction, written by software
+before the QP is made ready (QP context words 13 and 14 of the interface
+chapter). Making the QP ready loads, on both sides, the next PSN, the
+cumulative ack and the placed-through PSN from the starting PSN, clears the
+SACK sequence and the pending mask, and sets the edge directly to the start of
+the starting PSN's block plus the initial MPR. A QP whose context has not
+been written since reset starts at PSN 0. A window that crosses 2^24 is
+handled by the same arithmetic and needs no special case.
 
 The comparison is also applied to packets, SACKs and NACKs that were delayed
 in the fabric, so each must arrive or be lost before its QP's next PSN has
@@ -40,9 +46,13 @@ the old edge is ever beyond the new one.
 
 The requester sends a PSN, new or retransmitted, only while it is below the
 edge. The scheduler checks this at commit against its own copy of the edge,
-which the tracker updates as SACKs arrive. The initial edge is 64 times the QP
-context's maximum MPR from PSN 0; the responder starts with the same MPR
-advertised.
+which the tracker updates as SACKs arrive. The initial edge is the start of
+the starting PSN's block plus 64 times the QP context's maximum MPR, set
+directly and not through the larger-of rule, so the edge of an earlier
+connection on the same QP never carries over; the responder starts with the
+same MPR advertised. Within one connection the edge never moves back, and both
+sides assert that it lies at most 1,024 PSNs past the start of the cumulative
+ack's block.
 
 The requester takes a block by a credit in the scheduler when it commits the
 first PSN of a block, or its first PSN after it gave its last block back. An
