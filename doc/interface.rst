@@ -388,7 +388,8 @@ SETH
    * - 7
      - reserved
    * - 8-10
-     - bitmask base PSN
+     - bitmask base PSN: the start of the window block that the bitmask
+       covers, at or above the cumulative ack's block
    * - 11
      - reserved
    * - 12-19
@@ -416,7 +417,9 @@ CC_STATE
    * - 8-9
      - reflected entropy value of the newest data packet
    * - 10
-     - backpressure level, 0 for none
+     - backpressure level of the responder's receive side, 0 (none) to 3
+       (the delivery layer chapter, section Backpressure level, gives the
+       levels)
    * - 11
      - reserved
    * - 12-15
@@ -831,7 +834,7 @@ The global settings are plain RW registers. Each field drives the
      - ``GLB_SACK_TIMEOUT``
      - 15:0
      - ``sack_timeout``
-     - 512
+     - 3000
      - cycles
    * - 0x0118
      - ``GLB_ACK_TIMEOUT``

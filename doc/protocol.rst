@@ -119,10 +119,27 @@ SACKs
 The responder sends a SACK for a QP after a set number of data packets or
 bytes since the last SACK, or the coalescing timeout after the first change
 not yet reported (an arrival or a move of the placed-through PSN), and at
-once on a duplicate, a reliability probe, a new hole or an MPR change. A SACK
+once on a duplicate, a reliability probe or an MPR change. A new hole is no
+trigger, because spraying reorders neighbouring PSNs all the time. A SACK
 carries the cumulative ack, the placed-through PSN, a 64-bit bitmask with its
 base, the advertised MPR, the WriteIMM limit, a per-QP sequence number and
-the congestion state. The sequence number of a QP starts at 0 when the QP
+the congestion state.
+
+The bitmask covers one block of 64 PSNs of the responder's current window,
+which need not be the cumulative ack's block. The responder keeps per QP a
+pending mask of the window blocks that hold received bits not yet reported.
+A new packet marks its block pending, and so does a duplicate whose block is
+still in the window, so the duplicate's immediate SACK reports the block the
+requester is missing. A SACK reports the lowest pending block at or above the
+cumulative ack's block and clears its bit. While bits remain pending, the
+responder treats them as an unreported change, so further SACKs follow under
+the coalescing rules until the mask is clear. A SACK sent with nothing
+pending (a probe, a placed-through move) reports the next block of the window
+in rotation, so bits lost with a dropped SACK are sent again while the QP
+is active. Pending bits are cleared as the cumulative ack passes and frees
+their blocks, and the whole mask is cleared when the QP releases its window
+when idle, enters error or is reset. In the cumulative ack's block the bits
+below the cumulative ack are set. The sequence number of a QP starts at 0 when the QP
 becomes ready and counts every SACK sent. SACKs of one QP can leave on
 different planes and pass each other, so the first SACK that the requester
 receives after the QP became ready may carry a later number than 0; the
@@ -142,11 +159,11 @@ The responder's cumulative ack never moves back, so a SACK that moves the
 requester's cumulative ack was sent after every SACK already applied and is
 always newer. The sequence rule needs the requester's last applied number to
 stay less than 2^15 behind every SACK it receives. While no SACK of a QP
-reaches the requester, its responder sends at most three SACKs for each PSN
-of the window (its arrival, its placement and an MPR grant) and one for each
-duplicate and probe, and the retry limit bounds the duplicates and probes.
-With 1,024 PSNs and a retry limit of 15 this is under 20,000 SACKs, within
-the bound.
+reaches the requester, its responder sends at most four SACKs for each PSN
+of the window (its arrival, its placement, the pending block it marked and
+an MPR grant) and two for each duplicate and probe, and the retry limit
+bounds the duplicates and probes. With 1,024 PSNs and a retry limit of 15
+this is under 25,000 SACKs, within the bound.
 
 Every newly acknowledged PSN frees its in-flight entry and returns its
 credits. A message completes at the requester only when the placed-through

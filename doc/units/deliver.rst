@@ -19,12 +19,14 @@ of the delivery protocol chapter; this chapter gives the hardware.
    * - ``lug_deliver_issue``
      - pending requests and the choice of one operation every other cycle
    * - ``lug_deliver_pipe``
-     - the operation pipeline: state, context and bitmap RAMs, forwarding,
-       outputs
+     - the operation pipeline: state, context and bitmap RAMs, forwarding
    * - ``lug_deliver_class``
      - stage 3: classification, block allocation, the new bitmap word
    * - ``lug_deliver_advance``
      - stage 4: cumulative ack, freed blocks, MPR and edge
+   * - ``lug_deliver_out``
+     - stage 5: placement commands, cumulative-ack marks, arrivals,
+       snapshot answers, configuration answers, unit counter increments
    * - ``lug_deliver_pool``
      - free blocks: a 16-entry stash in front of a free list, and the drain of
        released windows
@@ -82,9 +84,9 @@ Responder state
 ---------------
 
 Each QP has one state row: cumulative ack, edge, one above the highest PSN
-received, advertised MPR, the block run, the block map, a full bit and a
-touched bit per map slot, the tick of the last data packet, an error bit and
-the QP's counters. Map slot ``s`` holds the block of the PSNs whose bits 9:6
+received, advertised MPR, the block run, the block map, a full bit, a
+touched bit and a pending bit per map slot, the rotation slot, the tick of
+the last data packet, an error bit and the QP's counters. Map slot ``s`` holds the block of the PSNs whose bits 9:6
 equal ``s``. The run is the ``run_len`` slots starting at the cumulative
 ack's slot; only they hold allocated blocks. A block's bits live in the
 bitmap RAM. A slot whose touched bit is clear reads as empty, so a block
@@ -92,12 +94,15 @@ needs no clearing when it is allocated, and a block whose bits are all set,
 counting those below the cumulative ack in its own block, has its full bit
 set.
 
-``QpReady`` writes the row with the cumulative ack, the highest PSN and the
-edge base at PSN 0, an empty run, and the advertised MPR equal to the
-context's maximum (0 counts as 1, above 16 as 16). The edge is therefore
-``64 * MPR``, the same initial edge that the requester assumes. ``QpError``
-releases the run and sets the error bit; ``QpReset`` releases what is left
-and marks the QP not live. ``QpError`` leaves the placed-through row as it
+``QpReady`` writes the row with the cumulative ack and the highest PSN at
+the event's ``rx_psn``, an empty run, no pending block, and the advertised
+MPR equal to the context's maximum (0 counts as 1, above 16 as 16). The edge
+is set to the start of ``rx_psn``'s block plus ``64 * MPR`` directly, not
+through the larger-of rule, so no edge of an earlier connection survives.
+The placed-through row is written with ``rx_psn`` and the first WriteIMM
+message number 0. ``QpError`` releases the run, clears the pending bits and
+sets the error bit; ``QpReset`` releases what is left and marks the QP not
+live. ``QpError`` leaves the placed-through row as it
 is, so the placed-through PSN in a later snapshot never moves back, and the
 responses to writes issued before the error still move it. Liveness is a flop per QP, so reset touches no RAM.
 
@@ -133,11 +138,13 @@ A header of a QP that is not live, or is in error, is dropped without an
 arrival; its buffer lines are given back and the unit row counts it.
 
 A new packet takes the missing blocks of the run from the stash in one cycle,
-sets its bit and writes its word back. When its PSN equals the cumulative
+sets its bit, marks its block pending and writes its word back. A duplicate
+whose block is in the run also marks its block pending. When its PSN equals the cumulative
 ack, the ack moves to the first clear bit above it in the word; when the word
 is full, it moves to the first slot of the run that is not full, where a
 second read finds the first clear bit, or to the start of the first slot past
-the run. Blocks the ack has passed go back to the pool. The edge becomes
+the run. Blocks the ack has passed go back to the pool and their pending bits
+are cleared. The edge becomes
 ``psn_edge(edge, cumulative ack, MPR)``. ``hole`` is set when the PSN is
 above the highest PSN received so far.
 
@@ -148,7 +155,8 @@ it. An idle sweep, enabled by a nonzero ``glb_i.mpr_idle_ticks``, visits one
 QP per free issue slot, and at least every sixteenth slot under load; a live
 QP with no data packet for that many ticks of ``glb_i.tick_cycles`` cycles
 drops to MPR 1, and when nothing is received at or above its cumulative ack
-it also releases its whole run. Each MPR change is reported at once.
+it also releases its whole run and clears its pending bits. Each MPR change
+is reported at once.
 
 Pipeline
 --------
@@ -189,8 +197,8 @@ written.
        named by the newest map of the QP
    * - S3
      - take the newest row of the QP; classify, allocate, build the new word;
-       read the second word (the block after a completed one, or a snapshot's
-       block)
+       choose a snapshot's block; read the second word (the block after a
+       completed one, or a snapshot's block)
    * - S4
      - write the new word; move the cumulative ack, free blocks, grant or
        shrink the MPR, compute the edge; write a WriteIMM record
@@ -281,11 +289,59 @@ Snapshots
 
 A snapshot request is issued ahead of data headers and answered in its S5
 with the QP's cumulative ack, placed-through PSN, advertised MPR, WriteIMM
-limit (``2^imm_ring_log2``), and the bitmap of the cumulative ack's block:
-``bitmap_base`` is the start of that block, bit ``i`` is set when PSN
-``bitmap_base + i`` was received, and the bits below the cumulative ack are
-set. The answer reflects every operation issued before the request's. A QP
-that is not live is answered with zeros in every field but the QP.
+limit (``2^imm_ring_log2``), the bitmap of one block of the run, ``more``
+and the backpressure level. The block is the lowest pending slot of the run
+counted from the cumulative ack's slot. When no slot is pending it is the
+rotation slot if that lies in the run, else the cumulative ack's slot, and
+the rotation slot then moves to the slot after the one reported. The
+snapshot clears the reported slot's pending bit and writes the row back, and
+``more`` is set when other slots of the run are still pending.
+``bitmap_base`` is the start of the reported block, bit ``i`` is set when PSN
+``bitmap_base + i`` was received, and in the cumulative ack's block the bits
+below the cumulative ack are set. A QP with an empty run reports the
+cumulative ack's block with only those bits. The answer reflects every
+operation issued before the request's. A QP that is not live is answered
+with zeros in every field but the QP and the backpressure level.
+
+The choice of slot uses two lowest-set searches over the 16 pending bits
+masked to the run (one over the slots at or above the cumulative ack's slot,
+one over all), so it adds no RAM access. Pending bits outside the run are
+never set, which an assertion checks on every data and snapshot operation.
+
+Backpressure level
+------------------
+
+The unit reports the fill of its receive side as a level from 0 to 3, which
+every snapshot and therefore every SACK carries in CC_STATE. The level is
+the highest of three parts and is registered once per cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18
+
+   * - Part
+     - Level 1
+     - Level 2
+     - Level 3
+   * - free pool blocks, against ``glb_i.mpr_reserve_blocks`` (R)
+     - below 4R
+     - below 2R
+     - R or fewer
+   * - placement bursts waiting for their responses (of 256)
+     - 192 or more
+     - 224 or more
+     - 240 or more
+   * - data headers waiting at the input
+     - meter 64 or more
+     - meter 128 or more
+     - meter 192 or more, or a header with ``no_buf`` in the last 4,096
+       cycles
+
+The meter is an 8-bit count that rises in every cycle a data header is
+offered and not taken and falls in every other cycle, so a steady stream of
+one header every two cycles keeps it near zero. About 154 bursts are
+outstanding at the full 256-byte rate with the host memory at 1.2
+microseconds, below level 1.
 
 Arrivals
 --------
@@ -328,8 +384,8 @@ RAMs
      - Size (large; small)
      - Implementation and use
    * - state rows
-     - 4096 x 371; 256 x 339
-     - ``lug_ram_sp``, 20 macros of 2048 x 39; 2 of 256 x 256. One read and
+     - 4096 x 391; 256 x 359
+     - ``lug_ram_sp``, 22 macros of 2048 x 39; 2 of 256 x 256. One read and
        one write per operation on alternate cycles
    * - context rows
      - 4096 x 153; 256 x 153
@@ -436,7 +492,8 @@ Assertions
 ----------
 
 The pipeline checks that operations issue on even cycles only and one at a
-time, that a header is taken only while the header buffer is empty, that state
+time, that no pending bit lies outside the run, that a snapshot reports a
+block of the run, that a header is taken only while the header buffer is empty, that state
 writes fall on odd cycles, that the two bitmap reads never meet, that every
 allocation fits the stash and every new PSN its window, that the edge never
 exceeds 16 blocks above the cumulative ack's block, and that a completed block
@@ -463,8 +520,17 @@ answers with latency, jitter and backpressure. The testbench checks every
 placed byte, that the placed-through PSN never moves back, never passes the
 cumulative ack, a failed PSN, or a WriteIMM whose completion was not yet
 taken, that completions come in message order with their data, that
-snapshots never move back and are consistent, and at the end every QP's
-snapshot, counters and block count and the unit row against the models.
+snapshots never move back and report a block of the window, and at the end
+every QP's counters, block count and the unit row against the models. At the
+end it also takes snapshots of each QP until ``more`` is clear, at most 17,
+and checks each reported block's bits against the model.
+
+A second testbench (``dv/unit/deliver/lug_deliver_tb.sv``) connects this
+unit to the feedback engine, drives directed data headers and reliability
+probes, answers placement writes at once or holds the responses, and checks
+the SETH and CC_STATE of every SACK frame. It runs with the packet and byte
+thresholds off, except in ``deliver_coalesce``, and a 300-cycle coalescing
+timeout.
 
 .. list-table::
    :header-rows: 1
@@ -480,9 +546,8 @@ snapshot, counters and block count and the unit row against the models.
      - 16-byte payloads on every plane, so operations on one or two QPs
        follow each other every two cycles (exercises every forwarding path)
    * - ``deliver_psn_wrap``, ``..._small``
-     - every QP starts less than 230 PSNs below 2^24 and crosses it; the
-       testbench forces the QP's first state and placed rows, because every
-       QP otherwise starts at PSN 0
+     - every QP is made ready with an ``rx_psn`` less than 230 PSNs below
+       2^24 and crosses it
    * - ``deliver_mpr_1024``, ``..._small``
      - MPR 16, cumulative ack held at 1,000: PSNs up to 1,983 are taken into
        16 blocks and 1,984 on are refused, then the hole is filled (DR-1)
@@ -502,9 +567,45 @@ snapshot, counters and block count and the unit row against the models.
    * - ``deliver_mpr_dynamic``, ``..._small``
      - an idle spell shrinks every QP to MPR 1 and releases its blocks, then
        traffic past the old edge earns grants
+   * - ``deliver_sack_blocks``, ``..._small``
+     - a hole at PSN 0 with arrivals in blocks 0, 1 and 3: no SACK before the
+       timeout, then SACKs for blocks 0, 1 and 3 in that order with exact
+       bits, then none; five probes report blocks 0, 1, 2, 3 and 0
+   * - ``deliver_sack_dropped``
+     - the SACK that reported block 2 above the hole is discarded; a later
+       arrival in block 0 is reported, and probes report block 2 again with
+       the same bits
+   * - ``deliver_sack_dup``
+     - after the pending blocks are reported, a duplicate in block 1 gets an
+       immediate SACK for block 1 while the rotation points at block 0
+   * - ``deliver_sack_repaired``
+     - PSNs 1 to 149, then 0: at most four SACKs, none below the cumulative
+       ack's block, all with cumulative ack and placed-through 150, then no
+       SACK for ten timeouts
+   * - ``deliver_sack_error_reset``
+     - pending blocks, then ``QpError``: SACKs stop within three; reset and
+       a new connection at PSN 0x200 report only the new packet; the same
+       with a reset straight after traffic
+   * - ``deliver_coalesce``
+     - no SACK for a new hole before the timeout; immediate SACKs for a
+       duplicate and a probe; a SACK at the eighth packet; a move reported
+       after the timeout
+   * - ``deliver_bp_level``, ``..._small``
+     - the level read in probe SACKs: 0 with an empty pool, 3 with all but
+       one window of blocks held, 0 once freed, 3 with 250 bursts
+       unanswered, 0 once answered, 3 after a ``no_buf`` header and 0 again
+       5,000 cycles later
+   * - ``deliver_ready_wrap``
+     - ``QpReady`` with ``rx_psn`` 0xFFFFF0; 40 packets across the wrap, the
+       cumulative ack and placed-through PSN reach 0x000018, a PSN just
+       below the edge is new and the edge is refused
+   * - ``deliver_imm_record``
+     - a ring of four, WriteIMMs 0 to 3 placed with the completion port held
+       for 6,000 cycles: the placed-through PSN stays at 0 in every probe
+       SACK; once released it reaches 4, WriteIMM 4 follows and the five
+       completions carry their own immediate data
 
-All 18 tests pass in the simulator (``make test``) with the registered
-header ready. Earlier, with the ready taken straight from the issue logic, 64
+All 29 tests pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
 further runs of the small build and 24 of the large one on other seeds passed
 by hand, as did every test in Verilator (``--binary --timing --assert``) on
 the seed of its line and runs from a random initial state of ``lug_deliver``
@@ -519,9 +620,10 @@ parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run
 with the committed testbench, seed 2 drops one header there and fails, and it
 dropped two before the header buffer was added. The listed seed 1 passes.
 
-``make synth`` of the large build meets the clock with 62 ps of slack. The
-worst path runs from stage 3 to the bitmap write address, and no path leads
-from an input to an output.
+Before the pending mask and the backpressure level were added, ``make
+synth`` of the large build met the clock with 62 ps of slack, the worst path
+running from stage 3 to the bitmap write address, and no path led from an
+input to an output. Synthesis has not been run on the current design.
 
 Known limits
 ------------

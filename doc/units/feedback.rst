@@ -26,7 +26,8 @@ SACK is decided and matched in order when it returns.
      - stage 2: counters, triggers and the timeout flags
    * - ``lug_feedback_out``
      - SACK jobs, snapshot requests and answers, SACK frames, the return
-       plane and entropy value, the control request queue
+       plane and entropy value, the control request queue, the queue of QPs
+       left with pending blocks
    * - ``lug_feedback_pkg``
      - unit-internal types, totals rows
 
@@ -51,9 +52,9 @@ entry was queued (rearm).
    * - ``ArrNew``
      - counts the packet, its ECN mark and its length, adds the length to
        the received bytes, records the packet as the newest; a change; a
-       SACK at once when ``hole`` is set, when the packet count reaches
-       ``sack_pkt_thresh`` or when the byte count reaches
-       ``sack_byte_thresh_kb`` times 1,024
+       SACK at once when the packet count reaches ``sack_pkt_thresh`` or
+       when the byte count reaches ``sack_byte_thresh_kb`` times 1,024
+       (``hole`` is counted but is no trigger)
    * - ``ArrDup``
      - counts the packet and its ECN mark (not its bytes), records it as the
        newest; a SACK at once
@@ -65,6 +66,8 @@ entry was queued (rearm).
      - a NACK request at once; no change
    * - reliability probe (``hdr_i``, ``OpRprobe`` with ``qp_valid``)
      - a SACK at once
+   * - a SACK frame built from a snapshot with ``more`` set
+     - a change, never a SACK at once
 
 A threshold of 0 disables its rule. A SACK clears the three counts, the
 dirty and rearm flags, and takes the sequence number, which then increments
@@ -83,6 +86,15 @@ that when the change raced an older entry. With ``sack_timeout`` 0 every
 first change is reported at once. The queue never holds a QP twice, because
 only a QP without an entry queues one.
 
+A SACK frame whose snapshot has ``more`` set pushes its QP into an
+eight-entry queue, and the frame waits while that queue is full. The queue
+is a source of the round robin, and its operation marks a change, so the
+delivery layer's pending blocks are reported one SACK at a time under the
+coalescing rules until its mask is clear. The operation never decides a SACK
+itself, even with ``sack_timeout`` 0 (it then arms an entry that is due at
+once), so it needs no room in the job or control queues and the queue always
+drains.
+
 An ``ArrPlaced`` for a QP that is already dirty changes nothing, so the
 engine consumes it at the input in any cycle without a slot. A SACK decided
 for that QP in the pipeline at that moment still reports the move, because
@@ -90,6 +102,29 @@ its snapshot is requested afterwards; this relies on the delivery layer
 answering a snapshot with state at least as new as every arrival it reported
 before the request. The fast path keeps the engine at one data packet every
 two cycles when every packet also moves the placed-through PSN.
+
+Coalescing settings
+~~~~~~~~~~~~~~~~~~~
+
+The reset values are a packet count of 16, a byte count of 64 KB and a
+timeout of 3,000 cycles (7.06 microseconds at 425 MHz). They are sized so
+that SACK frames, about 148 bytes of wire each, stay within 3% of the wire
+at every payload size.
+
+With 64 QPs each way at the full rate, a QP receives one packet every 0.50
+microseconds at 256-byte payloads, every 1.48 at 1,024 and every 5.4 at
+4,096, so the timeout fires before the count or byte limit at all three
+sizes and sets the rate. Each QP then sends one SACK per 7.06 microseconds,
+9.1 million SACKs per second over 64 QPs, which is 10.7 Gb/s or 2.7% of the
+400 Gb/s of four planes whatever the payload size. With fewer QPs the count
+sets the rate instead, one SACK per 16 packets, which is 2.4% of the wire at
+256 bytes and less at larger payloads. These figures are computed from the
+settings, not measured.
+
+SACKs for pending blocks wait for the same timer, so under sustained traffic
+they add none. After a QP's traffic stops, it sends at most one SACK per
+pending block, one timeout apart. Immediate SACKs for duplicates, probes and
+MPR changes come on top of the figures above.
 
 SACK frames
 -----------
@@ -115,14 +150,11 @@ when the oldest job and the oldest snapshot are both present.
        sequence number
    * - CC_STATE
      - ECN and packet counts and received bytes of the job, the newest data
-       packet's entropy value and transmit timestamp, backpressure level 0,
+       packet's entropy value and transmit timestamp, the snapshot's
+       backpressure level,
        service time ``now_i`` minus the newest data packet's arrival
        timestamp at the time the frame is built (0 when the QP has received
        no data packet since ``QpReady``)
-
-The backpressure level is 0 because the engine's ports show nothing of the
-receive buffers or the placement queue; a level from the delivery layer
-would need a new port.
 
 NACK and endpoint replies
 -------------------------
@@ -177,8 +209,8 @@ Pipeline
      - write the row, push a NACK or reply, a SACK job and snapshot
        request, a timeout entry; answer a configuration request
 
-State events issue first; configuration, received headers, arrivals and due
-timeouts share a round robin. An operation that may push a frame issues only
+State events issue first; configuration, received headers, arrivals, due
+timeouts and QPs left with pending blocks share a round robin. An operation that may push a frame issues only
 when the control queue has room for it, the operation ahead of it and two
 SACK frames; one that may decide a SACK issues only when the job queue has
 room for it and the operation ahead. SACK frames enter the control queue in
@@ -246,7 +278,7 @@ table or index is answered with ``err``.
      - SACKs, NACKs, endpoint replies
    * - 8 to 14
      - SACK triggers: packet count, byte count, timeout, duplicate, probe,
-       new hole, MPR change
+       new holes (counted only, no trigger), MPR change
    * - 15
      - received headers dropped
 
@@ -266,9 +298,9 @@ Assertions
      - never a SACK and a NACK from one operation; a QP is queued only when
        it has no entry
    * - ``lug_feedback_out``
-     - room for every job, snapshot and control push; each snapshot belongs
-       to the oldest job's QP; no snapshot without a job; handshake stability
-       on the snapshot request and control outputs
+     - room for every job, snapshot, pending-block and control push; each
+       snapshot belongs to the oldest job's QP; no snapshot without a job;
+       handshake stability on the snapshot request and control outputs
 
 Verification
 ------------
@@ -282,7 +314,9 @@ whose counts, bytes and newest packet the frame carries, checks that no
 trigger lies inside the run, that a frame ending at a trigger followed it
 promptly, that any other frame came no earlier than the timeout after the
 run's first change, and that SETH carries that request's snapshot and the
-next sequence number. NACKs and endpoint replies are compared field by
+next sequence number and the snapshot's backpressure level. In the random
+tests one snapshot in ten has ``more`` set, and the model then expects one
+more change for the QP. NACKs and endpoint replies are compared field by
 field (service times within a range), and the return plane and entropy
 value of every SACK and NACK are predicted exactly. A reliability probe is
 never sent while its QP has arrivals in flight, so its place among them is
@@ -296,9 +330,11 @@ total counters must match.
      - content
    * - ``feedback_directed``, ``feedback_directed_large``
      - packet and byte thresholds, a lone move reported by the timeout,
-       duplicate, hole and MPR triggers, a probe, NACK formats, endpoint
-       replies, and a change racing an armed timeout, with a 1,500-cycle
-       timeout so that a late trigger cannot pass for a timeout
+       duplicate and MPR triggers, a new hole left to the timeout, a
+       snapshot with ``more`` followed by one timeout SACK, a probe, NACK
+       formats, endpoint replies, and a change racing an armed timeout, with
+       a 1,500-cycle timeout so that a late trigger cannot pass for a
+       timeout
    * - ``feedback_random``, ``feedback_random_small``
      - random traffic in both builds, with plane and egress changes between
        phases
@@ -322,7 +358,6 @@ each made at least one test fail.
 Known limits
 ------------
 
-- The backpressure level is always 0.
 - With a free-running ``now_i`` a timeout SACK always comes before the counts
   can reach 65,535, so ``feedback_saturate`` holds the time input still,
   which is outside its port contract, to reach the saturation.

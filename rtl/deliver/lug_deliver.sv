@@ -131,6 +131,7 @@ module lug_deliver
   arrival_t main_arr;
   logic main_arr_room;
   logic [UnitCounters-1:0] pipe_inc;
+  logic [7:0] bp_level;
 
   lug_deliver_pipe u_pipe (
       .clk_i           (clk_i),
@@ -185,6 +186,7 @@ module lug_deliver
       .arr_valid_o     (main_arr_valid),
       .arr_o           (main_arr),
       .arr_room_i      (main_arr_room),
+      .bp_level_i      (bp_level),
       .unit_inc_o      (pipe_inc)
   );
 
@@ -318,6 +320,76 @@ module lug_deliver
   assign arrival_valid_o = out_valid_q;
   assign arrival_o = out_q;
 
+  // backpressure level
+  localparam int unsigned StallW = 8;
+  localparam int unsigned NoBufHold = 4096;
+
+  logic [$clog2(BurstDepth+1)-1:0] writes_q;
+  logic [StallW-1:0] stall_q;
+  logic [$clog2(NoBufHold)-1:0] no_buf_q;
+  logic hdr_wait;
+  logic [1:0] pool_level;
+  logic [1:0] write_level;
+  logic [1:0] hdr_level;
+  logic [1:0] level;
+  logic [PoolCountW+2:0] reserve;
+
+  assign hdr_wait = hdr_valid_i && !hdr_ready_o;
+  assign reserve = (PoolCountW + 3)'(glb_i.mpr_reserve_blocks);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_q <= '0;
+      stall_q  <= '0;
+      no_buf_q <= '0;
+      bp_level <= '0;
+    end else begin
+      writes_q <= writes_q + ($bits(writes_q))'(burst_issued) - ($bits(writes_q))'(burst_pop);
+      if (hdr_wait && stall_q != '1) begin
+        stall_q <= stall_q + 1'b1;
+      end else if (!hdr_wait && stall_q != '0) begin
+        stall_q <= stall_q - 1'b1;
+      end
+      if (hdr_valid_i && hdr_ready_o && hdr_i.no_buf) begin
+        no_buf_q <= '1;
+      end else if (no_buf_q != '0) begin
+        no_buf_q <= no_buf_q - 1'b1;
+      end
+      bp_level <= 8'(level);
+    end
+  end
+
+  // pool free against the reserve, writes near the burst limit, headers waiting or refused
+  always_comb begin
+    pool_level = 2'd0;
+    if ((PoolCountW + 3)'(pool_free) <= reserve) begin
+      pool_level = 2'd3;
+    end else if ((PoolCountW + 3)'(pool_free) < (reserve << 1)) begin
+      pool_level = 2'd2;
+    end else if ((PoolCountW + 3)'(pool_free) < (reserve << 2)) begin
+      pool_level = 2'd1;
+    end
+    write_level = 2'd0;
+    if (32'(writes_q) >= BurstDepth - BurstDepth / 16) begin
+      write_level = 2'd3;
+    end else if (32'(writes_q) >= BurstDepth - BurstDepth / 8) begin
+      write_level = 2'd2;
+    end else if (32'(writes_q) >= BurstDepth - BurstDepth / 4) begin
+      write_level = 2'd1;
+    end
+    hdr_level = stall_q[StallW-1-:2];
+    if (no_buf_q != '0) begin
+      hdr_level = 2'd3;
+    end
+    level = pool_level;
+    if (write_level > level) begin
+      level = write_level;
+    end
+    if (hdr_level > level) begin
+      level = hdr_level;
+    end
+  end
+
   // unit statistics row, saturating; the first word is the pool occupancy
   logic [UnitCounters-1:1][31:0] unit_q;
   logic [UnitCounters-1:0] unit_inc;
@@ -348,6 +420,7 @@ module lug_deliver
 
   `LUG_ASSERT_KNOWN(control_known, {hdr_valid_i, snap_req_valid_i, arrival_ready_i})
   `LUG_ASSERT(main_arrival_taken, !main_arr_valid || main_push_ready)
+  `LUG_ASSERT(writes_counted, !(burst_pop && writes_q == '0 && !burst_issued))
   `LUG_ASSERT_HANDSHAKE(arrival_hold, arrival_valid_o, arrival_ready_i, arrival_o)
 
 endmodule

@@ -45,6 +45,11 @@ module lug_deliver_class
     output logic                 next_alloc_o,
     output logic                 next_touched_o,
 
+    // the block a snapshot reports
+    output logic [RunW-1:0] snap_rel_o,
+    output logic            snap_touched_o,
+    output logic            snap_more_o,
+
     // window decisions
     output logic               top_block_o,
     output logic [MprBlkW-1:0] mpr_max_o,
@@ -140,6 +145,60 @@ module lug_deliver_class
   assign release_all_o = row_i.run_len != '0 && live_i &&
       ((op_i == DlSweep && idle && row_i.high == cum) || op_i == DlClose || op_i == DlReset);
 
+  // snapshot block: the lowest pending block of the run, else the next in rotation
+  logic [WinSlots-1:0] in_run;
+  logic [WinSlots-1:0] cand;
+  logic [WinSlots-1:0] cand_up;
+  logic up_found;
+  logic [WinSlotW-1:0] up_idx;
+  logic snap_found;
+  logic [WinSlotW-1:0] any_idx;
+  logic [WinSlotW-1:0] snap_slot;
+  logic [WinSlotW-1:0] snap_rel;
+  logic snap_read;
+
+  logic [WinSlots-1:0][WinSlotW-1:0] slot_rel;
+
+  always_comb begin
+    for (int unsigned s = 0; s < WinSlots; s++) begin
+      slot_rel[s] = WinSlotW'(s) - cum_slot;
+      in_run[s] = RunW'(slot_rel[s]) < row_i.run_len;
+      cand_up[s] = row_i.pend[s] && in_run[s] && WinSlotW'(s) >= cum_slot;
+    end
+    cand = row_i.pend & in_run;
+  end
+
+  lug_lowest_set #(
+      .Width(WinSlots)
+  ) u_cand_up (
+      .in_i   (cand_up),
+      .found_o(up_found),
+      .idx_o  (up_idx)
+  );
+
+  lug_lowest_set #(
+      .Width(WinSlots)
+  ) u_cand (
+      .in_i   (cand),
+      .found_o(snap_found),
+      .idx_o  (any_idx)
+  );
+
+  always_comb begin
+    snap_slot = cum_slot;
+    if (snap_found) begin
+      snap_slot = up_found ? up_idx : any_idx;
+    end else if (in_run[row_i.rot]) begin
+      snap_slot = row_i.rot;
+    end
+  end
+
+  assign snap_read = op_i == DlSnap && live_i && row_i.run_len != '0;
+  assign snap_rel = snap_slot - cum_slot;
+  assign snap_rel_o = snap_read ? RunW'(snap_rel) : '0;
+  assign snap_touched_o = snap_read && row_i.touched[snap_slot];
+  assign snap_more_o = snap_read && (cand & ~(WinSlots'(1) << snap_slot)) != '0;
+
   // counters stop at their top value
   function automatic logic [31:0] bump(input logic [31:0] value);
     return (value == '1) ? value : value + 1'b1;
@@ -160,15 +219,19 @@ module lug_deliver_class
         if (new_o) begin
           for (int unsigned d = 0; d < WinSlots; d++) begin
             if (RunW'(d) >= row_i.run_len && RunW'(d) <= rel) begin
-              row_o.map[cum_slot+WinSlotW'(d)] = stash_i[d-32'(row_i.run_len)];
+              row_o.map[cum_slot+WinSlotW'(d)] = stash_i[WinSlotW'(d-32'(row_i.run_len))];
               row_o.touched[cum_slot+WinSlotW'(d)] = 1'b0;
               row_o.full[cum_slot+WinSlotW'(d)] = 1'b0;
+              row_o.pend[cum_slot+WinSlotW'(d)] = 1'b0;
             end
           end
           row_o.run_len = run_after;
           row_o.touched[psn_slot] = 1'b1;
           row_o.full[psn_slot] = &(new_bits | below);
           row_o.stats.placed = bump(row_i.stats.placed);
+        end
+        if (new_o || (dup_o && allocated)) begin
+          row_o.pend[psn_slot] = 1'b1;
         end
         if (dup_o) begin
           row_o.stats.dup = bump16(row_i.stats.dup);
@@ -183,11 +246,22 @@ module lug_deliver_class
           row_o.stats.nack_acc = bump16(row_i.stats.nack_acc);
         end
       end
+      // the starting PSN rides in the packet field; the edge is set, not merged
       DlReady: begin
         row_o = '0;
+        row_o.cum_ack = psn;
+        row_o.high = psn;
         row_o.mpr = mpr_max_o;
-        row_o.edge_psn = PsnW'(mpr_max_o) << BlockPsnW;
+        row_o.edge_psn = psn_block_start(psn) + (PsnW'(mpr_max_o) << BlockPsnW);
         row_o.last_tick = tick_i;
+      end
+      DlSnap: begin
+        if (snap_read) begin
+          row_o.pend[snap_slot] = 1'b0;
+          if (!snap_found) begin
+            row_o.rot = snap_slot + 1'b1;
+          end
+        end
       end
       DlClose: begin
         row_o.error = 1'b1;
@@ -197,6 +271,9 @@ module lug_deliver_class
       end
       default: ;
     endcase
+    if (release_all_o || op_i inside {DlClose, DlReset}) begin
+      row_o.pend = '0;
+    end
   end
 
   // new word of the arrival's block; an untouched block reads as empty
@@ -237,8 +314,8 @@ module lug_deliver_class
     rd2_valid_o = 1'b0;
     rd2_addr_o  = row_i.map[cum_slot+WinSlotW'(next_rel)];
     if (op_i == DlSnap) begin
-      rd2_valid_o = live_i && row_i.run_len != '0;
-      rd2_addr_o  = row_i.map[cum_slot];
+      rd2_valid_o = snap_read;
+      rd2_addr_o  = row_i.map[snap_slot];
     end else if (at_cum_o && next_alloc_o) begin
       rd2_valid_o = 1'b1;
     end
@@ -248,12 +325,13 @@ module lug_deliver_class
   // the edge is always block-aligned
   assign top_block_o = psn[PsnW-1:BlockPsnW] == row_i.edge_psn[PsnW-1:BlockPsnW] - 1'b1;
 
-  assign write_o = data_live || op_i inside {DlReady, DlClose, DlStatWrite} ||
+  assign write_o = data_live || snap_read || op_i inside {DlReady, DlClose, DlStatWrite} ||
       shrink_o || release_all_o;
 
   `LUG_ASSERT(take_from_stash, !new_o || 32'(need) <= 32'(stash_count_i))
   `LUG_ASSERT(new_in_window, !new_o || in_window)
   `LUG_ASSERT(run_in_range, !data_live || 32'(row_i.run_len) <= WinSlots)
+  `LUG_ASSERT(pend_in_run, !(data_live || snap_read) || (row_i.pend & ~in_run) == '0)
   `LUG_ASSERT(edge_in_reach, !data_live || !psn_lt(
               psn_block_start(cum) + PsnW'(BlockPsns * WinSlots), row_i.edge_psn))
 

@@ -299,6 +299,7 @@ module lug_deliver_issue
       end
     end else if (issue_evt) begin
       s0.qp = evt_q.qp;
+      s0.pkt.psn = evt_q.rx_psn;
       case (evt_q.state)
         QpReady: s0.op = DlReady;
         QpError: s0.op = DlClose;

@@ -81,6 +81,8 @@ module lug_deliver_pipe
     output arrival_t arr_o,
     input  logic     arr_room_i,
 
+    input logic [7:0] bp_level_i,
+
     output logic [UnitCounters-1:0] unit_inc_o
 );
 
@@ -189,6 +191,7 @@ module lug_deliver_pipe
     pl_we_o = s0.op inside {DlReady, DlReset};
     pl_qp_o = s0.qp;
     pl_wdata_o = '0;
+    pl_wdata_o.placed = (s0.op == DlReady) ? s0.pkt.psn : '0;
     pl_wdata_o.failed = s0.op != DlReady;
     pl_wdata_o.mark_floor = mark_count_q;
     pl_wdata_o.write_floor = write_seq_q;
@@ -351,6 +354,9 @@ module lug_deliver_pipe
   logic c_release_all;
   logic c_write;
   logic [StashW-1:0] c_take;
+  logic [RunW-1:0] c_snap_rel;
+  logic c_snap_touched;
+  logic c_snap_more;
 
   lug_deliver_class u_class (
       .clk_i         (clk_i),
@@ -385,6 +391,9 @@ module lug_deliver_pipe
       .next_rel_o    (c_next_rel),
       .next_alloc_o  (c_next_alloc),
       .next_touched_o(c_next_touched),
+      .snap_rel_o    (c_snap_rel),
+      .snap_touched_o(c_snap_touched),
+      .snap_more_o   (c_snap_more),
       .top_block_o   (c_top),
       .mpr_max_o     (c_mpr_max),
       .shrink_o      (c_shrink),
@@ -413,6 +422,8 @@ module lug_deliver_pipe
   logic s4_release_all_q;
   logic s4_write_q;
   logic s4_snap_touched_q;
+  logic [RunW-1:0] s4_snap_rel_q;
+  logic s4_snap_more_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -447,7 +458,9 @@ module lug_deliver_pipe
     s4_shrink_q <= c_shrink;
     s4_release_all_q <= c_release_all;
     s4_write_q <= c_write;
-    s4_snap_touched_q <= s3_row.run_len != '0 && s3_row.touched[s3_row.cum_ack[BlockPsnW+:WinSlotW]];
+    s4_snap_touched_q <= c_snap_touched;
+    s4_snap_rel_q <= c_snap_rel;
+    s4_snap_more_q <= c_snap_more;
   end
 
   // S4: cumulative ack, MPR and edge
@@ -482,12 +495,12 @@ module lug_deliver_pipe
       .release_o      (a_release)
   );
 
-  // the word a snapshot reports: the cumulative ack's block
+  // the word a snapshot reports; in the cumulative ack's block the bits below it are set
   logic [BlockPsns-1:0] snap_bits;
+  logic [BlockPsns-1:0] snap_below;
 
-  assign snap_bits = ((s4_rd2_q && s4_snap_touched_q) ? bits_rdata : '0) | below_mask(
-      s4_row_q.cum_ack[BlockPsnW-1:0]
-  );
+  assign snap_below = (s4_snap_rel_q == '0) ? below_mask(s4_row_q.cum_ack[BlockPsnW-1:0]) : '0;
+  assign snap_bits = ((s4_rd2_q && s4_snap_touched_q) ? bits_rdata : '0) | snap_below;
 
   // WriteIMM record, once the last packet of the message is new
   logic [15:0] ring_offset;
@@ -528,224 +541,67 @@ module lug_deliver_pipe
   end
 
   // S4 results for S5
-  logic s5_new_q;
-  logic s5_dup_q;
-  logic s5_nack_q;
-  nack_reason_e s5_reason_q;
-  logic s5_no_block_q;
-  logic s5_hole_q;
-  logic s5_moved_q;
-  logic s5_grant_q;
-  logic s5_shrink_q;
-  logic s5_release_all_q;
-  logic s5_write_q;
+  dl_result_t s5_res_q;
   logic s5_release_valid_q;
   dl_release_t s5_release_q;
-  logic [BlockPsns-1:0] s5_snap_bits_q;
 
   always_ff @(posedge clk_i) begin
-    s5_new_q <= s4_new_q;
-    s5_dup_q <= s4_dup_q;
-    s5_nack_q <= s4_nack_q;
-    s5_reason_q <= s4_reason_q;
-    s5_no_block_q <= s4_no_block_q;
-    s5_hole_q <= s4_hole_q;
-    s5_moved_q <= a_moved;
-    s5_grant_q <= a_grant;
-    s5_shrink_q <= s4_shrink_q;
-    s5_release_all_q <= s4_release_all_q;
-    s5_write_q <= s4_write_q;
+    s5_res_q <= '{
+        is_new: s4_new_q,
+        dup: s4_dup_q,
+        nack: s4_nack_q,
+        reason: s4_reason_q,
+        no_block: s4_no_block_q,
+        hole: s4_hole_q,
+        moved: a_moved,
+        grant: a_grant,
+        shrink: s4_shrink_q,
+        release_all: s4_release_all_q,
+        write: s4_write_q,
+        snap_bits: snap_bits,
+        snap_rel: s4_snap_rel_q,
+        snap_more: s4_snap_more_q
+    };
     s5_release_valid_q <= a_release_valid;
     s5_release_q <= a_release;
-    s5_snap_bits_q <= snap_bits;
   end
 
   assign fin_row  = fin1_row_q;
-  assign state_we = s5_valid_q && s5_write_q;
-
-  // S5: outputs
-  logic [RxLineCountW-1:0] lines;
-  logic write;
-  logic [1:0] bursts;
-  logic data_drop;
-
-  // a data packet for a QP that is not ready gets no arrival, only its lines back
-  assign data_drop = s5_q.op == DlData && !(s5_new_q || s5_dup_q || s5_nack_q);
-  assign lines = (!s5_q.pkt.trimmed && !s5_q.pkt.no_buf) ?
-      RxLineCountW'((32'(s5_q.pkt.len) + PlaneBytes - 1) / PlaneBytes) : '0;
-  assign write = s5_new_q && s5_q.pkt.len != '0;
-  assign bursts = !write ? 2'd0 : (13'(s5_q.pkt.va[11:0]) + 13'(s5_q.pkt.len) > 13'd4096) ?
-      2'd2 : 2'd1;
-
-  assign cmd_valid_o = s5_valid_q && s5_q.op == DlData && (write || lines != '0);
-  assign cmd_o = '{
-          write: write,
-          plane: s5_q.pkt.plane,
-          buf_line: s5_q.pkt.buf_line,
-          lines: lines,
-          len: s5_q.pkt.len,
-          va: s5_q.pkt.va,
-          qp: s5_q.qp,
-          psn: s5_q.pkt.psn,
-          attempt: s5_q.pkt.attempt,
-          ev: s5_q.pkt.ev
-      };
-
-  assign mark_valid_o = s5_valid_q && s5_moved_q;
-  assign mark_o = '{qp: s5_q.qp, cum_ack: fin1_row_q.cum_ack, seq: write_seq_q + SeqW'(bursts)};
-
+  assign state_we = s5_valid_q && s5_res_q.write;
   assign release_valid_o = s5_valid_q && s5_release_valid_q;
   assign release_o = s5_release_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_seq_q  <= '0;
-      mark_count_q <= '0;
-    end else if (s5_valid_q) begin
-      write_seq_q  <= write_seq_q + SeqW'(bursts);
-      mark_count_q <= mark_count_q + SeqW'(mark_valid_o);
-    end
-  end
+  // S5: outputs
+  lug_deliver_out u_out (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (s5_valid_q),
+      .op_i           (s5_q),
+      .res_i          (s5_res_q),
+      .row_i          (fin1_row_q),
+      .placed_i       (s5_placed_q),
+      .ctx_i          (s5_ctx_q),
+      .bp_level_i     (bp_level_i),
+      .cfg_write_i    (cfg_write),
+      .cfg_wdata_i    (cfg_wdata),
+      .unit_row_i     (unit_row_i),
+      .cfg_rsp_valid_o(cfg_rsp_valid_o),
+      .cfg_rsp_o      (cfg_rsp_o),
+      .unit_load_o    (unit_load_o),
+      .unit_wdata_o   (unit_wdata_o),
+      .cmd_valid_o    (cmd_valid_o),
+      .cmd_o          (cmd_o),
+      .mark_valid_o   (mark_valid_o),
+      .mark_o         (mark_o),
+      .write_seq_o    (write_seq_q),
+      .mark_count_o   (mark_count_q),
+      .arr_valid_o    (arr_valid_o),
+      .arr_o          (arr_o),
+      .snap_valid_o   (snap_valid_o),
+      .snap_o         (snap_o),
+      .unit_inc_o     (unit_inc_o)
+  );
 
-  // arrivals: the packet's own, then an MPR change one cycle later
-  arrival_t arr_pkt;
-  arrival_t arr_mpr;
-  logic arr_pkt_valid;
-  logic arr_mpr_valid;
-  logic mpr_next_q;
-  arrival_t mpr_next_data_q;
-
-  always_comb begin
-    arr_pkt = '0;
-    arr_pkt.qp = s5_q.qp;
-    arr_pkt.psn = s5_q.pkt.psn;
-    arr_pkt.hole = s5_hole_q;
-    arr_pkt.attempt = s5_q.pkt.attempt;
-    arr_pkt.len = s5_q.pkt.len;
-    arr_pkt.ecn_ce = s5_q.pkt.ecn_ce;
-    arr_pkt.ev = s5_q.pkt.ev;
-    arr_pkt.plane = s5_q.pkt.plane;
-    arr_pkt.tx_ts = s5_q.pkt.tx_ts;
-    arr_pkt.arrival_ts = s5_q.pkt.arrival_ts;
-    arr_pkt.reason = s5_nack_q ? s5_reason_q : NackNone;
-    arr_pkt.kind = s5_new_q ? ArrNew : s5_dup_q ? ArrDup : ArrNack;
-    arr_mpr = '0;
-    arr_mpr.kind = ArrMprChg;
-    arr_mpr.qp = s5_q.qp;
-    arr_mpr.psn = fin1_row_q.cum_ack;
-  end
-
-  assign arr_pkt_valid = s5_valid_q && (s5_new_q || s5_dup_q || s5_nack_q);
-  assign arr_mpr_valid = s5_valid_q && (s5_grant_q || s5_shrink_q);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mpr_next_q <= 1'b0;
-    end else begin
-      mpr_next_q <= arr_pkt_valid && arr_mpr_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    mpr_next_data_q <= arr_mpr;
-  end
-
-  assign arr_valid_o = arr_pkt_valid || arr_mpr_valid || mpr_next_q;
-  assign arr_o = mpr_next_q ? mpr_next_data_q : arr_pkt_valid ? arr_pkt : arr_mpr;
-
-  // snapshot
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      snap_valid_o <= 1'b0;
-    end else begin
-      snap_valid_o <= s5_valid_q && s5_q.op == DlSnap;
-    end
-  end
-
-  snapshot_t snap;
-
-  always_comb begin
-    snap = '0;
-    snap.qp = s5_q.qp;
-    if (s5_q.live) begin
-      snap.cum_ack = fin1_row_q.cum_ack;
-      snap.placed_psn = s5_placed_q.placed;
-      snap.bitmap_base = psn_block_start(fin1_row_q.cum_ack);
-      snap.bitmap = s5_snap_bits_q;
-      snap.mpr_blocks = 8'(fin1_row_q.mpr);
-      snap.imm_limit = imm_limit(s5_ctx_q.imm_ring_log2);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    snap_o <= snap;
-  end
-
-  // configuration answers
-  qpc_t rsp_qpc;
-  logic [CfgRowW-1:0] stat_row;
-
-  always_comb begin
-    rsp_qpc = '0;
-    rsp_qpc.rx_base = s5_ctx_q.rx_base;
-    rsp_qpc.rx_len = s5_ctx_q.rx_len;
-    rsp_qpc.rx_rkey = s5_ctx_q.rx_rkey;
-    rsp_qpc.imm_ring_base = s5_ctx_q.imm_ring_base;
-    rsp_qpc.imm_ring_log2 = s5_ctx_q.imm_ring_log2;
-    rsp_qpc.mpr_max_blocks = s5_ctx_q.mpr_max_blocks;
-    stat_row = '0;
-    stat_row[95:0] = stats_row(fin1_row_q.stats);
-    stat_row[119:96] = fin1_row_q.cum_ack;
-    stat_row[143:120] = fin1_row_q.edge_psn;
-    stat_row[167:144] = fin1_row_q.high;
-    stat_row[168+:MprBlkW] = fin1_row_q.mpr;
-    stat_row[176+:RunW] = fin1_row_q.run_len;
-    stat_row[184] = fin1_row_q.error;
-    stat_row[185] = s5_q.live;
-    stat_row[215:192] = s5_placed_q.placed;
-    stat_row[231:216] = s5_placed_q.next_msn;
-    stat_row[232] = s5_placed_q.failed;
-  end
-
-  logic cfg_answer;
-
-  assign cfg_answer = s5_valid_q &&
-      s5_q.op inside {DlQpcWrite, DlQpcRead, DlStatRead, DlStatWrite, DlCfgAnswer};
-  assign unit_load_o = cfg_answer && s5_q.cfg_unit && cfg_write;
-  assign unit_wdata_o = cfg_wdata;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_rsp_valid_o <= 1'b0;
-    end else begin
-      cfg_rsp_valid_o <= cfg_answer;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    cfg_rsp_o.err   <= s5_q.cfg_err;
-    cfg_rsp_o.rdata <= '0;
-    if (!cfg_write) begin
-      case (s5_q.op)
-        DlQpcRead: cfg_rsp_o.rdata <= CfgRowW'(rsp_qpc);
-        DlStatRead: cfg_rsp_o.rdata <= stat_row;
-        DlCfgAnswer: cfg_rsp_o.rdata <= s5_q.cfg_unit ? unit_row_i : '0;
-        default: ;
-      endcase
-    end
-  end
-
-  // unit counters
-  always_comb begin
-    unit_inc_o = '0;
-    if (s5_valid_q) begin
-      unit_inc_o[UstDropQp]   = data_drop;
-      unit_inc_o[UstGrants]   = s5_grant_q;
-      unit_inc_o[UstShrinks]  = s5_shrink_q;
-      unit_inc_o[UstIdleFree] = s5_q.op == DlSweep && s5_release_all_q;
-      unit_inc_o[UstNoBlock]  = s5_no_block_q;
-    end
-  end
 
   `LUG_ASSERT(write_on_odd, !state_we || phase)
   `LUG_ASSERT(no_bits_read_clash, !(s2_valid_q && s2_q.op == DlData && s3_valid_q && rd2_valid))

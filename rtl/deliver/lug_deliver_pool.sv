@@ -84,7 +84,7 @@ module lug_deliver_pool
   always_ff @(posedge clk_i) begin
     for (int unsigned i = 0; i < WinSlots; i++) begin
       if (32'(i) + 32'(take_i) < WinSlots) begin
-        stash_q[i] <= stash_q[32'(i)+32'(take_i)];
+        stash_q[i] <= stash_q[WinSlotW'(32'(i)+32'(take_i))];
       end
       if (refill && StashW'(i) == kept) begin
         stash_q[i] <= refill_blk;

@@ -47,11 +47,12 @@ module lug_feedback
 
   localparam int unsigned JobDepth = 8;
   localparam int unsigned CtrlDepth = 8;
-  localparam int unsigned NumSrc = 4;
+  localparam int unsigned NumSrc = 5;
   localparam int unsigned SrcCfg = 0;
   localparam int unsigned SrcHdr = 1;
   localparam int unsigned SrcArr = 2;
   localparam int unsigned SrcTimeout = 3;
+  localparam int unsigned SrcMore = 4;
 
   // input registers
   logic cfg_valid;
@@ -188,6 +189,11 @@ module lug_feedback
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
+  // QPs with blocks left pending; the operation only marks a change, so it needs no room
+  logic more_valid;
+  logic more_pop;
+  logic [QpW-1:0] more_qp;
+
   // ---------------------------------------------------------------------
   // stage 0: issue
 
@@ -212,6 +218,7 @@ module lug_feedback
   assign src_req[SrcHdr] = hdr_full_q && !hdr_issued_q && ctrl_room && job_room;
   assign src_req[SrcArr] = arr_valid && ctrl_room && job_room;
   assign src_req[SrcTimeout] = timeout_due && job_room;
+  assign src_req[SrcMore] = more_valid;
 
   lug_rr_arb #(
       .N(NumSrc)
@@ -232,6 +239,7 @@ module lug_feedback
   assign issue = issue_qp || issue_src;
   assign qp_take = issue_qp;
   assign timeout_pop = issue_src && src_gnt[SrcTimeout];
+  assign more_pop = issue_src && src_gnt[SrcMore];
 
   // A placed-through move of a QP that already waits to report changes nothing,
   // so it is consumed here without a slot. A SACK decided for the QP in the
@@ -265,6 +273,9 @@ module lug_feedback
       op.kind = FopArr;
       op.qp   = arr.qp;
       op.rows = 1'b1;
+    end else if (src_gnt[SrcMore]) begin
+      op.kind = FopMore;
+      op.qp   = more_qp;
     end else begin
       op.kind = FopTimeout;
       op.qp   = timeout_head[QpW+TsW-1:TsW];
@@ -543,6 +554,9 @@ module lug_feedback
       .snap_req_qp_o   (snap_req_qp_o),
       .snap_valid_i    (snap_valid_i),
       .snap_i          (snap_i),
+      .more_valid_o    (more_valid),
+      .more_pop_i      (more_pop),
+      .more_qp_o       (more_qp),
       .ctrl_count_o    (ctrl_count),
       .ctrl_valid_o    (ctrl_valid_o),
       .ctrl_ready_i    (ctrl_ready_i),

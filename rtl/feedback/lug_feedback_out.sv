@@ -31,6 +31,11 @@ module lug_feedback_out
     input  logic                snap_valid_i,
     input  snapshot_t           snap_i,
 
+    // QPs whose snapshot left blocks pending
+    output logic           more_valid_o,
+    input  logic           more_pop_i,
+    output logic [QpW-1:0] more_qp_o,
+
     output logic      [CtrlCountW-1:0] ctrl_count_o,
     output logic                       ctrl_valid_o,
     input  logic                       ctrl_ready_i,
@@ -149,9 +154,29 @@ module lug_feedback_out
   seth_t seth;
   cc_state_t cc;
 
+  logic more_push_ready;
+
   assign sack_push = job_valid && snap_head_valid && !pipe_push_i &&
-      32'(ctrl_count_o) + 3 <= CtrlDepth;
+      32'(ctrl_count_o) + 3 <= CtrlDepth && (more_push_ready || !snap.more);
   assign job_pop = sack_push;
+
+  lug_fifo #(
+      .Depth(JobDepth),
+      .Width(QpW)
+  ) u_more (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(sack_push && snap.more),
+      .push_ready_o(more_push_ready),
+      .push_data_i (job.qp),
+      .pop_valid_o (more_valid_o),
+      .pop_ready_i (more_pop_i),
+      .pop_data_o  (more_qp_o),
+      /* verilator lint_off PINCONNECTEMPTY */  /* the push waits for room */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
 
   always_comb begin
     seth = '0;
@@ -167,6 +192,7 @@ module lug_feedback_out
     cc.pkt_count = job.pkt_count;
     cc.rx_bytes = job.rx_bytes;
     cc.ev = job.ev;
+    cc.bp_level = snap.bp_level;
     cc.ts = job.tx_ts;
     cc.service_time = job.seen ? now_i - job.arrival_ts : '0;
     sack = '0;
@@ -228,5 +254,6 @@ module lug_feedback_out
   `LUG_ASSERT(snap_only_when_asked, !snap_head_valid || job_valid)
   `LUG_ASSERT_HANDSHAKE(snap_req_hold, snap_req_valid_o, snap_req_ready_i, snap_req_qp_o)
   `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
+  `LUG_ASSERT(more_room, !(sack_push && snap.more) || more_push_ready)
 
 endmodule

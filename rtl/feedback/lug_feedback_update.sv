@@ -96,10 +96,8 @@ module lug_feedback_update
               next.byte_count = bytes_new;
               next.rx_bytes = row_i.rx_bytes + 32'(op_i.arr.len);
               change = 1'b1;
-              if (op_i.arr.hole) begin
-                sack_o = 1'b1;
-                count_o[FbTrigHole] = 1'b1;
-              end else if (over_pkt) begin
+              count_o[FbTrigHole] = op_i.arr.hole;
+              if (over_pkt) begin
                 sack_o = 1'b1;
                 count_o[FbTrigPkt] = 1'b1;
               end else if (over_byte) begin
@@ -128,6 +126,11 @@ module lug_feedback_update
               change = 1'b1;
             end
           endcase
+        end
+
+        // blocks still pending after a SACK are reported by the coalescing rules
+        FopMore: begin
+          change = 1'b1;
         end
 
         FopProbe: begin
@@ -175,7 +178,7 @@ module lug_feedback_update
       endcase
 
       // with no coalescing time a change is reported at once
-      if (change && !dirty_i && !sack_o && timeout_i == '0) begin
+      if (change && !dirty_i && !sack_o && timeout_i == '0 && op_i.kind != FopMore) begin
         sack_o = 1'b1;
         count_o[FbTrigTimeout] = 1'b1;
       end

@@ -78,7 +78,7 @@ package lug_ctrl_pkg;
   localparam logic [15:0] TickCyclesReset = 16'd425;
   localparam logic [7:0] SackPktThreshReset = 8'd16;
   localparam logic [15:0] SackByteThreshKbReset = 16'd64;
-  localparam logic [15:0] SackTimeoutReset = 16'd512;
+  localparam logic [15:0] SackTimeoutReset = 16'd3000;
   localparam logic [7:0] AckTimeoutLinearReset = 8'd4;
   localparam logic [15:0] AckTimeoutCapReset = 16'd1024;
   localparam logic [7:0] MprReserveBlocksReset = 8'd16;

@@ -105,10 +105,30 @@ package lug_deliver_pkg;
     logic [WinSlots-1:0][BlkW-1:0] map;
     logic [WinSlots-1:0]           full;
     logic [WinSlots-1:0]           touched;
+    logic [WinSlots-1:0]           pend;
+    logic [WinSlotW-1:0]           rot;
     logic [15:0]                   last_tick;
     logic                          error;
     dl_qp_stats_t                  stats;
   } dl_state_t;
+
+  // stage 4 decisions that stage 5 turns into outputs
+  typedef struct packed {
+    logic                 is_new;
+    logic                 dup;
+    logic                 nack;
+    nack_reason_e         reason;
+    logic                 no_block;
+    logic                 hole;
+    logic                 moved;
+    logic                 grant;
+    logic                 shrink;
+    logic                 release_all;
+    logic                 write;
+    logic [BlockPsns-1:0] snap_bits;
+    logic [RunW-1:0]      snap_rel;
+    logic                 snap_more;
+  } dl_result_t;
 
   // placed-through state of a QP
   typedef struct packed {

@@ -38,7 +38,8 @@ package lug_feedback_pkg;
     FopTimeout = 3'd3,
     FopQp      = 3'd4,
     FopCfg     = 3'd5,
-    FopDrop    = 3'd6
+    FopDrop    = 3'd6,
+    FopMore    = 3'd7
   } fb_op_e;
 
   typedef struct packed {

@@ -705,6 +705,8 @@ package lug_pkg;
     logic [63:0]     bitmap;
     logic [7:0]      mpr_blocks;
     logic [15:0]     imm_limit;
+    logic            more;
+    logic [7:0]      bp_level;
   } snapshot_t;
 
   // responder WriteIMM completion, delivery layer to work engine

@@ -112,6 +112,9 @@ module lug_feedback_tb;
   string test_name;
   lug_tb_rng rng;
   int bp_ppm;
+  int more_ppm;
+  bit more_on = 1;
+  bit force_more = 0;
   int budget;
   int num_qps;
   longint reset_at;
@@ -163,6 +166,7 @@ module lug_feedback_tb;
   longint timeout_sacks = 0;
   longint probe_sacks = 0;
   longint trigger_sacks = 0;
+  longint more_changes = 0;
   longint arrivals = 0;
 
   task automatic wait_cycles(int n);
@@ -356,7 +360,7 @@ module lug_feedback_tb;
   function automatic bit cuts(arrival_t a, int pkt, int bytes);
     case (a.kind)
       ArrNew: begin
-        return a.hole || (glb.sack_pkt_thresh != 0 && pkt >= glb.sack_pkt_thresh) ||
+        return (glb.sack_pkt_thresh != 0 && pkt >= glb.sack_pkt_thresh) ||
             (glb.sack_byte_thresh_kb != 0 && bytes >= 1024 * glb.sack_byte_thresh_kb);
       end
       ArrDup, ArrMprChg: return 1;
@@ -409,6 +413,9 @@ module lug_feedback_tb;
         s.bitmap = rng.next();
         s.mpr_blocks = 8'(rng.between(1, 16));
         s.imm_limit = 16'(rng.next());
+        s.bp_level = 8'(rng.below(4));
+        s.more = force_more || (more_on && rng.chance(more_ppm));
+        force_more = 0;
         snap_pending.push_back(s);
         req_at_pending.push_back(cycle);
         snap_wait.push_back(int'(cycle) + rng.between(1, 12));
@@ -480,7 +487,8 @@ module lug_feedback_tb;
     if (s.sack_seq != seq[q])
       fail($sformatf("SACK QP %0d sequence %0d, expected %0d", q, s.sack_seq, seq[q]));
     seq[q] = s.sack_seq + 1'b1;
-    if (st.bp_level != 0 || st.resv8 != 0) fail("CC_STATE reserved or backpressure field set");
+    if (st.bp_level != sn.bp_level || st.resv8 != 0)
+      fail("CC_STATE backpressure level differs from the snapshot or reserved field set");
 
     // the SACK covers a prefix of the arrivals not yet reported
     if (st.pkt_count == 0 && st.ecn_count == 0 && st.rx_bytes == bytes) k = 0;
@@ -583,6 +591,13 @@ module lug_feedback_tb;
     sacks[q]++;
     last_sack_at[q] = cycle;
     for (int i = 0; i < k; i++) void'(pend[q].pop_front());
+    if (sn.more) begin
+      arrival_t m = '0;
+      m.kind = ArrPlaced;
+      m.qp = QpW'(q);
+      pend[q].push_back('{a: m, probe: 0, at: cycle});
+      more_changes++;
+    end
   endfunction
 
   always @(posedge clk) begin
@@ -630,6 +645,7 @@ module lug_feedback_tb;
 
   task automatic quiesce();
     int waited = 0;
+    more_on = 0;
     while (arr_q.size() > 0 || hdr_q.size() > 0 || arr_valid || hdr_valid || snap_pending.size() > 0 ||
            exp_reply.size() > 0) begin
       @(posedge clk);
@@ -638,8 +654,11 @@ module lug_feedback_tb;
         return;
       end
     end
-    // every change is reported within two timeouts
+    // every change is reported within two timeouts, and a snapshot still
+    // leaving blocks pending adds one more round
     wait_cycles(2 * glb.sack_timeout + 200);
+    wait_cycles(2 * glb.sack_timeout + 200);
+    more_on = 1;
   endtask
 
   task automatic check_drained(string what);
@@ -797,6 +816,7 @@ module lug_feedback_tb;
   task automatic test_directed();
     int q = 0;
     longint count_before;
+    more_ppm = 0;
     setup(4);
     // packet threshold
     for (int i = 0; i < glb.sack_pkt_thresh; i++) begin
@@ -819,19 +839,30 @@ module lug_feedback_tb;
     push_arrival(make_arrival(q, ArrPlaced));
     quiesce();
     if (timeout_sacks != count_before + 1) fail("a lone change was not reported by the timeout");
-    // immediate triggers
+    // immediate triggers; a new hole waits for the timeout
     count_before = trigger_sacks;
     push_arrival(make_arrival(1, ArrDup));
     quiesce();
+    if (trigger_sacks != count_before + 1) fail("a duplicate did not send a SACK at once");
+    count_before = timeout_sacks;
     begin
       arrival_t a = make_arrival(1, ArrNew);
       a.hole = 1;
       push_arrival(a);
     end
     quiesce();
+    if (timeout_sacks != count_before + 1) fail("a new hole was not left to the timeout");
+    count_before = trigger_sacks;
     push_arrival(make_arrival(1, ArrMprChg));
     quiesce();
-    if (trigger_sacks != count_before + 3) fail("an immediate trigger did not send a SACK");
+    if (trigger_sacks != count_before + 1) fail("an MPR change did not send a SACK at once");
+    // a snapshot that leaves blocks pending brings one more SACK after the timeout
+    count_before = timeout_sacks;
+    force_more = 1;
+    push_arrival(make_arrival(1, ArrDup));
+    quiesce();
+    if (timeout_sacks != count_before + 1 || more_changes != 1)
+      fail("blocks left pending were not reported by the timeout");
     hdr_q.push_back(make_hdr(OpRprobe, 2, EpPathProbe));
     probes_queued[2]++;
     quiesce();
@@ -864,6 +895,7 @@ module lug_feedback_tb;
     int sent = 0;
     int waited = 0;
     int expect_count;
+    more_ppm = 0;
     setup(1);
     hold_now = 1;
     for (int i = 0; i < CountMax + 65; i++) begin
@@ -921,6 +953,7 @@ module lug_feedback_tb;
     rng.set_seed(64'(seed));
     test_name = plusarg_string("test", "random");
     bp_ppm = int'(plusarg_int("bp_ppm", 200_000));
+    more_ppm = int'(plusarg_int("more_ppm", 100_000));
     budget = int'(plusarg_int("budget", 3000));
     num_qps = int'(plusarg_int("qps", 8));
     reset_at = plusarg_int("reset_at", 0);

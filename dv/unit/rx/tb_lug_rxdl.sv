@@ -1209,15 +1209,15 @@ module tb_lug_rxdl;
                  snap.placed_psn
                  ));
           end
+          // the reported block lies in the window; in the cumulative ack's
+          // block the bits below it are set and its own bit is clear
+          automatic bit [PsnW-1:0] rel = snap.bitmap_base - psn_block_start(snap.cum_ack);
+          automatic bit at_cum = snap.bitmap_base == psn_block_start(snap.cum_ack);
           if (!psn_le(
                   snap.placed_psn, snap.cum_ack
-              ) || snap.bitmap_base != psn_block_start(
-                  snap.cum_ack
-              ) || (snap.bitmap & below_mask(
-                  snap.cum_ack[5:0]
-              )) != below_mask(
-                  snap.cum_ack[5:0]
-              ) || snap.bitmap[snap.cum_ack[5:0]] || snap.imm_limit != imm_limit(
+              ) || snap.bitmap_base[5:0] != '0 || rel >= PsnW'(64 * 16) || (at_cum && (
+                  (snap.bitmap & below_mask(snap.cum_ack[5:0])) != below_mask(snap.cum_ack[5:0]) ||
+                  snap.bitmap[snap.cum_ack[5:0]])) || snap.imm_limit != imm_limit(
                   q_ring_log2[q]
               )) begin
             fail($sformatf("qp %0d inconsistent snapshot %p", q, snap));
@@ -1248,6 +1248,7 @@ module tb_lug_rxdl;
     @(posedge clk);
     qp_evt.qp <= QpW'(q);
     qp_evt.state <= state;
+    qp_evt.rx_psn <= (state == QpReady) ? q_start[q] : '0;
     do @(posedge clk); while (qp_evt_ready !== 2'b11);
     qp_evt_valid <= 1'b1;
     @(posedge clk);
@@ -1290,45 +1291,11 @@ module tb_lug_rxdl;
     end
     cfg_access(TbUnitRx, 0, TblQpc, q, '0, rdata, error);
     if (error || rdata != '0) fail($sformatf("rx answered qp %0d context with %h", q, rdata));
+    q_start[q] = wrap ? 24'hFFFF80 - 24'(rng.below(100)) : '0;
     qp_event(q, QpReady);
-    if (wrap) start_near_wrap(q);
     q_live[q]  = 1;
     q_error[q] = 0;
     model_init(q, q_start[q]);
-  endtask
-
-  // A QP near 2^24: the delivery layer's first rows of the QP are overwritten
-  // through the testbench, the only way to reach the wrap in a short run.
-  dl_placed_t placed_row;
-  dl_state_t  state_row;
-
-  task automatic start_near_wrap(int q);
-    q_start[q] = 24'hFFFF80 - 24'(rng.below(100));
-    do
-      @(negedge clk);
-    while (!(u_dl.u_pipe.s5_valid_q && u_dl.u_pipe.s5_q.op == DlReady &&
-             u_dl.u_pipe.s5_q.qp == QpW'(q)));
-    state_row = u_dl.u_pipe.fin1_row_q;
-    state_row.cum_ack = q_start[q];
-    state_row.high = q_start[q];
-    state_row.edge_psn = psn_block_start(q_start[q]) + PsnW'(64 * mpr_max);
-    force u_dl.u_pipe.fin1_row_q = state_row;
-    @(negedge clk);
-    release u_dl.u_pipe.fin1_row_q;
-    // the placed row: a pass of the engine writes it on an odd cycle
-    placed_row = '0;
-    placed_row.placed = q_start[q];
-    placed_row.mark_floor = u_dl.u_pipe.mark_count_q;
-    placed_row.write_floor = u_dl.u_pipe.write_seq_q;
-    force u_dl.u_placed.row_req = 1'b1;
-    force u_dl.u_placed.row_we = 1'b1;
-    force u_dl.u_placed.row_addr = QpW'(q);
-    force u_dl.u_placed.row_wdata = placed_row;
-    @(negedge clk);
-    release u_dl.u_placed.row_req;
-    release u_dl.u_placed.row_we;
-    release u_dl.u_placed.row_addr;
-    release u_dl.u_placed.row_wdata;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1369,17 +1336,26 @@ module tb_lug_rxdl;
     for (int q = 0; q < qps; q++) begin
       bit [63:0] bits;
       if (!q_live[q] || q_error[q]) continue;
-      take_snapshot(q, s);
-      bits = below_mask(m_cum[q][5:0]);
-      for (int i = 0; i < 64; i++) begin
-        if (m_recv[q].exists(psn_block_start(m_cum[q]) + PsnW'(i))) bits[i] = 1'b1;
-      end
-      if (s.cum_ack != m_cum[q] || s.bitmap != bits || s.mpr_blocks != 8'(m_mpr[q]) ||
-          (!m_failed[q] && s.placed_psn != m_cum[q])) begin
-        fail(
-            $sformatf(
-            "qp %0d final snapshot %p, model cum %h bits %h mpr %0d", q, s, m_cum[q], bits, m_mpr[q]
-            ));
+      // every block still pending is reported in turn, each exact
+      for (int n = 0; n <= 16; n++) begin
+        take_snapshot(q, s);
+        bits = (s.bitmap_base == psn_block_start(m_cum[q])) ? below_mask(m_cum[q][5:0]) : '0;
+        for (int i = 0; i < 64; i++) begin
+          if (m_recv[q].exists(s.bitmap_base + PsnW'(i))) bits[i] = 1'b1;
+        end
+        if (s.cum_ack != m_cum[q] || s.bitmap != bits || s.mpr_blocks != 8'(m_mpr[q]) ||
+            (!m_failed[q] && s.placed_psn != m_cum[q])) begin
+          fail($sformatf(
+               "qp %0d final snapshot %p, model cum %h bits %h mpr %0d",
+               q,
+               s,
+               m_cum[q],
+               bits,
+               m_mpr[q]
+               ));
+        end
+        if (!s.more) break;
+        if (n == 16) fail($sformatf("qp %0d still reports pending blocks", q));
       end
       if (imm_done[q] != imm_last[q].size() && !m_failed[q]) begin
         fail($sformatf("qp %0d: %0d of %0d WriteIMM completions", q, imm_done[q], imm_last[q].size()
