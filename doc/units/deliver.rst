@@ -599,13 +599,17 @@ timeout.
      - ``QpReady`` with ``rx_psn`` 0xFFFFF0; 40 packets across the wrap, the
        cumulative ack and placed-through PSN reach 0x000018, a PSN just
        below the edge is new and the edge is refused
+   * - ``deliver_wire_share_256``, ``_1024``, ``_4096``
+     - the reset coalescing settings, 64 QPs near the line rate of every
+       plane, PSNs shuffled within groups of 16: SACK frames of 148 bytes
+       must stay within 3% of the wire
    * - ``deliver_imm_record``
      - a ring of four, WriteIMMs 0 to 3 placed with the completion port held
        for 6,000 cycles: the placed-through PSN stays at 0 in every probe
        SACK; once released it reaches 4, WriteIMM 4 follows and the five
        completions carry their own immediate data
 
-All 29 tests pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
+All 32 tests pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
 further runs of the small build and 24 of the large one on other seeds passed
 by hand, as did every test in Verilator (``--binary --timing --assert``) on
 the seed of its line and runs from a random initial state of ``lug_deliver``

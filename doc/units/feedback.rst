@@ -118,8 +118,15 @@ sizes and sets the rate. Each QP then sends one SACK per 7.06 microseconds,
 9.1 million SACKs per second over 64 QPs, which is 10.7 Gb/s or 2.7% of the
 400 Gb/s of four planes whatever the payload size. With fewer QPs the count
 sets the rate instead, one SACK per 16 packets, which is 2.4% of the wire at
-256 bytes and less at larger payloads. These figures are computed from the
-settings, not measured.
+256 bytes and less at larger payloads.
+
+The delivery layer's tests ``deliver_wire_share_256``, ``_1024`` and
+``_4096`` (``make test``) run both units with the reset settings, 64 QPs and
+each QP's PSNs shuffled within groups of 16, and fail above 3%. They
+measured SACK shares of 2.53%, 2.65% and 1.72% of the wire. The testbench
+offers about 80%, 87% and 94% of the line rate at the three sizes, and a
+lower rate raises the share under a timeout, so these are upper figures for
+the full rate.
 
 SACKs for pending blocks wait for the same timer, so under sustained traffic
 they add none. After a QP's traffic stops, it sends at most one SACK per

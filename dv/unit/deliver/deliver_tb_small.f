@@ -4,6 +4,7 @@
 -f rtl/macros/macros.f
 rtl/pkg/lug_cfg_pkg.sv
 rtl/pkg/lug_pkg.sv
+rtl/pkg/lug_ctrl_pkg.sv
 rtl/pkg/lug_rx_pkg.sv
 rtl/pkg/lug_deliver_pkg.sv
 rtl/pkg/lug_feedback_pkg.sv

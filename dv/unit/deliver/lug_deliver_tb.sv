@@ -369,6 +369,7 @@ module lug_deliver_tb;
   // tests
 
   int timeout;
+  lug_tb_rng u_rng = new();
 
   // a hole in the cumulative ack's block; arrivals in it and in blocks 1 and 3
   task automatic test_blocks();
@@ -681,6 +682,69 @@ module lug_deliver_tb;
     end
   endtask
 
+  // SACK frames against data frames with the reset coalescing settings, 64
+  // QPs at the full rate of every plane, each QP's PSNs shuffled within
+  // groups of 16 as spraying over 64 paths reorders them
+  localparam int WireQps = 64;
+  localparam int SackWireBytes = 148;
+  localparam int DataOverheadBytes = 134;
+  localparam int PlaneMbps = 100_000;
+  localparam int ClockMhz = 425;
+
+  task automatic test_wire_share();
+    int payload = int'(plusarg_int("payload", 256));
+    int rounds = int'(plusarg_int("rounds", 0));
+    int group = 16;
+    real gap;
+    real due;
+    real share;
+    longint data_frames = 0;
+    longint sack_frames;
+    longint start_cycle;
+    int order[WireQps][$];
+    int next[WireQps];
+    glb.sack_pkt_thresh = lug_ctrl_pkg::SackPktThreshReset;
+    glb.sack_byte_thresh_kb = lug_ctrl_pkg::SackByteThreshKbReset;
+    glb.sack_timeout = lug_ctrl_pkg::SackTimeoutReset;
+    // frames per cycle over all planes, and enough rounds for several timeouts
+    gap = real'(8 * (payload + DataOverheadBytes) * ClockMhz) / real'(NumPlanes * PlaneMbps);
+    if (rounds == 0) rounds = int'(6.0 * real'(glb.sack_timeout) / (gap * WireQps)) + 2 * group;
+    for (int q = 0; q < WireQps; q++) begin
+      open_qp(q, '0);
+      next[q] = 0;
+    end
+    u_rng.set_seed(64'(plusarg_int("seed", 1)));
+    sacks.delete();
+    start_cycle = cycle;
+    due = real'(cycle);
+    for (int r = 0; r < rounds; r++) begin
+      for (int q = 0; q < WireQps; q++) begin
+        if (order[q].size() == 0) begin
+          for (int i = 0; i < group; i++) order[q].push_back(next[q] + i);
+          for (int i = group - 1; i > 0; i--) begin
+            int j = int'(u_rng.below(i + 1));
+            int t = order[q][i];
+            order[q][i] = order[q][j];
+            order[q][j] = t;
+          end
+          next[q] += group;
+        end
+        while (real'(cycle) < due) @(posedge clk);
+        send(q, PsnW'(order[q].pop_front()), payload);
+        data_frames++;
+        due += gap;
+      end
+    end
+    wait_cycles(2 * int'(glb.sack_timeout) + 500);
+    sack_frames = sacks.size();
+    share = real'(sack_frames * SackWireBytes) /
+        real'(sack_frames * SackWireBytes + data_frames * (payload + DataOverheadBytes));
+    $display("wire share at %0d bytes: %0d data frames, %0d SACKs over %0d cycles, control %.4f of the wire",
+             payload, data_frames, sack_frames, cycle - start_cycle, share);
+    if (share > 0.03) fail($sformatf("SACKs take %.4f of the wire, above 0.03", share));
+    sacks.delete();
+  endtask
+
   initial begin
     string test_name;
     test_name = plusarg_string("test", "blocks");
@@ -706,6 +770,7 @@ module lug_deliver_tb;
       "backpressure": test_backpressure();
       "wrap": test_wrap();
       "imm_record": test_imm_record();
+      "wire_share": test_wire_share();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("deliver %s: %0d SACKs left unread, %0d NACKs", test_name, sacks.size(), nacks);
