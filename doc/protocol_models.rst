@@ -16,7 +16,7 @@ design chapter's section on credits and ownership.
 model and nine deliberate mutations through ``model/run.sh``. Each model is
 translated by rumur, compiled with ``cc -O2 -mcx16`` and explored with
 ``MODEL_THREADS`` threads (2 by default) under a limit of
-``MODEL_TIME_LIMIT`` seconds (300 by default). ``MODEL_ONLY`` takes a
+``MODEL_TIME_LIMIT`` seconds (900 by default). ``MODEL_ONLY`` takes a
 regular expression that selects checks by name, and the output goes to
 ``build/model``. A model passes only when the checker reports no error. Each
 model also lists cover properties for the races it is meant to reach, and
@@ -37,13 +37,17 @@ protocol's order, keeps the received bits, the cumulative ack and the edge,
 queues the placement write that moves the cumulative ack and moves the
 placed-through PSN when that write completes. It grants one more block when
 an arrival reaches its top block, shrinks the MPR once when the QP is idle,
-and sends a SACK after every change. The fabric holds requests and replies in
-unordered slots, so any packet can overtake any other, and it may drop or
-trim a message, kill the peer (both paths at once) or fail one placement
-write.
+and sends a SACK after every change. Each SACK carries the bitmask of one
+block, the lowest block at or above the cumulative ack's block that a new
+packet or a duplicate marked pending, else the next block of the window in
+rotation. Blocks that the cumulative ack passes stop being pending. The
+fabric holds requests and replies in unordered slots, so any packet can
+overtake any other, and it may drop or trim a message, kill the peer (both
+paths at once) or fail one placement write.
 
 A message that a state does not expect is an error: a SACK whose cumulative
-ack or bitmask covers a PSN never sent, a placed-through PSN ahead of the
+ack or bitmask covers a PSN never sent, a SACK whose bitmask block lies below
+its own cumulative ack's block, a placed-through PSN ahead of the
 SACK's own cumulative ack, a NACK for a PSN or an attempt never sent, and a
 remote-error NACK for a PSN that is already placed.
 
@@ -130,7 +134,8 @@ Its covers are a window that crosses the PSN wrap, a lost last SACK (every
 PSN acknowledged, the final placed-through move lost and nothing in flight),
 a remote-error NACK for a PSN below the requester's cumulative ack, a dead
 peer with data outstanding, an MPR shrink with PSNs beyond the new edge in
-flight, a stale SACK in flight, and a trimmed retransmission.
+flight, a stale SACK in flight, a SACK that reports a block above its
+cumulative ack's block, and a trimmed retransmission.
 
 The liveness property is checked as "can always still reach", which finds
 deadlock and livelock that no schedule escapes. The checker's own deadlock
@@ -143,7 +148,9 @@ rule), the separate resource retry limit and its backoff (a resource NACK is
 handled like a trimmed one and counts against the same retry limit), ACK
 timeout growth, per-packet timers of PSNs other than the oldest, SACK
 coalescing (a SACK after every change covers it, because the fabric can drop
-any SACK), access NACKs, WriteIMM records and limits, congestion fields, more
+any SACK, but with a SACK per change at most one block is pending at a time,
+so SACKs that report blocks left pending by an earlier SACK are not
+exercised), access NACKs, WriteIMM records and limits, congestion fields, more
 than one QP, and the requester after its QP has entered error (the run stops
 there, so packets still in flight are not followed to the responder).
 
@@ -359,7 +366,9 @@ Measured run
 
 The figures below are from one run of ``make model`` with two threads, on a
 machine whose load average was about 50 on eight cores, so the times are
-upper figures. State counts of a passing check do not depend on the thread
+upper figures. The rows of ``delivery`` and its four mutations come from a
+later run of those checks alone (``MODEL_ONLY``), after SACKs were changed to
+report one block. State counts of a passing check do not depend on the thread
 count. A mutation's count is the number of states explored when its error
 was found, which varies a little from run to run with two threads.
 
@@ -372,8 +381,8 @@ was found, which varies a little from run to run with two threads.
      - checker time
    * - ``delivery``
      - no error
-     - 1,817,005
-     - 159 s
+     - 2,713,551
+     - 278 s
    * - ``tracker``
      - no error
      - 839,787
@@ -384,19 +393,19 @@ was found, which varies a little from run to run with two threads.
      - 14 s
    * - ``mutation_no_probe``
      - fails as expected
-     - 285,983
-     - 27 s
+     - 440,794
+     - 33 s
    * - ``mutation_probe_not_counted``
      - fails as expected
-     - 57,085
-     - 4 s
+     - 96,030
+     - 7 s
    * - ``mutation_remote_error_by_attempt``
      - fails as expected
      - 133
      - under 1 s
    * - ``mutation_window_fields_by_sequence``
      - fails as expected
-     - 602
+     - 266
      - under 1 s
    * - ``mutation_no_forwarding``
      - fails as expected

@@ -22,7 +22,7 @@ type
   seq_t: 0..SEQ_SPACE - 1;
   mpr_t: MPR_MIN..MPR_MAX;
   attempt_t: 0..RETRY_LIMIT;
-  offset_t: 1..MPR_MAX - 1;
+  bit_t: 0..BLOCK - 1;
   write_index_t: 0..WRITE_DEPTH - 1;
   request_slot_t: scalarset(REQUEST_SLOTS);
   reply_slot_t: scalarset(REPLY_SLOTS);
@@ -42,7 +42,8 @@ type
     attempt: attempt_t;
     cack: psn_t;
     placed: psn_t;
-    mask: array [offset_t] of boolean;
+    base: psn_t;
+    mask: array [bit_t] of boolean;
     mpr: mpr_t;
     seq: seq_t;
   end;
@@ -76,6 +77,8 @@ var
   rsp_mpr: mpr_t;
   rsp_shrunk: boolean;
   rsp_received: array [psn_t] of boolean;
+  rsp_pending: array [psn_t] of boolean;
+  rsp_rotation: psn_t;
   rsp_writes: array [write_index_t] of write_t;
   rsp_write_count: 0..WRITE_DEPTH;
   rsp_error: boolean;
@@ -245,6 +248,7 @@ var amount: psn_t;
     attempt: array [psn_t] of attempt_t;
     pending: array [psn_t] of boolean;
     received: array [psn_t] of boolean;
+    pending_block: array [psn_t] of boolean;
     was_placed: array [psn_t] of boolean;
     was_written: array [psn_t] of boolean;
     was_completed: array [psn_t] of boolean;
@@ -255,6 +259,7 @@ begin
     attempt := req_attempt;
     pending := req_pending;
     received := rsp_received;
+    pending_block := rsp_pending;
     was_placed := placed;
     was_written := written;
     was_completed := completed;
@@ -262,6 +267,7 @@ begin
     undefine req_attempt;
     undefine req_pending;
     undefine rsp_received;
+    undefine rsp_pending;
     for p: psn_t do
       q := step(p, amount);
       if !isundefined(sacked[p]) then
@@ -276,6 +282,9 @@ begin
       if !isundefined(received[p]) then
         rsp_received[q] := received[p];
       end;
+      if !isundefined(pending_block[p]) then
+        rsp_pending[q] := pending_block[p];
+      end;
       placed[q] := was_placed[p];
       written[q] := was_written[p];
       completed[q] := was_completed[p];
@@ -289,6 +298,7 @@ begin
     rotate(rsp_cack, amount);
     rotate(rsp_placed, amount);
     rotate(rsp_edge, amount);
+    rotate(rsp_rotation, amount);
     for index: write_index_t do
       rotate(rsp_writes[index].psn, amount);
       rotate(rsp_writes[index].mark_cack, amount);
@@ -300,6 +310,7 @@ begin
       rotate(reply_channel[slot].psn, amount);
       rotate(reply_channel[slot].cack, amount);
       rotate(reply_channel[slot].placed, amount);
+      rotate(reply_channel[slot].base, amount);
     end;
   end;
 end;
@@ -328,6 +339,8 @@ begin
   undefine rsp_mpr;
   undefine rsp_shrunk;
   undefine rsp_received;
+  undefine rsp_pending;
+  undefine rsp_rotation;
   undefine rsp_writes;
   undefine rsp_write_count;
   undefine rsp_error;
@@ -454,10 +467,14 @@ begin
     newest := true;
   end;
 
-  -- bitmask
-  for offset: offset_t do
-    if message.mask[offset] then
-      p := step(message.cack, offset);
+  -- bitmask of one block at or above the sack's own cumulative ack block;
+  -- the bits below that cumulative ack add nothing
+  if before(message.base, block_start(message.cack)) | message.base % BLOCK != 0 then
+    error "sack bitmask outside the responder window";
+  end;
+  for index: bit_t do
+    p := step(message.base, index);
+    if message.mask[index] & !before(p, message.cack) then
       if !before(p, req_next) then
         error "sack bit for a psn never sent";
       end;
@@ -522,10 +539,50 @@ end;
 
 -- responder
 
+-- A sack reports the lowest pending block of the window, else the next
+-- block in rotation.
+function report_block(): psn_t;
+var b: psn_t;
+begin
+  b := block_start(rsp_cack);
+  while before(b, rsp_edge) do
+    if !isundefined(rsp_pending[b]) then
+      return b;
+    end;
+    b := step(b, BLOCK);
+  end;
+  if !isundefined(rsp_rotation) then
+    if !before(rsp_rotation, block_start(rsp_cack)) & before(rsp_rotation, rsp_edge) then
+      return rsp_rotation;
+    end;
+  end;
+  return block_start(rsp_cack);
+end;
+
+-- blocks the cumulative ack has passed are no longer pending
+procedure clear_passed();
+begin
+  for b: psn_t do
+    if !isundefined(rsp_pending[b]) then
+      if before(b, block_start(rsp_cack)) then
+        undefine rsp_pending[b];
+      end;
+    end;
+  end;
+  if !isundefined(rsp_rotation) then
+    if before(rsp_rotation, block_start(rsp_cack)) then
+      undefine rsp_rotation;
+    end;
+  end;
+end;
+
 -- The responder sends a sack on every change. That covers every way of
--- coalescing them, because the fabric can drop the earlier ones.
+-- coalescing them, because the fabric can drop the earlier ones. Each sack
+-- reports one block, so at most one block is pending between sacks.
 procedure send_sack();
 var message: reply_t;
+    base: psn_t;
+    p: psn_t;
 begin
   -- Sequence numbers are stored relative to the responder's own, which
   -- stays 0, so older ones move back by one on every sack.
@@ -545,8 +602,19 @@ begin
   message.kind := SACK;
   message.cack := rsp_cack;
   message.placed := rsp_placed;
-  for offset: offset_t do
-    message.mask[offset] := !isundefined(rsp_received[step(rsp_cack, offset)]);
+  base := report_block();
+  if !isundefined(rsp_pending[base]) then
+    undefine rsp_pending[base];
+  else
+    rsp_rotation := step(base, BLOCK);
+    if !before(rsp_rotation, rsp_edge) then
+      undefine rsp_rotation;
+    end;
+  end;
+  message.base := base;
+  for index: bit_t do
+    p := step(base, index);
+    message.mask[index] := before(p, rsp_cack) | !isundefined(rsp_received[p]);
   end;
   message.mpr := rsp_mpr;
   message.seq := 0;
@@ -583,6 +651,9 @@ begin
   -- duplicate
   if before(p, rsp_cack) | !isundefined(rsp_received[p]) then
     assert placed[p] "duplicate of a packet never placed";
+    if !before(p, block_start(rsp_cack)) then
+      rsp_pending[block_start(p)] := true;
+    end;
     send_sack();
     return;
   end;
@@ -597,6 +668,7 @@ begin
   assert !placed[p] "packet placed twice";
   placed[p] := true;
   rsp_received[p] := true;
+  rsp_pending[block_start(p)] := true;
   rsp_writes[rsp_write_count].psn := p;
   rsp_writes[rsp_write_count].marked := false;
   if p = rsp_cack then
@@ -606,6 +678,7 @@ begin
     end;
     rsp_writes[rsp_write_count].marked := true;
     rsp_writes[rsp_write_count].mark_cack := rsp_cack;
+    clear_passed();
   end;
   if rsp_writes[rsp_write_count].marked then
     rsp_write_count := rsp_write_count + 1;
@@ -657,6 +730,8 @@ begin
   rsp_shrunk := false;
   rsp_edge := step(NORMAL_DONE, MPR_MAX);
   undefine rsp_received;
+  undefine rsp_pending;
+  undefine rsp_rotation;
   undefine rsp_writes;
   rsp_write_count := 0;
   rsp_error := false;
@@ -763,6 +838,8 @@ begin
   undefine rsp_writes;
   rsp_write_count := 0;
   undefine rsp_received;
+  undefine rsp_pending;
+  undefine rsp_rotation;
 end;
 
 rule "mpr shrink on idle"
@@ -890,6 +967,13 @@ cover "stale sack in flight"
   & exists slot: reply_slot_t do
     !isundefined(reply_channel[slot].kind) & reply_channel[slot].kind = SACK
     & !seq_newer(req_seq, reply_channel[slot].seq)
+  end;
+
+cover "sack reports a block above the cumulative ack's block"
+  !req_error
+  & exists slot: reply_slot_t do
+    !isundefined(reply_channel[slot].kind) & reply_channel[slot].kind = SACK
+    & reply_channel[slot].base != block_start(reply_channel[slot].cack)
   end;
 
 cover "trimmed retransmission"
