@@ -624,10 +624,10 @@ parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run
 with the committed testbench, seed 2 drops one header there and fails, and it
 dropped two before the header buffer was added. The listed seed 1 passes.
 
-Before the pending mask and the backpressure level were added, ``make
-synth`` of the large build met the clock with 62 ps of slack, the worst path
-running from stage 3 to the bitmap write address, and no path led from an
-input to an output. Synthesis has not been run on the current design.
+``make synth`` of the large build (``SYNTH_TOPS=lug_deliver``) meets the
+clock with 70 ps of slack. The worst path runs from the context RAM's read
+register through the access window subtraction of stage 1, and the choice of
+a snapshot's block is not among the reported paths.
 
 Known limits
 ------------
