@@ -493,11 +493,13 @@ Assertions
 
 The pipeline checks that operations issue on even cycles only and one at a
 time, that no pending bit lies outside the run, that a snapshot reports a
-block of the run, that a header is taken only while the header buffer is empty, that state
-writes fall on odd cycles, that the two bitmap reads never meet, that every
-allocation fits the stash and every new PSN its window, that the edge never
-exceeds 16 blocks above the cumulative ack's block, and that a completed block
-is never followed by a full one in the ack scan. The pool checks its counts
+block of the run, that a header is taken only while the header buffer is
+empty, that state writes fall on odd cycles, that the two bitmap reads never
+meet, that every allocation fits the stash and every new PSN its window, that
+no state row of a live or newly ready QP is written with its edge more than
+16 blocks above the cumulative ack's block, and that a completed block is
+never followed by a full one in the ack scan. The unit checks that no write
+response arrives without an outstanding burst. The pool checks its counts
 and that the free list never overflows. The write engine checks that bursts
 fit a 4 KB page, that the data FIFO never overflows and that at most one plane
 gets lines back per cycle. The placed engine checks the cycle parity of its

@@ -604,6 +604,8 @@ module lug_deliver_pipe
 
 
   `LUG_ASSERT(write_on_odd, !state_we || phase)
+  `LUG_ASSERT(edge_within_reach, !(state_we && (s5_q.live || s5_q.op == DlReady)) || !psn_lt(
+              psn_block_start(fin_row.cum_ack) + PsnW'(BlockPsns * WinSlots), fin_row.edge_psn))
   `LUG_ASSERT(no_bits_read_clash, !(s2_valid_q && s2_q.op == DlData && s3_valid_q && rd2_valid))
 
 endmodule
