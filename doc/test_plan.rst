@@ -130,8 +130,49 @@ Directed cases
        (plane 3)
    * - an MPR grant after an idle shrink
      - ``top_mpr_grant``
-   * - resource NACKs up to the resource retry limit
+   * - resource NACKs from an empty responder block pool, the backoff of a
+       quarter of the ACK timeout, and the resource retry limit ending a QP
+       with its CQE status while a QP with a larger limit recovers
      - ``top_resource_retry``
+   * - every frame at both ports of every top-level test carries the
+       codepoint of its class, and a trimmed frame the trimmed one, under
+       codepoints other than the reset values
+     - ``top_dscp_classes``
+   * - ECN marks on two of eight paths lower their share of a QP's packets,
+       which recovers after marking stops
+     - ``top_ecn_paths``, ``top_ecn_paths_ack_all``
+   * - ECN marks on every path cut the window to at most half and the rate
+       below half, a QP over one path and a QP whose paths all turn SKIP keep
+       sending, and both windows grow again after marking stops
+     - ``top_ecn_window``
+   * - a blackholed path becomes ASSUMED_BAD, carries no data, is probed,
+       and returns to GOOD with data when it heals
+     - ``top_path_blackhole``
+   * - a plane down and up at one instance with the first port status
+       update lost and an older update arriving after a newer one
+     - ``top_port_status_race``, ``top_port_status_plain`` (no loss)
+   * - path probes answered with swapped addresses and reflected fields, a
+       bad ICRC and an unknown operation dropped and counted
+     - ``top_endpoint_ops``
+   * - forty QPs with Writes in flight put in error one after another
+     - ``top_mass_error``
+   * - an event from every source that a top-level test can raise, queue
+       overflow with its drop count, and ``irq_o`` against the count and
+       the enable
+     - ``top_event_queue``
+   * - four QPs whose responders stop answering end in error within the
+       retry bound while a QP in each direction keeps completing Writes
+     - ``top_dead_peer_four``
+   * - each instance reset alone in mid-traffic while the other runs on,
+       with a doorbell and a read in the first cycle after the reset
+     - ``top_reset_alone_a``, ``top_reset_alone_b``
+   * - every per-plane and per-QP counter read over AXI4-Lite at the end of
+       the random tests against the scoreboard's own counts
+     - ``top_random_writes``, ``top_random_writes_large``,
+       ``top_backpressure``, ``top_dscp_classes``
+   * - rounds of traffic under loss, trims, ECN, corruption, reordering and
+       plane flaps, each ended by a reset of one or both instances
+     - ``top_stress_1``, ``top_stress_2``
    * - the model-checking findings: a probe not counted, a SACK in the cycles
        after a commit of its QP, and a stale per-packet expiry
      - ``trk_ind_probe_count``, ``trk_ind_forward``, ``trk_ind_stale_expiry``

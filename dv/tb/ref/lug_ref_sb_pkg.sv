@@ -23,6 +23,9 @@ package lug_ref_sb_pkg;
     bit [3:0] reason;
     longint first_beat;
     longint last_beat;
+    bit [15:0] ev;
+    // kept for probes and endpoint frames only
+    lug_tb_frame frame;
   endclass
 
   class lug_ref_counts;
@@ -38,6 +41,25 @@ package lug_ref_sb_pkg;
     longint dropped_bad = 0;
     longint unknown_qp = 0;
     longint payload_bytes_sent = 0;
+    // frames checked per class: data, retransmit, control, trimmed
+    longint class_frames[4] = '{0, 0, 0, 0};
+    // data frames sent, by side, plane and entropy value
+    longint data_per_path[int];
+    // by side and plane: frames sent (data, control), bytes sent, frames and
+    // bytes received, trimmed data frames received
+    longint tx_data[2][4];
+    longint tx_control[2][4];
+    longint tx_bytes[2][4];
+    longint rx_frames[2][4];
+    longint rx_bytes[2][4];
+    longint rx_trimmed[2][4];
+    // by flow: retransmits sent, NACKs by reason sent and received
+    longint flow_retransmits[int];
+    longint flow_nacks_sent[int][5];
+    longint flow_nacks_received[int][5];
+    // requester CQEs by status, responder CQEs, by side
+    longint cqes_by_status[2][16];
+    longint responder_cqes[2];
   endclass
 
   // Checks every frame at the fabric ports and every CQE against the
@@ -147,6 +169,7 @@ package lug_ref_sb_pkg;
         frames_ignored++;
         return;
       end
+      count_frame(side, transmit, plane, kind, frame);
       if (tracing) record(side, transmit, plane, kind, header, frame);
       if (kind == FrameBad || kind == FrameOther) begin
         if (transmit)
@@ -155,6 +178,7 @@ package lug_ref_sb_pkg;
         else counts.dropped_bad++;
         return;
       end
+      if (!transmit) check_received_class(where, kind, header, frame);
       if (!header.trimmed && !header.icrc_ok) begin
         if (transmit) error($sformatf("%s: bad ICRC on opcode %02h", where, header.opcode));
         else counts.dropped_bad++;
@@ -189,6 +213,53 @@ package lug_ref_sb_pkg;
               ));
     endfunction
 
+    local function void count_frame(int side, bit transmit, int plane, frame_kind_e kind,
+                                    lug_tb_frame frame);
+      if (plane > 3) return;
+      if (transmit) begin
+        if (kind == FrameData) counts.tx_data[side][plane]++;
+        else counts.tx_control[side][plane]++;
+        counts.tx_bytes[side][plane] += frame.length();
+      end else begin
+        counts.rx_frames[side][plane]++;
+        counts.rx_bytes[side][plane] += frame.length();
+        if (kind == FrameData && frame.length() >= RequestOffset &&
+            frame.length() < EthLength + Ipv6Length + int'(frame.payload_length_field()))
+          counts.rx_trimmed[side][plane]++;
+      end
+    endfunction
+
+    // The fabric changes only ECN and, on a trim, the codepoint, so a frame
+    // arrives with its class's codepoint or, cut short, with the trimmed one.
+    local function void check_received_class(string where, frame_kind_e kind,
+                                             lug_ref_header header, lug_tb_frame frame);
+      bit [5:0] dscp = kind == FrameData ? (header.rtx ? dscp_rtx : dscp_data) : dscp_ctrl;
+      bit short_frame = frame.length() < EthLength + Ipv6Length + header.payload_length;
+      if (short_frame) begin
+        counts.class_frames[3]++;
+        if (kind != FrameData)
+          error($sformatf("%s: opcode %02h arrived cut short", where, header.opcode));
+        if (header.dscp != codec.trimmed_dscp)
+          error($sformatf(
+                "%s: trimmed opcode %02h with DSCP %0d, expected %0d",
+                where,
+                header.opcode,
+                header.dscp,
+                codec.trimmed_dscp
+                ));
+        return;
+      end
+      counts.class_frames[kind == FrameData ? (header.rtx ? 1 : 0) : 2]++;
+      if (header.dscp != dscp)
+        error($sformatf(
+              "%s: whole opcode %02h arrived with DSCP %0d, expected %0d",
+              where,
+              header.opcode,
+              header.dscp,
+              dscp
+              ));
+    endfunction
+
     local function void record(int side, bit transmit, int plane, frame_kind_e kind,
                                lug_ref_header header, lug_tb_frame frame);
       lug_ref_trace_entry entry = new();
@@ -199,6 +270,8 @@ package lug_ref_sb_pkg;
       entry.dest_qpn = header.dest_qpn;
       entry.psn = header.psn;
       entry.rtx = header.rtx;
+      entry.ev = header.ev;
+      if (kind inside {FrameProbe, FrameEndpointRequest, FrameEndpointReply}) entry.frame = frame;
       entry.first_beat = frame.ingress_cycle;
       entry.last_beat = frame.release_cycle;
       if (kind == FrameNack && frame.length() > RequestOffset + 4)
@@ -227,8 +300,12 @@ package lug_ref_sb_pkg;
         if (flow.cfg.requester_instance != side)
           error($sformatf("%s: %s sent by the wrong side", where, packet.text()));
         counts.data_sent++;
+        counts.data_per_path[(side << 20) | (plane << 16) | int'(header.ev)]++;
         counts.payload_bytes_sent += packet.payload.size();
-        if (packet.rtx) counts.retransmits++;
+        if (packet.rtx) begin
+          counts.retransmits++;
+          counts.flow_retransmits[flow.id]++;
+        end
         check_path(flow, side, plane, header.ev, where, packet, frame.ingress_cycle);
         model.check_sent(flow, packet, now);
       end else begin
@@ -293,9 +370,13 @@ package lug_ref_sb_pkg;
       end
       flow = by_requester[requester][int'(header.dest_qpn)];
       if (transmit) begin
-        if (nack.reason <= 4) counts.nacks_sent[nack.reason]++;
+        if (nack.reason <= 4) begin
+          counts.nacks_sent[nack.reason]++;
+          counts.flow_nacks_sent[flow.id][nack.reason]++;
+        end
         model.check_nack(flow, nack);
       end else begin
+        if (nack.reason <= 4) counts.flow_nacks_received[flow.id][nack.reason]++;
         model.apply_nack(flow, nack, now);
       end
     endfunction
@@ -331,6 +412,8 @@ package lug_ref_sb_pkg;
       lug_ref_cqe expected;
       string text;
       cqes_checked++;
+      if (cqe.kind == CqeKindResponder) counts.responder_cqes[side]++;
+      else counts.cqes_by_status[side][cqe.status[3:0]]++;
       if (cqe.kind == CqeKindResponder) begin
         if (!by_responder[side].exists(int'(cqe.qpn))) begin
           error($sformatf("side %0d: responder CQE for no known flow: %s", side, cqe.text()));

@@ -171,6 +171,42 @@ module top_tb;
     endfunction
   endclass
 
+  // drops every transmission of PSN 0 to the QPs named
+  class drop_psn_zero extends lug_tb_frame_filter;
+    int direction;
+    bit qpns[int];
+
+    virtual function bit drop(int direction, lug_tb_frame frame);
+      return direction == this.direction && frame.is_data() && frame.psn() == 0 &&
+          qpns.exists(int'(frame.dest_qp()));
+    endfunction
+  endclass
+
+  // drops the next port status update of one direction once armed
+  class drop_port_status extends lug_tb_frame_filter;
+    int direction;
+    bit armed = 0;
+    longint dropped = 0;
+
+    virtual function bit drop(int direction, lug_tb_frame frame);
+      if (!armed || direction != this.direction || frame.opcode() != 8'hd0) return 0;
+      if (frame.data[RequestOffset] != 8'd2) return 0;
+      armed = 0;
+      dropped++;
+      return 1;
+    endfunction
+  endclass
+
+  // drops every frame of one direction to the QPs named
+  class drop_to_qps extends lug_tb_frame_filter;
+    int direction;
+    bit qpns[int];
+
+    virtual function bit drop(int direction, lug_tb_frame frame);
+      return direction == this.direction && frame.has_bth() && qpns.exists(int'(frame.dest_qp()));
+    endfunction
+  endclass
+
   // drops every frame of one direction while active
   class drop_direction extends lug_tb_frame_filter;
     int direction;
@@ -192,6 +228,7 @@ module top_tb;
   string test_name = plusarg_string("test", "smoke");
   string build_dir = plusarg_string("build_dir", "build/test/top");
   bit polling = 0;
+  bit ack_every_packet = plusarg_int("ack_all", 0) != 0;
   bit checking = 1;
   longint cqes_discarded = 0;
   int paths_per_profile[int];
@@ -307,7 +344,8 @@ module top_tb;
   // QP contexts on both sides, path states, ready, and the two flows
   task automatic setup_pair(int qp, bit [1:0] mtu, int profile, int mpr_max = 16, int imm_log2 = 3,
                             int retry_limit = 7, int ack_timeout = AckTimeoutTicks,
-                            int init_window_kb = 0, int packet_timeout = 0);
+                            int init_window_kb = 0, int packet_timeout = 0,
+                            int resource_retry_limit = 7);
     qp_pair pair = new();
     pair.qp = qp;
     for (int side = 0; side < Sides; side++) begin
@@ -332,6 +370,8 @@ module top_tb;
       settings.init_window_kb = 16'(init_window_kb);
       settings.pkt_timer = packet_timeout != 0;
       settings.pkt_timeout = 16'(packet_timeout);
+      settings.resource_retry_limit = 8'(resource_retry_limit);
+      settings.ack_req_all = ack_every_packet;
       pair.qpc[side] = settings;
       pair.local_next[side] = source_base(side, qp);
       pair.remote_next[side] = window_base(1 - side, qp);
@@ -346,7 +386,7 @@ module top_tb;
       cfg.mtu = pair.qpc[side].mtu_bytes();
       cfg.mpr_max = mpr_max;
       cfg.imm_ring_log2 = imm_log2;
-      cfg.ack_req_all = 0;
+      cfg.ack_req_all = ack_every_packet;
       cfg.retry_limit = retry_limit;
       cfg.requester_instance = side;
       cfg.responder_instance = 1 - side;
@@ -502,10 +542,6 @@ module top_tb;
     rng.set_seed({$urandom, $urandom});
     sb = new("scoreboard", Planes);
     sb.model.strict_new_order = 0;
-    sb.dscp_data = 6'd10;
-    sb.dscp_rtx = 6'd12;
-    sb.dscp_ctrl = 6'd46;
-    sb.codec.trimmed_dscp = 6'd8;
     for (int side = 0; side < Sides; side++) begin
       automatic backdoor desc = new(side, 1'b0);
       automatic backdoor host = new(side, 1'b1);
@@ -514,7 +550,16 @@ module top_tb;
           new($sformatf("software %s", side == 0 ? "a" : "b"), buses[side], desc, host, Planes);
       sw[side].qpn_base = side == 0 ? 24'h000100 : 24'h000800;
       sb.host[side] = host;
+      sw[side].dscp_data = 6'(plusarg_int("dscp_data", 10));
+      sw[side].dscp_rtx = 6'(plusarg_int("dscp_rtx", 12));
+      sw[side].dscp_ctrl = 6'(plusarg_int("dscp_ctrl", 46));
+      sw[side].dscp_trim = 6'(plusarg_int("dscp_trim", 8));
     end
+    sb.dscp_data = sw[0].dscp_data;
+    sb.dscp_rtx = sw[0].dscp_rtx;
+    sb.dscp_ctrl = sw[0].dscp_ctrl;
+    sb.codec.trimmed_dscp = sw[0].dscp_trim;
+    u_top.u_fabric.model.trimmed_dscp = sw[0].dscp_trim;
     u_tap_a_tx.sink = sb;
     u_tap_a_rx.sink = sb;
     u_tap_b_tx.sink = sb;

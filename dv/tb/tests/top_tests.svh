@@ -36,6 +36,19 @@ task automatic run_test(string name);
     "mpr_grant": test_mpr_grant();
     "cq_overflow": test_cq_overflow();
     "resource_retry": test_resource_retry();
+    "dscp_classes": test_dscp_classes();
+    "ecn_paths": test_ecn_paths();
+    "ecn_window": test_ecn_window();
+    "path_blackhole": test_path_blackhole();
+    "port_status_race": test_port_status_race();
+    "endpoint_ops": test_endpoint_ops();
+    "mass_error": test_mass_error();
+    "event_queue": test_event_queue();
+    "dead_peer_four": test_dead_peer_four();
+    "reset_alone": test_reset_alone(int'(plusarg_int("side", 1)));
+    "stress": test_stress();
+    "cc_delay": test_cc_delay();
+    "cc_pacing": test_cc_pacing();
     default: begin
       fail($sformatf("no test named %s", name));
       finish_test();
@@ -87,6 +100,8 @@ task automatic test_random_writes(bit backpressure);
         if (rng.below(4) == 0 || round == messages - 1) sw[side].ring_sq(qp);
       end
   wait_done(2_000_000);
+  u_top.wait_cycles(2000);
+  check_statistics();
   finish();
 endtask
 
@@ -1011,49 +1026,1290 @@ task automatic test_cq_overflow();
   finish(0);
 endtask
 
-// Instance b answers its placement writes only after 4,000 cycles, so the
-// receive buffer fills and later frames are refused with resource NACKs. The
-// requester QPs allow one resource retry, so a packet refused twice ends its
-// QP with the resource retry status. The writes then speed up and every
-// other Write must complete.
+// Instance b's block pool is filled first: 64 QPs lose every copy of PSN 0,
+// so each holds blocks 0 and 1 at both ends once PSN 64 has arrived. Their
+// requesters at a are then put in error, which frees a's blocks but not b's.
+// The Writes of eight more QPs find b's pool empty and are refused with
+// resource NACKs. Each sends one single-packet Write, so every NACK is for
+// PSN 0. Even ones allow one resource retry and must end with the resource
+// retry status after two NACKs; odd ones allow sixty and must complete once
+// b's holders are put in error and release their blocks.
 task automatic test_resource_retry();
-  int qps = int'(plusarg_int("qps", 4));
-  int refused = 0;
-  define_profile(0, 8, 0, Planes);
+  int holders = int'(lug_cfg_pkg::NumBlocks) / 2;
+  int refused = int'(plusarg_int("qps", 8));
+  int ack_timeout = 64;
+  int backoff = ack_timeout / 4 * TickCycles;
+  int tight_limit = 1;
+  int loose_limit = 60;
+  drop_psn_zero filter = new();
+  int qp_of_qpn[int];
+  longint nack_at[int][longint];
+  int nacks[int];
+  int retries[int];
+  longint shortest = -1;
+  longint longest = 0;
+  longint start_cycle;
+  int tight_ended = 0;
+  int loose_refused = 0;
+  define_profile(0, Planes, 0, Planes);
   quick_setup();
   start();
   sb.allowed_errors.push_back(StatusResourceRetry);
-  sb.strict_trim_answers = 0;
-  for (int qp = 0; qp < qps; qp++) begin
-    setup_pair(qp, 2'd0, 0);
-    // The context is written again with one resource retry before any
-    // traffic. A ready QP can only be reset by way of error.
-    pairs[qp].qpc[0].resource_retry_limit = 8'd1;
-    sw[0].qp_state(qp, QpStateError);
-    u_top.wait_cycles(200);
-    sw[0].qp_state(qp, QpStateReset);
-    program_qp(pairs[qp], 0, 0);
-    sw[0].qp_state(qp, QpStateReady);
+  filter.direction = DirAToB;
+  u_top.u_fabric.model.filters.push_back(filter);
+  for (int qp = 0; qp < holders + refused; qp++) begin
+    int limit = qp % 2 == 0 ? tight_limit : loose_limit;
+    setup_pair(qp, 2'd0, 0, .ack_timeout(qp < holders ? 60_000 : ack_timeout),
+               .resource_retry_limit(limit));
+    qp_of_qpn[int'(sw[0].qpn(qp))] = qp;
+    qp_of_qpn[int'(sw[1].qpn(qp))] = qp;
+    nacks[qp] = 0;
+    retries[qp] = 0;
+    if (qp < holders) filter.qpns[int'(sw[1].qpn(qp))] = 1;
   end
-  u_top.u_host_mem_b.cfg.write_latency = 4000;
-  for (int qp = 0; qp < qps; qp++) begin
-    for (int index = 0; index < 4; index++) void'(post(0, qp, 64 * 1024, 0));
+
+  // holders: one Write of 65 packets reaches PSN 64, the first of block 1
+  for (int qp = 0; qp < holders; qp++) begin
+    void'(post(0, qp, 64 * 1024 + 1, 0));
     sw[0].ring_sq(qp);
   end
-  while (sb.counts.nacks_sent[ReasonResource] == 0 && u_top.cycle < 150_000) u_top.wait_cycles(16);
-  u_top.wait_cycles(4000);
-  u_top.u_host_mem_b.cfg.write_latency = 20;
-  wait_done(300_000);
-
-  $display("resource NACKs %0d", sb.counts.nacks_sent[ReasonResource]);
-  if (sb.counts.nacks_sent[ReasonResource] == 0) fail("no resource NACK from the responder");
-  foreach (pairs[qp]) begin
-    lug_ref_flow flow = pairs[qp].flow[0];
-    if (!flow.error) continue;
-    if (flow.error_status == StatusResourceRetry) refused++;
-    else fail($sformatf("%s went to error with status %02h", flow.cfg.name, flow.error_status));
+  start_cycle = u_top.cycle;
+  begin
+    int reached = 0;
+    while (reached < holders && u_top.cycle - start_cycle < 200_000) begin
+      reached = 0;
+      for (int qp = 0; qp < holders; qp++) reached += pairs[qp].flow[0].arrivals.exists(64);
+      u_top.wait_cycles(64);
+    end
+    $display("cycle %0d: PSN 64 of %0d of %0d holders arrived", u_top.cycle, reached, holders);
+    if (reached < holders) fail("the holders did not all reach block 1");
   end
-  $display("%0d of %0d QPs ended by the resource retry limit", refused, qps);
-  if (refused == 0) fail("no QP reached the resource retry limit");
+  // in groups of eight, each flushed before the next is put in error
+  for (int group = 0; group < holders; group += 8) begin
+    longint asked = u_top.cycle;
+    bit flushed = 0;
+    for (int qp = group; qp < group + 8; qp++) begin
+      sb.model.set_error(pairs[qp].flow[0], StatusFlushed, 0);
+      sw[0].qp_state(qp, QpStateError);
+    end
+    while (!flushed && u_top.cycle - asked < 20_000) begin
+      flushed = 1;
+      for (int qp = group; qp < group + 8; qp++)
+        if (pairs[qp].flow[0].requester_cqes.size() != 0) flushed = 0;
+      u_top.wait_cycles(64);
+    end
+    if (!flushed) fail($sformatf("holders %0d to %0d were not flushed", group, group + 7));
+  end
+  u_top.wait_cycles(2000);
+
+  // refused QPs, b's pool held until every tight one has ended
+  sb.tracing = 1;
+  for (int qp = holders; qp < holders + refused; qp++) begin
+    void'(post(0, qp, 1000, 0));
+    sw[0].ring_sq(qp);
+  end
+  start_cycle = u_top.cycle;
+  begin
+    int ended = 0;
+    while (ended < refused / 2 && u_top.cycle - start_cycle < 20 * backoff) begin
+      ended = 0;
+      for (int qp = holders; qp < holders + refused; qp += 2) ended += pairs[qp].flow[0].error;
+      u_top.wait_cycles(64);
+    end
+  end
+  u_top.wait_cycles(3 * backoff);
+  for (int qp = 0; qp < holders; qp++) sw[1].qp_state(qp, QpStateError);
+  wait_done(200_000);
+
+  // resource NACKs at a and the retransmits that follow them
+  foreach (sb.trace[index]) begin
+    lug_ref_trace_entry entry = sb.trace[index];
+    int qp;
+    longint number;
+    if (entry.side != 0 || !qp_of_qpn.exists(int'(entry.dest_qpn))) continue;
+    qp = qp_of_qpn[int'(entry.dest_qpn)];
+    if (qp < holders) continue;
+    number = longint'(entry.psn);
+    if (entry.kind == FrameNack && !entry.transmit && entry.reason == ReasonResource) begin
+      nack_at[qp][number] = entry.last_beat;
+      nacks[qp]++;
+    end else if (entry.kind == FrameData && entry.transmit && entry.rtx &&
+                 nack_at.exists(qp) && nack_at[qp].exists(number)) begin
+      longint gap = entry.first_beat - nack_at[qp][number];
+      nack_at[qp].delete(number);
+      retries[qp]++;
+      if (shortest < 0 || gap < shortest) shortest = gap;
+      if (gap > longest) longest = gap;
+      // the deadline tick may fall up to one tick before the NACK's quarter
+      if (gap < backoff - TickCycles)
+        fail($sformatf(
+             "QP %0d PSN %06h retransmitted %0d cycles after its resource NACK, backoff %0d",
+             qp,
+             number,
+             gap,
+             backoff
+             ));
+      if (gap > 2 * backoff)
+        fail($sformatf(
+             "QP %0d PSN %06h retransmitted %0d cycles after its resource NACK, backoff %0d",
+             qp,
+             number,
+             gap,
+             backoff
+             ));
+    end
+  end
+
+  for (int qp = holders; qp < holders + refused; qp++) begin
+    lug_ref_flow flow = pairs[qp].flow[0];
+    $display("%s: %0d resource NACKs, %0d retransmits after them, error %0d status %02h",
+             flow.cfg.name, nacks[qp], retries[qp], flow.error, flow.error_status);
+    if (qp % 2 == 0) begin
+      if (!flow.error || flow.error_status != StatusResourceRetry)
+        fail($sformatf("%s did not end with the resource retry status", flow.cfg.name));
+      else tight_ended++;
+      if (nacks[qp] != tight_limit + 1 || retries[qp] != tight_limit)
+        fail($sformatf(
+             "%s ended after %0d resource NACKs and %0d retransmits, limit %0d",
+             flow.cfg.name,
+             nacks[qp],
+             retries[qp],
+             tight_limit
+             ));
+    end else begin
+      if (flow.error)
+        fail($sformatf("%s went to error with status %02h", flow.cfg.name, flow.error_status));
+      if (nacks[qp] == 0) fail($sformatf("%s was never refused", flow.cfg.name));
+      else if (nacks[qp] > loose_limit) fail($sformatf("%s refused past its limit", flow.cfg.name));
+      else loose_refused++;
+      if (nack_at.exists(qp) && nack_at[qp].num() != 0)
+        fail($sformatf("%s: a resource NACKed PSN was never retransmitted", flow.cfg.name));
+    end
+  end
+  $display("resource NACKs %0d, retransmits %0d to %0d cycles after them (backoff %0d)",
+           sb.counts.nacks_sent[ReasonResource], shortest, longest, backoff);
+  $display("%0d QPs ended by the resource retry limit, %0d refused and completed", tight_ended,
+           loose_refused);
+  if (sb.counts.nacks_sent[ReasonResource] == 0) fail("no resource NACK from the responder");
+  finish(0);
+endtask
+
+// Traffic both ways with loss, trims and ECN marks under the codepoints given
+// by plusargs. The scoreboard checks the codepoint of every frame at both
+// ports; here every class must also have been seen.
+task automatic test_dscp_classes();
+  string names[4] = '{"data", "retransmit", "control", "trimmed"};
+  define_profile(0, 8, 0, Planes);
+  u_top.u_fabric.model.default_cfg.jitter = 200;
+  u_top.u_fabric.model.reorder_limit = 32;
+  start();
+  for (int qp = 0; qp < 4; qp++) setup_pair(qp, 2'(qp % 3), 0);
+  u_top.u_fabric.model.default_cfg.drop_ppm = 10_000;
+  u_top.u_fabric.model.default_cfg.trim_ppm = 50_000;
+  u_top.u_fabric.model.default_cfg.ecn_ppm = 100_000;
+  for (int round = 0; round < 24; round++)
+    for (int qp = 0; qp < 4; qp++)
+      for (int side = 0; side < Sides; side++) begin
+        void'(post(side, qp, random_length(pairs[qp].qpc[side].mtu_bytes()), rng.below(4) == 0));
+        sw[side].ring_sq(qp);
+      end
+  while (!all_done() && u_top.cycle < 400_000) u_top.wait_cycles(64);
+  u_top.u_fabric.model.default_cfg.drop_ppm = 0;
+  u_top.u_fabric.model.default_cfg.trim_ppm = 0;
+  u_top.u_fabric.model.default_cfg.ecn_ppm = 0;
+  wait_done(400_000);
+  $display("codepoints data %0d retransmit %0d control %0d trimmed %0d", sb.dscp_data, sb.dscp_rtx,
+           sb.dscp_ctrl, sb.codec.trimmed_dscp);
+  foreach (names[index]) begin
+    $display("%s frames received %0d", names[index], sb.counts.class_frames[index]);
+    if (sb.counts.class_frames[index] == 0) fail($sformatf("no %s frame received", names[index]));
+  end
+  u_top.wait_cycles(2000);
+  check_statistics();
+  finish();
+endtask
+
+// data frames that side sent on each path of a profile since the counts given
+function automatic void path_counts(int side, int profile, ref longint base[int],
+                                    ref longint counts[int]);
+  for (int path = 0; path < paths_per_profile[profile]; path++) begin
+    int key = (side << 20) | (profile_plane[profile][path] << 16) | int'(profile_ev[profile][path]);
+    longint now_count = sb.counts.data_per_path.exists(key) ? sb.counts.data_per_path[key] : 0;
+    counts[path] = now_count - (base.exists(path) ? base[path] : 0);
+    base[path] = now_count;
+  end
+endfunction
+
+// Four QPs from a to b spray over eight paths while every frame on paths 0
+// and 1 is marked CE. The marked paths must carry less than 0.8 of the
+// average share of the others, and after marking stops each must come back
+// to at least half of it. With the default profile a marked path gains 4 per
+// mark and loses 1 per rotation, so it turns SKIP after three or four
+// rotations plus a round trip and sits out four, about 0.65 of the share.
+task automatic test_ecn_paths();
+  int qps = 4;
+  int window = int'(plusarg_int("window", 12_000));
+  lug_tb_path_cfg mark = new();
+  longint base[int];
+  longint counts[int];
+  real marked_share;
+  real clean_share;
+  define_profile(0, 8, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  for (int qp = 0; qp < qps; qp++) setup_pair(qp, 2'd0, 0);
+  keep_busy(qps, 0, 16 * 1024, 5000, 4);
+  path_counts(0, 0, base, counts);
+
+  mark.ecn_ppm = 1_000_000;
+  for (int path = 0; path < 2; path++)
+    u_top.u_fabric.model.set_path(DirAToB, profile_plane[0][path], int'(profile_ev[0][path]), mark);
+  u_top.wait_cycles(4000);
+  path_counts(0, 0, base, counts);
+  u_top.wait_cycles(window);
+  path_counts(0, 0, base, counts);
+  marked_share = real'(counts[0] + counts[1]) / 2.0;
+  clean_share = 0.0;
+  for (int path = 2; path < 8; path++) clean_share += real'(counts[path]) / 6.0;
+  $display("marking: frames per path %0d %0d | %0d %0d %0d %0d %0d %0d", counts[0], counts[1],
+           counts[2], counts[3], counts[4], counts[5], counts[6], counts[7]);
+  if (clean_share == 0.0) fail("no frames on the unmarked paths while marking");
+  else if (marked_share >= 0.8 * clean_share)
+    fail($sformatf(
+         "marked paths carry %.1f frames each against %.1f on the others", marked_share, clean_share
+         ));
+
+  u_top.u_fabric.model.clear_paths();
+  u_top.wait_cycles(8000);
+  path_counts(0, 0, base, counts);
+  u_top.wait_cycles(window);
+  path_counts(0, 0, base, counts);
+  clean_share = 0.0;
+  for (int path = 2; path < 8; path++) clean_share += real'(counts[path]) / 6.0;
+  $display("after: frames per path %0d %0d | %0d %0d %0d %0d %0d %0d", counts[0], counts[1],
+           counts[2], counts[3], counts[4], counts[5], counts[6], counts[7]);
+  for (int path = 0; path < 2; path++)
+    if (real'(counts[path]) < 0.5 * clean_share)
+      fail($sformatf(
+           "path %0d carries %0d frames after marking stopped, others %.1f",
+           path,
+           counts[path],
+           clean_share
+           ));
+  stop_busy = 1;
+  wait_done(400_000);
+  finish();
+endtask
+
+// window, bytes in flight and smoothed RTT of a QP from the controller's row
+task automatic read_cc_row(int side, int qp, output longint window, output longint srtt);
+  bit [511:0] row;
+  sw[side].table_read(UnitCc, TableStats, qp, row);
+  window = longint'(row[31:0]);
+  srtt = longint'(row[95:64]);
+endtask
+
+function automatic longint flow_acked(lug_ref_flow flow);
+  return flow.cum * flow.cfg.mtu;
+endfunction
+
+// QP 0 sprays over eight paths, QP 1 has a profile of one path. While every
+// frame is marked CE both windows must fall to at most half and never below
+// the profile's minimum, QP 0's rate must fall below half, and both QPs must
+// keep sending though their paths turn SKIP. After marking stops the windows
+// and QP 0's rate must grow again.
+task automatic test_ecn_window();
+  int window = int'(plusarg_int("window", 10_000));
+  longint win_before[2];
+  longint win_marked[2];
+  longint win_after[2];
+  longint srtt;
+  longint acked[2];
+  longint progress[2];
+  real rate_before;
+  real rate_marked;
+  real rate_after;
+  define_profile(0, 8, 0, Planes);
+  define_profile(1, 1, 0, 1);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  setup_pair(0, 2'd0, 0);
+  setup_pair(1, 2'd0, 1);
+  keep_busy(2, 0, 32 * 1024, 20_000, 8);
+  for (int qp = 0; qp < 2; qp++) read_cc_row(0, qp, win_before[qp], srtt);
+  $display("before: windows %0d %0d, srtt %0d", win_before[0], win_before[1], srtt);
+  acked[0] = flow_acked(pairs[0].flow[0]);
+  u_top.wait_cycles(window);
+  rate_before = real'(flow_acked(pairs[0].flow[0]) - acked[0]) / window;
+
+  u_top.u_fabric.model.default_cfg.ecn_ppm = 1_000_000;
+  u_top.wait_cycles(window);
+  for (int qp = 0; qp < 2; qp++) acked[qp] = flow_acked(pairs[qp].flow[0]);
+  u_top.wait_cycles(window);
+  for (int qp = 0; qp < 2; qp++) progress[qp] = flow_acked(pairs[qp].flow[0]) - acked[qp];
+  rate_marked = real'(progress[0]) / window;
+  for (int qp = 0; qp < 2; qp++) begin
+    read_cc_row(0, qp, win_marked[qp], srtt);
+    if (win_marked[qp] > win_before[qp] / 2)
+      fail($sformatf(
+           "QP %0d window %0d under marking, before %0d", qp, win_marked[qp], win_before[qp]));
+    if (win_marked[qp] < 4 * 1024)
+      fail($sformatf("QP %0d window %0d below the minimum", qp, win_marked[qp]));
+    if (progress[qp] == 0) fail($sformatf("QP %0d stopped sending under marking", qp));
+  end
+  $display("marked: windows %0d %0d, srtt %0d, bytes acknowledged %0d %0d", win_marked[0],
+           win_marked[1], srtt, progress[0], progress[1]);
+  if (rate_marked >= 0.5 * rate_before)
+    fail($sformatf("QP 0 at %.2f bytes per cycle under marking, %.2f before", rate_marked,
+                   rate_before));
+
+  u_top.u_fabric.model.default_cfg.ecn_ppm = 0;
+  u_top.wait_cycles(3 * window);
+  acked[0] = flow_acked(pairs[0].flow[0]);
+  u_top.wait_cycles(window);
+  rate_after = real'(flow_acked(pairs[0].flow[0]) - acked[0]) / window;
+  for (int qp = 0; qp < 2; qp++) begin
+    read_cc_row(0, qp, win_after[qp], srtt);
+    if (win_after[qp] <= win_marked[qp])
+      fail($sformatf(
+           "QP %0d window %0d after marking stopped, %0d under it", qp, win_after[qp],
+           win_marked[qp]));
+  end
+  $display("after: windows %0d %0d; QP 0 rate %.2f before, %.2f marked, %.2f after",
+           win_after[0], win_after[1], rate_before, rate_marked, rate_after);
+  if (rate_after <= rate_marked) fail("QP 0's rate did not grow after marking stopped");
+  stop_busy = 1;
+  wait_done(400_000);
+  finish();
+endtask
+
+task automatic read_path_state(int side, int qp, int path, output bit [1:0] state);
+  bit [511:0] row;
+  sw[side].table_read(UnitPath, TablePathState, qp * 64 + path, row);
+  state = row[7:6];
+endtask
+
+// events of one code and index read from a side's queue
+task automatic count_events(int side, bit [3:0] code, int index, output int found);
+  bit [31:0] count;
+  found = 0;
+  sw[side].read(RegEvtCount, count);
+  for (int entry_index = 0; entry_index < int'(count); entry_index++) begin
+    lug_ref_event entry;
+    sw[side].read_event(entry);
+    if (entry.code == code && int'(entry.index) == index) found++;
+  end
+endtask
+
+// Path 3 of QP 0 from a to b loses every frame. The per-packet timeouts must
+// make it ASSUMED_BAD with a path event, after which no data uses it and EV
+// probes go out on it. When the path heals, a probe reply must return it to
+// GOOD with a second event, and data must use it again.
+task automatic test_path_blackhole();
+  int bad = 3;
+  int plane;
+  bit [15:0] ev;
+  bit [1:0] state;
+  longint base[int];
+  longint counts[int];
+  longint bad_at;
+  longint good_at = -1;
+  int probes = 0;
+  int events;
+  lug_tb_path_cfg black = new();
+  define_profile(0, 8, 0, Planes);
+  plane = profile_plane[0][bad];
+  ev = profile_ev[0][bad];
+  sb.model.keep_memory_map = 0;
+  sb.allowed_errors.push_back(StatusRetry);
+  start();
+  setup_pair(0, 2'd0, 0, .packet_timeout(64));
+  keep_busy(1, 0, 16 * 1024, 3000, 4);
+  sb.tracing = 1;
+  black.drop_ppm = 1_000_000;
+  u_top.u_fabric.model.set_path(DirAToB, plane, int'(ev), black);
+  bad_at = u_top.cycle;
+  state = PathGood;
+  while (state != PathAssumedBad && u_top.cycle - bad_at < 60_000) begin
+    u_top.wait_cycles(200);
+    read_path_state(0, 0, bad, state);
+  end
+  $display("path %0d ASSUMED_BAD %0d cycles after it failed", bad, u_top.cycle - bad_at);
+  if (state != PathAssumedBad) fail("the blackholed path never became ASSUMED_BAD");
+  bad_at = u_top.cycle;
+
+  // no data on the path while it is bad
+  u_top.wait_cycles(300);
+  path_counts(0, 0, base, counts);
+  u_top.wait_cycles(6000);
+  path_counts(0, 0, base, counts);
+  $display("frames per path while bad %0d %0d %0d %0d %0d %0d %0d %0d", counts[0], counts[1],
+           counts[2], counts[3], counts[4], counts[5], counts[6], counts[7]);
+  if (counts[bad] != 0) fail($sformatf("%0d data frames on the ASSUMED_BAD path", counts[bad]));
+  foreach (sb.trace[index])
+    if (sb.trace[index].kind == FrameEndpointRequest && sb.trace[index].transmit &&
+        sb.trace[index].side == 0 && sb.trace[index].first_beat >= bad_at &&
+        sb.trace[index].plane == plane && sb.trace[index].ev == ev &&
+        sb.trace[index].frame.data[RequestOffset] == 8'd1)
+      probes++;
+  $display("EV probes on the bad path %0d", probes);
+  if (probes == 0) fail("no EV probe on the ASSUMED_BAD path");
+
+  u_top.u_fabric.model.clear_paths();
+  while (good_at < 0 && u_top.cycle - bad_at < 40_000) begin
+    u_top.wait_cycles(200);
+    read_path_state(0, 0, bad, state);
+    if (state == PathGood) good_at = u_top.cycle;
+  end
+  if (good_at < 0) fail("the healed path never returned to GOOD");
+  u_top.wait_cycles(300);
+  path_counts(0, 0, base, counts);
+  u_top.wait_cycles(6000);
+  path_counts(0, 0, base, counts);
+  if (counts[bad] == 0) fail("no data on the path after it returned to GOOD");
+  stop_busy = 1;
+  wait_done(200_000);
+  count_events(0, 4'd7, 0, events);
+  if (events == 0) fail("no path bad event for QP 0");
+  sb.tracing = 0;
+  finish();
+endtask
+
+// data frames one side has sent on a plane over every path of a profile
+function automatic longint plane_frames(int side, int profile, int plane);
+  longint total = 0;
+  for (int path = 0; path < paths_per_profile[profile]; path++) begin
+    int key = (side << 20) | (plane << 16) | int'(profile_ev[profile][path]);
+    if (profile_plane[profile][path] == plane && sb.counts.data_per_path.exists(key))
+      total += sb.counts.data_per_path[key];
+  end
+  return total;
+endfunction
+
+// cycle at which side a's next port status update after a cycle left it
+task automatic wait_port_status(longint after, output longint at);
+  at = -1;
+  while (at < 0 && u_top.cycle - after < 20_000) begin
+    foreach (sb.trace[index])
+      if (sb.trace[index].kind == FrameEndpointRequest && sb.trace[index].transmit &&
+          sb.trace[index].side == 0 && sb.trace[index].first_beat > after &&
+          sb.trace[index].frame.data[RequestOffset] == 8'd2) begin
+        at = sb.trace[index].first_beat;
+        break;
+      end
+    u_top.wait_cycles(16);
+  end
+endtask
+
+// The last plane goes down at a alone and comes back. a's first update after
+// the failure is lost and its second is held in the fabric until after the
+// update that reports the plane up again, so b receives the older mask last.
+// b must stop sending on the plane while a reports it down, and must use it
+// again after the stale update arrives.
+task automatic test_port_status_race();
+  int plane = Planes - 1;
+  bit race = plusarg_int("race", 1) != 0;
+  int hold = race ? 20_000 : 0;
+  drop_port_status lose = new();
+  lug_tb_path_cfg slow = new();
+  longint failed_at;
+  longint first;
+  longint second;
+  longint restored_at;
+  longint start_count;
+  longint down_count;
+  longint up_count;
+  define_profile(0, 8, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  for (int qp = 0; qp < 2; qp++) setup_pair(qp, 2'd0, 0);
+  keep_busy(2, 1, 16 * 1024, 4000, 4);
+  sb.tracing = 1;
+  lose.direction = DirAToB;
+  u_top.u_fabric.model.filters.push_back(lose);
+
+  lose.armed = race;
+  failed_at = u_top.cycle;
+  u_top.u_fabric.fail_plane(plane, 1'b1, 1'b0);
+  wait_port_status(failed_at, first);
+  second = first;
+  if (race) begin
+    slow.delay = hold;
+    u_top.u_fabric.model.set_path(DirAToB, 0, 0, slow);
+    wait_port_status(first, second);
+    u_top.wait_cycles(20);
+    u_top.u_fabric.model.clear_paths();
+  end
+  $display("updates at %0d (dropped %0d) and %0d (held %0d cycles)", first, lose.dropped, second,
+           hold);
+  if (first < 0 || second < 0 || lose.dropped != int'(race))
+    fail("a did not repeat its port status update");
+
+  // b must leave the plane once a later repeat has reached it
+  u_top.wait_cycles(3000);
+  start_count = plane_frames(1, 0, plane);
+  u_top.wait_cycles(3000);
+  down_count = plane_frames(1, 0, plane) - start_count;
+  $display("b's frames on plane %0d while it is down at a: %0d", plane, down_count);
+  if (down_count != 0) fail("b kept sending on the plane that a reported down");
+
+  restored_at = u_top.cycle;
+  u_top.u_fabric.restore_plane(plane);
+  u_top.wait_cycles(3000);
+  start_count = plane_frames(1, 0, plane);
+  u_top.wait_cycles(3000);
+  $display("b's frames on plane %0d from 3,000 to 6,000 cycles after it came back: %0d", plane,
+           plane_frames(1, 0, plane) - start_count);
+  while (u_top.cycle < second + hold + 2000) u_top.wait_cycles(64);
+  start_count = plane_frames(1, 0, plane);
+  u_top.wait_cycles(6000);
+  up_count = plane_frames(1, 0, plane) - start_count;
+  $display("b's frames on plane %0d after the stale update: %0d", plane, up_count);
+  if (up_count == 0) begin
+    bit [31:0] status;
+    fail("b does not use the plane again after the stale update");
+    for (int path = 0; path < 8; path++) begin
+      bit [1:0] state;
+      read_path_state(1, 0, path, state);
+      $display("b QP 0 path %0d on plane %0d: state %0d", path, profile_plane[0][path], state);
+    end
+    sw[1].read(RegPlaneStatus, status);
+    $display("b PLANE_STATUS %h", status);
+  end
+  stop_busy = 1;
+  wait_done(200_000);
+  sb.tracing = 0;
+  finish();
+endtask
+
+// an endpoint request from a's addresses on a plane, sealed with its ICRC
+function automatic lug_tb_frame endpoint_request(int plane, bit [7:0] op, bit [23:0] id,
+                                                 bit [15:0] seq, bit [15:0] ev, bit [31:0] stamp);
+  lug_tb_frame_spec spec = new();
+  lug_tb_frame frame;
+  spec.dst_mac = local_mac(1, plane);
+  spec.src_mac = local_mac(0, plane);
+  spec.src_ip = local_gid(0);
+  spec.dst_ip = local_gid(1);
+  spec.dscp = sw[0].dscp_ctrl;
+  spec.entropy = ev;
+  spec.opcode = WireEndpointRequest;
+  spec.dest_qp = EndpointQpn;
+  spec.psn = id;
+  spec.control_length = 16;
+  frame = build_frame(spec);
+  foreach (frame.data[index]) if (index >= RequestOffset && index < frame.length() - 4) frame.data[index] = 8'h00;
+  frame.data[RequestOffset] = op;
+  frame.data[RequestOffset+1] = 8'((1 << Planes) - 1);
+  be_put(frame.data, RequestOffset + 2, 2, 128'(seq));
+  be_put(frame.data, RequestOffset + 4, 2, 128'(ev));
+  be_put(frame.data, RequestOffset + 8, 4, 128'(stamp));
+  frame.seal();
+  return frame;
+endfunction
+
+// b's receive counters of one plane: bad ICRC and unknown opcode drops
+task automatic read_rx_drops(int plane, output longint bad_icrc, output longint unknown);
+  bit [511:0] row;
+  sw[1].table_read(UnitRx, TableStats, plane, row);
+  bad_icrc = longint'(row[255:224]);
+  unknown = longint'(row[287:256]);
+endtask
+
+// the reply b sent for request ID id, or null
+function automatic lug_tb_frame find_reply(bit [23:0] id, longint after);
+  foreach (sb.trace[index])
+    if (sb.trace[index].kind == FrameEndpointReply && sb.trace[index].transmit &&
+        sb.trace[index].side == 1 && sb.trace[index].first_beat > after &&
+        sb.trace[index].psn == id)
+      return sb.trace[index].frame;
+  return null;
+endfunction
+
+// Path probes are injected at b's receive port of each plane. Each reply must
+// swap the MAC and IPv6 addresses, reflect the entropy value, sequence and
+// timestamp, report b's port mask, and carry a correct ICRC. A probe with a
+// bad ICRC and one with an unknown operation must get no reply and must be
+// counted in b's receive statistics.
+task automatic test_endpoint_ops();
+  longint bad_before[];
+  longint unknown_before[];
+  longint bad_after;
+  longint unknown_after;
+  define_profile(0, 8, 0, Planes);
+  start();
+  setup_pair(0, 2'd0, 0);
+  sb.tracing = 1;
+  bad_before = new[Planes];
+  unknown_before = new[Planes];
+  for (int plane = 0; plane < Planes; plane++)
+    read_rx_drops(plane, bad_before[plane], unknown_before[plane]);
+
+  for (int plane = 0; plane < Planes; plane++) begin
+    bit [23:0] id = 24'hff0000 | 24'(plane << 8);
+    bit [15:0] ev = 16'h9a50 + 16'(plane);
+    bit [15:0] seq = 16'h1234 + 16'(plane);
+    bit [31:0] stamp = 32'hcafe_0000 + 32'(plane);
+    lug_tb_frame request = endpoint_request(plane, 8'd1, id, seq, ev, stamp);
+    lug_tb_frame spoiled = endpoint_request(plane, 8'd1, id | 24'h1, seq, ev, stamp);
+    lug_tb_frame unknown = endpoint_request(plane, 8'd3, id | 24'h2, seq, ev, stamp);
+    lug_tb_frame reply;
+    longint sent_at = u_top.cycle;
+    spoiled.data[RequestOffset+3] ^= 8'h40;
+    spoiled.corrupted = 1;
+    u_top.u_fabric.model.ingress(DirAToB, plane, request, u_top.cycle);
+    u_top.u_fabric.model.ingress(DirAToB, plane, spoiled, u_top.cycle);
+    u_top.u_fabric.model.ingress(DirAToB, plane, unknown, u_top.cycle);
+    u_top.wait_cycles(3000);
+
+    reply = find_reply(id, sent_at);
+    if (reply == null) begin
+      fail($sformatf("plane %0d: no reply to the path probe", plane));
+      continue;
+    end
+    check_field(plane, "destination MAC", be_value(reply.data, 0, 6), local_mac(0, plane));
+    check_field(plane, "source MAC", be_value(reply.data, 6, 6), local_mac(1, plane));
+    check_field(plane, "source GID high", be_value(reply.data, Ipv6Offset + 8, 8),
+                local_gid(1) >> 64);
+    check_field(plane, "source GID low", be_value(reply.data, Ipv6Offset + 16, 8), 64'(local_gid(1)));
+    check_field(plane, "destination GID high", be_value(reply.data, Ipv6Offset + 24, 8),
+                local_gid(0) >> 64);
+    check_field(plane, "destination GID low", be_value(reply.data, Ipv6Offset + 32, 8),
+                64'(local_gid(0)));
+    check_field(plane, "flow label", reply.entropy(), ev);
+    check_field(plane, "UDP source port", be_value(reply.data, UdpOffset, 2), ev);
+    check_field(plane, "UDP destination port", be_value(reply.data, UdpOffset + 2, 2), 4791);
+    check_field(plane, "opcode", reply.opcode(), WireEndpointReply);
+    check_field(plane, "destination QP", reply.dest_qp(), EndpointQpn);
+    check_field(plane, "EETH operation", reply.data[RequestOffset], 1);
+    check_field(plane, "EETH status", reply.data[RequestOffset+1], 0);
+    check_field(plane, "EETH sequence", be_value(reply.data, RequestOffset + 2, 2), seq);
+    check_field(plane, "EETH entropy value", be_value(reply.data, RequestOffset + 4, 2), ev);
+    check_field(plane, "EETH port mask", reply.data[RequestOffset+6], (1 << Planes) - 1);
+    check_field(plane, "EETH timestamp", be_value(reply.data, RequestOffset + 8, 4), stamp);
+    if (be_value(reply.data, RequestOffset + 12, 4) > 1000)
+      fail($sformatf("plane %0d: service time %0d cycles", plane,
+                     be_value(reply.data, RequestOffset + 12, 4)));
+    check_field(plane, "ICRC", reply.carried_icrc(), reply.compute_icrc());
+    check_field(plane, "DSCP", reply.dscp(), sw[1].dscp_ctrl);
+    if (find_reply(id | 24'h1, sent_at) != null) fail("a probe with a bad ICRC was answered");
+    if (find_reply(id | 24'h2, sent_at) != null) fail("a request with operation 3 was answered");
+  end
+
+  for (int plane = 0; plane < Planes; plane++) begin
+    read_rx_drops(plane, bad_after, unknown_after);
+    $display("plane %0d: bad ICRC drops %0d, unknown opcode drops %0d", plane,
+             bad_after - bad_before[plane], unknown_after - unknown_before[plane]);
+    if (bad_after - bad_before[plane] != 1)
+      fail($sformatf("plane %0d counted %0d bad ICRC drops, expected 1", plane,
+                     bad_after - bad_before[plane]));
+    if (unknown_after - unknown_before[plane] != 1)
+      fail($sformatf("plane %0d counted %0d unknown opcode drops, expected 1", plane,
+                     unknown_after - unknown_before[plane]));
+  end
+  sb.tracing = 0;
+  finish();
+endtask
+
+function automatic void check_field(int plane, string name, bit [127:0] seen, bit [127:0] expected);
+  if (seen != expected)
+    fail($sformatf("plane %0d reply: %s %0h, expected %0h", plane, name, seen, expected));
+endfunction
+
+// Many QPs with Writes in flight that the fabric loses are put in error by
+// software one after another. Each must flush its Write, and a QP made ready
+// afterwards must still send.
+task automatic test_mass_error();
+  int qps = int'(plusarg_int("qps", 40));
+  drop_direction blackout = new();
+  longint asked;
+  define_profile(0, Planes, 0, Planes);
+  quick_setup();
+  start();
+  for (int qp = 0; qp <= qps; qp++) setup_pair(qp, 2'd0, 0, .ack_timeout(60_000));
+  blackout.direction = DirAToB;
+  blackout.active = 1;
+  u_top.u_fabric.model.filters.push_back(blackout);
+  for (int qp = 0; qp < qps; qp++) begin
+    void'(post(0, qp, 8192, 0));
+    sw[0].ring_sq(qp);
+  end
+  while (sb.counts.data_sent < 8 * qps && u_top.cycle < 200_000) u_top.wait_cycles(64);
+  asked = u_top.cycle;
+  for (int qp = 0; qp < qps; qp++) begin
+    sb.model.set_error(pairs[qp].flow[0], StatusFlushed, 0);
+    sw[0].qp_state(qp, QpStateError);
+  end
+  $display("%0d QPs put in error in %0d cycles", qps, u_top.cycle - asked);
+  blackout.active = 0;
+  void'(post(0, qps, 8192, 0));
+  sw[0].ring_sq(qps);
+  wait_done(100_000);
+  begin
+    int missing = 0;
+    for (int qp = 0; qp < qps; qp++) missing += pairs[qp].flow[0].requester_cqes.size() != 0;
+    $display("%0d of %0d QPs without their flush CQE", missing, qps);
+  end
+  finish(0);
+endtask
+
+// codes of every event in a side's queue, popped in order
+task automatic drain_events(int side, ref int codes[$], ref int indexes[$]);
+  bit [31:0] count;
+  sw[side].read(RegEvtCount, count);
+  repeat (int'(count)) begin
+    lug_ref_event entry;
+    sw[side].read_event(entry);
+    codes.push_back(int'(entry.code));
+    indexes.push_back(int'(entry.index));
+  end
+endtask
+
+// One event of each source that a test can raise at a (QP error, CQ error,
+// plane down and up, a peer's port status, path bad and good, a peer miss),
+// then flaps of the last plane past the queue's depth with irq_o followed
+// throughout: high exactly while the queue holds an event and the enable is
+// set. The overflow bit and the dropped count must match the events lost.
+task automatic test_event_queue();
+  int plane = Planes - 1;
+  int flaps = 96;
+  int codes[$];
+  int indexes[$];
+  int seen[int];
+  bit [31:0] value;
+  bit [511:0] row;
+  longint dropped_before;
+  lug_tb_path_cfg black = new();
+  bit irq_checking = 0;
+  int irq_errors = 0;
+  define_profile(0, 8, 0, Planes);
+  sb.allowed_errors.push_back(StatusCqOverflow);
+  sb.allowed_errors.push_back(StatusRetry);
+  start();
+  fork
+    forever begin
+      @(posedge u_top.clk);
+      if (irq_checking && u_top.irq_a !== 1'b0 && u_top.irq_a !== 1'b1) irq_errors++;
+    end
+  join_none
+  setup_pair(0, 2'd0, 0, .packet_timeout(64));
+  setup_pair(1, 2'd0, 0);
+
+  // path bad and good on QP 0 at a
+  keep_busy(1, 0, 16 * 1024, 2000, 4);
+  black.drop_ppm = 1_000_000;
+  u_top.u_fabric.model.set_path(DirAToB, profile_plane[0][3], int'(profile_ev[0][3]), black);
+  u_top.wait_cycles(15_000);
+  u_top.u_fabric.model.clear_paths();
+  u_top.wait_cycles(10_000);
+  stop_busy = 1;
+  wait_done(100_000);
+
+  // plane down and up at a; b's mask change reaches a as a port status event
+  u_top.u_fabric.fail_plane(plane, 1'b1, 1'b0);
+  u_top.wait_cycles(3000);
+  u_top.u_fabric.restore_plane(plane);
+  u_top.wait_cycles(3000);
+  u_top.u_fabric.fail_plane(plane, 1'b0, 1'b1);
+  u_top.wait_cycles(3000);
+  u_top.u_fabric.restore_plane(plane);
+  u_top.wait_cycles(3000);
+
+  // a port status update from a GID that a does not know
+  begin
+    lug_tb_frame unknown = endpoint_request(0, 8'd2, 24'h0, 16'h0001, 16'h0, 32'h0);
+    be_put(unknown.data, 6, 6, 128'(48'h02_00_00_0c_00_00));
+    be_put(unknown.data, Ipv6Offset + 8, 16, 128'hfd00_0000_0000_0000_0000_0000_0c0c_0001);
+    be_put(unknown.data, 0, 6, 128'(local_mac(0, 0)));
+    be_put(unknown.data, Ipv6Offset + 24, 16, local_gid(0));
+    unknown.seal();
+    u_top.u_fabric.model.ingress(DirBToA, 0, unknown, u_top.cycle);
+    u_top.wait_cycles(2000);
+  end
+
+  // QP 1 at a put in error by software
+  sw[0].qp_state(1, QpStateError);
+  sb.model.set_error(pairs[1].flow[0], StatusFlushed, 0);
+  u_top.wait_cycles(2000);
+
+  // a's responder CQ of two entries overflowed by three WriteIMMs from b
+  sw[0].write_cq(ResponderCq, cq_base(ResponderCq), 1);
+  sw[0].cqs[ResponderCq].rung = 64'sh4000_0000_0000_0000;
+  for (int index = 0; index < 3; index++) void'(post(1, 0, 100, 1));
+  sw[1].ring_sq(0);
+  u_top.wait_cycles(20_000);
+  polling = 0;
+  while (pairs[0].flow[1].responder_cqes.size() != 0) begin
+    void'(pairs[0].flow[1].responder_cqes.pop_front());
+    void'(pairs[0].flow[1].responder_ranges.pop_front());
+  end
+
+  drain_events(0, codes, indexes);
+  foreach (codes[index]) seen[codes[index]] = 1;
+  $display("events at a: %p", codes);
+  for (int code = 1; code <= 9; code++)
+    if (!seen.exists(code)) fail($sformatf("no event with code %0d at a", code));
+
+  // irq_o follows the count and the enable
+  irq_checking = 1;
+  sw[0].read(RegEvtCount, value);
+  if (value != 0) fail($sformatf("EVT_COUNT %0d after the queue was drained", value));
+  sw[0].write(RegEvtIrqEnable, 32'h1);
+  u_top.wait_cycles(2);
+  if (u_top.irq_a !== 1'b0) fail("irq_o high with the queue empty");
+  sw[0].table_read(UnitCtrl, TableStats, 0, row);
+  dropped_before = longint'(row[127:96]);
+  for (int flap = 0; flap < flaps / 2; flap++) begin
+    u_top.u_fabric.fail_plane(plane, 1'b1, 1'b0);
+    u_top.wait_cycles(40);
+    if (u_top.irq_a !== 1'b1) fail("irq_o low with events queued and the enable set");
+    u_top.u_fabric.restore_plane(plane);
+    u_top.wait_cycles(40);
+  end
+  u_top.wait_cycles(100);
+  sw[0].read(RegEvtCount, value);
+  begin
+    bit [31:0] status;
+    longint expected_dropped = 0;
+    sw[0].read(RegEvtStatus, status);
+    sw[0].table_read(UnitCtrl, TableStats, 0, row);
+    $display("after %0d plane events: EVT_COUNT %0d, overflow %0d, dropped %0d", flaps, value,
+             status[0], longint'(row[127:96]) - dropped_before);
+    if (value != 64) fail($sformatf("EVT_COUNT %0d with more than 64 events raised", value));
+    if (!status[0]) fail("overflow bit clear after events were dropped");
+    if (longint'(row[127:96]) - dropped_before < flaps - 64)
+      fail("fewer events counted as dropped than were lost");
+  end
+  sw[0].write(RegEvtIrqEnable, 32'h0);
+  u_top.wait_cycles(2);
+  if (u_top.irq_a !== 1'b0) fail("irq_o high with the enable clear");
+  sw[0].write(RegEvtIrqEnable, 32'h1);
+  u_top.wait_cycles(2);
+  if (u_top.irq_a !== 1'b1) fail("irq_o low with a full queue and the enable set");
+  codes.delete();
+  indexes.delete();
+  drain_events(0, codes, indexes);
+  u_top.wait_cycles(2);
+  if (u_top.irq_a !== 1'b0) fail("irq_o high after the queue was drained");
+  sw[0].write(RegEvtStatus, 32'h1);
+  sw[0].read(RegEvtStatus, value);
+  if (value[0]) fail("overflow bit not cleared by writing one");
+  if (irq_errors != 0) fail($sformatf("irq_o unknown in %0d cycles", irq_errors));
+  polling = 1;
+  finish(0);
+endtask
+
+// Four QPs from a to b with many packets in flight lose every frame toward
+// their responders, so each must reach the retry limit and end in error
+// within the retry bound, which the scoreboard checks. QP 4 from a to b and
+// QP 5 from b to a are not touched and must keep completing Writes in every
+// slice of the dead time.
+task automatic test_dead_peer_four();
+  int dead = 4;
+  drop_to_qps blackout = new();
+  int slices = 8;
+  define_profile(0, 8, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  sb.allowed_errors.push_back(StatusRetry);
+  for (int qp = 0; qp < dead + 2; qp++) setup_pair(qp, 2'd0, 0, .retry_limit(3), .ack_timeout(8));
+  for (int qp = 0; qp < dead; qp++) begin
+    for (int index = 0; index < 8; index++) void'(post(0, qp, 16 * 1024, 0));
+    sw[0].ring_sq(qp);
+    blackout.qpns[int'(sw[1].qpn(qp))] = 1;
+  end
+  fork
+    keep_busy_one(0, dead, 8192, 4);
+    keep_busy_one(1, dead + 1, 8192, 4);
+  join_none
+  while (sb.counts.data_sent < 40) u_top.wait_cycles(1);
+  blackout.direction = DirAToB;
+  u_top.u_fabric.model.filters.push_back(blackout);
+  for (int slice = 0; slice < slices; slice++) begin
+    longint healthy[2];
+    healthy[0] = pairs[dead].flow[0].cum;
+    healthy[1] = pairs[dead + 1].flow[1].cum;
+    u_top.wait_cycles(5000);
+    if (pairs[dead].flow[0].cum == healthy[0])
+      fail($sformatf("QP %0d from a made no progress in slice %0d", dead, slice));
+    if (pairs[dead + 1].flow[1].cum == healthy[1])
+      fail($sformatf("QP %0d from b made no progress in slice %0d", dead + 1, slice));
+  end
+  for (int qp = 0; qp < dead; qp++) begin
+    lug_ref_flow flow = pairs[qp].flow[0];
+    if (!flow.error) fail($sformatf("%s did not go to error", flow.cfg.name));
+    else if (flow.error_status != StatusRetry)
+      fail($sformatf("%s went to error with status %02h", flow.cfg.name, flow.error_status));
+  end
+  for (int qp = dead; qp < dead + 2; qp++)
+    if (pairs[qp].flow[qp - dead].error) fail($sformatf("healthy QP %0d went to error", qp));
+  stop_busy = 1;
+  wait_done(200_000);
+  finish(0);
+endtask
+
+// keeps depth messages open on one QP of a side until stop_busy
+task automatic keep_busy_one(int side, int qp, int length, int depth);
+  while (!stop_busy) begin
+    int posted = 0;
+    while (open_messages(side, qp) < depth) begin
+      void'(post(side, qp, length, 0));
+      posted++;
+    end
+    if (posted != 0) sw[side].ring_sq(qp);
+    u_top.wait_cycles(64);
+  end
+endtask
+
+// a hardware counter against the scoreboard's counts just before and just
+// after it was read; a frame may be counted at its first beat by one side
+// and at its last by the other
+function automatic void check_counter(string name, longint seen, longint low, longint high,
+                                      int width = 32);
+  longint mask = width >= 63 ? -1 : (longint'(1) << width) - 1;
+  bit ok = 0;
+  for (longint expected = low; expected <= high + 1; expected++)
+    if (seen == (expected & mask)) ok = 1;
+  if (!ok) fail($sformatf("%s reads %0d, the scoreboard counted %0d to %0d", name, seen, low, high));
+endfunction
+
+// Every per-plane and per-QP counter that the scoreboard can count, read
+// over AXI4-Lite once traffic has ended: frames and bytes per plane each
+// way, trimmed frames taken, retransmits, NACKs by reason sent and received,
+// packets acknowledged and placed, duplicates, and CQEs by status.
+task automatic check_statistics();
+  bit [511:0] row;
+  for (int side = 0; side < Sides; side++) begin
+    string who = side == 0 ? "a" : "b";
+    for (int plane = 0; plane < Planes; plane++) begin
+      longint data_before = sb.counts.tx_data[side][plane];
+      longint control_before = sb.counts.tx_control[side][plane];
+      longint bytes_before = sb.counts.tx_bytes[side][plane];
+      longint rx_before = sb.counts.rx_frames[side][plane];
+      longint rx_bytes_before = sb.counts.rx_bytes[side][plane];
+      longint trimmed_before = sb.counts.rx_trimmed[side][plane];
+      bit [511:0] rx_row;
+      sw[side].table_read(UnitFramer, TableStats, plane, row);
+      sw[side].table_read(UnitRx, TableStats, plane, rx_row);
+      check_counter($sformatf("%s plane %0d data frames sent", who, plane), longint'(row[63:0]),
+                    data_before, sb.counts.tx_data[side][plane], 64);
+      check_counter($sformatf("%s plane %0d control frames sent", who, plane),
+                    longint'(row[127:64]), control_before, sb.counts.tx_control[side][plane], 64);
+      if (longint'(row[191:128]) < bytes_before ||
+          longint'(row[191:128]) > sb.counts.tx_bytes[side][plane] + 9000)
+        fail($sformatf("%s plane %0d bytes sent %0d, the scoreboard counted %0d to %0d", who,
+                       plane, longint'(row[191:128]), bytes_before,
+                       sb.counts.tx_bytes[side][plane]));
+      check_counter($sformatf("%s plane %0d frames received", who, plane), longint'(rx_row[31:0]),
+                    rx_before, sb.counts.rx_frames[side][plane]);
+      if (longint'(rx_row[63:32]) < rx_bytes_before ||
+          longint'(rx_row[63:32]) > sb.counts.rx_bytes[side][plane] + 9000)
+        fail($sformatf("%s plane %0d bytes received %0d, the scoreboard counted %0d to %0d", who,
+                       plane, longint'(rx_row[63:32]), rx_bytes_before,
+                       sb.counts.rx_bytes[side][plane]));
+      check_counter($sformatf("%s plane %0d trimmed frames taken", who, plane),
+                    longint'(rx_row[127:96]), trimmed_before, sb.counts.rx_trimmed[side][plane]);
+    end
+
+    // requester and responder counters of every QP
+    foreach (pairs[qp]) begin
+      lug_ref_flow sent = pairs[qp].flow[side];
+      lug_ref_flow received = pairs[qp].flow[1-side];
+      string name = $sformatf("%s QP %0d", who, qp);
+      longint retransmits = sb.counts.flow_retransmits.exists(sent.id) ?
+          sb.counts.flow_retransmits[sent.id] : 0;
+      longint nacks_in[5] = '{0, 0, 0, 0, 0};
+      longint nacks_out[5] = '{0, 0, 0, 0, 0};
+      if (sb.counts.flow_nacks_received.exists(sent.id)) nacks_in = sb.counts.flow_nacks_received[sent.id];
+      if (sb.counts.flow_nacks_sent.exists(received.id)) nacks_out = sb.counts.flow_nacks_sent[received.id];
+      sw[side].table_read(UnitTracker, TableStats, qp, row);
+      check_counter({name, " packets acknowledged"}, longint'(row[31:0]), sent.sent_end,
+                    sent.sent_end - 1);
+      check_counter({name, " retransmits"}, longint'(row[47:32]), retransmits, retransmits - 1, 16);
+      check_counter({name, " trimmed NACKs received"}, longint'(row[79:64]),
+                    nacks_in[ReasonTrimmed], nacks_in[ReasonTrimmed] - 1, 16);
+      check_counter({name, " resource NACKs received"}, longint'(row[95:80]),
+                    nacks_in[ReasonResource], nacks_in[ReasonResource] - 1, 16);
+      check_counter({name, " access NACKs received"}, longint'(row[111:96]),
+                    nacks_in[ReasonAccess], nacks_in[ReasonAccess] - 1, 16);
+      check_counter({name, " remote-error NACKs received"}, longint'(row[127:112]),
+                    nacks_in[ReasonRemote], nacks_in[ReasonRemote] - 1, 16);
+      sw[side].table_read(UnitDeliver, TableStats, qp, row);
+      check_counter({name, " packets placed"}, longint'(row[31:0]), received.new_arrivals,
+                    received.new_arrivals - 1);
+      check_counter({name, " duplicates"}, longint'(row[47:32]), received.duplicates,
+                    received.duplicates - 1, 16);
+      check_counter({name, " trimmed NACKs sent"}, longint'(row[63:48]),
+                    nacks_out[ReasonTrimmed], nacks_out[ReasonTrimmed] - 1, 16);
+      check_counter({name, " resource NACKs sent"}, longint'(row[79:64]),
+                    nacks_out[ReasonResource], nacks_out[ReasonResource] - 1, 16);
+      check_counter({name, " access NACKs sent"}, longint'(row[95:80]),
+                    nacks_out[ReasonAccess], nacks_out[ReasonAccess] - 1, 16);
+    end
+
+    // CQEs by status
+    begin
+      longint errors = 0;
+      for (int status = 1; status < 16; status++) errors += sb.counts.cqes_by_status[side][status];
+      sw[side].table_read(UnitWork, TableStats, 'h10000, row);
+      check_counter({who, " requester CQEs with status OK"}, longint'(row[63:32]),
+                    sb.counts.cqes_by_status[side][0], sb.counts.cqes_by_status[side][0] - 1);
+      check_counter({who, " responder CQEs"}, longint'(row[95:64]), sb.counts.responder_cqes[side],
+                    sb.counts.responder_cqes[side] - 1);
+      check_counter({who, " requester CQEs with an error or flush status"}, longint'(row[127:96]),
+                    errors, errors - 1);
+    end
+  end
+  $display("statistics of both instances checked against the scoreboard");
+endtask
+
+// Four QPs send Writes from a to b, and one instance alone is reset in
+// mid-traffic while the other runs on. In the first cycle after the reset a
+// doorbell for a QP and a read of ID are offered; the doorbell must be
+// answered and dropped, since no QP is ready, and counted. If b was reset,
+// every QP at a must end with the retry status within the retry bound. If
+// a was reset, b must raise no QP error, and after b's QPs are recycled
+// through error and reset new Writes must complete.
+task automatic test_reset_alone(int side);
+  int qps = 4;
+  bit [31:0] id;
+  bit [511:0] row;
+  define_profile(0, 8, 0, Planes);
+  start();
+  sb.allowed_errors.push_back(StatusRetry);
+  for (int qp = 0; qp < qps; qp++) setup_pair(qp, 2'd0, 0, .retry_limit(3), .ack_timeout(8));
+  for (int qp = 0; qp < qps; qp++) begin
+    for (int index = 0; index < 8; index++) void'(post(0, qp, 16 * 1024, 0));
+    sw[0].ring_sq(qp);
+  end
+  while (sb.counts.data_sent < 100) u_top.wait_cycles(1);
+
+  @(posedge u_top.clk);
+  if (side == 0) u_top.rst_a_n <= 1'b0;
+  else u_top.rst_b_n <= 1'b0;
+  repeat (8) @(posedge u_top.clk);
+  if (side == 0) u_top.rst_a_n <= 1'b1;
+  else u_top.rst_b_n <= 1'b1;
+  if (side == 0) begin
+    polling = 0;
+    checking = 0;
+    sb.frames_checked = 0;
+    sb.drop_flows();
+    pairs.delete();
+  end
+  u_top.u_axil_a.max_delay = 0;
+  u_top.u_axil_b.max_delay = 0;
+  @(posedge u_top.clk);
+  fork
+    if (side == 0) u_top.u_axil_a.write32(RegSqDoorbell, 32'h0000_0001);
+    else u_top.u_axil_b.write32(RegSqDoorbell, 32'h0000_0001);
+    if (side == 0) u_top.u_axil_a.read32(RegId, id);
+    else u_top.u_axil_b.read32(RegId, id);
+  join
+  if (id != IdValue) fail($sformatf("ID read in the first cycle after reset returned %h", id));
+  sw[side].table_read(UnitWork, TableStats, 'h10000, row);
+  if (row[191:160] != 1)
+    fail($sformatf("%0d doorbells counted as dropped after the reset, expected 1", row[191:160]));
+
+  if (side == 1) begin
+    longint reset_at = u_top.cycle;
+    bit ended = 0;
+    while (!ended && u_top.cycle - reset_at < 200_000) begin
+      ended = 1;
+      for (int qp = 0; qp < qps; qp++) if (!pairs[qp].flow[0].error) ended = 0;
+      u_top.wait_cycles(64);
+    end
+    for (int qp = 0; qp < qps; qp++)
+      if (!pairs[qp].flow[0].error || pairs[qp].flow[0].error_status != StatusRetry)
+        fail($sformatf("QP %0d at a did not end with the retry status after b's reset", qp));
+    $display("a's QPs in error %0d cycles after b's reset", u_top.cycle - reset_at);
+    wait_done(50_000);
+    finish(0);
+  end else begin
+    int errors;
+    u_top.wait_cycles(20_000);
+    for (int qp = 0; qp < qps; qp++) begin
+      count_events(1, 4'd1, qp, errors);
+      if (errors != 0) fail($sformatf("b raised a QP error for QP %0d after a's reset", qp));
+    end
+    for (int qp = 0; qp < qps; qp++) sw[1].qp_state(qp, QpStateError);
+    u_top.wait_cycles(2000);
+    for (int qp = 0; qp < qps; qp++) sw[1].qp_state(qp, QpStateReset);
+    drain_fabric();
+    bring_up(0);
+    for (int qp = 0; qp < qps; qp++) setup_pair(qp, 2'd0, 0);
+    for (int qp = 0; qp < qps; qp++)
+      for (int side_index = 0; side_index < Sides; side_index++) begin
+        for (int index = 0; index < 4; index++) void'(post(side_index, qp, 8192, 0));
+        sw[side_index].ring_sq(qp);
+      end
+    wait_done(200_000);
+    finish();
+  end
+endtask
+
+// Rounds of checked traffic under loss, trims, ECN marks, corruption,
+// reordering and a plane flap, each followed by a disruption in
+// mid-traffic: a reset of both instances or of one alone, after which the
+// survivor's QPs are put in error and reset by software. Traffic cut by a
+// disruption is not checked; every round after it must complete and pass
+// every check of the scoreboard.
+task automatic test_stress();
+  int rounds = int'(plusarg_int("rounds", 5));
+  int qps = int'(plusarg_int("qps", 8));
+  int messages = int'(plusarg_int("messages", 10));
+  lug_tb_path_cfg noisy;
+  define_profile(0, 16, 0, Planes);
+  noisy = u_top.u_fabric.model.default_cfg;
+  noisy.jitter = 300;
+  noisy.drop_ppm = 5000;
+  noisy.trim_ppm = 20_000;
+  noisy.ecn_ppm = 50_000;
+  noisy.corrupt_ppm = 2000;
+  u_top.u_fabric.model.reorder_limit = 64;
+  sb.strict_trim_answers = 0;
+  start();
+  for (int round = 0; round < rounds; round++) begin
+    int disruption = int'(rng.below(3));
+    int plane = int'(rng.below(Planes));
+    $display("cycle %0d: round %0d", u_top.cycle, round);
+    if (pairs.num() == 0)
+      for (int qp = 0; qp < qps; qp++)
+        setup_pair(qp, 2'(rng.below(3)), 0, .mpr_max(1 + int'(rng.below(16))));
+    for (int index = 0; index < messages; index++)
+      for (int qp = 0; qp < qps; qp++)
+        for (int side = 0; side < Sides; side++) begin
+          int mtu = pairs[qp].qpc[side].mtu_bytes();
+          void'(post(side, qp, random_length(mtu), rng.below(10) < 3, int'(rng.below(64))));
+          if (rng.below(3) == 0 || index == messages - 1) sw[side].ring_sq(qp);
+        end
+    u_top.wait_cycles(int'(rng.between(1000, 6000)));
+    u_top.u_fabric.fail_plane(plane, 1'b1, 1'b1);
+    u_top.wait_cycles(int'(rng.between(2000, 5000)));
+    u_top.u_fabric.restore_plane(plane);
+    wait_done(1_000_000);
+    if (round == rounds - 1) break;
+
+    $display("cycle %0d: disruption %0d", u_top.cycle, disruption);
+    traffic_phase(qps, 6, 0);
+    u_top.wait_cycles(int'(rng.between(500, 4000)));
+    reset_and_access(disruption != 2, disruption != 1);
+    if (disruption != 0) recover_survivor(disruption == 1 ? 1 : 0, qps);
+    drain_fabric();
+    if (disruption == 0)
+      fork
+        bring_up(0);
+        bring_up(1);
+      join
+    else bring_up(disruption == 1 ? 0 : 1);
+  end
+  finish();
+endtask
+
+// window decreases counted by a side's congestion controller
+task automatic cc_decreases(int side, output longint count);
+  bit [511:0] row;
+  sw[side].table_read(UnitCc, TableStats, 'h10000, row);
+  count = longint'(row[127:96]);
+endtask
+
+// One QP from a to b. Fabric delay added both ways raises the RTT by more
+// than the target delay, so the window must fall; the delay removed, it
+// must grow again. Then b holds its SACKs (256 packets, 1 MB or 6,000
+// cycles), which the service time removes from the RTT, so the window must
+// not be cut.
+task automatic test_cc_delay();
+  longint window[4];
+  longint srtt[4];
+  longint cuts[4];
+  define_profile(0, 8, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  setup_pair(0, 2'd0, 0, .ack_timeout(1024));
+  keep_busy(1, 0, 32 * 1024, 20_000, 8);
+  read_cc_row(0, 0, window[0], srtt[0]);
+  cc_decreases(0, cuts[0]);
+
+  u_top.u_fabric.model.default_cfg.delay = 3000;
+  u_top.wait_cycles(40_000);
+  read_cc_row(0, 0, window[1], srtt[1]);
+  cc_decreases(0, cuts[1]);
+  u_top.u_fabric.model.default_cfg.delay = 200;
+  u_top.wait_cycles(40_000);
+  read_cc_row(0, 0, window[2], srtt[2]);
+
+  sw[1].write(RegGlbSack, {16'd1024, 8'h0, 8'd255});
+  sw[1].write(RegGlbSackTimeout, 32'd6000);
+  cc_decreases(0, cuts[2]);
+  u_top.wait_cycles(40_000);
+  read_cc_row(0, 0, window[3], srtt[3]);
+  cc_decreases(0, cuts[3]);
+  for (int step = 0; step < 4; step++)
+    $display("step %0d: window %0d srtt %0d decreases %0d", step, window[step], srtt[step],
+             cuts[step]);
+  if (srtt[1] < srtt[0] + 4000) fail("the smoothed RTT did not follow the added delay");
+  if (cuts[1] == cuts[0] || window[1] >= window[0]) fail("added delay did not cut the window");
+  if (window[2] <= window[1]) fail("the window did not grow after the delay was removed");
+  if (cuts[3] != cuts[2])
+    fail($sformatf("%0d window cuts while b held its SACKs", cuts[3] - cuts[2]));
+  if (srtt[3] > srtt[2] + 1000) fail("held SACKs raised the smoothed RTT");
+  sw[1].write(RegGlbSack, {16'd64, 8'h0, 8'd16});
+  sw[1].write(RegGlbSackTimeout, 32'd512);
+  stop_busy = 1;
+  wait_done(400_000);
+  finish();
+endtask
+
+// One QP from a to b on a paced profile with an initial window of 8 KB. Its
+// data frames must leave about one MTU times the smoothed RTT over the
+// window apart: the median gap is checked against that interval.
+task automatic test_cc_pacing();
+  longint window;
+  longint srtt;
+  longint gaps[$];
+  longint last = -1;
+  real interval;
+  define_profile(0, 8, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  start();
+  for (int side = 0; side < Sides; side++)
+    sw[side].write_cc_profile(1, .init_kb(16'd8), .max_kb(16'd8), .pace(1'b1));
+  setup_pair(0, 2'd0, 0);
+  for (int side = 0; side < Sides; side++) begin
+    pairs[0].qpc[side].cc_profile = 4'd1;
+    pairs[0].qpc[side].init_window_kb = 16'd8;
+  end
+  sw[0].qp_state(0, QpStateError);
+  u_top.wait_cycles(500);
+  sw[0].qp_state(0, QpStateReset);
+  program_qp(pairs[0], 0, 0);
+  sw[0].qp_state(0, QpStateReady);
+  keep_busy(1, 0, 32 * 1024, 20_000, 8);
+  read_cc_row(0, 0, window, srtt);
+  sb.tracing = 1;
+  u_top.wait_cycles(10_000);
+  sb.tracing = 0;
+  foreach (sb.trace[index])
+    if (sb.trace[index].kind == FrameData && sb.trace[index].transmit &&
+        sb.trace[index].side == 0 && !sb.trace[index].rtx) begin
+      if (last >= 0) gaps.push_back(sb.trace[index].first_beat - last);
+      last = sb.trace[index].first_beat;
+    end
+  gaps.sort();
+  interval = 1024.0 * real'(srtt) / real'(window);
+  if (gaps.size() < 10) fail($sformatf("only %0d data frames while paced", gaps.size() + 1));
+  else begin
+    $display("window %0d srtt %0d: interval %.0f cycles, median gap %0d, frames %0d", window, srtt,
+             interval, gaps[gaps.size()/2], gaps.size() + 1);
+    if (real'(gaps[gaps.size()/2]) < 0.7 * interval || real'(gaps[gaps.size()/2]) > 1.5 * interval)
+      fail("the median gap between the paced QP's frames is off its interval");
+  end
+  stop_busy = 1;
+  wait_done(400_000);
   finish();
 endtask
