@@ -38,6 +38,13 @@ Invariants
      - scoreboard timer per sent PSN, bounded by the retry limit and the ACK
        timeout schedule
 
+Beside the invariants, the scoreboard checks the codepoint of every frame at
+both ports of every top-level test. A transmitted frame carries the
+codepoint of its class (data, retransmit or control) and ECT(0) on data only.
+A received frame that is cut short carries the trimmed codepoint, and any
+other carries the codepoint of its class, since the fabric model changes only
+ECN and trims.
+
 Targets
 -------
 
@@ -229,7 +236,7 @@ until a test reaches it.
      - ``top_trimmed_retransmit``, ``top_nack_latency``
    * - NACK reason resource
      - ``nack_resource``
-     - none
+     - ``top_resource_retry``
    * - NACK reason access
      - ``nack_access``
      - ``top_remote_access``
@@ -239,7 +246,8 @@ until a test reaches it.
    * - DSCP classes data, retransmit and control sent, trimmed received
      - ``dscp_data``, ``dscp_retransmit``, ``dscp_control``, ``dscp_trimmed``
      - ``top_smoke`` (data, control), ``top_trimmed_retransmit`` (retransmit,
-       trimmed)
+       trimmed), ``top_dscp_classes`` (all four under codepoints other than
+       the reset values)
    * - a full packet at each MTU (1,024, 2,048 and 4,096 bytes of payload)
      - ``mtu_1024``, ``mtu_2048``, ``mtu_4096``
      - ``top_backpressure``, ``top_random_writes_large``
@@ -291,7 +299,7 @@ until a test reaches it.
    * - event queue full
      - ``event_queue_full``, and design point ``queue_full`` of the event
        queue
-     - ``top_rtx_pin_race``
+     - ``top_rtx_pin_race``, ``top_event_queue``
    * - CQE status success, retry limit exceeded, remote operation error and
        flushed
      - ``status_success``, ``status_retry``, ``status_remote_op``,
@@ -304,6 +312,5 @@ until a test reaches it.
        ``status_malformed_wqe``, ``status_local_read``,
        ``status_local_write``, ``status_cq_overflow``
      - ``top_remote_access`` (remote access), ``top_malformed_wqe``,
-       ``top_payload_read_error``, ``top_local_write_error`` and
-       ``top_cq_overflow``. None for the resource retry limit, which the
-       known issue ``top_resource_retry`` does not yet reach.
+       ``top_payload_read_error``, ``top_local_write_error``,
+       ``top_cq_overflow`` and ``top_resource_retry``

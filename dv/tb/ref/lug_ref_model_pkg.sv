@@ -318,7 +318,8 @@ package lug_ref_model_pkg;
       flow.attempts_seen[number][packet.attempt] = 1'b1;
       if (!flow.attempt.exists(number) || packet.attempt > flow.attempt[number])
         flow.attempt[number] = packet.attempt;
-      if (!flow.first_sent.exists(number)) flow.first_sent[number] = now;
+      // a retransmit may leave after the SACK that acknowledged its PSN
+      if (!flow.first_sent.exists(number) && number >= flow.cum) flow.first_sent[number] = now;
       if (number + 1 > flow.sent_end) flow.sent_end = number + 1;
     endfunction
 

@@ -1037,6 +1037,7 @@ endtask
 task automatic test_resource_retry();
   int holders = int'(lug_cfg_pkg::NumBlocks) / 2;
   int refused = int'(plusarg_int("qps", 8));
+  int error_group = int'(plusarg_int("error_group", 8));
   int ack_timeout = 64;
   int backoff = ack_timeout / 4 * TickCycles;
   int tight_limit = 1;
@@ -1084,21 +1085,22 @@ task automatic test_resource_retry();
     $display("cycle %0d: PSN 64 of %0d of %0d holders arrived", u_top.cycle, reached, holders);
     if (reached < holders) fail("the holders did not all reach block 1");
   end
-  // in groups of eight, each flushed before the next is put in error
-  for (int group = 0; group < holders; group += 8) begin
+  // in groups, each flushed before the next is put in error
+  for (int group = 0; group < holders; group += error_group) begin
     longint asked = u_top.cycle;
     bit flushed = 0;
-    for (int qp = group; qp < group + 8; qp++) begin
+    for (int qp = group; qp < group + error_group; qp++) begin
       sb.model.set_error(pairs[qp].flow[0], StatusFlushed, 0);
       sw[0].qp_state(qp, QpStateError);
     end
     while (!flushed && u_top.cycle - asked < 20_000) begin
       flushed = 1;
-      for (int qp = group; qp < group + 8; qp++)
+      for (int qp = group; qp < group + error_group; qp++)
         if (pairs[qp].flow[0].requester_cqes.size() != 0) flushed = 0;
       u_top.wait_cycles(64);
     end
-    if (!flushed) fail($sformatf("holders %0d to %0d were not flushed", group, group + 7));
+    if (!flushed)
+      fail($sformatf("holders %0d to %0d were not flushed", group, group + error_group - 1));
   end
   u_top.wait_cycles(2000);
 
@@ -1507,7 +1509,9 @@ endtask
 // the failure is lost and its second is held in the fabric until after the
 // update that reports the plane up again, so b receives the older mask last.
 // b must stop sending on the plane while a reports it down, and must use it
-// again after the stale update arrives.
+// again after the stale update arrives. The per-packet timer repairs the
+// frames lost on the plane before b learns of it, which the ACK timer alone
+// would take one timeout each to find.
 task automatic test_port_status_race();
   int plane = Planes - 1;
   bit race = plusarg_int("race", 1) != 0;
@@ -1525,7 +1529,7 @@ task automatic test_port_status_race();
   sb.model.keep_memory_map = 0;
   quick_setup();
   start();
-  for (int qp = 0; qp < 2; qp++) setup_pair(qp, 2'd0, 0);
+  for (int qp = 0; qp < 2; qp++) setup_pair(qp, 2'd0, 0, .packet_timeout(64));
   keep_busy(2, 1, 16 * 1024, 4000, 4);
   sb.tracing = 1;
   lose.direction = DirAToB;
@@ -1916,7 +1920,9 @@ task automatic test_dead_peer_four();
   quick_setup();
   start();
   sb.allowed_errors.push_back(StatusRetry);
-  for (int qp = 0; qp < dead + 2; qp++) setup_pair(qp, 2'd0, 0, .retry_limit(3), .ack_timeout(8));
+  for (int qp = 0; qp < dead + 2; qp++)
+    if (qp < dead) setup_pair(qp, 2'd0, 0, .retry_limit(3), .ack_timeout(8));
+    else setup_pair(qp, 2'd0, 0);
   for (int qp = 0; qp < dead; qp++) begin
     for (int index = 0; index < 8; index++) void'(post(0, qp, 16 * 1024, 0));
     sw[0].ring_sq(qp);
