@@ -140,7 +140,9 @@ Directed cases
    * - resource NACKs from an empty responder block pool, the backoff of a
        quarter of the ACK timeout, and the resource retry limit ending a QP
        with its CQE status while a QP with a larger limit recovers
-     - ``top_resource_retry``
+     - ``top_resource_retry``, ``top_resource_retry_error_all`` (the 64
+       holders put in error at once), ``top_resource_retry_overlap`` (new
+       Writes posted while they are flushed)
    * - every frame at both ports of every top-level test carries the
        codepoint of its class, and a trimmed frame the trimmed one, under
        codepoints other than the reset values
@@ -152,6 +154,13 @@ Directed cases
        below half, a QP over one path and a QP whose paths all turn SKIP keep
        sending, and both windows grow again after marking stops
      - ``top_ecn_window``
+   * - fabric delay above the target delay cuts the window through the RTT
+       and the window regrows without it, while SACKs held at the responder
+       raise neither the smoothed RTT nor a cut
+     - ``top_cc_delay``
+   * - a paced QP sends no more than one packet per pacing interval, with
+       the advisory gate's slack
+     - ``top_cc_pacing``
    * - a blackholed path becomes ASSUMED_BAD, carries no data, is probed,
        and returns to GOOD with data when it heals
      - ``top_path_blackhole``

@@ -1038,6 +1038,10 @@ task automatic test_resource_retry();
   int holders = int'(lug_cfg_pkg::NumBlocks) / 2;
   int refused = int'(plusarg_int("qps", 8));
   int error_group = int'(plusarg_int("error_group", 8));
+  bit overlap = plusarg_int("overlap", 0) != 0;
+  int refused_messages = int'(plusarg_int("refused_messages", 1));
+  int refused_length = int'(plusarg_int("refused_length", 1000));
+  bit single = refused_messages == 1 && refused_length <= 1024;
   int ack_timeout = 64;
   int backoff = ack_timeout / 4 * TickCycles;
   int tight_limit = 1;
@@ -1045,6 +1049,7 @@ task automatic test_resource_retry();
   drop_psn_zero filter = new();
   int qp_of_qpn[int];
   longint nack_at[int][longint];
+  longint first_send[int];
   int nacks[int];
   int retries[int];
   longint shortest = -1;
@@ -1093,13 +1098,13 @@ task automatic test_resource_retry();
       sb.model.set_error(pairs[qp].flow[0], StatusFlushed, 0);
       sw[0].qp_state(qp, QpStateError);
     end
-    while (!flushed && u_top.cycle - asked < 20_000) begin
+    while (!overlap && !flushed && u_top.cycle - asked < 60_000) begin
       flushed = 1;
       for (int qp = group; qp < group + error_group; qp++)
         if (pairs[qp].flow[0].requester_cqes.size() != 0) flushed = 0;
       u_top.wait_cycles(64);
     end
-    if (!flushed)
+    if (!flushed && !overlap)
       fail($sformatf("holders %0d to %0d were not flushed", group, group + error_group - 1));
   end
   u_top.wait_cycles(2000);
@@ -1107,7 +1112,7 @@ task automatic test_resource_retry();
   // refused QPs, b's pool held until every tight one has ended
   sb.tracing = 1;
   for (int qp = holders; qp < holders + refused; qp++) begin
-    void'(post(0, qp, 1000, 0));
+    for (int index = 0; index < refused_messages; index++) void'(post(0, qp, refused_length, 0));
     sw[0].ring_sq(qp);
   end
   start_cycle = u_top.cycle;
@@ -1132,14 +1137,29 @@ task automatic test_resource_retry();
     qp = qp_of_qpn[int'(entry.dest_qpn)];
     if (qp < holders) continue;
     number = longint'(entry.psn);
+    if (entry.kind == FrameData && entry.transmit && !entry.rtx && !first_send.exists(qp))
+      first_send[qp] = entry.first_beat;
     if (entry.kind == FrameNack && !entry.transmit && entry.reason == ReasonResource) begin
       nack_at[qp][number] = entry.last_beat;
       nacks[qp]++;
     end else if (entry.kind == FrameData && entry.transmit && entry.rtx &&
                  nack_at.exists(qp) && nack_at[qp].exists(number)) begin
       longint gap = entry.first_beat - nack_at[qp][number];
+      bit timer_expired = 0;
+      // The ACK timer also marks PSN 0 pending at its expiries, which fall
+      // at T, 3T, 6T and so on after the first send, so a retransmit with an
+      // expiry between it and its NACK says nothing about the backoff.
+      if (first_send.exists(qp)) begin
+        longint expiry = first_send[qp];
+        for (int count = 1; count <= 8; count++) begin
+          expiry += longint'(count) * ack_timeout * TickCycles;
+          if (expiry >= nack_at[qp][number] - TickCycles && expiry <= entry.first_beat + TickCycles)
+            timer_expired = 1;
+        end
+      end
       nack_at[qp].delete(number);
       retries[qp]++;
+      if (timer_expired) continue;
       if (shortest < 0 || gap < shortest) shortest = gap;
       if (gap > longest) longest = gap;
       // the deadline tick may fall up to one tick before the NACK's quarter
@@ -1170,7 +1190,8 @@ task automatic test_resource_retry();
       if (!flow.error || flow.error_status != StatusResourceRetry)
         fail($sformatf("%s did not end with the resource retry status", flow.cfg.name));
       else tight_ended++;
-      if (nacks[qp] != tight_limit + 1 || retries[qp] != tight_limit)
+      if (single ? nacks[qp] != tight_limit + 1 || retries[qp] != tight_limit :
+                   nacks[qp] < tight_limit + 1)
         fail($sformatf(
              "%s ended after %0d resource NACKs and %0d retransmits, limit %0d",
              flow.cfg.name,
@@ -2168,6 +2189,7 @@ task automatic test_stress();
   int rounds = int'(plusarg_int("rounds", 5));
   int qps = int'(plusarg_int("qps", 8));
   int messages = int'(plusarg_int("messages", 10));
+  int first_disruption;
   lug_tb_path_cfg noisy;
   define_profile(0, 16, 0, Planes);
   noisy = u_top.u_fabric.model.default_cfg;
@@ -2179,8 +2201,9 @@ task automatic test_stress();
   u_top.u_fabric.model.reorder_limit = 64;
   sb.strict_trim_answers = 0;
   start();
+  first_disruption = int'(rng.below(3));
   for (int round = 0; round < rounds; round++) begin
-    int disruption = int'(rng.below(3));
+    int disruption = (round + first_disruption) % 3;
     int plane = int'(rng.below(Planes));
     $display("cycle %0d: round %0d", u_top.cycle, round);
     if (pairs.num() == 0)
@@ -2271,50 +2294,55 @@ task automatic test_cc_delay();
   finish();
 endtask
 
-// One QP from a to b on a paced profile with an initial window of 8 KB. Its
-// data frames must leave about one MTU times the smoothed RTT over the
-// window apart: the median gap is checked against that interval.
+// One QP from a to b on a paced profile with its window held at 64 KB, over
+// a fabric delay of 1,500 cycles each way, so the pacing interval (one MTU
+// times the smoothed RTT over the window) is longer than a frame takes on
+// the two planes together. Any span of 16 intervals must then hold at most
+// 16 frames plus four for the scheduler's advisory gate (one committed in
+// the slot of the close and three in flight after it), where the window
+// alone would let all 64 packets of a window leave back to back.
 task automatic test_cc_pacing();
   longint window;
   longint srtt;
-  longint gaps[$];
-  longint last = -1;
+  longint starts[$];
+  int most = 0;
   real interval;
+  longint span;
   define_profile(0, 8, 0, Planes);
   sb.model.keep_memory_map = 0;
+  u_top.u_fabric.model.default_cfg.delay = 1500;
   start();
   for (int side = 0; side < Sides; side++)
-    sw[side].write_cc_profile(1, .init_kb(16'd8), .max_kb(16'd8), .pace(1'b1));
-  setup_pair(0, 2'd0, 0);
-  for (int side = 0; side < Sides; side++) begin
-    pairs[0].qpc[side].cc_profile = 4'd1;
-    pairs[0].qpc[side].init_window_kb = 16'd8;
-  end
+    sw[side].write_cc_profile(1, .init_kb(16'd64), .max_kb(16'd64), .pace(1'b1));
+  setup_pair(0, 2'd0, 0, .ack_timeout(512));
+  pairs[0].qpc[0].cc_profile = 4'd1;
   sw[0].qp_state(0, QpStateError);
   u_top.wait_cycles(500);
   sw[0].qp_state(0, QpStateReset);
   program_qp(pairs[0], 0, 0);
   sw[0].qp_state(0, QpStateReady);
-  keep_busy(1, 0, 32 * 1024, 20_000, 8);
+  keep_busy(1, 0, 64 * 1024, 30_000, 4);
   read_cc_row(0, 0, window, srtt);
   sb.tracing = 1;
-  u_top.wait_cycles(10_000);
+  u_top.wait_cycles(20_000);
   sb.tracing = 0;
   foreach (sb.trace[index])
-    if (sb.trace[index].kind == FrameData && sb.trace[index].transmit &&
-        sb.trace[index].side == 0 && !sb.trace[index].rtx) begin
-      if (last >= 0) gaps.push_back(sb.trace[index].first_beat - last);
-      last = sb.trace[index].first_beat;
-    end
-  gaps.sort();
+    if (sb.trace[index].kind == FrameData && sb.trace[index].transmit && sb.trace[index].side == 0)
+      starts.push_back(sb.trace[index].first_beat);
+  starts.sort();
   interval = 1024.0 * real'(srtt) / real'(window);
-  if (gaps.size() < 10) fail($sformatf("only %0d data frames while paced", gaps.size() + 1));
-  else begin
-    $display("window %0d srtt %0d: interval %.0f cycles, median gap %0d, frames %0d", window, srtt,
-             interval, gaps[gaps.size()/2], gaps.size() + 1);
-    if (real'(gaps[gaps.size()/2]) < 0.7 * interval || real'(gaps[gaps.size()/2]) > 1.5 * interval)
-      fail("the median gap between the paced QP's frames is off its interval");
+  span = longint'(16.0 * interval);
+  foreach (starts[first]) begin
+    int count = 0;
+    for (int next = first; next < starts.size() && starts[next] < starts[first] + span; next++)
+      count++;
+    if (count > most) most = count;
   end
+  $display("window %0d srtt %0d: interval %.0f cycles, at most %0d of %0d frames in %0d cycles",
+           window, srtt, interval, most, starts.size(), span);
+  if (interval < 40.0) fail("the pacing interval is too short for the test to tell");
+  if (starts.size() < 20000.0 / interval / 2.0) fail("the paced QP sent too few frames");
+  if (most > 20) fail("more than 20 frames in 16 pacing intervals");
   stop_busy = 1;
   wait_done(400_000);
   finish();
