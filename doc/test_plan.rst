@@ -170,8 +170,9 @@ Directed cases
    * - path probes answered with swapped addresses and reflected fields, a
        bad ICRC and an unknown operation dropped and counted
      - ``top_endpoint_ops``
-   * - forty QPs with Writes in flight put in error one after another
-     - ``top_mass_error``
+   * - forty and sixty-four QPs with Writes in flight put in error one after
+       another
+     - ``top_mass_error``, ``top_mass_error_64``
    * - an event from every source that a top-level test can raise, queue
        overflow with its drop count, and ``irq_o`` against the count and
        the enable
@@ -245,7 +246,8 @@ until a test reaches it.
      - ``top_trimmed_retransmit``, ``top_nack_latency``
    * - NACK reason resource
      - ``nack_resource``
-     - ``top_resource_retry``
+     - ``top_resource_retry`` (its log shows the NACKs; not yet measured by
+       ``make coverage``)
    * - NACK reason access
      - ``nack_access``
      - ``top_remote_access``
@@ -256,7 +258,8 @@ until a test reaches it.
      - ``dscp_data``, ``dscp_retransmit``, ``dscp_control``, ``dscp_trimmed``
      - ``top_smoke`` (data, control), ``top_trimmed_retransmit`` (retransmit,
        trimmed), ``top_dscp_classes`` (all four under codepoints other than
-       the reset values)
+       the reset values, counted by its scoreboard; not yet measured by
+       ``make coverage``)
    * - a full packet at each MTU (1,024, 2,048 and 4,096 bytes of payload)
      - ``mtu_1024``, ``mtu_2048``, ``mtu_4096``
      - ``top_backpressure``, ``top_random_writes_large``
@@ -308,7 +311,8 @@ until a test reaches it.
    * - event queue full
      - ``event_queue_full``, and design point ``queue_full`` of the event
        queue
-     - ``top_rtx_pin_race``, ``top_event_queue``
+     - ``top_rtx_pin_race``; ``top_event_queue`` fills the queue too, which
+       ``make coverage`` has not yet measured
    * - CQE status success, retry limit exceeded, remote operation error and
        flushed
      - ``status_success``, ``status_retry``, ``status_remote_op``,
@@ -321,5 +325,7 @@ until a test reaches it.
        ``status_malformed_wqe``, ``status_local_read``,
        ``status_local_write``, ``status_cq_overflow``
      - ``top_remote_access`` (remote access), ``top_malformed_wqe``,
-       ``top_payload_read_error``, ``top_local_write_error``,
-       ``top_cq_overflow`` and ``top_resource_retry``
+       ``top_payload_read_error``, ``top_local_write_error`` and
+       ``top_cq_overflow``. The resource retry status is reached by
+       ``top_resource_retry``, whose scoreboard checks the CQEs, but
+       ``make coverage`` has not yet measured it.
