@@ -48,6 +48,7 @@ package lug_ref_sw_pkg;
   localparam bit [3:0] UnitPath = 4'd5;
   localparam bit [3:0] UnitTracker = 4'd6;
   localparam bit [3:0] UnitCc = 4'd7;
+  localparam bit [3:0] UnitFetch = 4'd3;
   localparam bit [3:0] UnitRx = 4'd8;
   localparam bit [3:0] UnitDeliver = 4'd9;
   localparam bit [3:0] UnitFeedback = 4'd10;
