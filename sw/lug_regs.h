@@ -72,7 +72,7 @@
 
 /* SACK coalescing timeout in cycles */
 #define LUG_GLB_SACK_TIMEOUT        0x0114u
-#define LUG_GLB_SACK_TIMEOUT_RESET  0x00000200u
+#define LUG_GLB_SACK_TIMEOUT_RESET  0x00000BB8u
 #define LUG_GLB_SACK_TIMEOUT_SHIFT  0
 #define LUG_GLB_SACK_TIMEOUT_MASK   0x0000FFFFu
 

@@ -141,6 +141,7 @@ package lug_ref_model_pkg;
     lug_ref_flow flows[int];
     bit strict_new_order = 1;
     bit keep_memory_map = 1;
+    bit link_down_seen = 0;
     local int next_id = 0;
 
     function new(string name);
@@ -676,7 +677,8 @@ package lug_ref_model_pkg;
         while (flow.rsp_seq_holes.first(
             missing
         ) && missing < flow.rsp_top_seq - RecentSacks) begin
-          error(flow, $sformatf("SACK sequence number %0d never sent", 16'(missing)));
+          if (!link_down_seen)
+            error(flow, $sformatf("SACK sequence number %0d never sent", 16'(missing)));
           flow.rsp_seq_holes.delete(missing);
         end
       end

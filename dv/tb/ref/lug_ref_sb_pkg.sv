@@ -150,7 +150,11 @@ package lug_ref_sb_pkg;
     endfunction
 
     function void set_plane_up(int side, int plane, bit up);
-      if (plane_up[side][plane] && !up) plane_down_since[side][plane] = now;
+      if (plane_up[side][plane] && !up) begin
+        plane_down_since[side][plane] = now;
+        // frames queued for the plane are drained inside the design, SACKs included
+        model.link_down_seen = 1;
+      end
       plane_up[side][plane] = up;
     endfunction
 
@@ -549,7 +553,7 @@ package lug_ref_sb_pkg;
                 flow.msgs.size() - flow.oldest_open,
                 flow.msgs.size()
                 ));
-        if (flow.rsp_seq_holes.num() != 0)
+        if (flow.rsp_seq_holes.num() != 0 && !model.link_down_seen)
           error($sformatf("%s: %0d SACK sequence numbers never sent", name, flow.rsp_seq_holes.num()
                 ));
         if (!flow.error && flow.unsent.num() != 0) begin

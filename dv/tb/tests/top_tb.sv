@@ -302,11 +302,14 @@ module top_tb;
     end
   end
 
+  // SACK coalescing timeout written at bring-up
+  int sack_timeout_cycles = 512;
+
   // bring-up of both instances after a reset
   task automatic bring_up(int side);
     sw[side].check_id();
     sw[side].setup_globals(.tick_cycles(16'(TickCycles)), .ack_linear(8'(AckLinear)),
-                           .ack_cap(16'(AckCapTicks)));
+                           .ack_cap(16'(AckCapTicks)), .sack_timeout(16'(sack_timeout_cycles)));
     for (int plane = 0; plane < Planes; plane++)
       sw[side].set_plane_addr(plane, local_mac(side, plane), local_gid(side));
     for (int plane = 0; plane < Planes; plane++)

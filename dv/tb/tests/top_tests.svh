@@ -416,6 +416,8 @@ task automatic test_throughput(int payload);
   define_profile(0, 64, 0, Planes);
   sb.model.keep_memory_map = 0;
   ready_sets_paths = 1;
+  // the reset coalescing timeout, sized for 64 QPs sharing the planes
+  sack_timeout_cycles = int'(plusarg_int("sack_timeout", 3000));
   quick_setup();
   u_top.u_host_mem_a.cfg.read_latency = 510;
   u_top.u_host_mem_b.cfg.read_latency = 510;
