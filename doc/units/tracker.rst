@@ -117,26 +117,21 @@ One search runs at a time.
      - PSN below the next PSN, entry state not needed
      - ``ErrRemOp``
    * - per-packet timer
-     - node's generation and attempt match the entry, PSN below the end of
-       the cumulative ack's block
+     - node's generation and attempt match the entry, PSN in the window
+       and not SACKed
      - ``path_evt_o`` timeout, PSN pending
-   * - per-packet timer
-     - as above, PSN at or past the end of the cumulative ack's block
-     - timer re-armed for a quarter of the per-packet timeout
    * - ACK timer
      - QP has a PSN not acknowledged or not yet placed
      - reliability probe and, if a PSN is unacknowledged, the cumulative ack
        PSN pending
 
-The delivery layer's SACK bitmask covers only the block of its cumulative
-ack, so while a hole holds the cumulative ack, no SACK can report a PSN at or
-past the end of that block. The expiry of such a PSN's per-packet timer
-therefore says nothing about loss. The timer is re-armed for a quarter of the
-per-packet timeout instead of marking the PSN pending, with no timeout
-counted and no path event, and each later expiry is judged the same way, as
-a loss once the PSN lies inside the cumulative ack's block. Without this rule
-every packet sent in the time a hole takes to repair would be retransmitted,
-and each of those retransmits reads host memory again.
+A SACK's bitmask may cover any block of the window (``bitmap_base`` is the
+start of that block), because the responder reports the lowest block with
+unreported arrivals at or above its cumulative ack's block and rotates over
+its run when none is pending. An expired per-packet timer of an entry that is
+not SACKed is therefore a loss wherever its PSN lies in the window. Each lost
+PSN is marked pending on its own, so the holes of one QP are offered oldest
+first without waiting for the repair of the hole below.
 
 A loss other than a resource NACK counts against the entry's loss count, and
 a loss that finds the count at the context's retry limit raises
@@ -496,15 +491,15 @@ The unit testbench (``dv/unit/tracker``) models the scheduler (commits in PSN
 order below the edge from ``edge_evt_o``, in-flight and block credits,
 release confirmation, retransmit commits with a changed path and sometimes no
 path, error markers after ``err_o``) and the responder (per-QP received
-state, coalesced SACKs with bitmask, placed-through lag, duplicated and stale
+state, coalesced SACKs whose bitmask covers the lowest block with unreported
+arrivals or the next block of the run in rotation, placed-through lag, duplicated and stale
 SACKs, drops and trims with delay and reordering, probe answers). It checks
 that no edge moves back, no retransmit is offered for an unsent PSN or past
 the edge, credits never exceed the table sizes and return to full at rest,
 acknowledged bytes equal committed bytes per QP, the placed-through PSN
 reaches the next PSN, each errored QP is flushed once with the raised code,
-no PSN that arrived before its timer could expire and lies 64 or more PSNs
-past the responder's cumulative ack is retransmitted,
-and the context and statistics read back. Outputs see random backpressure.
+no PSN is offered for retransmit more than 1,000 cycles after a SACK taken by
+the unit reported it received, and the context and statistics read back. Outputs see random backpressure.
 
 .. list-table::
    :header-rows: 1
@@ -536,10 +531,26 @@ and the context and statistics read back. Outputs see random backpressure.
        (8 measured)
    * - ``tracker_reset_midtraffic``
      - reset under traffic, then bring-up and a full run
-   * - ``tracker_beyond_reach``
-     - per-packet timer at 40 ticks, 3% drop, two QPs with MPR 16; no PSN
-       that arrived before its timer could expire and lies 64 or more PSNs
-       past the responder's cumulative ack may be retransmitted
+   * - ``tracker_expiry_any_block``
+     - per-packet timer at 40 ticks, 3% drop, two QPs with MPR 16
+   * - ``tracker_sack_any_base``
+     - 130 PSNs with PSN 5 missing: a SACK for the block above the
+       cumulative ack's, then one at that block, a stale one (older
+       sequence, lower cumulative ack, MPR 1, WriteIMM limit 5) for the third
+       block, a reordered one, then the final one; the acknowledged bytes and
+       credits are checked after each, and the stale WriteIMM limit must not
+       appear
+   * - ``tracker_two_holes``
+     - PSNs 3 and 70 lost on their first transmission with the per-packet
+       timer on; PSN 70 must be offered while the responder still misses
+       PSN 3
+   * - ``tracker_placed_behind``
+     - every PSN SACKed with the placed-through PSN 10 behind and no reply to
+       any probe; probes up to the retry limit, then ``ErrRetryExc`` within
+       the sum of the ACK timer intervals
+   * - ``tracker_dead_no_path``
+     - no reply and no path for any command; ``ErrRetryExc`` within the same
+       bound
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
@@ -561,12 +572,6 @@ Known limits
 
 - The PSN wrap tests depend on the QP table's tile layout (128 x 64
   register files) through their back door.
-- A real loss past the end of the cumulative ack's block is found only after
-  the holes below it are repaired, up to a quarter of the per-packet timeout
-  after its block comes into reach, so several losses of one QP are repaired
-  one after another. In ``tracker_beyond_reach`` this makes the run take
-  about 10,700 cycles where retransmitting every expired PSN took about
-  5,700, with 50 retransmits against 208.
 - The trimmed-NACK path offers its entry ahead of older pending PSNs of the
   same QP, and an ACK timeout that marks a PSN pending while its offer waits
   at the output sends it twice, with consecutive attempts.

@@ -119,7 +119,6 @@ module lug_tracker_exec
   logic [BlockPsnW-1:0] offset;
   logic [PsnW-1:0] start;
   logic in_window;
-  logic beyond_reach;
   logic entry_ok;
   logic active;
   logic outstanding;
@@ -128,13 +127,11 @@ module lug_tracker_exec
   logic [TickW-1:0] pkt_deadline;
   logic [TickW-1:0] ack_deadline;
   logic [TickW-1:0] backoff_deadline;
-  logic [TickW-1:0] recheck_deadline;
 
   assign slot = op_i.psn[BlockPsnW+:WinSlotW];
   assign offset = op_i.psn[BlockPsnW-1:0];
   assign start = psn_block_start(op_i.psn);
   assign in_window = psn_le(row_i.cum_ack, op_i.psn) && psn_lt(op_i.psn, row_i.next_psn);
-  assign beyond_reach = !psn_lt(op_i.psn, psn_block_start(row_i.cum_ack) + PsnW'(BlockPsns));
   assign entry_ok = live_i && static_i.qp == op_i.qp && static_i.psn == op_i.psn;
   assign active = qp_valid_i && !row_i.closed;
   assign outstanding = row_i.cum_ack != row_i.next_psn || row_i.placed != row_i.next_psn;
@@ -152,7 +149,6 @@ module lug_tracker_exec
   assign ack_deadline = deadline(tick_i, row_i.ack_timeout);
   // a resource NACK waits a quarter of the ACK timeout
   assign backoff_deadline = deadline(tick_i, {2'b00, row_i.ack_timeout[15:2]});
-  assign recheck_deadline = deadline(tick_i, {2'b00, row_i.pkt_timeout[15:2]});
 
   // ACK timeout growth: linear for the set number of expiries, then doubling
   logic [16:0] grown;
@@ -670,12 +666,6 @@ module lug_tracker_exec
               (op_i.sub == LossProbe || op_i.tag == {dyn_i.gen, dyn_i.attempt})) begin
             if (op_i.sub == LossBackoff) begin
               pend = 1'b1;
-            end else if (op_i.sub == LossTimeout && beyond_reach) begin
-              // A SACK reports only the cumulative ack's block, so a PSN past it is not known to
-              // be lost while a hole below holds the ack. It is looked at again after a quarter
-              // of the timeout.
-              pkt_arm_valid_o = 1'b1;
-              pkt_arm_o.deadline = recheck_deadline;
             end else begin
               if (op_i.sub == LossTimeout) begin
                 path_valid_o = 1'b1;

@@ -48,6 +48,11 @@ module tb_lug_tracker;
   int run_limit;
   int expect_race;
   int wrap_at;
+  int drop_a;
+  int drop_b;
+  int reach_slack;
+  int expect_parallel;
+  int check_bound;
   lug_tb_rng rng;
 
   // DUT
@@ -186,6 +191,16 @@ module tb_lug_tracker;
   longint r_first_change[MaxQps];
   longint r_last_sack[MaxQps];
   rx_hdr_t r_saved[MaxQps][$];
+  bit r_unrep[MaxQps][int];
+  int r_rot[MaxQps];
+  int r_high[MaxQps];
+  longint reported_at[MaxQps][int];
+  int s_len[MaxQps][int];
+  longint bound_from[MaxQps];
+  int s_imm[MaxQps];
+  bit offered_a;
+  bit offered_b;
+  int taken_cum[MaxQps];
 
   typedef struct {
     longint due;
@@ -242,9 +257,19 @@ module tb_lug_tracker;
       r_first_change[q] = 0;
       r_last_sack[q] = 0;
       r_saved[q].delete();
+      r_unrep[q].delete();
+      r_rot[q] = 0;
+      r_high[q] = 0;
+      reported_at[q].delete();
+      s_len[q].delete();
+      bound_from[q] = -1;
+      s_imm[q] = 0;
+      taken_cum[q] = 0;
     end
     nacks_qp   = '{default: 0};
     nacks_unit = '{default: 0};
+    offered_a = 1'b0;
+    offered_b = 1'b0;
     ift_credit = IftEntries;
     blk_credit = NumBlocks;
     cmd_q.delete();
@@ -304,10 +329,48 @@ module tb_lug_tracker;
     s_edge[q] = int'(row.edge_psn);
     r_cum[q] = psn;
     r_placed[q] = psn;
+    r_rot[q] = psn & ~63;
+    r_high[q] = psn;
+    taken_cum[q] = psn;
   endtask
 
   // headers from the responder
-  function automatic rx_hdr_t make_sack(int q);
+  function automatic int block_of(int psn);
+    return psn & (PsnMask & ~63);
+  endfunction
+
+  // The bitmask covers the lowest block holding unreported arrivals at or above
+  // the cumulative ack's block, else the next block of the run in rotation.
+  function automatic int sack_base(int q);
+    int cum_block;
+    int best;
+    int best_dist;
+    int last_block;
+    bit blocks[int];
+    cum_block = block_of(r_cum[q]);
+    best = -1;
+    best_dist = 1 << 24;
+    blocks = r_unrep[q];
+    foreach (blocks[b]) begin
+      int gap = (b - cum_block) & PsnMask;
+      if (gap < (1 << 23) && gap < best_dist) begin
+        best = b;
+        best_dist = gap;
+      end
+    end
+    if (best >= 0) begin
+      r_unrep[q].delete(best);
+      r_rot[q] = best;
+      return best;
+    end
+    last_block = psn_before(r_high[q], r_cum[q]) ? cum_block : block_of(r_high[q]);
+    if (psn_before(r_rot[q], cum_block) || r_rot[q] == last_block) r_rot[q] = cum_block;
+    else r_rot[q] = step(r_rot[q], 64);
+    return r_rot[q];
+  endfunction
+
+  function automatic rx_hdr_t make_sack_at(int q, int cum, int placed, int base, logic [63:0] bitmap,
+                                           int seq, int mpr, int imm);
     rx_hdr_t h;
     seth_t seth;
     cc_state_t cc;
@@ -316,23 +379,31 @@ module tb_lug_tracker;
     h.qp = QpW'(q);
     h.opcode = OpSack;
     seth = '0;
-    seth.cum_ack = PsnW'(r_cum[q]);
-    seth.mpr_blocks = 8'(r_mpr[q]);
-    seth.placed_psn = PsnW'(r_placed[q]);
-    seth.bitmap_base = PsnW'(r_cum[q]);
-    for (int i = 0; i < 64; i++) begin
-      int p = step(r_cum[q], i);
-      seth.bitmap[i] = r_rx[q].exists(p) ? r_rx[q][p] : 1'b0;
-    end
-    seth.imm_limit = 16'd64;
-    seth.sack_seq  = 16'(r_seq[q]);
-    r_seq[q]++;
+    seth.cum_ack = PsnW'(cum);
+    seth.mpr_blocks = 8'(mpr);
+    seth.placed_psn = PsnW'(placed);
+    seth.bitmap_base = PsnW'(base);
+    seth.bitmap = bitmap;
+    seth.imm_limit = 16'(imm);
+    seth.sack_seq = 16'(seq);
     cc = '0;
     cc.pkt_count = 16'd1;
     cc.ts = now - 32'd40;
     cc.service_time = 32'd8;
     h.ext = {seth, cc};
     return h;
+  endfunction
+
+  function automatic rx_hdr_t make_sack(int q);
+    int base;
+    logic [63:0] bitmap;
+    base = sack_base(q);
+    for (int i = 0; i < 64; i++) begin
+      int p = step(base, i);
+      bitmap[i] = psn_before(p, r_cum[q]) || (r_rx[q].exists(p) && r_rx[q][p]);
+    end
+    r_seq[q]++;
+    return make_sack_at(q, r_cum[q], r_placed[q], base, bitmap, r_seq[q] - 1, r_mpr[q], 64);
   endfunction
 
   function automatic rx_hdr_t make_nack(int q, int psn, nack_reason_e reason, int attempt);
@@ -362,9 +433,9 @@ module tb_lug_tracker;
       r_placed[q] = r_cum[q];
     end
     h = make_sack(q);
-    r_dirty[q] = r_placed[q] != r_cum[q];
+    r_dirty[q] = r_placed[q] != r_cum[q] || r_unrep[q].size() != 0;
     r_unreported[q] = 0;
-    r_first_change[q] = cycle;
+    r_first_change[q] = r_unrep[q].size() != 0 ? cycle - 90 : cycle;
     r_last_sack[q] = cycle;
     if (lose_final && !forced && r_placed[q] == budget) begin
       return;
@@ -513,6 +584,8 @@ module tb_lug_tracker;
       s_holds[q] = 1'b1;
       s_bytes[q] += longint'(c.len);
       s_commits[q]++;
+      s_len[q][s_next[q]] = int'(c.len);
+      if (bound_from[q] < 0) bound_from[q] = cycle;
       cmd_q.push_back(c);
       if (!c.no_path) send_data(q, s_next[q], 0);
       s_next[q] = step(s_next[q], 1);
@@ -529,6 +602,7 @@ module tb_lug_tracker;
         data_q.delete(i);
         i--;
         if (dead_qp == p.qp || rng.chance(drop_ppm)) continue;
+        if (p.qp == 0 && p.attempt == 0 && (p.psn == drop_a || p.psn == drop_b)) continue;
         r_trimmed[p.qp][p.psn] = 1'b0;
         if (rng.chance(trim_ppm)) begin
           r_trimmed[p.qp][p.psn] = 1'b1;
@@ -537,11 +611,20 @@ module tb_lug_tracker;
         end
         if (!r_rx_at[p.qp].exists(p.psn)) r_rx_at[p.qp][p.psn] = cycle;
         r_rx[p.qp][p.psn] = 1'b1;
+        if (!psn_before(p.psn, r_cum[p.qp])) r_unrep[p.qp][block_of(p.psn)] = 1'b1;
+        if (psn_before(r_high[p.qp], p.psn)) r_high[p.qp] = p.psn;
         while (r_rx[p.qp].exists(
             r_cum[p.qp]
         ) && r_rx[p.qp][r_cum[p.qp]]) begin
           r_rx[p.qp].delete(r_cum[p.qp]);
           r_cum[p.qp] = step(r_cum[p.qp], 1);
+        end
+        begin
+          bit blocks[int];
+          blocks = r_unrep[p.qp];
+          foreach (blocks[b]) begin
+            if (psn_before(b, block_of(r_cum[p.qp]))) r_unrep[p.qp].delete(b);
+          end
         end
         if (!r_dirty[p.qp]) r_first_change[p.qp] = cycle;
         r_dirty[p.qp] = 1'b1;
@@ -562,24 +645,53 @@ module tb_lug_tracker;
     end
   endtask
 
-  // A PSN that arrived before its timer could expire, beyond the reach of every
-  // SACK bitmask while the hole below it holds the cumulative ack, is not lost
-  // and must not be retransmitted.
-  task automatic check_reach(int q, int psn);
-    longint expiry;
-    if (!r_rx_at[q].exists(psn) || !s_sent_at[q].exists(psn)) return;
-    if (r_trimmed[q].exists(psn) && r_trimmed[q][psn]) return;
-    if (psn_before(psn, step(r_cum[q], 64))) return;
-    expiry = s_sent_at[q][psn] + longint'(pkt_timeout - 1) * longint'(tick_cycles);
-    if (r_rx_at[q][psn] < expiry) begin
+  // A PSN that a SACK taken by the unit reported as received must not be
+  // offered again once the unit has had time to apply that SACK.
+  task automatic check_reported(int q, int psn);
+    if (!reported_at[q].exists(psn)) return;
+    if (cycle - reported_at[q][psn] > longint'(reach_slack)) begin
       fail($sformatf(
-           "qp %0d retransmit of psn %0d, received at %0d, beyond the SACK reach of %0d",
+           "qp %0d retransmit of psn %0d, reported received %0d cycles before",
            q,
            psn,
-           r_rx_at[q][psn],
-           r_cum[q]
+           cycle - reported_at[q][psn]
            ));
     end
+  endtask
+
+  task automatic note_sack(rx_hdr_t h);
+    seth_t seth;
+    int q;
+    q = int'(h.qp);
+    seth = seth_t'(h.ext[ExtHdrW-1-:$bits(seth_t)]);
+    while (psn_before(taken_cum[q], int'(seth.cum_ack))) begin
+      if (!reported_at[q].exists(taken_cum[q])) reported_at[q][taken_cum[q]] = cycle;
+      taken_cum[q] = step(taken_cum[q], 1);
+    end
+    for (int i = 0; i < 64; i++) begin
+      int p = step(int'(seth.bitmap_base), i);
+      if (seth.bitmap[i] && !reported_at[q].exists(p)) reported_at[q][p] = cycle;
+    end
+  endtask
+
+  // ACK timer intervals up to the retry limit, with the wheel's lateness
+  task automatic check_retry_bound(int q);
+    longint interval;
+    longint total;
+    total = 0;
+    interval = ack_timeout;
+    for (int n = 0; n <= retry_limit; n++) begin
+      total += interval;
+      if (n < 2) interval += ack_timeout;
+      else interval *= 2;
+      if (interval > 8 * ack_timeout) interval = 8 * ack_timeout;
+    end
+    total = total * tick_cycles + longint'(retry_limit + 1) * (WheelSlots + 4) * 2 + 200;
+    if (bound_from[q] < 0 || cycle - bound_from[q] > total) begin
+      fail($sformatf("qp %0d error after %0d cycles, bound %0d", q, cycle - bound_from[q], total));
+    end
+    $display("qp %0d error %0d cycles after its last progress, bound %0d", q, cycle - bound_from[q],
+             total);
   endtask
 
   // observation of every DUT output, with the checks that need no waiting
@@ -595,6 +707,7 @@ module tb_lug_tracker;
         fail($sformatf("qp %0d edge moved back from %0d to %0d", q, s_edge[q], edge_evt.edge_psn));
       end
       s_edge[q] = int'(edge_evt.edge_psn);
+      s_imm[q]  = int'(edge_evt.imm_limit);
       if (verbose) $display("%0d edge qp %0d psn %0d", cycle, q, edge_evt.edge_psn);
     end
 
@@ -606,7 +719,19 @@ module tb_lug_tracker;
       if (!psn_before(int'(retx.psn), s_edge[q])) begin
         fail($sformatf("qp %0d retransmit of psn %0d at or beyond the edge", q, retx.psn));
       end
-      check_reach(q, int'(retx.psn));
+      check_reported(q, int'(retx.psn));
+      if (q == 0 && int'(retx.psn) == drop_a) offered_a = 1'b1;
+      if (q == 0 && int'(retx.psn) == drop_b && !offered_b) begin
+        offered_b = 1'b1;
+        if (expect_parallel && psn_before(drop_a, r_cum[0])) begin
+          fail($sformatf("psn %0d offered only after the hole at %0d was repaired", drop_b, drop_a));
+        end
+        if (expect_parallel && !offered_a) fail("the older hole was not offered first");
+        if (expect_parallel) begin
+          $display("psn %0d offered at cycle %0d, responder's cumulative ack %0d", drop_b, cycle,
+                   r_cum[0]);
+        end
+      end
       retx_log_qp.push_back(q);
       retx_log_psn.push_back(int'(retx.psn));
       if (measure_nack) begin
@@ -668,6 +793,7 @@ module tb_lug_tracker;
       int q = int'(err.qp);
       tx_cmd_t c;
       errors_seen++;
+      if (check_bound && q == dead_qp) check_retry_bound(q);
       if (s_closed[q]) fail($sformatf("qp %0d error raised twice", q));
       s_closed[q] = 1'b1;
       s_code[q] = err.code;
@@ -680,6 +806,7 @@ module tb_lug_tracker;
     if (verbose && qp_evt_valid && qp_evt_ready) $display("%0d qp_evt %0d", cycle, qp_evt.qp);
     if (verbose && cfg_req_valid && cfg_req_ready) $display("%0d cfg %0d", cycle, cfg_req.index);
     if (verbose && cfg_rsp_valid) $display("%0d cfg rsp", cycle);
+    if (hdr_valid && hdr_ready && hdr.opcode == OpSack) note_sack(hdr);
     if (hdr_valid && hdr_ready && hdr.opcode == OpNack) begin
       neth_t neth;
       nack_taken_cycle = cycle;
@@ -688,6 +815,15 @@ module tb_lug_tracker;
         nacks_qp[int'(hdr.qp)][int'(neth.reason)-1]++;
         nacks_unit[int'(neth.reason)-1]++;
       end
+    end
+  endtask
+
+  task automatic check_acked(int q, longint bytes, int credits, string what);
+    if (s_acked[q] != bytes) begin
+      fail($sformatf("%s: %0d bytes acknowledged, %0d expected", what, s_acked[q], bytes));
+    end
+    if (ift_credit != credits) begin
+      fail($sformatf("%s: %0d in-flight credits, %0d expected", what, ift_credit, credits));
     end
   endtask
 
@@ -905,6 +1041,11 @@ module tb_lug_tracker;
     run_limit = plusarg_int("run_limit", 150_000);
     expect_race = plusarg_int("expect_race", 0);
     wrap_at = plusarg_int("wrap_at", 0);
+    drop_a = plusarg_int("drop_a", -1);
+    drop_b = plusarg_int("drop_b", -1);
+    reach_slack = plusarg_int("reach_slack", 1000);
+    expect_parallel = plusarg_int("expect_parallel", 0);
+    check_bound = plusarg_int("check_bound", 0);
     if (qps > MaxQps) qps = MaxQps;
 
     glb = '0;
@@ -992,6 +1133,66 @@ module tb_lug_tracker;
           end
         end
       end
+      run_traffic(run_limit);
+    end else if (test_name == "sack_any_base") begin
+      // bitmasks above, at and below the cumulative ack's block, stale and reordered
+      automatic longint expect_bytes;
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 130;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 130 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      expect_bytes = 0;
+      for (int p = 64; p < 128; p++) expect_bytes += s_len[0][p];
+      inject_q.push_back(make_sack_at(0, 0, 0, 64, '1, 1, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 66, "block above the cumulative ack's");
+      for (int p = 0; p < 64; p++) if (p != 5) expect_bytes += s_len[0][p];
+      inject_q.push_back(make_sack_at(0, 5, 5, 0, ~(64'd1 << 5), 2, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 3, "cumulative ack's block");
+      expect_bytes += s_len[0][128] + s_len[0][129];
+      inject_q.push_back(make_sack_at(0, 0, 0, 128, 64'd3, 0, 1, 5));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 1, "stale SACK above the block");
+      if (s_imm[0] == 5) fail("stale SACK applied its WriteIMM limit");
+      inject_q.push_back(make_sack_at(0, 3, 3, 64, '1, 1, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 1, "reordered SACK");
+      expect_bytes += s_len[0][5];
+      inject_q.push_back(make_sack_at(0, 130, 130, 128, 64'd3, 3, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries, "final SACK");
+      if (s_placed[0] != 130) fail($sformatf("placed-through %0d after the final SACK", s_placed[0]));
+      dead_qp = -1;
+      r_cum[0] = 130;
+      r_placed[0] = 130;
+      run_traffic(run_limit);
+    end else if (test_name == "placed_behind") begin
+      // every packet acknowledged, placed-through behind, and no reply to any probe
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 40;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 40 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 40, 30, 0, '1, 1, 4, 64));
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      bound_from[0] = cycle;
+      probes = 0;
+      while (!s_closed[0] && cycle - bound_from[0] < 200_000) @(posedge clk);
+      if (!s_closed[0]) fail("no error with placed-through behind and no reply");
+      if (probes < retry_limit) fail($sformatf("%0d probes before the error", probes));
+      $display("probes before the error: %0d", probes);
       run_traffic(run_limit);
     end else if (test_name == "nack_reasons") begin
       // one NACK of each reason at rest, with a different count per reason
