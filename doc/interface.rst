@@ -1039,6 +1039,39 @@ cycle of a write is lost.
    * - 511:128
      - zero
 
+Tracker statistics
+^^^^^^^^^^^^^^^^^^
+
+The tracker (unit 6) serves ``TblStats`` rows 0 to NumQp-1 (per-QP counters),
+0x80000 (unit totals) and 0x80001 (drops). The first two are laid out in the
+tracker's chapter. The drop row holds 32-bit counters that wrap, and a write
+to any statistics row answers with ``err``. Every SACK and NACK the receive
+parser hands over is taken, so a drop is always a decision about the header's
+content, never a full queue.
+
+.. list-table:: TblStats row 0x80001 of unit 6
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Bits
+     - Counter
+   * - 31:0
+     - SACKs for a QP that is not ready or is closed
+   * - 63:32
+     - SACKs whose cumulative ack is past the next PSN
+   * - 95:64
+     - NACKs dropped at lookup
+   * - 127:96
+     - NACKs dropped at apply
+   * - 159:128
+     - headers with no QP or another opcode
+   * - 191:160
+     - retransmit packet-done events lost
+   * - 223:192
+     - cycles a header waited at the tracker's input
+   * - 511:224
+     - zero
+
 Ordering
 ~~~~~~~~
 

@@ -163,6 +163,17 @@
 #define LUG_CTRL_STAT_ERR_DROPPED   2u
 #define LUG_CTRL_STAT_EVT_DROPPED   3u
 
+/* tracker drop counters, row LUG_TRK_DROP_ROW of LUG_TBL_STATS on LUG_UNIT_TRACKER */
+#define LUG_TRK_UNIT_ROW            0x80000u
+#define LUG_TRK_DROP_ROW            0x80001u
+#define LUG_TRK_DROP_SACK_CLOSED    0u
+#define LUG_TRK_DROP_SACK_BEYOND    1u
+#define LUG_TRK_DROP_NACK_LOOKUP    2u
+#define LUG_TRK_DROP_NACK_APPLY     3u
+#define LUG_TRK_DROP_HDR_OTHER      4u
+#define LUG_TRK_DROP_RTX_DONE       5u
+#define LUG_TRK_HDR_WAIT_CYCLES     6u
+
 /* QP state commands and readback */
 #define LUG_QP_CMD                  0x0500u
 #define LUG_QP_CMD_QP_SHIFT         0

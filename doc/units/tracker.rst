@@ -12,8 +12,9 @@ All per-QP work runs through one in-order engine pipeline that reads a QP's
 row, the block bits and PSN slot of the PSN concerned and the in-flight entry,
 and writes them back two cycles later. Work that spans many PSNs (a SACK, an
 error marker, a release) is handed to a block walk that feeds one operation
-per block and one per freed PSN back into the engine. The timer wheel has its
-own short pipeline, and the retransmit queue sits at the engine's output.
+per block and one per freed pair of PSNs back into the engine. The timer wheel
+has its own short pipeline, and the retransmit queue sits at the engine's
+output.
 
 .. list-table:: Module files
    :header-rows: 1
@@ -21,7 +22,7 @@ own short pipeline, and the retransmit queue sits at the engine's output.
    * - module
      - contents
    * - ``lug_tracker``
-     - input registers, wiring
+     - input registers, retransmit-done queue, wiring
    * - ``lug_tracker_engine``
      - source arbitration, engine pipeline, QP table, output queues,
        statistics
@@ -30,9 +31,11 @@ own short pipeline, and the retransmit queue sits at the engine's output.
    * - ``lug_tracker_pool``
      - block free list, block bits, PSN slots
    * - ``lug_tracker_ift``
-     - entry free list, live bits, dynamic and static entry fields
+     - entry free list, live bits, dynamic and static entry fields, the
+       scheduler's read port
    * - ``lug_tracker_walk``
-     - SACK, error and release jobs, block sequencer, free generator
+     - SACK, error and release jobs, block sequencer, block queue, free
+       generator
    * - ``lug_tracker_retx``
      - QP retransmit queue, offer search control, trimmed-NACK queue, output
        register
@@ -51,21 +54,33 @@ the entry's per-packet timer when the QP context enables it, and the QP's ACK
 timer when that is not armed. The scheduler's credits guarantee that an entry
 and a block are free; the engine holds the commit at issue if the free lists
 have not yet caught up. ``ift_ret_o`` and ``blk_ret_o`` give back one credit
-each for an entry or block freed, as a count that is at most 1 in any cycle,
-one cycle after the free.
+for each entry or block freed, as a count that is at most 1 in any cycle. A
+block credit follows its free by one cycle. Entries can be freed two in a
+cycle, so their credits wait in a counter that returns one per cycle, and a
+burst of frees is returned as many cycles later as it held entries beyond one
+per cycle.
 
 A SACK moves the cumulative ack and the placed-through PSN forward only, and
 applies MPR, WriteIMM limit and congestion fields only when its 16-bit
 sequence number is newer than the last applied one. The engine clears the
 window slots of blocks the cumulative ack has passed, sends ``edge_evt_o``
 when the edge or the WriteIMM limit changed and ``placed_evt_o`` when the
-placed-through PSN moved, and starts a SACK job. The walk visits every
-window block from the old cumulative ack's block. For each block it frees
-the PSNs newly covered by the cumulative ack or by bitmask bits at or above
-the new cumulative ack that were not yet SACKed, sets the SACKed bits of the
-bitmask, and returns the block to the pool when the cumulative ack has passed
-it. The last operation of the job sends ``ack_evt_o`` with the bytes of the
-freed entries, the path of the highest freed PSN and, for the newest SACK,
+placed-through PSN moved, and starts a SACK job. The bitmask may cover any
+window block (``bitmap_base`` is that block's start), and its bits at or
+above the new cumulative ack apply whatever the SACK's age. The walk finds,
+in the cycle after a job reaches it, the window blocks the job touches: those
+the cumulative ack moved over and the one or two the bitmask covers, each
+only if the QP holds it. It sends one operation per such block, lowest
+first. The operation frees the PSNs newly covered by the cumulative ack or by
+bitmask bits at or above the new cumulative ack that were not yet SACKed,
+sets the SACKed bits of the bitmask, and returns the block to the pool when
+the cumulative ack has passed it. The frees of up to four blocks wait in the
+walk's block queue, so the walk runs ahead of them and starts the next job
+before the last one's frees are done. The free generator takes the PSNs of a
+block two at a time, an even and an odd one, which sit in different slot
+banks and are read together. The last free of the job sends ``ack_evt_o``
+with the bytes of the freed entries, the path of the highest freed PSN and,
+for the newest SACK,
 RTT (now minus reflected timestamp minus service time), ECN and packet counts
 and the backpressure level. If the QP is then idle (cumulative ack equal to
 next PSN) and still holds its last block, the same operation sends
@@ -174,6 +189,68 @@ PSNs are then offered oldest first. The ACK timer keeps running while PSNs
 are unacknowledged, so a QP whose path gate opens again is served within one
 ACK timeout, and one that never gets a path reaches the retry limit.
 
+Retransmit safety
+~~~~~~~~~~~~~~~~~
+
+A retransmit offer can wait in the scheduler while its PSN is acknowledged
+and its entry freed or given to another packet. The scheduler reads the
+entry's state through the tracker's read port at commit and drops the
+retransmit when the entry is not live or its generation or PSN differ from
+the offer's. The answer comes exactly one cycle after ``ift_rd_en_i``, never
+waits, and shows every allocation and free made in the enable's cycle and
+before. An allocation becomes visible when the commit writes the entry, two
+cycles after the entry leaves the free list, and until then the entry reads
+as not live.
+
+An entry can still be freed after that commit and before the fetch unit has
+read the payload. To keep the host buffer valid, the tracker counts per QP the
+retransmits committed and not yet framed. Each ``CmdRtx`` commit copy without
+``no_path`` adds one, and each packet-done event of the framer with ``rtx``
+set takes one away. A copy with ``no_path`` was sent back by the path stage
+and adds nothing. While the count is not zero, a SACK still moves the
+placed-through PSN in the QP row, frees entries and restarts the ACK timer,
+but ``placed_evt_o`` waits, so no message completes and no buffer is handed
+back to software. The event that brings the count to zero sends the held
+placed-through PSN. A packet-done event can reach the engine before its own
+commit copy, so the count is signed and holds only while above zero. QP ready
+clears it. Packet-done events without ``rtx`` are ignored, and those with
+``rtx`` wait in a 16-entry queue that the engine serves ahead of every other
+source but recirculated operations.
+
+.. list-table:: Retransmit safety ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``ift_rd_en_i``
+     - in
+     - ``logic``
+     - read the entry ``ift_rd_idx_i`` in this cycle
+   * - ``ift_rd_idx_i``
+     - in
+     - ``logic [IftW-1:0]``
+     - entry index
+   * - ``ift_rd_o``
+     - out
+     - ``ift_state_t``
+     - live bit, generation and PSN, valid the cycle after the enable
+   * - ``tag_valid_i``
+     - in
+     - ``logic``
+     - the framer has read a packet's last payload line
+   * - ``tag_i``
+     - in
+     - ``line_tag_t``
+     - that packet's owner tag (only ``qp`` and ``rtx`` are used)
+
+The parameter ``RtxHold`` enables the count. It is 0 by default and in
+``lug_top`` while the framer's packet-done event is not connected, because the
+count would then never fall and every QP that retransmits would stop
+completing. Inputs left open read as an idle read port and no packet-done
+event.
+
 Errors and release
 ~~~~~~~~~~~~~~~~~~
 
@@ -207,9 +284,12 @@ Engine pipeline
      - forwarding, the operation's update, writes of the QP row, block bits,
        entry fields and slot, pushes to the output and work queues
 
-The sources are, in order of priority, recirculated operations, the free
-generator, and then in round robin the block sequencer, commits, headers,
-timer expiries, the offer search, QP events and configuration requests. An
+The sources are, in order of priority, recirculated operations, the block
+sequencer, the free generator, and then in round robin commits, headers,
+timer expiries, the offer search, QP events, configuration requests and
+retransmit-done events. While no walk job is queued, the free generator and
+the round robin take turns, so a SACK that would feed the walk does not wait
+behind the frees of the jobs before it. An
 operation issues only if every queue it may write has room for it and for
 the operations already in E1 and E2, so E2 never stalls, and no queue that
 feeds the engine can block its own drain. Recirculated operations are the
@@ -245,8 +325,11 @@ block and PSN, and a pending mark from a command with no path.
      - row; row, bits; row, bits, slot, entry
      - the next pass
    * - block walk, free
-     - row, bits; row, slot, entry
+     - row, bits; row, both slot banks, entry
      - frees
+   * - retransmit done
+     - row
+     -
    * - QP init, QP reset, configuration
      - row
      -
@@ -296,9 +379,10 @@ entry never stall.
    * - block walk
      -
      -
-     - one block at a time: the next block operation issues only after the
-       previous block's frees have left the free generator, and a job
-       retires before the next starts
+     - frees leave in walk order and each job retires with its last free;
+       a block operation sets the SACKed bits before any later job's
+       operation on that block reads them, and a block is returned only by
+       its own last free
 
 The in-flight entry's generation (4 bits) changes on every allocation and
 tags the per-packet timer node together with the attempt, so a late
@@ -364,11 +448,21 @@ RAMs
      - 1,280 x 42
      - 1 arm and 1 visit
      - one-read-one-write register files
-   * - free lists, QP queue
-     - 4,096 x 12, 512 x 9, 4,096 x 12
-     - 1,024 x 10, 128 x 7, 256 x 8
+   * - entry free list (pairs)
+     - 2,048 x 24
+     - 512 x 20
      - at most 1 push and 1 pop
      - FIFO wrapper
+   * - block free list, QP queue
+     - 512 x 9, 4,096 x 12
+     - 128 x 7, 256 x 8
+     - at most 1 push and 1 pop
+     - FIFO wrapper
+   * - entry generation and PSN (read port)
+     - 4,096 x 28
+     - 1,024 x 28
+     - 1 write per commit, 1 read per scheduler request
+     - one-read-one-write register files
 
 The QP rows, entry dynamic fields and timer nodes are read and written in
 the same cycle, so they use register-file tiles (the wrapper's register-file
@@ -470,6 +564,32 @@ Row 0x80000 holds the unit totals, 32-bit counters that wrap.
    * - 383:352
      - packets acknowledged by SACKs
 
+Row 0x80001 counts what the tracker drops, by reason, in 32-bit counters that
+wrap. Nothing is dropped for lack of room: the header input waits instead, and
+the last word counts the cycles it waited.
+
+.. list-table:: Drop statistics row
+   :header-rows: 1
+
+   * - bits
+     - counter
+   * - 31:0
+     - SACKs for a QP that is not ready or is closed
+   * - 63:32
+     - SACKs whose cumulative ack is past the next PSN
+   * - 95:64
+     - NACKs dropped at lookup (QP not ready or closed, PSN not below the next
+       PSN, or below the cumulative ack, or in a block the QP does not hold)
+   * - 127:96
+     - NACKs dropped at apply (error raised, entry freed or reused, PSN
+       SACKed or outside the window, or attempt differs)
+   * - 159:128
+     - headers with no QP or an opcode other than SACK and NACK
+   * - 191:160
+     - packet-done events of retransmits lost because their queue was full
+   * - 223:192
+     - cycles a header waited at the input
+
 Every other table or index answers with ``err``. Requests go through the
 engine in order with the rest of its work and are answered three to four
 cycles after issue.
@@ -481,8 +601,9 @@ Each module carries its checks: handshake stability on every output channel,
 room in every queue an operation writes, no double allocation or free of an
 entry or block, occupancy within the table sizes, one access per cycle on
 each single-port bank, commits in PSN order on a block the QP holds, release
-only of an idle QP, frees only of live entries, and the wheel's expiry room
-and visit spacing.
+only of an idle QP, frees only of live and distinct entries, room in the walk's
+job, retire and block queues, no lost packet-done event, and the wheel's
+expiry room and visit spacing.
 
 Verification
 ------------
@@ -490,16 +611,24 @@ Verification
 The unit testbench (``dv/unit/tracker``) models the scheduler (commits in PSN
 order below the edge from ``edge_evt_o``, in-flight and block credits,
 release confirmation, retransmit commits with a changed path and sometimes no
-path, error markers after ``err_o``) and the responder (per-QP received
-state, coalesced SACKs whose bitmask covers the lowest block with unreported
-arrivals or the next block of the run in rotation, placed-through lag, duplicated and stale
-SACKs, drops and trims with delay and reordering, probe answers). It checks
+path, error markers after ``err_o``), the framer (a packet-done event with
+``rtx`` for each retransmit commit without ``no_path``, 4 to 80 cycles later,
+in commit order and at least two cycles apart) and the responder (per-QP
+received state, coalesced SACKs whose bitmask covers the lowest block with
+unreported arrivals or else the next block of the run in rotation,
+placed-through lag, duplicated and stale SACKs, drops and trims with delay and
+reordering, probe answers). It checks
 that no edge moves back, no retransmit is offered for an unsent PSN or past
 the edge, credits never exceed the table sizes and return to full at rest,
 acknowledged bytes equal committed bytes per QP, the placed-through PSN
 reaches the next PSN, each errored QP is flushed once with the raised code,
 no PSN is offered for retransmit more than 1,000 cycles after a SACK taken by
-the unit reported it received, and the context and statistics read back. Outputs see random backpressure.
+the unit reported it received, no placed-through move leaves E2 while a
+retransmit counted there is not finished, and the context and statistics read
+back. Every cycle it reads one entry through the read port (the entry in E1,
+the entry of the latest allocation or free, or a random one) and compares the
+answer with a model kept from the engine's own allocations and frees,
+including those of the read's cycle. Outputs see random backpressure.
 
 .. list-table::
    :header-rows: 1
@@ -551,6 +680,16 @@ the unit reported it received, and the context and statistics read back. Outputs
    * - ``tracker_dead_no_path``
      - no reply and no path for any command; ``ErrRetryExc`` within the same
        bound
+   * - ``tracker_rate``, ``tracker_rate_large``
+     - eight QPs with their windows in flight (1,024 and 4,096 entries), then
+       SACKs offered back to back, each moving one QP's cumulative ack by 16;
+       at least one entry freed per cycle from the first SACK taken to the
+       last entry freed, and no drop in the drop statistics row
+   * - ``tracker_rtx_hold``
+     - a trimmed NACK's retransmit is committed and its packet-done event
+       held back; a SACK that completes the transfer must not move the
+       placed-through PSN for 300 cycles, and the move must follow the event;
+       a retransmit sent back without a path must hold nothing
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the

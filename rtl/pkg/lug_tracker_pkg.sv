@@ -16,6 +16,7 @@ package lug_tracker_pkg;
 
   // unit statistics row of TblStats
   localparam logic [CfgIndexW-1:0] StatsUnitRow = 20'h80000;
+  localparam logic [CfgIndexW-1:0] StatsDropRow = 20'h80001;
 
   typedef enum logic [4:0] {
     ActNone,
@@ -37,7 +38,8 @@ package lug_tracker_pkg;
     ActFree,
     ActQpInit,
     ActQpReset,
-    ActCfg
+    ActCfg,
+    ActRtxDone
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -116,6 +118,9 @@ package lug_tracker_pkg;
     logic                              queued;
     logic                              parked;
     logic                              release_sent;
+    // retransmits committed less those framed, two's complement
+    logic [IftW:0]                     rtx_busy;
+    logic                              placed_held;
     // ack timer and retries
     logic                              ack_armed;
     logic [TimerTagW-1:0]              ack_gen;
@@ -188,10 +193,11 @@ package lug_tracker_pkg;
     logic [BlockPsns-1:0] sack_mask;
   } walk_data_t;
 
+  // a free covers the even and odd PSN of one pair
   typedef struct packed {
-    logic done;
-    logic release_blk;
-    logic has_entry;
+    logic       done;
+    logic       release_blk;
+    logic [1:0] has_entry;
   } free_data_t;
 
   // data of a configuration request, with the context fields the tracker keeps
@@ -261,6 +267,17 @@ package lug_tracker_pkg;
     logic [15:0]      blocks_used;
     logic [15:0]      entries_used;
   } unit_stats_t;
+
+  // internal drops, by reason
+  typedef struct packed {
+    logic [31:0] hdr_wait;
+    logic [31:0] tags;
+    logic [31:0] hdr_other;
+    logic [31:0] nack_apply;
+    logic [31:0] nack_lookup;
+    logic [31:0] sack_beyond;
+    logic [31:0] sack_closed;
+  } drop_stats_t;
 
   // 16-bit serial order of SACK sequence numbers
   function automatic logic seq_newer(input logic [SackSeqW-1:0] old_seq,

@@ -629,7 +629,24 @@ module lug_top
     .tx_tready_i         (tx_plane_tready_i)
   );
 
-  lug_tracker u_tracker (
+  // The scheduler's read of the in-flight state and the framer's packet-done
+  // event are not connected yet, so the placed-through hold stays off.
+  logic ift_rd_en;
+  logic [IftW-1:0] ift_rd_idx;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ift_state_t ift_rd;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rtx_tag_valid;
+  line_tag_t rtx_tag;
+
+  assign ift_rd_en = 1'b0;
+  assign ift_rd_idx = '0;
+  assign rtx_tag_valid = 1'b0;
+  assign rtx_tag = '0;
+
+  lug_tracker #(
+    .RtxHold(1'b0)
+  ) u_tracker (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .now_i              (now),
@@ -651,6 +668,11 @@ module lug_top
     .retx_valid_o       (retx_valid),
     .retx_ready_i       (retx_ready),
     .retx_o             (retx),
+    .ift_rd_en_i        (ift_rd_en),
+    .ift_rd_idx_i       (ift_rd_idx),
+    .ift_rd_o           (ift_rd),
+    .tag_valid_i        (rtx_tag_valid),
+    .tag_i              (rtx_tag),
     .edge_evt_valid_o   (edge_evt_valid),
     .edge_evt_ready_i   (edge_evt_ready),
     .edge_evt_o         (edge_evt),

@@ -4,7 +4,9 @@ module lug_tracker
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_tracker_pkg::*;
-(
+#(
+    parameter bit RtxHold = 1'b0
+) (
     input logic               clk_i,
     input logic               rst_ni,
     input logic     [TsW-1:0] now_i,
@@ -31,6 +33,17 @@ module lug_tracker
     output logic  retx_valid_o,
     input  logic  retx_ready_i,
     output retx_t retx_o,
+
+    // left open, the read port is idle and no packet-done event arrives
+    input  logic                  ift_rd_en_i = 1'b0,
+    input  logic       [IftW-1:0] ift_rd_idx_i = '0,
+    output ift_state_t            ift_rd_o,
+
+    // only the QP and the retransmit flag of a finished packet are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic      tag_valid_i = 1'b0,
+    input line_tag_t tag_i = '0,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output logic      edge_evt_valid_o,
     input  logic      edge_evt_ready_i,
@@ -144,8 +157,10 @@ module lug_tracker
   logic [BlkW-1:0] bits_waddr;
   blk_bits_t bits_wdata;
   logic slot_re;
+  logic slot_pair;
   logic [SlotAddrW-1:0] slot_raddr;
   slot_t slot_rdata;
+  slot_t [1:0] slot_pair_rdata;
   logic slot_we;
   logic [SlotAddrW-1:0] slot_waddr;
   slot_t slot_wdata;
@@ -166,8 +181,10 @@ module lug_tracker
       .bits_waddr_i (bits_waddr),
       .bits_wdata_i (bits_wdata),
       .slot_re_i    (slot_re),
+      .slot_pair_i  (slot_pair),
       .slot_raddr_i (slot_raddr),
       .slot_rdata_o (slot_rdata),
+      .slot_pair_rdata_o(slot_pair_rdata),
       .slot_we_i    (slot_we),
       .slot_waddr_i (slot_waddr),
       .slot_wdata_i (slot_wdata)
@@ -178,13 +195,13 @@ module lug_tracker
   logic [IftW-1:0] ift_alloc_ift;
   logic ift_alloc_fresh;
   logic ift_alloc;
-  logic ift_free;
-  logic [IftW-1:0] ift_free_ift;
+  logic [1:0] ift_free;
+  logic [1:0][IftW-1:0] ift_free_ift;
   logic [15:0] entries_used;
   logic live_set;
   logic [IftW-1:0] live_set_ift;
-  logic [IftW-1:0] engine_live_ift;
-  logic engine_live;
+  logic [1:0][IftW-1:0] engine_live_ift;
+  logic [1:0] engine_live;
   logic [IftW-1:0] wheel_live_ift;
   logic wheel_live;
   logic ift_re;
@@ -215,6 +232,11 @@ module lug_tracker
       .engine_live_o (engine_live),
       .wheel_ift_i   (wheel_live_ift),
       .wheel_live_o  (wheel_live),
+      .state_gen_i   (dyn_wdata.gen),
+      .state_psn_i   (static_wdata.psn),
+      .rd_en_i       (ift_rd_en_i),
+      .rd_idx_i      (ift_rd_idx_i),
+      .rd_o          (ift_rd_o),
       .re_i          (ift_re),
       .static_re_i   (static_re),
       .raddr_i       (ift_raddr),
@@ -261,7 +283,7 @@ module lug_tracker
   // block walks for SACKs, errors and releases
   logic job_valid;
   walk_job_t job;
-  logic [1:0] job_count;
+  logic [2:0] job_count;
   walk_job_t active_job;
   logic retire;
   logic walk_valid;
@@ -332,6 +354,36 @@ module lug_tracker
       .retx_o       (retx_o)
   );
 
+  // Retransmits whose packet the framer has finished. Only these events are
+  // kept, and the engine takes them ahead of its other sources.
+  logic tag_push;
+  logic tag_push_ready;
+  logic tag_valid;
+  logic tag_take;
+  logic [QpW-1:0] tag_qp;
+  logic tag_drop;
+
+  assign tag_push = RtxHold && tag_valid_i && tag_i.rtx;
+  assign tag_drop = tag_push && !tag_push_ready;
+
+  lug_fifo #(
+      .Depth(16),
+      .Width(QpW)
+  ) u_tags (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(tag_push),
+      .push_ready_o(tag_push_ready),
+      .push_data_i (tag_i.qp),
+      .pop_valid_o (tag_valid),
+      .pop_ready_i (tag_take),
+      .pop_data_o  (tag_qp),
+      /* verilator lint_off PINCONNECTEMPTY */
+      .count_o     ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
   lug_tracker_engine u_engine (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -349,6 +401,11 @@ module lug_tracker
       .cfg_valid_i      (cfg_valid),
       .cfg_take_o       (cfg_take),
       .cfg_i            (cfg),
+      .tag_valid_i      (tag_valid),
+      .tag_take_o       (tag_take),
+      .tag_qp_i         (tag_qp),
+      .tag_drop_i       (tag_drop),
+      .rtx_hold_i       (RtxHold),
       .exp_valid_i      (exp_valid),
       .exp_take_o       (exp_take),
       .exp_i            (expiry),
@@ -400,8 +457,10 @@ module lug_tracker
       .bits_waddr_o     (bits_waddr),
       .bits_wdata_o     (bits_wdata),
       .slot_re_o        (slot_re),
+      .slot_pair_o      (slot_pair),
       .slot_raddr_o     (slot_raddr),
       .slot_rdata_i     (slot_rdata),
+      .slot_pair_rdata_i(slot_pair_rdata),
       .slot_we_o        (slot_we),
       .slot_waddr_o     (slot_waddr),
       .slot_wdata_o     (slot_wdata),
@@ -465,5 +524,6 @@ module lug_tracker
   `LUG_ASSERT_HANDSHAKE(path_hold, path_evt_valid_o, path_evt_ready_i, path_evt_o)
   `LUG_ASSERT_HANDSHAKE(err_hold, err_valid_o, err_ready_i, err_o)
   `LUG_ASSERT(credits_one_per_cycle, ift_ret_o <= 2'd1 && blk_ret_o <= 2'd1)
+  `LUG_ASSERT(tag_never_dropped, !tag_drop)
 
 endmodule

@@ -25,6 +25,11 @@ module lug_tracker_engine
     output logic          cfg_take_o,
     input  cfg_req_t      cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           tag_valid_i,
+    output logic           tag_take_o,
+    input  logic [QpW-1:0] tag_qp_i,
+    input  logic           tag_drop_i,
+    input  logic           rtx_hold_i,
 
     // internal sources
     input  logic    exp_valid_i,
@@ -43,7 +48,7 @@ module lug_tracker_engine
     // walk jobs and free generator
     output logic                      job_valid_o,
     output walk_job_t                 job_o,
-    input  logic      [          1:0] job_count_i,
+    input  logic      [          2:0] job_count_i,
     input  walk_job_t                 active_job_i,
     output logic                      retire_o,
     output logic                      fg_load_o,
@@ -86,8 +91,10 @@ module lug_tracker_engine
     output logic      [     BlkW-1:0] bits_waddr_o,
     output blk_bits_t                 bits_wdata_o,
     output logic                      slot_re_o,
+    output logic                      slot_pair_o,
     output logic      [SlotAddrW-1:0] slot_raddr_o,
     input  slot_t                     slot_rdata_i,
+    input  slot_t     [          1:0] slot_pair_rdata_i,
     output logic                      slot_we_o,
     output logic      [SlotAddrW-1:0] slot_waddr_o,
     output slot_t                     slot_wdata_o,
@@ -96,14 +103,14 @@ module lug_tracker_engine
     input  logic                   ift_alloc_valid_i,
     input  logic        [IftW-1:0] ift_alloc_i,
     input  logic                   ift_alloc_fresh_i,
-    output logic                   ift_alloc_o,
-    output logic                   ift_free_o,
-    output logic        [IftW-1:0] ift_free_ift_o,
-    input  logic        [    15:0] entries_used_i,
-    output logic                   live_set_o,
-    output logic        [IftW-1:0] live_set_ift_o,
-    output logic        [IftW-1:0] live_ift_o,
-    input  logic                   live_i,
+    output logic                        ift_alloc_o,
+    output logic        [     1:0]      ift_free_o,
+    output logic        [     1:0][IftW-1:0] ift_free_ift_o,
+    input  logic        [    15:0]      entries_used_i,
+    output logic                        live_set_o,
+    output logic        [IftW-1:0]      live_set_ift_o,
+    output logic        [     1:0][IftW-1:0] live_ift_o,
+    input  logic        [     1:0]      live_i,
     output logic                   ift_re_o,
     output logic                   static_re_o,
     output logic        [IftW-1:0] ift_raddr_o,
@@ -214,6 +221,7 @@ module lug_tracker_engine
         mask[QAck] = 1'b1;
       end
       ActQpInit: mask[QEdge] = 1'b1;
+      ActRtxDone: mask[QPlaced] = 1'b1;
       default: ;
     endcase
     return mask;
@@ -225,7 +233,7 @@ module lug_tracker_engine
     free_data_t free;
     free = free_data_t'(op.data[$bits(free_data_t)-1:0]);
     unique case (op.kind)
-      ActFree: return free.has_entry;
+      ActFree: return free.has_entry != '0;
       ActNackApply, ActOfferPsn: return 1'b1;
       ActLoss: return !op.ift_valid;
       default: return 1'b0;
@@ -233,6 +241,10 @@ module lug_tracker_engine
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic reads_pair(input op_kind_e kind);
+    return kind == ActFree;
+  endfunction
 
   function automatic logic reads_static(input op_kind_e kind);
     return kind inside {ActNackApply, ActOfferPsn, ActTimerEntry, ActLoss};
@@ -249,6 +261,7 @@ module lug_tracker_engine
   logic e2_valid_q;
   op_t e2_q;
   slot_t e2_slot_q;
+  slot_t [1:0] e2_pair_q;
   qp_row_t e2_row_q;
 
   // queue state
@@ -270,6 +283,7 @@ module lug_tracker_engine
   // E0 sources
   typedef enum int unsigned {
     SrcRecirc,
+    SrcTag,
     SrcFree,
     SrcWalk,
     SrcCmd,
@@ -281,7 +295,7 @@ module lug_tracker_engine
     NumSrcs
   } src_e;
 
-  localparam int unsigned NumShared = NumSrcs - SrcWalk;
+  localparam int unsigned NumShared = NumSrcs - SrcCmd;
 
   logic recirc_valid;
   op_t recirc_head;
@@ -405,6 +419,12 @@ module lug_tracker_engine
   assign src_op[SrcWalk] = walk_op_i;
   assign src_op[SrcOffer] = offer_op_i;
 
+  always_comb begin
+    src_op[SrcTag] = '0;
+    src_op[SrcTag].kind = ActRtxDone;
+    src_op[SrcTag].qp = tag_qp_i;
+  end
+
   assign src_valid[SrcRecirc] = recirc_valid;
   assign src_valid[SrcFree] = free_valid_i;
   assign src_valid[SrcWalk] = walk_valid_i;
@@ -414,6 +434,7 @@ module lug_tracker_engine
   assign src_valid[SrcOffer] = offer_valid_i;
   assign src_valid[SrcQpEvt] = qp_evt_valid_i;
   assign src_valid[SrcCfg] = cfg_valid_i;
+  assign src_valid[SrcTag] = tag_valid_i;
 
   // issue checks: queue room, single-port hazards and allocation
   /* verilator lint_off UNUSEDSIGNAL */
@@ -430,9 +451,8 @@ module lug_tracker_engine
           ok = 1'b0;
         end
       end
-      if (reads_slot(
-              src_op[s]
-          ) && e2_valid_q && e2_q.kind == ActCmdData && e2_q.psn[0] == src_op[s].psn[0]) begin
+      if (reads_slot(src_op[s]) && e2_valid_q && e2_q.kind == ActCmdData &&
+          (reads_pair(src_op[s].kind) || e2_q.psn[0] == src_op[s].psn[0])) begin
         ok = 1'b0;
       end
       if (reads_static(src_op[s].kind) && e1_valid_q && e1_q.kind == ActCmdData) begin
@@ -459,8 +479,24 @@ module lug_tracker_engine
   logic shared_valid;
   logic shared_advance;
 
-  assign shared_req = src_ok[NumSrcs-1:SrcWalk];
-  assign shared_advance = shared_valid && !src_ok[SrcRecirc] && !src_ok[SrcFree];
+  assign shared_req = src_ok[NumSrcs-1:SrcCmd];
+  assign shared_advance = src_grant[NumSrcs-1:SrcCmd] != '0;
+
+  // Frees go ahead of the shared sources while walk jobs are queued. With none
+  // queued the two alternate, so a SACK that feeds the walk is not held behind
+  // the frees of the jobs before it.
+  logic shared_first;
+  logic last_free_q;
+
+  assign shared_first = job_count_i == '0 && last_free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      last_free_q <= 1'b0;
+    end else begin
+      last_free_q <= src_grant[SrcFree];
+    end
+  end
 
   lug_rr_arb #(
       .N(NumShared)
@@ -478,10 +514,14 @@ module lug_tracker_engine
     src_grant = '0;
     if (src_ok[SrcRecirc]) begin
       src_grant[SrcRecirc] = 1'b1;
-    end else if (src_ok[SrcFree]) begin
+    end else if (src_ok[SrcTag]) begin
+      src_grant[SrcTag] = 1'b1;
+    end else if (src_ok[SrcWalk]) begin
+      src_grant[SrcWalk] = 1'b1;
+    end else if (src_ok[SrcFree] && !(shared_first && shared_valid)) begin
       src_grant[SrcFree] = 1'b1;
     end else begin
-      src_grant[NumSrcs-1:SrcWalk] = shared_gnt;
+      src_grant[NumSrcs-1:SrcCmd] = shared_gnt;
     end
   end
 
@@ -513,6 +553,7 @@ module lug_tracker_engine
   assign offer_take_o = src_grant[SrcOffer];
   assign qp_evt_take_o = src_grant[SrcQpEvt];
   assign cfg_take_o = src_grant[SrcCfg];
+  assign tag_take_o = src_grant[SrcTag];
 
   // E0: allocation and reads of the QP row, block bits and PSN slot
   assign ift_alloc_o = issue && e0_op.kind == ActCmdData;
@@ -538,6 +579,7 @@ module lug_tracker_engine
   assign bits_re_o = issue && e0_op.blk_valid;
   assign bits_raddr_o = e0_op.blk;
   assign slot_re_o = issue && reads_slot(e0_op);
+  assign slot_pair_o = reads_pair(e0_op.kind);
   assign slot_raddr_o = {e0_op.blk, e0_op.psn[BlockPsnW-1:0]};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -566,9 +608,16 @@ module lug_tracker_engine
   // E1: in-flight entry read, its index from the op or from the slot
   op_t e1_op;
 
+  // a pair free reads the entry of its higher PSN, whose path the ack event reports
+  logic e1_has_odd;
+
+  assign e1_has_odd = e1_q.data[1];
+
   always_comb begin
     e1_op = e1_q;
-    if (reads_slot(e1_q)) begin
+    if (reads_pair(e1_q.kind)) begin
+      e1_op.ift = e1_has_odd ? slot_pair_rdata_i[1].ift : slot_pair_rdata_i[0].ift;
+    end else if (reads_slot(e1_q)) begin
       e1_op.ift = slot_rdata_i.ift;
     end
   end
@@ -581,6 +630,7 @@ module lug_tracker_engine
     if (e1_valid_q) begin
       e2_q      <= e1_op;
       e2_slot_q <= slot_rdata_i;
+      e2_pair_q <= slot_pair_rdata_i;
       e2_row_q  <= row_rdata;
     end
   end
@@ -633,8 +683,10 @@ module lug_tracker_engine
   acc_t acc_q;
   acc_t acc_d;
   unit_stats_t stats_q;
+  drop_stats_t drops_q;
+  logic [3:0] inc_drop;
   unit_stats_t stats;
-  logic inc_acked;
+  logic [1:0] inc_acked;
   logic inc_rtx;
   logic inc_timeout;
   logic [3:0] inc_nack;
@@ -653,11 +705,19 @@ module lug_tracker_engine
     if (!rst_ni) begin
       acc_q   <= '0;
       stats_q <= '0;
+      drops_q <= '0;
     end else begin
       if (e2_valid_q) begin
         acc_q <= acc_d;
       end
       stats_q.acked <= stats_q.acked + 32'(inc_acked);
+      drops_q.sack_closed <= drops_q.sack_closed + 32'(inc_drop[0]);
+      drops_q.sack_beyond <= drops_q.sack_beyond + 32'(inc_drop[1]);
+      drops_q.nack_lookup <= drops_q.nack_lookup + 32'(inc_drop[2]);
+      drops_q.nack_apply <= drops_q.nack_apply + 32'(inc_drop[3]);
+      drops_q.hdr_other <= drops_q.hdr_other + 32'(hdr_take_o && src_op[SrcHdr].kind == ActNone);
+      drops_q.tags <= drops_q.tags + 32'(tag_drop_i);
+      drops_q.hdr_wait <= drops_q.hdr_wait + 32'(hdr_valid_i && !hdr_take_o);
       stats_q.rtx <= stats_q.rtx + 32'(inc_rtx);
       stats_q.timeouts <= stats_q.timeouts + 32'(inc_timeout);
       for (int r = 0; r < 4; r++) begin
@@ -671,7 +731,7 @@ module lug_tracker_engine
   end
 
   // execute
-  logic ift_free;
+  logic [1:0] ift_free;
   logic blk_free;
   logic live_set;
   logic cfg_rsp_valid;
@@ -684,7 +744,8 @@ module lug_tracker_engine
   path_evt_t path_push;
   err_req_t err_push;
 
-  assign live_ift_o = e2_q.ift;
+  assign live_ift_o[0] = reads_pair(e2_q.kind) ? e2_pair_q[0].ift : e2_q.ift;
+  assign live_ift_o[1] = e2_pair_q[1].ift;
 
   lug_tracker_exec u_exec (
       .clk_i           (clk_i),
@@ -695,6 +756,7 @@ module lug_tracker_engine
       .row_i           (e2_row),
       .bits_i          (bits_rdata_i),
       .slot_i          (e2_slot_q),
+      .pair_i          (e2_pair_q),
       .dyn_i           (dyn_rdata_i),
       .static_i        (static_rdata_i),
       .live_i          (live_i),
@@ -704,6 +766,8 @@ module lug_tracker_engine
       .job_i           (active_job_i),
       .acc_i           (acc_q),
       .stats_i         (stats),
+      .drops_i         (drops_q),
+      .rtx_hold_i      (rtx_hold_i),
       .row_we_o        (row_we),
       .row_o           (row_wdata),
       .bits_we_o       (bits_we_o),
@@ -762,7 +826,8 @@ module lug_tracker_engine
       .inc_sack_o      (inc_sack),
       .inc_stale_sack_o(inc_stale_sack),
       .inc_error_o     (inc_error),
-      .inc_stale_wb_o  (inc_stale_wb)
+      .inc_stale_wb_o  (inc_stale_wb),
+      .inc_drop_o      (inc_drop)
   );
 
   assign push[QRecirc] = recirc_push_valid;
@@ -776,7 +841,8 @@ module lug_tracker_engine
   assign live_set_o = live_set;
   assign live_set_ift_o = e2_q.ift;
   assign ift_free_o = ift_free;
-  assign ift_free_ift_o = e2_q.ift;
+  assign ift_free_ift_o[0] = reads_pair(e2_q.kind) ? e2_pair_q[0].ift : e2_q.ift;
+  assign ift_free_ift_o[1] = e2_pair_q[1].ift;
   assign blk_free_o = blk_free;
   assign blk_free_blk_o = e2_q.blk;
   assign bits_waddr_o = e2_q.blk;
@@ -951,7 +1017,7 @@ module lug_tracker_engine
       queue_count[q] = 4'(out_count[q]);
     end
     queue_depth[QRecirc] = 4'(RecircDepth);
-    queue_depth[QJob] = 4'd2;
+    queue_depth[QJob] = 4'd4;
     queue_depth[QFast] = 4'd4;
     queue_count[QRecirc] = recirc_count;
     queue_count[QJob] = 4'(job_count_i);
@@ -965,15 +1031,25 @@ module lug_tracker_engine
   assign push_ready[QJob] = 1'b1;
   assign push_ready[QFast] = 1'b1;
 
+  // Entry credits go back one per cycle, and a second free of the same cycle
+  // waits in a counter. Allocation never needs more than one per cycle.
+  logic [IftW:0] ift_ret_pending_q;
+  logic [IftW:0] ift_ret_pending_d;
+
+  assign ift_ret_pending_d = ift_ret_pending_q + (IftW + 1)'(ift_free[0]) +
+      (IftW + 1)'(ift_free[1]) - (IftW + 1)'(ift_ret_pending_q != '0 || ift_free != '0);
+
   // registered responses and credit returns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfg_rsp_valid_o <= 1'b0;
       ift_ret_o       <= '0;
+      ift_ret_pending_q <= '0;
       blk_ret_o       <= '0;
     end else begin
       cfg_rsp_valid_o <= cfg_rsp_valid;
-      ift_ret_o       <= 2'(ift_free);
+      ift_ret_o       <= 2'(ift_ret_pending_q != '0 || ift_free != '0);
+      ift_ret_pending_q <= ift_ret_pending_d;
       blk_ret_o       <= 2'(blk_free);
     end
   end
@@ -984,12 +1060,13 @@ module lug_tracker_engine
     end
   end
 
+  `LUG_ASSERT(credit_backlog_bounded, 32'(ift_ret_pending_q) <= IftEntries)
+
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
     `LUG_ASSERT(queue_has_room, !push[q] || push_ready[q])
   end
   `LUG_ASSERT(one_grant, $onehot0(src_grant))
   `LUG_ASSERT(row_known, !e2_valid_q || !$isunknown(e2_q.kind))
-  `LUG_ASSERT(walk_after_generator, !(issue && e0_op.kind == ActWalkBlk) || !free_valid_i)
   `LUG_ASSERT_HANDSHAKE(edge_hold, edge_valid_o, edge_ready_i, edge_o)
   `LUG_ASSERT_HANDSHAKE(release_hold, release_valid_o, release_ready_i, release_o)
   `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)

@@ -16,15 +16,18 @@ module lug_tracker_exec
     input qp_row_t                 row_i,
     input blk_bits_t               bits_i,
     input slot_t                   slot_i,
+    input slot_t       [      1:0] pair_i,
     input ift_dyn_t                dyn_i,
     input ift_static_t             static_i,
-    input logic                    live_i,
+    input logic        [      1:0] live_i,
     input logic        [TickW-1:0] tick_i,
     input logic        [  TsW-1:0] now_i,
     input glb_cfg_t                glb_i,
     input walk_job_t               job_i,
     input acc_t                    acc_i,
     input unit_stats_t             stats_i,
+    input drop_stats_t             drops_i,
+    input logic                    rtx_hold_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // state updates
@@ -40,7 +43,7 @@ module lug_tracker_exec
     output logic        [SlotAddrW-1:0] slot_addr_o,
     output slot_t                       slot_o,
     output logic                        live_set_o,
-    output logic                        ift_free_o,
+    output logic        [          1:0] ift_free_o,
     output logic                        blk_free_o,
     output logic                        qp_set_o,
     output logic                        qp_clear_o,
@@ -85,14 +88,15 @@ module lug_tracker_exec
     output cfg_rsp_t     cfg_rsp_o,
 
     // statistics
-    output logic       inc_acked_o,
+    output logic [1:0] inc_acked_o,
     output logic       inc_rtx_o,
     output logic       inc_timeout_o,
     output logic [3:0] inc_nack_o,
     output logic       inc_sack_o,
     output logic       inc_stale_sack_o,
     output logic       inc_error_o,
-    output logic       inc_stale_wb_o
+    output logic       inc_stale_wb_o,
+    output logic [3:0] inc_drop_o
 );
 
   // views of the operation data
@@ -132,7 +136,7 @@ module lug_tracker_exec
   assign offset = op_i.psn[BlockPsnW-1:0];
   assign start = psn_block_start(op_i.psn);
   assign in_window = psn_le(row_i.cum_ack, op_i.psn) && psn_lt(op_i.psn, row_i.next_psn);
-  assign entry_ok = live_i && static_i.qp == op_i.qp && static_i.psn == op_i.psn;
+  assign entry_ok = live_i[0] && static_i.qp == op_i.qp && static_i.psn == op_i.psn;
   assign active = qp_valid_i && !row_i.closed;
   assign outstanding = row_i.cum_ack != row_i.next_psn || row_i.placed != row_i.next_psn;
   assign live_range = range_mask(
@@ -213,6 +217,10 @@ module lug_tracker_exec
   assign pass_twice = {thermo[MaxMprBlocks-1:0], thermo[MaxMprBlocks-1:0]} << cum_slot;
   assign pass_mask = pass_twice[2*MaxMprBlocks-1:MaxMprBlocks] | (thermo[MaxMprBlocks] ? '1 : '0);
 
+  function automatic logic rtx_holding(input logic [IftW:0] count);
+    return !count[IftW] && count != '0;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic retx_t make_retx(input ift_static_t entry, input ift_dyn_t dyn,
                                       input logic [IftW-1:0] ift);
@@ -257,6 +265,8 @@ module lug_tracker_exec
     logic [MaxMprBlocks-1:0] old_valid;
     logic [BlockPsns-1:0] remaining;
     logic [BlockPsns-1:0] frees;
+    logic [1:0] freed;
+    logic [31:0] freed_bytes;
 
     row = row_i;
     bits = bits_i;
@@ -277,6 +287,8 @@ module lug_tracker_exec
     old_valid = row_i.blk_valid;
     remaining = '0;
     frees = '0;
+    freed = '0;
+    freed_bytes = '0;
 
     row_we_o = 1'b0;
     bits_we_o = 1'b0;
@@ -287,7 +299,7 @@ module lug_tracker_exec
     slot_addr_o = {op_i.blk, offset};
     slot_o = '0;
     live_set_o = 1'b0;
-    ift_free_o = 1'b0;
+    ift_free_o = '0;
     blk_free_o = 1'b0;
     qp_set_o = 1'b0;
     qp_clear_o = 1'b0;
@@ -341,7 +353,8 @@ module lug_tracker_exec
     err_o.code = ErrNone;
     cfg_rsp_valid_o = 1'b0;
     cfg_rsp_o = '0;
-    inc_acked_o = 1'b0;
+    inc_acked_o = '0;
+    inc_drop_o = '0;
     inc_rtx_o = 1'b0;
     inc_timeout_o = 1'b0;
     inc_nack_o = '0;
@@ -421,7 +434,11 @@ module lug_tracker_exec
         end
 
         ActCmdRtx: begin
-          if (live_i && dyn_i.gen == cmd.gen) begin
+          if (rtx_hold_i && !cmd.no_path) begin
+            row_we_o = 1'b1;
+            row.rtx_busy = row_i.rtx_busy + 1'b1;
+          end
+          if (live_i[0] && dyn_i.gen == cmd.gen) begin
             if (cmd.no_path) begin
               // a retransmit that found no path gives its attempt back
               if (dyn_i.attempt == cmd.attempt) begin
@@ -487,6 +504,8 @@ module lug_tracker_exec
           inc_sack_o = 1'b1;
           if (!active || psn_lt(row_i.next_psn, seth.cum_ack)) begin
             inc_stale_sack_o = 1'b1;
+            inc_drop_o[0] = !active;
+            inc_drop_o[1] = active;
           end else begin
             row_we_o = 1'b1;
             newest   = !row_i.seq_valid || seq_newer(row_i.sack_seq, seth.sack_seq);
@@ -514,8 +533,13 @@ module lug_tracker_exec
             edge_valid_o = new_edge != row_i.edge_psn || new_imm != row_i.imm_limit;
             edge_o.edge_psn = new_edge;
             edge_o.imm_limit = new_imm;
-            placed_valid_o = placed_move;
+            // While a retransmit of the QP may still read host memory, its
+            // placed-through moves wait, so no completion frees that buffer.
+            placed_valid_o = placed_move && !rtx_holding(row_i.rtx_busy);
             placed_o.placed_psn = seth.placed_psn;
+            if (placed_move) begin
+              row.placed_held = rtx_holding(row_i.rtx_busy);
+            end
 
             // Progress restarts the ACK timer and the retry counts. A QP left idle disarms it and
             // drops the old node by its generation, so its next commit arms a fresh deadline.
@@ -566,11 +590,17 @@ module lug_tracker_exec
               recirc_o.blk_valid = 1'b1;
               recirc_o.blk = row_i.blk_map[slot];
               recirc_o.data = op_i.data;
+            end else begin
+              inc_drop_o[2] = 1'b1;
             end
+          end else begin
+            inc_drop_o[2] = 1'b1;
           end
         end
 
         ActNackApply: begin
+          inc_drop_o[3] = !(active && !row_i.err_raised && entry_ok && in_window &&
+                            !bits_i.sacked[offset] && dyn_i.attempt == nack.attempt);
           if (active && !row_i.err_raised && entry_ok && in_window &&
               !bits_i.sacked[offset] && dyn_i.attempt == nack.attempt) begin
             unique case (nack.reason)
@@ -608,7 +638,7 @@ module lug_tracker_exec
         end
 
         ActTimerEntry: begin
-          if (live_i && op_i.tag == {dyn_i.gen, dyn_i.attempt}) begin
+          if (live_i[0] && op_i.tag == {dyn_i.gen, dyn_i.attempt}) begin
             recirc_valid_o = 1'b1;
             recirc_o.kind = ActLoss;
             recirc_o.qp = static_i.qp;
@@ -781,34 +811,37 @@ module lug_tracker_exec
         end
 
         ActFree: begin
-          if (free.has_entry && live_i) begin
-            ift_free_o = 1'b1;
-            row_we_o   = 1'b1;
+          freed = free.has_entry & live_i;
+          ift_free_o = freed;
+          if (freed != '0) begin
+            row_we_o = 1'b1;
             if (job_i.kind == JobSack) begin
-              row.st_acked = row_i.st_acked + 1'b1;
-              inc_acked_o  = 1'b1;
+              row.st_acked = row_i.st_acked + 32'(freed[0]) + 32'(freed[1]);
+              inc_acked_o  = 2'(freed[0]) + 2'(freed[1]);
             end
-            acc_o.bytes = acc_i.bytes + 32'(slot_i.len);
+          end
+          freed_bytes = acc_i.bytes + (freed[0] ? 32'(pair_i[0].len) : '0) +
+              (freed[1] ? 32'(pair_i[1].len) : '0);
+          acc_o.bytes = freed_bytes;
+          // the entry read is the higher PSN's of the pair
+          if (free.has_entry[1] ? freed[1] : freed[0]) begin
             acc_o.path_valid = 1'b1;
             acc_o.path = dyn_i.path;
           end
           blk_free_o = free.release_blk;
           if (free.done) begin
             retire_o = 1'b1;
-            acc_o = '0;
             unique case (job_i.kind)
               JobSack: begin
-                ack_valid_o = job_i.newest || acc_o.bytes != '0;
-                ack_o.acked_bytes = free.has_entry && live_i ?
-                    acc_i.bytes + 32'(slot_i.len) : acc_i.bytes;
+                ack_o.acked_bytes = freed_bytes;
                 ack_o.rtt_valid = job_i.newest;
                 ack_o.rtt = job_i.rtt;
                 ack_o.ecn_count = job_i.newest ? job_i.ecn_count : '0;
                 ack_o.pkt_count = job_i.newest ? job_i.pkt_count : '0;
                 ack_o.bp_level = job_i.bp_level;
-                ack_o.path_valid = acc_i.path_valid || (free.has_entry && live_i);
-                ack_o.path = (free.has_entry && live_i) ? dyn_i.path : acc_i.path;
-                ack_valid_o = job_i.newest || ack_o.acked_bytes != '0;
+                ack_o.path_valid = acc_o.path_valid;
+                ack_o.path = acc_o.path;
+                ack_valid_o = job_i.newest || freed_bytes != '0;
                 if (active && row_i.cum_ack == row_i.next_psn && row_i.blk_valid != '0 &&
                     !row_i.release_sent) begin
                   release_valid_o = 1'b1;
@@ -824,6 +857,19 @@ module lug_tracker_exec
               end
               default: ;
             endcase
+            acc_o = '0;
+          end
+        end
+
+        // A packet-done event can overtake its own commit copy, so the count
+        // may go below zero and holds only while above it.
+        ActRtxDone: begin
+          row_we_o = 1'b1;
+          row.rtx_busy = row_i.rtx_busy - 1'b1;
+          if (!rtx_holding(row.rtx_busy) && row_i.placed_held) begin
+            row.placed_held = 1'b0;
+            placed_valid_o = active;
+            placed_o.placed_psn = row_i.placed;
           end
         end
 
@@ -881,6 +927,8 @@ module lug_tracker_exec
             });
           end else if (cfg.table_id == TblStats && !cfg.write && cfg.index == StatsUnitRow) begin
             cfg_rsp_o.rdata = CfgRowW'(stats_i);
+          end else if (cfg.table_id == TblStats && !cfg.write && cfg.index == StatsDropRow) begin
+            cfg_rsp_o.rdata = CfgRowW'(drops_i);
           end else begin
             cfg_rsp_o.err = 1'b1;
           end
@@ -966,7 +1014,8 @@ module lug_tracker_exec
   `LUG_ASSERT(
       release_when_idle,
       !(valid_i && op_i.kind == ActCmdRelease && qp_valid_i && !row_i.closed) || row_i.cum_ack == row_i.next_psn)
-  `LUG_ASSERT(free_of_live_entry, !(valid_i && op_i.kind == ActFree && free.has_entry) || live_i)
+  `LUG_ASSERT(free_of_live_entry,
+              !(valid_i && op_i.kind == ActFree) || (free.has_entry & ~live_i) == '0)
   `LUG_ASSERT(one_retransmit_source, !(found_valid_o && fast_valid_o))
 
 endmodule

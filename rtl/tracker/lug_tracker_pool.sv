@@ -24,10 +24,12 @@ module lug_tracker_pool
     input  logic      [BlkW-1:0] bits_waddr_i,
     input  blk_bits_t            bits_wdata_i,
 
-    // psn slots, read in E0 and delivered in E1
+    // psn slots, read in E0 and delivered in E1, one bank or both
     input  logic                  slot_re_i,
+    input  logic                  slot_pair_i,
     input  logic  [SlotAddrW-1:0] slot_raddr_i,
     output slot_t                 slot_rdata_o,
+    output slot_t [          1:0] slot_pair_rdata_o,
     input  logic                  slot_we_i,
     input  logic  [SlotAddrW-1:0] slot_waddr_i,
     input  slot_t                 slot_wdata_i
@@ -138,7 +140,7 @@ module lug_tracker_pool
     logic bank_read;
     logic bank_write;
 
-    assign bank_read  = slot_re_i && slot_raddr_i[0] == b[0];
+    assign bank_read  = slot_re_i && (slot_pair_i || slot_raddr_i[0] == b[0]);
     assign bank_write = slot_we_i && slot_waddr_i[0] == b[0];
 
     lug_ram_sp #(
@@ -166,6 +168,7 @@ module lug_tracker_pool
   end
 
   assign slot_rdata_o = bank_rdata[read_bank_q];
+  assign slot_pair_rdata_o = bank_rdata;
 
   `LUG_ASSERT(free_list_never_full, !free_i || list_push_ready)
   `LUG_ASSERT(alloc_when_available, !alloc_i || alloc_valid_o)

@@ -53,6 +53,9 @@ module tb_lug_tracker;
   int reach_slack;
   int expect_parallel;
   int check_bound;
+  int rd_check;
+  bit hold_tags = 1'b0;
+  bit responder_off = 1'b0;
   lug_tb_rng rng;
 
   // DUT
@@ -82,6 +85,12 @@ module tb_lug_tracker;
   release_req_t release_req;
   logic [1:0] ift_ret;
   logic [1:0] blk_ret;
+  logic ift_rd_en;
+  logic [IftW-1:0] ift_rd_idx;
+  ift_state_t ift_rd;
+  logic tag_valid;
+  line_tag_t tag;
+  logic [IftW-1:0] ift_rd_idx_q;
   logic ctrl_valid;
   logic ctrl_ready;
   ctrl_req_t ctrl;
@@ -98,7 +107,9 @@ module tb_lug_tracker;
   logic err_ready;
   err_req_t err;
 
-  lug_tracker dut (
+  lug_tracker #(
+      .RtxHold(1'b1)
+  ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .now_i             (now),
@@ -120,6 +131,11 @@ module tb_lug_tracker;
       .retx_valid_o      (retx_valid),
       .retx_ready_i      (retx_ready),
       .retx_o            (retx),
+      .ift_rd_en_i       (ift_rd_en),
+      .ift_rd_idx_i      (ift_rd_idx),
+      .ift_rd_o          (ift_rd),
+      .tag_valid_i       (tag_valid),
+      .tag_i             (tag),
       .edge_evt_valid_o  (edge_valid),
       .edge_evt_ready_i  (edge_ready),
       .edge_evt_o        (edge_evt),
@@ -214,6 +230,29 @@ module tb_lug_tracker;
   longint ack_due[$];
   rx_hdr_t inject_q[$];
 
+  // framer model: a retransmit's packet is finished in commit order
+  typedef struct {
+    longint due;
+    int qp;
+  } tag_ev_t;
+
+  tag_ev_t tag_q[$];
+  int rtx_open[MaxQps];
+  longint last_tag_due;
+  int tags_sent;
+  int placed_held_seen;
+
+  // in-flight state read port model
+  bit m_live[IftEntries];
+  logic [IftGenW-1:0] m_gen[IftEntries];
+  logic [PsnW-1:0] m_psn[IftEntries];
+  bit rd_pending;
+  ift_state_t rd_expect;
+  int rd_checks;
+  int rd_same_cycle;
+  int rd_prev_cycle;
+  int last_event_ift;
+
   // observations
   bit verbose;
   bit hold_retx = 1'b0;
@@ -279,6 +318,12 @@ module tb_lug_tracker;
     ack_q.delete();
     ack_due.delete();
     inject_q.delete();
+    tag_q.delete();
+    rtx_open = '{default: 0};
+    last_tag_due = 0;
+    m_live = '{default: 0};
+    rd_pending = 1'b0;
+    last_event_ift = 0;
   endtask
 
   // Back door into the QP table's register-file tiles, for starting a QP near
@@ -601,7 +646,7 @@ module tb_lug_tracker;
         p = data_q[i];
         data_q.delete(i);
         i--;
-        if (dead_qp == p.qp || rng.chance(drop_ppm)) continue;
+        if (dead_qp == p.qp || responder_off || rng.chance(drop_ppm)) continue;
         if (p.qp == 0 && p.attempt == 0 && (p.psn == drop_a || p.psn == drop_b)) continue;
         r_trimmed[p.qp][p.psn] = 1'b0;
         if (rng.chance(trim_ppm)) begin
@@ -633,6 +678,7 @@ module tb_lug_tracker;
     end
     // coalescing: a SACK per 16 arrivals or 100 cycles after the first change
     for (int q = 0; q < qps; q++) begin
+      if (responder_off) break;
       if (r_dirty[q] && (r_unreported[q] >= 16 || cycle - r_first_change[q] > 100)) begin
         responder_sack(q, 1'b0);
       end
@@ -696,6 +742,28 @@ module tb_lug_tracker;
 
   // observation of every DUT output, with the checks that need no waiting
   task automatic observe();
+    if (cmd_valid && cmd_ready && cmd.kind == CmdRtx && !cmd.no_path) begin
+      tag_ev_t t;
+      t.due = cycle + longint'(rng.between(4, 80));
+      if (t.due < last_tag_due + 2) t.due = last_tag_due + 2;
+      last_tag_due = t.due;
+      t.qp = int'(cmd.qp);
+      tag_q.push_back(t);
+    end
+    // retransmits counted by the engine and not yet finished by the framer
+    if (dut.u_engine.e2_valid_q && dut.u_engine.e2_q.kind == ActCmdRtx &&
+        !dut.u_engine.u_exec.cmd.no_path) begin
+      rtx_open[int'(dut.u_engine.e2_q.qp)]++;
+    end
+    if (tag_valid) begin
+      rtx_open[int'(tag.qp)]--;
+      tags_sent++;
+    end
+    if (dut.u_engine.e2_valid_q && dut.u_engine.u_exec.placed_valid_o &&
+        !dut.u_engine.u_exec.placed_o.flush && rtx_open[int'(dut.u_engine.e2_q.qp)] > 0) begin
+      fail($sformatf("qp %0d placed-through sent with %0d retransmits unfinished",
+                     dut.u_engine.e2_q.qp, rtx_open[int'(dut.u_engine.e2_q.qp)]));
+    end
     ift_credit += int'(ift_ret);
     blk_credit += int'(blk_ret);
     if (ift_credit > IftEntries) fail("in-flight credits above the table size");
@@ -861,8 +929,70 @@ module tb_lug_tracker;
              nacks_unit[1], nacks_unit[2], nacks_unit[3]);
   endtask
 
+  // The read port shows every allocation and free of the enable's cycle and
+  // before. The model follows the engine's own events, checked one cycle late.
+  task automatic read_port_step();
+    if (rd_pending) begin
+      rd_checks++;
+      if (ift_rd.live != rd_expect.live ||
+          (rd_expect.live && (ift_rd.gen != rd_expect.gen || ift_rd.psn != rd_expect.psn))) begin
+        fail($sformatf("read port: entry %0d live %0d gen %0d psn %0d, expected %0d %0d %0d",
+                       ift_rd_idx_q, ift_rd.live, ift_rd.gen, ift_rd.psn, rd_expect.live,
+                       rd_expect.gen, rd_expect.psn));
+      end
+    end
+    rd_pending = 1'b0;
+    if (dut.u_ift.live_set_i) begin
+      int e = int'(dut.u_ift.live_set_ift_i);
+      m_live[e] = 1'b1;
+      m_gen[e] = dut.u_ift.state_gen_i;
+      m_psn[e] = dut.u_ift.state_psn_i;
+      if (ift_rd_en && int'(ift_rd_idx) == e) rd_same_cycle++;
+      last_event_ift = e;
+    end
+    for (int f = 0; f < 2; f++) begin
+      if (dut.u_ift.free_i[f]) begin
+        int e = int'(dut.u_ift.free_ift_i[f]);
+        m_live[e] = 1'b0;
+        if (ift_rd_en && int'(ift_rd_idx) == e) rd_same_cycle++;
+        last_event_ift = e;
+      end
+    end
+    if (ift_rd_en) begin
+      rd_pending = 1'b1;
+      rd_expect.live = m_live[int'(ift_rd_idx)];
+      rd_expect.gen = m_gen[int'(ift_rd_idx)];
+      rd_expect.psn = m_psn[int'(ift_rd_idx)];
+      ift_rd_idx_q <= ift_rd_idx;
+    end
+    ift_rd_en <= rd_check != 0;
+    unique case (rng.below(3))
+      0: begin
+        if (dut.u_engine.e1_valid_q && !$isunknown(dut.u_engine.e1_op.ift)) begin
+          ift_rd_idx <= dut.u_engine.e1_op.ift;
+        end else begin
+          ift_rd_idx <= IftW'(rng.below(IftEntries));
+        end
+      end
+      1: begin
+        ift_rd_idx <= IftW'(last_event_ift);
+        rd_prev_cycle++;
+      end
+      default: ift_rd_idx <= IftW'(rng.below(IftEntries));
+    endcase
+  endtask
+
   // drivers
   task automatic drive();
+    tag_valid <= 1'b0;
+    if (!hold_tags && tag_q.size() > 0 && tag_q[0].due <= cycle) begin
+      tag_ev_t t;
+      t = tag_q.pop_front();
+      tag <= '0;
+      tag.qp <= QpW'(t.qp);
+      tag.rtx <= 1'b1;
+      tag_valid <= 1'b1;
+    end
     if (cmd_valid && cmd_ready) cmd_valid <= 1'b0;
     if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && !rng.chance(bp_ppm)) begin
       cmd <= cmd_q.pop_front();
@@ -905,17 +1035,21 @@ module tb_lug_tracker;
       hdr_valid <= 1'b0;
     end else if (traffic_on) begin
       observe();
+      read_port_step();
       scheduler_step();
       responder_step();
       drive();
     end else begin
       observe();
+      read_port_step();
+      tag_valid <= 1'b0;
     end
   end
 
   // quiescence: every budget sent and every QP either complete or flushed
   function automatic bit quiet();
     if (cmd_q.size() != 0 || rtx_q.size() != 0 || data_q.size() != 0) return 1'b0;
+    if (tag_q.size() != 0) return 1'b0;
     for (int q = 0; q < qps; q++) begin
       if (!s_ready[q]) continue;
       if (s_closed[q]) begin
@@ -1046,6 +1180,7 @@ module tb_lug_tracker;
     reach_slack = plusarg_int("reach_slack", 1000);
     expect_parallel = plusarg_int("expect_parallel", 0);
     check_bound = plusarg_int("check_bound", 0);
+    rd_check = plusarg_int("rd_check", 1);
     if (qps > MaxQps) qps = MaxQps;
 
     glb = '0;
@@ -1058,6 +1193,10 @@ module tb_lug_tracker;
     qp_evt_valid = 1'b0;
     cmd = '0;
     hdr = '0;
+    ift_rd_en = 1'b0;
+    ift_rd_idx = '0;
+    tag_valid = 1'b0;
+    tag = '0;
     {retx_ready, edge_ready, release_ready, ctrl_ready} = '1;
     {placed_ready, ack_ready, path_ready, err_ready} = '1;
     measure_nack = 1'b0;
@@ -1194,6 +1333,116 @@ module tb_lug_tracker;
       if (probes < retry_limit) fail($sformatf("%0d probes before the error", probes));
       $display("probes before the error: %0d", probes);
       run_traffic(run_limit);
+    end else if (test_name == "rate") begin
+      // every QP's window in flight, then SACKs back to back that each move one
+      // QP's cumulative ack by 16
+      automatic longint t_first;
+      automatic longint t_last_take;
+      automatic longint t_done;
+      automatic int sacks;
+      automatic int taken;
+      automatic real free_rate;
+      cfg_rsp_t rsp;
+      drop_stats_t drops;
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      responder_off = 1'b1;
+      traffic_on = 1'b1;
+      begin
+        automatic bit sent;
+        do begin
+          @(posedge clk);
+          sent = cmd_q.size() == 0 && !cmd_valid;
+          for (int q = 0; q < qps; q++) if (s_next[q] != budget) sent = 1'b0;
+        end while (!sent);
+      end
+      repeat (50) @(posedge clk);
+      for (int r = 0; r < budget / 16; r++) begin
+        for (int q = 0; q < qps; q++) begin
+          automatic int cum = 16 * (r + 1);
+          automatic int base = block_of(16 * r);
+          automatic logic [63:0] bits = (cum - base >= 64) ? '1 : (64'd1 << (cum - base)) - 1;
+          inject_q.push_back(make_sack_at(q, cum, cum, base, bits, r + 1, mpr_max, 64));
+        end
+      end
+      sacks = inject_q.size();
+      taken = 0;
+      while (!(hdr_valid && hdr_ready)) @(posedge clk);
+      t_first = cycle;
+      t_last_take = cycle;
+      while (dut.u_ift.used_o != 0 && cycle - t_first < 20_000) begin
+        if (hdr_valid && hdr_ready) begin
+          taken++;
+          t_last_take = cycle;
+        end
+        @(posedge clk);
+      end
+      t_done = cycle;
+      free_rate = real'(qps * budget) / real'(t_done - t_first);
+      $display("rate: %0d SACKs taken in %0d cycles, %0d entries freed in %0d cycles (%0.2f a cycle)",
+               sacks, t_last_take - t_first + 1, qps * budget, t_done - t_first, free_rate);
+      if (dut.u_ift.used_o != 0) fail("entries not freed after the SACKs");
+      while (ift_credit != IftEntries && cycle - t_first < 20_000) @(posedge clk);
+      $display("rate: every credit returned %0d cycles after the first SACK", cycle - t_first);
+      if (free_rate < 1.0) fail($sformatf("%0.2f entries freed per cycle, at least 1 required",
+                                          free_rate));
+      cfg_read(TblStats, int'(StatsDropRow), rsp);
+      drops = drop_stats_t'(rsp.rdata[$bits(drop_stats_t)-1:0]);
+      $display("drops: SACK closed %0d beyond %0d NACK %0d %0d other %0d tags %0d, header wait %0d",
+               drops.sack_closed, drops.sack_beyond, drops.nack_lookup, drops.nack_apply,
+               drops.hdr_other, drops.tags, drops.hdr_wait);
+      if (rsp.err || drops.sack_closed != 0 || drops.sack_beyond != 0 || drops.hdr_other != 0 ||
+          drops.tags != 0) begin
+        fail("SACKs dropped in the rate test");
+      end
+      responder_off = 1'b0;
+      for (int q = 0; q < qps; q++) begin
+        r_cum[q] = s_next[q];
+        r_placed[q] = s_next[q];
+      end
+      run_traffic(run_limit);
+    end else if (test_name == "rtx_hold") begin
+      // a retransmit committed and not yet framed holds the placed-through move
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 10;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      hold_tags = 1'b1;
+      traffic_on = 1'b1;
+      while (s_next[0] != 10 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_nack(0, 3, NackTrimmed, 0));
+      while (rtx_open[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 10, 10, 0, 64'h3FF, 1, mpr_max, 64));
+      repeat (300) @(posedge clk);
+      if (s_placed[0] != 0) fail("placed-through moved while a retransmit was unfinished");
+      if (ift_credit != IftEntries) fail("entries not freed by the held SACK");
+      hold_tags = 1'b0;
+      repeat (100) @(posedge clk);
+      if (s_placed[0] != 10) fail("placed-through not sent after the retransmit finished");
+      // a retransmit sent back by the path stage holds nothing
+      s_left[0] = 10;
+      while (s_next[0] != 20 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      nopath_ppm = 1_000_000;
+      inject_q.push_back(make_nack(0, 13, NackTrimmed, 0));
+      repeat (100) @(posedge clk);
+      nopath_ppm = 0;
+      hold_tags = 1'b1;
+      inject_q.push_back(make_sack_at(0, 20, 20, 0, 64'hFFFFF, 2, mpr_max, 64));
+      repeat (100) @(posedge clk);
+      if (s_placed[0] != 20) fail("placed-through held by a retransmit that found no path");
+      hold_tags = 1'b0;
+      dead_qp = -1;
+      r_cum[0] = 20;
+      r_placed[0] = 20;
+      run_traffic(run_limit);
     end else if (test_name == "nack_reasons") begin
       // one NACK of each reason at rest, with a different count per reason
       run_traffic(run_limit);
@@ -1238,6 +1487,11 @@ module tb_lug_tracker;
       fail($sformatf("dead peer on qp %0d did not reach the retry limit", dead_qp));
     end
     if (lose_final && probes == 0) fail("no reliability probe with the final SACK lost");
+    if (rd_check) begin
+      $display("read port: %0d reads checked, %0d met an event of their own cycle", rd_checks,
+               rd_same_cycle);
+      if (rd_same_cycle == 0) fail("no read of the in-flight state met an event of its own cycle");
+    end
     $display("cycles %0d probes %0d timeouts %0d trims %0d errors %0d retransmits %0d", cycle,
              probes, timeouts_seen, trims_seen, errors_seen, retx_log_psn.size());
     finish_test();
