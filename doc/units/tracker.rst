@@ -24,8 +24,12 @@ output.
    * - ``lug_tracker``
      - input registers, retransmit-done queue, wiring
    * - ``lug_tracker_engine``
-     - source arbitration, engine pipeline, QP table, output queues,
+     - engine pipeline registers, QP table, forwarding, recirculation queue,
        statistics
+   * - ``lug_tracker_issue``
+     - the engine's E0 stage: source operations, issue checks, arbitration
+   * - ``lug_tracker_outq``
+     - output queues
    * - ``lug_tracker_exec``
      - the engine's E2 stage: every operation's update of the state it read
    * - ``lug_tracker_pool``

@@ -279,6 +279,111 @@ package lug_tracker_pkg;
     logic [31:0] sack_closed;
   } drop_stats_t;
 
+  // Queues are written in E2. An operation issues only if every queue it may
+  // write keeps room for the operations already in E1 and E2.
+  typedef enum int unsigned {
+    QRecirc,
+    QJob,
+    QEdge,
+    QRelease,
+    QCtrl,
+    QPlaced,
+    QAck,
+    QPath,
+    QErr,
+    QFast,
+    QPktArm,
+    QAckArm,
+    NumQueues
+  } queue_e;
+
+  localparam int unsigned RecircDepth = 8;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned QueueCountW = 4;
+
+  function automatic logic [NumQueues-1:0] queues_of(input op_kind_e kind);
+    logic [NumQueues-1:0] mask;
+    mask = '0;
+    unique case (kind)
+      ActCmdData: begin
+        mask[QRecirc] = 1'b1;
+        mask[QPktArm] = 1'b1;
+        mask[QAckArm] = 1'b1;
+      end
+      ActCmdRtx: begin
+        mask[QRecirc] = 1'b1;
+        mask[QPktArm] = 1'b1;
+      end
+      ActCmdRelease, ActCmdErr: mask[QJob] = 1'b1;
+      ActSack: begin
+        mask[QJob] = 1'b1;
+        mask[QEdge] = 1'b1;
+        mask[QPlaced] = 1'b1;
+        mask[QAckArm] = 1'b1;
+      end
+      ActNackLookup: begin
+        mask[QRecirc] = 1'b1;
+        mask[QErr] = 1'b1;
+      end
+      ActNackApply: begin
+        mask[QPath] = 1'b1;
+        mask[QErr] = 1'b1;
+        mask[QFast] = 1'b1;
+        mask[QPktArm] = 1'b1;
+      end
+      ActTimerEntry, ActOfferQp, ActOfferBlk, ActOfferPsn: mask[QRecirc] = 1'b1;
+      ActAckTimer: begin
+        mask[QRecirc] = 1'b1;
+        mask[QCtrl] = 1'b1;
+        mask[QErr] = 1'b1;
+        mask[QAckArm] = 1'b1;
+      end
+      ActLoss: begin
+        mask[QCtrl] = 1'b1;
+        mask[QPath] = 1'b1;
+        mask[QErr] = 1'b1;
+        mask[QPktArm] = 1'b1;
+      end
+      ActFree: begin
+        mask[QRelease] = 1'b1;
+        mask[QPlaced] = 1'b1;
+        mask[QAck] = 1'b1;
+      end
+      ActQpInit: mask[QEdge] = 1'b1;
+      ActRtxDone: mask[QPlaced] = 1'b1;
+      default: ;
+    endcase
+    return mask;
+  endfunction
+
+  // the helpers look at a few fields of the operation
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic reads_slot(input op_t op);
+    free_data_t free;
+    free = free_data_t'(op.data[$bits(free_data_t)-1:0]);
+    unique case (op.kind)
+      ActFree: return free.has_entry != '0;
+      ActNackApply, ActOfferPsn: return 1'b1;
+      ActLoss: return !op.ift_valid;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic reads_pair(input op_kind_e kind);
+    return kind == ActFree;
+  endfunction
+
+  function automatic logic reads_static(input op_kind_e kind);
+    return kind inside {ActNackApply, ActOfferPsn, ActTimerEntry, ActLoss};
+  endfunction
+
+  function automatic logic reads_entry(input op_t op);
+    return op.kind inside {ActCmdData, ActCmdRtx, ActTimerEntry} || reads_slot(op) ||
+        op.kind == ActLoss;
+  endfunction
+
   // 16-bit serial order of SACK sequence numbers
   function automatic logic seq_newer(input logic [SackSeqW-1:0] old_seq,
                                      input logic [SackSeqW-1:0] new_seq);

@@ -151,110 +151,6 @@ module lug_tracker_engine
     output logic         [1:0] blk_ret_o
 );
 
-  // Queues are written in E2. An operation issues only if every queue it may
-  // write keeps room for the operations already in E1 and E2.
-  typedef enum int unsigned {
-    QRecirc,
-    QJob,
-    QEdge,
-    QRelease,
-    QCtrl,
-    QPlaced,
-    QAck,
-    QPath,
-    QErr,
-    QFast,
-    QPktArm,
-    QAckArm,
-    NumQueues
-  } queue_e;
-
-  localparam int unsigned RecircDepth = 8;
-  localparam int unsigned OutDepth = 4;
-
-  function automatic logic [NumQueues-1:0] queues_of(input op_kind_e kind);
-    logic [NumQueues-1:0] mask;
-    mask = '0;
-    unique case (kind)
-      ActCmdData: begin
-        mask[QRecirc] = 1'b1;
-        mask[QPktArm] = 1'b1;
-        mask[QAckArm] = 1'b1;
-      end
-      ActCmdRtx: begin
-        mask[QRecirc] = 1'b1;
-        mask[QPktArm] = 1'b1;
-      end
-      ActCmdRelease, ActCmdErr: mask[QJob] = 1'b1;
-      ActSack: begin
-        mask[QJob] = 1'b1;
-        mask[QEdge] = 1'b1;
-        mask[QPlaced] = 1'b1;
-        mask[QAckArm] = 1'b1;
-      end
-      ActNackLookup: begin
-        mask[QRecirc] = 1'b1;
-        mask[QErr] = 1'b1;
-      end
-      ActNackApply: begin
-        mask[QPath] = 1'b1;
-        mask[QErr] = 1'b1;
-        mask[QFast] = 1'b1;
-        mask[QPktArm] = 1'b1;
-      end
-      ActTimerEntry, ActOfferQp, ActOfferBlk, ActOfferPsn: mask[QRecirc] = 1'b1;
-      ActAckTimer: begin
-        mask[QRecirc] = 1'b1;
-        mask[QCtrl] = 1'b1;
-        mask[QErr] = 1'b1;
-        mask[QAckArm] = 1'b1;
-      end
-      ActLoss: begin
-        mask[QCtrl] = 1'b1;
-        mask[QPath] = 1'b1;
-        mask[QErr] = 1'b1;
-        mask[QPktArm] = 1'b1;
-      end
-      ActFree: begin
-        mask[QRelease] = 1'b1;
-        mask[QPlaced] = 1'b1;
-        mask[QAck] = 1'b1;
-      end
-      ActQpInit: mask[QEdge] = 1'b1;
-      ActRtxDone: mask[QPlaced] = 1'b1;
-      default: ;
-    endcase
-    return mask;
-  endfunction
-
-  // the helpers look at a few fields of the operation
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic reads_slot(input op_t op);
-    free_data_t free;
-    free = free_data_t'(op.data[$bits(free_data_t)-1:0]);
-    unique case (op.kind)
-      ActFree: return free.has_entry != '0;
-      ActNackApply, ActOfferPsn: return 1'b1;
-      ActLoss: return !op.ift_valid;
-      default: return 1'b0;
-    endcase
-  endfunction
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic reads_pair(input op_kind_e kind);
-    return kind == ActFree;
-  endfunction
-
-  function automatic logic reads_static(input op_kind_e kind);
-    return kind inside {ActNackApply, ActOfferPsn, ActTimerEntry, ActLoss};
-  endfunction
-
-  function automatic logic reads_entry(input op_t op);
-    return op.kind inside {ActCmdData, ActCmdRtx, ActTimerEntry} || reads_slot(op) ||
-        op.kind == ActLoss;
-  endfunction
-
   // pipeline registers
   logic e1_valid_q;
   op_t e1_q;
@@ -267,6 +163,7 @@ module lug_tracker_engine
   // queue state
   logic [NumQueues-1:0][2:0] out_count;
   logic [NumQueues-1:0] push_ready;
+  logic [NumQueues-1:0] out_ready;
   logic [NumQueues-1:0] push;
   arm_req_t pkt_arm_push;
   arm_req_t ack_arm_push;
@@ -280,23 +177,7 @@ module lug_tracker_engine
   assign e1_queues = e1_valid_q ? queues_of(e1_q.kind) : '0;
   assign e2_queues = e2_valid_q ? queues_of(e2_q.kind) : '0;
 
-  // E0 sources
-  typedef enum int unsigned {
-    SrcRecirc,
-    SrcTag,
-    SrcFree,
-    SrcWalk,
-    SrcCmd,
-    SrcHdr,
-    SrcExp,
-    SrcOffer,
-    SrcQpEvt,
-    SrcCfg,
-    NumSrcs
-  } src_e;
-
-  localparam int unsigned NumShared = NumSrcs - SrcCmd;
-
+  // E0: arbitration and issue checks
   logic recirc_valid;
   op_t recirc_head;
   logic recirc_pop;
@@ -304,256 +185,65 @@ module lug_tracker_engine
   logic recirc_push_valid;
   logic recirc_push_ready;
   logic [3:0] recirc_count;
-
-  op_t [NumSrcs-1:0] src_op;
-  logic [NumSrcs-1:0] src_valid;
-  logic [NumSrcs-1:0] src_ok;
-  logic [NumSrcs-1:0] src_grant;
-
-  // commit copy
-  always_comb begin
-    cmd_data_t data;
-    src_op[SrcCmd] = '0;
-    data.last_psn = cmd_i.last_psn;
-    data.first = cmd_i.first;
-    data.last = cmd_i.last;
-    data.imm_msn = cmd_i.imm_msn;
-    data.msg = cmd_i.msg;
-    data.offset = cmd_i.offset;
-    data.len = cmd_i.len;
-    data.attempt = cmd_i.attempt;
-    data.gen = cmd_i.gen;
-    data.new_block = cmd_i.new_block;
-    data.line = cmd_i.line;
-    data.lap = cmd_i.lap;
-    data.ts = cmd_i.ts;
-    data.no_path = cmd_i.no_path;
-    data.path = cmd_i.path;
-    data.ev = cmd_i.ev;
-    data.plane = cmd_i.plane;
-    unique case (cmd_i.kind)
-      CmdData: src_op[SrcCmd].kind = ActCmdData;
-      CmdRtx: src_op[SrcCmd].kind = ActCmdRtx;
-      CmdRelease: src_op[SrcCmd].kind = ActCmdRelease;
-      default: src_op[SrcCmd].kind = ActCmdErr;
-    endcase
-    src_op[SrcCmd].qp = cmd_i.qp;
-    src_op[SrcCmd].psn = cmd_i.psn;
-    src_op[SrcCmd].ift_valid = cmd_i.kind == CmdRtx;
-    src_op[SrcCmd].ift = cmd_i.ift;
-    src_op[SrcCmd].data = OpDataW'(data);
-  end
-
-  // SACK and NACK headers, whose NETH and context carry fields for other units
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    neth_t neth;
-    nack_data_t nack;
-    neth = neth_t'(hdr_i.ext[ExtHdrW-1-:$bits(neth_t)]);
-    nack.reason = neth.reason;
-    nack.attempt = neth.attempt;
-    src_op[SrcHdr] = '0;
-    src_op[SrcHdr].qp = hdr_i.qp;
-    if (!hdr_i.qp_valid) begin
-      src_op[SrcHdr].kind = ActNone;
-    end else if (hdr_i.opcode == OpSack) begin
-      src_op[SrcHdr].kind = ActSack;
-      src_op[SrcHdr].data = hdr_i.ext;
-    end else if (hdr_i.opcode == OpNack) begin
-      src_op[SrcHdr].kind = ActNackLookup;
-      src_op[SrcHdr].psn  = neth.psn;
-      src_op[SrcHdr].data = OpDataW'(nack);
-    end else begin
-      src_op[SrcHdr].kind = ActNone;
-    end
-  end
-
-  // timer expiries
-  always_comb begin
-    src_op[SrcExp] = '0;
-    src_op[SrcExp].tag = exp_i.tag;
-    if (32'(exp_i.node) < IftEntries) begin
-      src_op[SrcExp].kind = ActTimerEntry;
-      src_op[SrcExp].ift_valid = 1'b1;
-      src_op[SrcExp].ift = IftW'(exp_i.node);
-      src_op[SrcExp].sub = exp_i.backoff ? LossBackoff : LossTimeout;
-    end else begin
-      src_op[SrcExp].kind = ActAckTimer;
-      src_op[SrcExp].qp   = QpW'(exp_i.node - NodeW'(IftEntries));
-    end
-  end
-
-  // QP events and configuration
-  always_comb begin
-    cfg_data_t data;
-    qpc_t qpc;
-    src_op[SrcQpEvt] = '0;
-    src_op[SrcQpEvt].qp = qp_evt_i.qp;
-    unique case (qp_evt_i.state)
-      QpReady: src_op[SrcQpEvt].kind = ActQpInit;
-      QpReset: src_op[SrcQpEvt].kind = ActQpReset;
-      default: src_op[SrcQpEvt].kind = ActNone;
-    endcase
-
-    qpc = qpc_t'(cfg_i.wdata[$bits(qpc_t)-1:0]);
-    data.write = cfg_i.write;
-    data.table_id = cfg_i.table_id;
-    data.index = cfg_i.index;
-    data.pkt_timer_en = qpc.pkt_timer_en;
-    data.pkt_timeout = qpc.pkt_timeout;
-    data.ack_timeout = qpc.ack_timeout;
-    data.retry_limit = qpc.retry_limit;
-    data.rnr_limit = qpc.resource_retry_limit;
-    data.mpr_max = qpc.mpr_max_blocks;
-    data.imm_ring_log2 = qpc.imm_ring_log2;
-    src_op[SrcCfg] = '0;
-    src_op[SrcCfg].kind = ActCfg;
-    src_op[SrcCfg].qp = QpW'(cfg_i.index);
-    src_op[SrcCfg].data = OpDataW'(data);
-  end
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign src_op[SrcRecirc] = recirc_head;
-  assign src_op[SrcFree] = free_op_i;
-  assign src_op[SrcWalk] = walk_op_i;
-  assign src_op[SrcOffer] = offer_op_i;
-
-  always_comb begin
-    src_op[SrcTag] = '0;
-    src_op[SrcTag].kind = ActRtxDone;
-    src_op[SrcTag].qp = tag_qp_i;
-  end
-
-  assign src_valid[SrcRecirc] = recirc_valid;
-  assign src_valid[SrcFree] = free_valid_i;
-  assign src_valid[SrcWalk] = walk_valid_i;
-  assign src_valid[SrcCmd] = cmd_valid_i;
-  assign src_valid[SrcHdr] = hdr_valid_i;
-  assign src_valid[SrcExp] = exp_valid_i;
-  assign src_valid[SrcOffer] = offer_valid_i;
-  assign src_valid[SrcQpEvt] = qp_evt_valid_i;
-  assign src_valid[SrcCfg] = cfg_valid_i;
-  assign src_valid[SrcTag] = tag_valid_i;
-
-  // issue checks: queue room, single-port hazards and allocation
-  /* verilator lint_off UNUSEDSIGNAL */
-  always_comb begin
-    for (int s = 0; s < NumSrcs; s++) begin
-      logic [NumQueues-1:0] mask;
-      logic ok;
-      cmd_data_t cmd;
-      mask = queues_of(src_op[s].kind);
-      ok   = 1'b1;
-      for (int q = 0; q < NumQueues; q++) begin
-        if (mask[q] && 32'(queue_count[q]) + 32'(e1_queues[q]) + 32'(e2_queues[q]) + 1 -
-            32'(s == SrcRecirc && q == QRecirc) > 32'(queue_depth[q])) begin
-          ok = 1'b0;
-        end
-      end
-      if (reads_slot(src_op[s]) && e2_valid_q && e2_q.kind == ActCmdData &&
-          (reads_pair(src_op[s].kind) || e2_q.psn[0] == src_op[s].psn[0])) begin
-        ok = 1'b0;
-      end
-      if (reads_static(src_op[s].kind) && e1_valid_q && e1_q.kind == ActCmdData) begin
-        ok = 1'b0;
-      end
-      cmd = cmd_data_t'(src_op[s].data[$bits(cmd_data_t)-1:0]);
-      if (src_op[s].kind == ActCmdData &&
-          (!ift_alloc_valid_i || (cmd.new_block && !blk_alloc_valid_i))) begin
-        ok = 1'b0;
-      end
-      src_ok[s] = src_valid[s] && ok;
-    end
-  end
-
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // Internal work goes first, then round robin over the rest. The grant vector
-  // alone selects the source.
-  logic [NumShared-1:0] shared_req;
-  logic [NumShared-1:0] shared_gnt;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(NumShared)-1:0] shared_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic shared_valid;
-  logic shared_advance;
-
-  assign shared_req = src_ok[NumSrcs-1:SrcCmd];
-  assign shared_advance = src_grant[NumSrcs-1:SrcCmd] != '0;
-
-  // Frees go ahead of the shared sources while walk jobs are queued. With none
-  // queued the two alternate, so a SACK that feeds the walk is not held behind
-  // the frees of the jobs before it.
-  logic shared_first;
-  logic last_free_q;
-
-  assign shared_first = job_count_i == '0 && last_free_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_free_q <= 1'b0;
-    end else begin
-      last_free_q <= src_grant[SrcFree];
-    end
-  end
-
-  lug_rr_arb #(
-      .N(NumShared)
-  ) u_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (shared_req),
-      .advance_i  (shared_advance),
-      .gnt_o      (shared_gnt),
-      .gnt_idx_o  (shared_idx),
-      .gnt_valid_o(shared_valid)
-  );
-
-  always_comb begin
-    src_grant = '0;
-    if (src_ok[SrcRecirc]) begin
-      src_grant[SrcRecirc] = 1'b1;
-    end else if (src_ok[SrcTag]) begin
-      src_grant[SrcTag] = 1'b1;
-    end else if (src_ok[SrcWalk]) begin
-      src_grant[SrcWalk] = 1'b1;
-    end else if (src_ok[SrcFree] && !(shared_first && shared_valid)) begin
-      src_grant[SrcFree] = 1'b1;
-    end else begin
-      src_grant[NumSrcs-1:SrcCmd] = shared_gnt;
-    end
-  end
-
   logic issue;
   op_t e0_op;
+  logic hdr_other;
   // only new_block of the commit is needed at issue
   /* verilator lint_off UNUSEDSIGNAL */
   cmd_data_t e0_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  always_comb begin
-    e0_op = '0;
-    for (int s = 0; s < NumSrcs; s++) begin
-      if (src_grant[s]) begin
-        e0_op = src_op[s];
-      end
-    end
-  end
-
-  assign issue = src_grant != '0;
   assign e0_cmd = cmd_data_t'(e0_op.data[$bits(cmd_data_t)-1:0]);
 
-  assign recirc_pop = src_grant[SrcRecirc];
-  assign free_take_o = src_grant[SrcFree];
-  assign walk_take_o = src_grant[SrcWalk];
-  assign cmd_take_o = src_grant[SrcCmd];
-  assign hdr_take_o = src_grant[SrcHdr];
-  assign exp_take_o = src_grant[SrcExp];
-  assign offer_take_o = src_grant[SrcOffer];
-  assign qp_evt_take_o = src_grant[SrcQpEvt];
-  assign cfg_take_o = src_grant[SrcCfg];
-  assign tag_take_o = src_grant[SrcTag];
+  lug_tracker_issue u_issue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cmd_valid_i      (cmd_valid_i),
+      .cmd_take_o       (cmd_take_o),
+      .cmd_i            (cmd_i),
+      .hdr_valid_i      (hdr_valid_i),
+      .hdr_take_o       (hdr_take_o),
+      .hdr_i            (hdr_i),
+      .qp_evt_valid_i   (qp_evt_valid_i),
+      .qp_evt_take_o    (qp_evt_take_o),
+      .qp_evt_i         (qp_evt_i),
+      .cfg_valid_i      (cfg_valid_i),
+      .cfg_take_o       (cfg_take_o),
+      .cfg_i            (cfg_i),
+      .recirc_valid_i   (recirc_valid),
+      .recirc_take_o    (recirc_pop),
+      .recirc_op_i      (recirc_head),
+      .tag_valid_i      (tag_valid_i),
+      .tag_take_o       (tag_take_o),
+      .tag_qp_i         (tag_qp_i),
+      .free_valid_i     (free_valid_i),
+      .free_take_o      (free_take_o),
+      .free_op_i        (free_op_i),
+      .walk_valid_i     (walk_valid_i),
+      .walk_take_o      (walk_take_o),
+      .walk_op_i        (walk_op_i),
+      .exp_valid_i      (exp_valid_i),
+      .exp_take_o       (exp_take_o),
+      .exp_i            (exp_i),
+      .offer_valid_i    (offer_valid_i),
+      .offer_take_o     (offer_take_o),
+      .offer_op_i       (offer_op_i),
+      .queue_count_i    (queue_count),
+      .queue_depth_i    (queue_depth),
+      .e1_queues_i      (e1_queues),
+      .e2_queues_i      (e2_queues),
+      .e1_valid_i       (e1_valid_q),
+      .e1_kind_i        (e1_q.kind),
+      .e2_valid_i       (e2_valid_q),
+      .e2_kind_i        (e2_q.kind),
+      .e2_bank_i        (e2_q.psn[0]),
+      .ift_alloc_valid_i(ift_alloc_valid_i),
+      .blk_alloc_valid_i(blk_alloc_valid_i),
+      .job_count_i      (job_count_i),
+      .issue_o          (issue),
+      .op_o             (e0_op),
+      .hdr_other_o      (hdr_other)
+  );
 
   // E0: allocation and reads of the QP row, block bits and PSN slot
   assign ift_alloc_o = issue && e0_op.kind == ActCmdData;
@@ -715,7 +405,7 @@ module lug_tracker_engine
       drops_q.sack_beyond <= drops_q.sack_beyond + 32'(inc_drop[1]);
       drops_q.nack_lookup <= drops_q.nack_lookup + 32'(inc_drop[2]);
       drops_q.nack_apply <= drops_q.nack_apply + 32'(inc_drop[3]);
-      drops_q.hdr_other <= drops_q.hdr_other + 32'(hdr_take_o && src_op[SrcHdr].kind == ActNone);
+      drops_q.hdr_other <= drops_q.hdr_other + 32'(hdr_other);
       drops_q.tags <= drops_q.tags + 32'(tag_drop_i);
       drops_q.hdr_wait <= drops_q.hdr_wait + 32'(hdr_valid_i && !hdr_take_o);
       stats_q.rtx <= stats_q.rtx + 32'(inc_rtx);
@@ -867,148 +557,48 @@ module lug_tracker_engine
   );
 
   // output queues
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(arm_req_t))
-  ) u_pkt_arm (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QPktArm]),
-      .push_ready_o(push_ready[QPktArm]),
-      .push_data_i (pkt_arm_push),
-      .pop_valid_o (pkt_arm_valid_o),
-      .pop_ready_i (pkt_arm_ready_i),
-      .pop_data_o  (pkt_arm_o),
-      .count_o     (out_count[QPktArm])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(arm_req_t))
-  ) u_ack_arm (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QAckArm]),
-      .push_ready_o(push_ready[QAckArm]),
-      .push_data_i (ack_arm_push),
-      .pop_valid_o (ack_arm_valid_o),
-      .pop_ready_i (ack_arm_ready_i),
-      .pop_data_o  (ack_arm_o),
-      .count_o     (out_count[QAckArm])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(edge_evt_t))
-  ) u_edge (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QEdge]),
-      .push_ready_o(push_ready[QEdge]),
-      .push_data_i (edge_push),
-      .pop_valid_o (edge_valid_o),
-      .pop_ready_i (edge_ready_i),
-      .pop_data_o  (edge_o),
-      .count_o     (out_count[QEdge])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(release_req_t))
-  ) u_release (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QRelease]),
-      .push_ready_o(push_ready[QRelease]),
-      .push_data_i (release_push),
-      .pop_valid_o (release_valid_o),
-      .pop_ready_i (release_ready_i),
-      .pop_data_o  (release_o),
-      .count_o     (out_count[QRelease])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(ctrl_req_t))
-  ) u_ctrl (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QCtrl]),
-      .push_ready_o(push_ready[QCtrl]),
-      .push_data_i (ctrl_push),
-      .pop_valid_o (ctrl_valid_o),
-      .pop_ready_i (ctrl_ready_i),
-      .pop_data_o  (ctrl_o),
-      .count_o     (out_count[QCtrl])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(placed_evt_t))
-  ) u_placed (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QPlaced]),
-      .push_ready_o(push_ready[QPlaced]),
-      .push_data_i (placed_push),
-      .pop_valid_o (placed_valid_o),
-      .pop_ready_i (placed_ready_i),
-      .pop_data_o  (placed_o),
-      .count_o     (out_count[QPlaced])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(ack_evt_t))
-  ) u_ack (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QAck]),
-      .push_ready_o(push_ready[QAck]),
-      .push_data_i (ack_push),
-      .pop_valid_o (ack_valid_o),
-      .pop_ready_i (ack_ready_i),
-      .pop_data_o  (ack_o),
-      .count_o     (out_count[QAck])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(path_evt_t))
-  ) u_path (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QPath]),
-      .push_ready_o(push_ready[QPath]),
-      .push_data_i (path_push),
-      .pop_valid_o (path_valid_o),
-      .pop_ready_i (path_ready_i),
-      .pop_data_o  (path_o),
-      .count_o     (out_count[QPath])
-  );
-
-  lug_fifo #(
-      .Depth(OutDepth),
-      .Width($bits(err_req_t))
-  ) u_err (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(push[QErr]),
-      .push_ready_o(push_ready[QErr]),
-      .push_data_i (err_push),
-      .pop_valid_o (err_valid_o),
-      .pop_ready_i (err_ready_i),
-      .pop_data_o  (err_o),
-      .count_o     (out_count[QErr])
+  lug_tracker_outq u_outq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .push_i         (push),
+      .push_ready_o   (out_ready),
+      .count_o        (out_count),
+      .pkt_arm_i      (pkt_arm_push),
+      .ack_arm_i      (ack_arm_push),
+      .edge_i         (edge_push),
+      .release_i      (release_push),
+      .ctrl_i         (ctrl_push),
+      .placed_i       (placed_push),
+      .ack_i          (ack_push),
+      .path_i         (path_push),
+      .err_i          (err_push),
+      .pkt_arm_valid_o(pkt_arm_valid_o),
+      .pkt_arm_ready_i(pkt_arm_ready_i),
+      .pkt_arm_o      (pkt_arm_o),
+      .ack_arm_valid_o(ack_arm_valid_o),
+      .ack_arm_ready_i(ack_arm_ready_i),
+      .ack_arm_o      (ack_arm_o),
+      .edge_valid_o   (edge_valid_o),
+      .edge_ready_i   (edge_ready_i),
+      .edge_o         (edge_o),
+      .release_valid_o(release_valid_o),
+      .release_ready_i(release_ready_i),
+      .release_o      (release_o),
+      .ctrl_valid_o   (ctrl_valid_o),
+      .ctrl_ready_i   (ctrl_ready_i),
+      .ctrl_o         (ctrl_o),
+      .placed_valid_o (placed_valid_o),
+      .placed_ready_i (placed_ready_i),
+      .placed_o       (placed_o),
+      .ack_valid_o    (ack_valid_o),
+      .ack_ready_i    (ack_ready_i),
+      .ack_o          (ack_o),
+      .path_valid_o   (path_valid_o),
+      .path_ready_i   (path_ready_i),
+      .path_o         (path_o),
+      .err_valid_o    (err_valid_o),
+      .err_ready_i    (err_ready_i),
+      .err_o          (err_o)
   );
 
   always_comb begin
@@ -1024,12 +614,12 @@ module lug_tracker_engine
     queue_count[QFast] = 4'(fast_count_i);
   end
 
-  assign out_count[QRecirc] = '0;
-  assign out_count[QJob] = '0;
-  assign out_count[QFast] = '0;
-  assign push_ready[QRecirc] = recirc_push_ready;
-  assign push_ready[QJob] = 1'b1;
-  assign push_ready[QFast] = 1'b1;
+  always_comb begin
+    push_ready = out_ready;
+    push_ready[QRecirc] = recirc_push_ready;
+    push_ready[QJob] = 1'b1;
+    push_ready[QFast] = 1'b1;
+  end
 
   // Entry credits go back one per cycle, and a second free of the same cycle
   // waits in a counter. Allocation never needs more than one per cycle.
@@ -1065,14 +655,6 @@ module lug_tracker_engine
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
     `LUG_ASSERT(queue_has_room, !push[q] || push_ready[q])
   end
-  `LUG_ASSERT(one_grant, $onehot0(src_grant))
   `LUG_ASSERT(row_known, !e2_valid_q || !$isunknown(e2_q.kind))
-  `LUG_ASSERT_HANDSHAKE(edge_hold, edge_valid_o, edge_ready_i, edge_o)
-  `LUG_ASSERT_HANDSHAKE(release_hold, release_valid_o, release_ready_i, release_o)
-  `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
-  `LUG_ASSERT_HANDSHAKE(placed_hold, placed_valid_o, placed_ready_i, placed_o)
-  `LUG_ASSERT_HANDSHAKE(ack_hold, ack_valid_o, ack_ready_i, ack_o)
-  `LUG_ASSERT_HANDSHAKE(path_hold, path_valid_o, path_ready_i, path_o)
-  `LUG_ASSERT_HANDSHAKE(err_hold, err_valid_o, err_ready_i, err_o)
 
 endmodule

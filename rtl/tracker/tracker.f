@@ -4,5 +4,7 @@ rtl/tracker/lug_tracker_wheel.sv
 rtl/tracker/lug_tracker_walk.sv
 rtl/tracker/lug_tracker_retx.sv
 rtl/tracker/lug_tracker_exec.sv
+rtl/tracker/lug_tracker_issue.sv
+rtl/tracker/lug_tracker_outq.sv
 rtl/tracker/lug_tracker_engine.sv
 rtl/tracker/lug_tracker.sv
