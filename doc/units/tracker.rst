@@ -32,6 +32,9 @@ output.
      - output queues
    * - ``lug_tracker_exec``
      - the engine's E2 stage: every operation's update of the state it read
+   * - ``lug_tracker_terms``
+     - terms of E2 shared by the operations: window position, deadlines,
+       ACK timeout growth, oldest pending block and PSN, blocks passed
    * - ``lug_tracker_pool``
      - block free list, block bits, PSN slots
    * - ``lug_tracker_ift``

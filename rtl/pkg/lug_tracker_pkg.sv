@@ -384,6 +384,40 @@ package lug_tracker_pkg;
         op.kind == ActLoss;
   endfunction
 
+  function automatic logic [TickW-1:0] deadline(input logic [TickW-1:0] tick,
+                                                input logic [15:0] interval);
+    return tick + TickW'((interval == '0) ? 16'd1 : interval);
+  endfunction
+
+  function automatic logic rtx_holding(input logic [IftW:0] count);
+    return !count[IftW] && count != '0;
+  endfunction
+
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic retx_t make_retx(input ift_static_t entry, input ift_dyn_t dyn,
+                                      input logic [IftW-1:0] ift);
+    retx_t retx;
+    retx.qp = entry.qp;
+    retx.psn = entry.psn;
+    retx.last_psn = entry.last_psn;
+    retx.first = entry.first;
+    retx.last = entry.last;
+    retx.ift = ift;
+    retx.gen = dyn.gen;
+    retx.msg = entry.msg;
+    retx.offset = entry.offset;
+    retx.len = entry.len;
+    retx.attempt = dyn.attempt + 1'b1;
+    retx.orig_path = dyn.path;
+    retx.line = dyn.line;
+    retx.lap = dyn.lap;
+    retx.imm_msn = entry.imm_msn;
+    return retx;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+
   // 16-bit serial order of SACK sequence numbers
   function automatic logic seq_newer(input logic [SackSeqW-1:0] old_seq,
                                      input logic [SackSeqW-1:0] new_seq);

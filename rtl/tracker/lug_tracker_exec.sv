@@ -118,7 +118,7 @@ module lug_tracker_exec
   assign cc   = cc_state_t'(op_i.data[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // common terms
+  // terms shared by the operations
   logic [WinSlotW-1:0] slot;
   logic [BlockPsnW-1:0] offset;
   logic [PsnW-1:0] start;
@@ -127,122 +127,50 @@ module lug_tracker_exec
   logic active;
   logic outstanding;
   logic [BlockPsns-1:0] live_range;
-  logic [BlockPsns-1:0] candidates;
   logic [TickW-1:0] pkt_deadline;
   logic [TickW-1:0] ack_deadline;
   logic [TickW-1:0] backoff_deadline;
-
-  assign slot = op_i.psn[BlockPsnW+:WinSlotW];
-  assign offset = op_i.psn[BlockPsnW-1:0];
-  assign start = psn_block_start(op_i.psn);
-  assign in_window = psn_le(row_i.cum_ack, op_i.psn) && psn_lt(op_i.psn, row_i.next_psn);
-  assign entry_ok = live_i[0] && static_i.qp == op_i.qp && static_i.psn == op_i.psn;
-  assign active = qp_valid_i && !row_i.closed;
-  assign outstanding = row_i.cum_ack != row_i.next_psn || row_i.placed != row_i.next_psn;
-  assign live_range = range_mask(
-      block_offset(row_i.cum_ack, start), block_offset(row_i.next_psn, start)
-  );
-  assign candidates = bits_i.pending & ~bits_i.sacked & live_range;
-
-  function automatic logic [TickW-1:0] deadline(input logic [TickW-1:0] tick,
-                                                input logic [15:0] interval);
-    return tick + TickW'((interval == '0) ? 16'd1 : interval);
-  endfunction
-
-  assign pkt_deadline = deadline(tick_i, row_i.pkt_timeout);
-  assign ack_deadline = deadline(tick_i, row_i.ack_timeout);
-  // a resource NACK waits a quarter of the ACK timeout
-  assign backoff_deadline = deadline(tick_i, {2'b00, row_i.ack_timeout[15:2]});
-
-  // ACK timeout growth: linear for the set number of expiries, then doubling
-  logic [16:0] grown;
-  logic [15:0] cap;
   logic [15:0] next_interval;
-
-  assign cap = (glb_i.ack_timeout_cap == '0) ? 16'hFFFF : glb_i.ack_timeout_cap;
-  assign grown = (row_i.expiries < glb_i.ack_timeout_linear) ?
-      17'(row_i.ack_interval) + 17'(row_i.ack_timeout) : {row_i.ack_interval, 1'b0};
-  assign next_interval = (grown > 17'(cap)) ? cap : grown[15:0];
-
-  // oldest pending block: rotate the summary so the cumulative ack's slot is first
   logic [WinSlotW-1:0] cum_slot;
-  // rotations keep one half of a doubled vector
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2*MaxMprBlocks-1:0] sum_twice;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MaxMprBlocks-1:0] sum_rotated;
   logic sum_found;
   logic [WinSlotW-1:0] sum_index;
   logic [WinSlotW-1:0] pick_slot;
-
-  assign cum_slot = row_i.cum_ack[BlockPsnW+:WinSlotW];
-  assign sum_twice = {row_i.pend_sum, row_i.pend_sum} >> cum_slot;
-  assign sum_rotated = sum_twice[MaxMprBlocks-1:0];
-  assign pick_slot = cum_slot + sum_index;
-
-  lug_lowest_set #(
-      .Width(MaxMprBlocks)
-  ) u_oldest_block (
-      .in_i   (sum_rotated),
-      .found_o(sum_found),
-      .idx_o  (sum_index)
-  );
-
   logic cand_found;
   logic [BlockPsnW-1:0] cand_index;
-
-  lug_lowest_set #(
-      .Width(BlockPsns)
-  ) u_oldest_psn (
-      .in_i   (candidates),
-      .found_o(cand_found),
-      .idx_o  (cand_index)
-  );
-
-  // blocks passed by a SACK
   logic [PsnW-1:0] sack_cum;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [PsnW-1:0] blocks_moved;
-  logic [2*MaxMprBlocks-1:0] pass_twice;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [MprBlkW-1:0] passed;
-  logic [MaxMprBlocks:0] thermo;
   logic [MaxMprBlocks-1:0] pass_mask;
 
-  assign sack_cum = psn_max(row_i.cum_ack, seth.cum_ack);
-  assign blocks_moved = psn_block_start(sack_cum) - psn_block_start(row_i.cum_ack);
-  assign passed = (blocks_moved[PsnW-1:BlockPsnW] > (PsnW - BlockPsnW)'(MaxMprBlocks)) ?
-      MprBlkW'(MaxMprBlocks) : MprBlkW'(blocks_moved[PsnW-1:BlockPsnW]);
-  assign thermo = ((MaxMprBlocks + 1)'(1) << passed) - 1'b1;
-  assign pass_twice = {thermo[MaxMprBlocks-1:0], thermo[MaxMprBlocks-1:0]} << cum_slot;
-  assign pass_mask = pass_twice[2*MaxMprBlocks-1:MaxMprBlocks] | (thermo[MaxMprBlocks] ? '1 : '0);
-
-  function automatic logic rtx_holding(input logic [IftW:0] count);
-    return !count[IftW] && count != '0;
-  endfunction
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic retx_t make_retx(input ift_static_t entry, input ift_dyn_t dyn,
-                                      input logic [IftW-1:0] ift);
-    retx_t retx;
-    retx.qp = entry.qp;
-    retx.psn = entry.psn;
-    retx.last_psn = entry.last_psn;
-    retx.first = entry.first;
-    retx.last = entry.last;
-    retx.ift = ift;
-    retx.gen = dyn.gen;
-    retx.msg = entry.msg;
-    retx.offset = entry.offset;
-    retx.len = entry.len;
-    retx.attempt = dyn.attempt + 1'b1;
-    retx.orig_path = dyn.path;
-    retx.line = dyn.line;
-    retx.lap = dyn.lap;
-    retx.imm_msn = entry.imm_msn;
-    return retx;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
+  lug_tracker_terms u_terms (
+      .op_i              (op_i),
+      .qp_valid_i        (qp_valid_i),
+      .row_i             (row_i),
+      .bits_i            (bits_i),
+      .static_i          (static_i),
+      .live_i            (live_i[0]),
+      .tick_i            (tick_i),
+      .glb_i             (glb_i),
+      .sack_cum_ack_i    (seth.cum_ack),
+      .slot_o            (slot),
+      .offset_o          (offset),
+      .start_o           (start),
+      .in_window_o       (in_window),
+      .entry_ok_o        (entry_ok),
+      .active_o          (active),
+      .outstanding_o     (outstanding),
+      .live_range_o      (live_range),
+      .pkt_deadline_o    (pkt_deadline),
+      .ack_deadline_o    (ack_deadline),
+      .backoff_deadline_o(backoff_deadline),
+      .next_interval_o   (next_interval),
+      .cum_slot_o        (cum_slot),
+      .sum_found_o       (sum_found),
+      .sum_index_o       (sum_index),
+      .pick_slot_o       (pick_slot),
+      .cand_found_o      (cand_found),
+      .cand_index_o      (cand_index),
+      .sack_cum_o        (sack_cum),
+      .pass_mask_o       (pass_mask)
+  );
 
   always_comb begin
     qp_row_t row;

@@ -103,7 +103,6 @@ module lug_tracker_walk
   logic [MaxMprBlocks-1:0] sack_positions;
   logic [MaxMprBlocks-1:0] window_positions;
   logic [MaxMprBlocks-1:0] todo_d;
-  logic [MaxMprBlocks-1:0] todo_q;
   logic loaded_q;
 
   assign base_start = psn_block_start(wjob.old_cum);
@@ -156,10 +155,19 @@ module lug_tracker_walk
     end
   end
 
-  // the current position and its masks
+  // The current position sits in a register and the positions after it in a
+  // mask, so no search lies on the path from the walk to the engine's issue.
+  logic [MaxMprBlocks-1:0] rest_q;
+  logic [MaxMprBlocks-1:0] first_rest;
+  logic [MaxMprBlocks-1:0] next_rest;
+  logic pos_found_q;
+  logic [WinSlotW-1:0] pos_q;
+  logic first_found;
+  logic [WinSlotW-1:0] first_pos;
+  logic next_found;
+  logic [WinSlotW-1:0] next_pos;
   logic pos_found;
   logic [WinSlotW-1:0] pos;
-  logic [MaxMprBlocks-1:0] rest;
   logic last;
   logic [WinSlotW-1:0] slot;
   logic [PsnW-1:0] start;
@@ -179,14 +187,25 @@ module lug_tracker_walk
 
   lug_lowest_set #(
       .Width(MaxMprBlocks)
-  ) u_next_position (
-      .in_i   (todo_q),
-      .found_o(pos_found),
-      .idx_o  (pos)
+  ) u_first_position (
+      .in_i   (todo_d),
+      .found_o(first_found),
+      .idx_o  (first_pos)
   );
 
-  assign rest = todo_q & ~(MaxMprBlocks'(1) << pos);
-  assign last = !pos_found || rest == '0;
+  lug_lowest_set #(
+      .Width(MaxMprBlocks)
+  ) u_next_position (
+      .in_i   (rest_q),
+      .found_o(next_found),
+      .idx_o  (next_pos)
+  );
+
+  assign first_rest = todo_d & ~(MaxMprBlocks'(1) << first_pos);
+  assign next_rest = rest_q & ~(MaxMprBlocks'(1) << next_pos);
+  assign pos_found = pos_found_q;
+  assign pos = pos_q;
+  assign last = !pos_found || rest_q == '0;
   assign slot = base_slot + pos;
   assign start = base_start + (PsnW'(pos) << BlockPsnW);
   assign blk = wjob.blk_map[slot];
@@ -251,17 +270,23 @@ module lug_tracker_walk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      loaded_q   <= 1'b0;
-      todo_q     <= '0;
-      inflight_q <= '0;
+      loaded_q    <= 1'b0;
+      rest_q      <= '0;
+      pos_found_q <= 1'b0;
+      pos_q       <= '0;
+      inflight_q  <= '0;
     end else begin
       if (!loaded_q) begin
-        loaded_q <= wjob_valid;
-        todo_q   <= todo_d;
+        loaded_q    <= wjob_valid;
+        rest_q      <= first_rest;
+        pos_found_q <= first_found;
+        pos_q       <= first_pos;
       end else if (wjob_pop) begin
         loaded_q <= 1'b0;
       end else if (walk_take_i || skip) begin
-        todo_q <= rest;
+        rest_q      <= next_rest;
+        pos_found_q <= next_found;
+        pos_q       <= next_pos;
       end
       inflight_q <= inflight_q + 3'(walk_take_i) - 3'(fg_load_i);
     end
