@@ -692,6 +692,9 @@ including those of the read's cycle. Outputs see random backpressure.
        SACKs offered back to back, each moving one QP's cumulative ack by 16;
        at least one entry freed per cycle from the first SACK taken to the
        last entry freed, and no drop in the drop statistics row
+   * - ``tracker_rate_small_sacks``
+     - as ``tracker_rate`` with each SACK moving the cumulative ack by 2; the
+       SACK rate is reported and no free rate is required
    * - ``tracker_rtx_hold``
      - a trimmed NACK's retransmit is committed and its packet-done event
        held back; a SACK that completes the transfer must not move the
@@ -702,16 +705,20 @@ including those of the read's cycle. Outputs see random backpressure.
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 18 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator. The
-small-build tests passed when built with Verilator (``--binary --timing
---assert``) before the timer rule for PSNs past the cumulative ack's block,
-the idle disarm of the ACK timer and the probe plane of unsent entries were
-added, and that build has not been repeated since. ``tracker_random`` also
-passed by hand from two random initial states of the unit
+All 27 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+(``make test``). The rate figures are 1.59 entries freed per cycle in
+``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
+and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
+drop. SACKs that free two entries each are taken at 0.34 per cycle
+(``tracker_rate_small_sacks``, 512 SACKs in 1,526 cycles). The small-build tests passed when built with Verilator (``--binary
+--timing --assert``) before the timer rule for PSNs past the cumulative ack's
+block, the idle disarm of the ACK timer and the probe plane of unsent entries
+were added, and that build has not been repeated since. ``tracker_random``
+also passed by hand from two random initial states of the unit
 (``--two-state=random:N`` on ``lug_tracker``) before those changes; that run
-is not in the test list. Verilator ``-Wall`` and slang are clean on the unit for both builds, apart from unused parameters of
-the shared packages. Synthesis, timing and formal proofs have not been run on
-the unit.
+is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
+for both builds, apart from unused parameters of the shared packages. Formal
+proofs have not been run on the unit.
 
 Known limits
 ------------
@@ -727,12 +734,21 @@ Known limits
 - Bitmask bits newly reported by a SACK are applied by the walk after the
   SACK's row update and behind every walk job queued before it, so an offer
   built in between can retransmit a packet that was just acknowledged. The
-  delay has no bound in the design. The independent testbench saw 181 cycles
-  under output backpressure.
-- A SACK costs the engine one cycle for its row, one per window block the walk
-  visits and one per freed PSN. No SACK rate is specified for the unit, and
-  none was measured beyond the independent testbench's 16 QPs (about one
-  header every 12 cycles while headers were waiting).
+  delay has no bound in the design.
+- A SACK costs the engine one cycle for its row, one per block it touches and
+  one per pair of freed PSNs, so SACKs that each free one or two entries are
+  taken at one every three cycles when nothing else runs, and more slowly
+  beside commits and timers.
+- Entry credits are returned one per cycle, so after a burst of frees the
+  scheduler's count lags the free list (by 394 cycles at the end of
+  ``tracker_rate``).
+- A packet-done event left over from a QP's previous life makes the count of
+  unfinished retransmits negative after QP ready, and the next retransmit of
+  the QP is then not held.
+- The packet-done queue holds 16 events, and the engine takes them only while
+  the placed-through output queue has room, so a work engine that stops
+  taking placed-through events for long enough loses events (counted in the
+  drop row) and can leave a QP's placed-through moves held.
 - A QP reset without an error marker (a QP made ready again while it still
   holds entries) leaks its entries and blocks.
 - A retransmit offered before an error marker reaches the tracker is still
@@ -743,9 +759,8 @@ Known limits
 - Any output queue that stays full holds the whole engine, including
   configuration requests, so the 64-cycle response bound assumes the other
   units drain the tracker's outputs.
-- The E2 stage and the block sequencer's mask computation are long
-  combinational paths that have not been timed. ``lug_tracker_exec`` and
-  ``lug_tracker_engine`` are longer than the 600-line guide.
+- ``lug_tracker_exec`` (about 870 lines of logic) is still longer than the
+  600-line guide, because every operation's E2 update sits in one block.
 - The QP table (2.4 Mbit in the large build) uses register files, which cost
   more area than single-port SRAM; a two-bank or double-width single-port
   table was not tried.

@@ -54,6 +54,7 @@ module tb_lug_tracker;
   int expect_parallel;
   int check_bound;
   int rd_check;
+  int sack_step;
   bit hold_tags = 1'b0;
   bit responder_off = 1'b0;
   lug_tb_rng rng;
@@ -1181,6 +1182,7 @@ module tb_lug_tracker;
     expect_parallel = plusarg_int("expect_parallel", 0);
     check_bound = plusarg_int("check_bound", 0);
     rd_check = plusarg_int("rd_check", 1);
+    sack_step = plusarg_int("sack_step", 16);
     if (qps > MaxQps) qps = MaxQps;
 
     glb = '0;
@@ -1359,10 +1361,10 @@ module tb_lug_tracker;
         end while (!sent);
       end
       repeat (50) @(posedge clk);
-      for (int r = 0; r < budget / 16; r++) begin
+      for (int r = 0; r < budget / sack_step; r++) begin
         for (int q = 0; q < qps; q++) begin
-          automatic int cum = 16 * (r + 1);
-          automatic int base = block_of(16 * r);
+          automatic int cum = sack_step * (r + 1);
+          automatic int base = block_of(sack_step * r);
           automatic logic [63:0] bits = (cum - base >= 64) ? '1 : (64'd1 << (cum - base)) - 1;
           inject_q.push_back(make_sack_at(q, cum, cum, base, bits, r + 1, mpr_max, 64));
         end
@@ -1386,8 +1388,10 @@ module tb_lug_tracker;
       if (dut.u_ift.used_o != 0) fail("entries not freed after the SACKs");
       while (ift_credit != IftEntries && cycle - t_first < 20_000) @(posedge clk);
       $display("rate: every credit returned %0d cycles after the first SACK", cycle - t_first);
-      if (free_rate < 1.0) fail($sformatf("%0.2f entries freed per cycle, at least 1 required",
-                                          free_rate));
+      if (sack_step >= 16 && free_rate < 1.0) begin
+        fail($sformatf("%0.2f entries freed per cycle, at least 1 required", free_rate));
+      end
+      $display("rate: %0.3f SACKs taken per cycle", real'(sacks) / real'(t_last_take - t_first + 1));
       cfg_read(TblStats, int'(StatsDropRow), rsp);
       drops = drop_stats_t'(rsp.rdata[$bits(drop_stats_t)-1:0]);
       $display("drops: SACK closed %0d beyond %0d NACK %0d %0d other %0d tags %0d, header wait %0d",
