@@ -72,7 +72,8 @@ applies MPR, WriteIMM limit and congestion fields only when its 16-bit
 sequence number is newer than the last applied one. The engine clears the
 window slots of blocks the cumulative ack has passed, sends ``edge_evt_o``
 when the edge or the WriteIMM limit changed and ``placed_evt_o`` when the
-placed-through PSN moved, and starts a SACK job. The bitmask may cover any
+placed-through PSN moved (unless a retransmit holds it, see `Retransmit
+safety`_), and starts a SACK job. The bitmask may cover any
 window block (``bitmap_base`` is that block's start), and its bits at or
 above the new cumulative ack apply whatever the SACK's age. The walk finds,
 in the cycle after a job reaches it, the window blocks the job touches: those
@@ -87,9 +88,8 @@ before the last one's frees are done. The free generator takes the PSNs of a
 block two at a time, an even and an odd one, which sit in different slot
 banks and are read together. The last free of the job sends ``ack_evt_o``
 with the bytes of the freed entries, the path of the highest freed PSN and,
-for the newest SACK,
-RTT (now minus reflected timestamp minus service time), ECN and packet counts
-and the backpressure level. If the QP is then idle (cumulative ack equal to
+for the newest SACK, RTT (now minus reflected timestamp minus service time),
+ECN and packet counts and the backpressure level. If the QP is then idle (cumulative ack equal to
 next PSN) and still holds its last block, the same operation sends
 ``release_o``.
 
