@@ -31,7 +31,14 @@ output.
    * - ``lug_tracker_outq``
      - output queues
    * - ``lug_tracker_exec``
-     - the engine's E2 stage: every operation's update of the state it read
+     - the engine's E2 stage: selects the result of one of the two operation
+       families
+   * - ``lug_tracker_exec_window``
+     - E2 of commits, SACKs, block walks, frees, retransmit-done events, QP
+       events and configuration requests
+   * - ``lug_tracker_exec_loss``
+     - E2 of NACKs, timers, losses, pending marks and offers, with the
+       pending, probe and error steps they share
    * - ``lug_tracker_terms``
      - terms of E2 shared by the operations: window position, deadlines,
        ACK timeout growth, oldest pending block and PSN, blocks passed
@@ -763,8 +770,6 @@ Known limits
 - Any output queue that stays full holds the whole engine, including
   configuration requests, so the 64-cycle response bound assumes the other
   units drain the tracker's outputs.
-- ``lug_tracker_exec`` (about 870 lines of logic) is still longer than the
-  600-line guide, because every operation's E2 update sits in one block.
 - The QP table (2.4 Mbit in the large build) uses register files, which cost
   more area than single-port SRAM; a two-bank or double-width single-port
   table was not tried.

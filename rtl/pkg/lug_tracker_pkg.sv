@@ -418,6 +418,94 @@ package lug_tracker_pkg;
   /* verilator lint_on UNUSEDSIGNAL */
 
 
+  // terms of E2 shared by the operations
+  typedef struct packed {
+    logic [WinSlotW-1:0] slot;
+    logic [BlockPsnW-1:0] offset;
+    logic [PsnW-1:0] start;
+    logic in_window;
+    logic entry_ok;
+    logic active;
+    logic outstanding;
+    logic [BlockPsns-1:0] live_range;
+    logic [TickW-1:0] pkt_deadline;
+    logic [TickW-1:0] ack_deadline;
+    logic [TickW-1:0] backoff_deadline;
+    logic [15:0] next_interval;
+    logic [WinSlotW-1:0] cum_slot;
+    logic sum_found;
+    logic [WinSlotW-1:0] sum_index;
+    logic [WinSlotW-1:0] pick_slot;
+    logic cand_found;
+    logic [BlockPsnW-1:0] cand_index;
+    logic [PsnW-1:0] sack_cum;
+    logic [MaxMprBlocks-1:0] pass_mask;
+  } exec_terms_t;
+
+  // everything E2 writes or sends, as one operation family leaves it
+  typedef struct packed {
+    logic row_we;
+    qp_row_t row;
+    logic bits_we;
+    blk_bits_t bits;
+    logic dyn_we;
+    ift_dyn_t dyn;
+    logic static_we;
+    ift_static_t entry_static;
+    logic slot_we;
+    logic [SlotAddrW-1:0] slot_addr;
+    slot_t slot;
+    logic live_set;
+    logic [1:0] ift_free;
+    logic blk_free;
+    logic qp_set;
+    logic qp_clear;
+    acc_t acc;
+    logic recirc_valid;
+    op_t recirc;
+    logic job_valid;
+    walk_job_t job;
+    logic fg_load;
+    logic [BlockPsns-1:0] fg_frees;
+    logic fg_release;
+    logic fg_done;
+    logic retire;
+    logic join_queue;
+    logic offer_done;
+    logic found_valid;
+    logic fast_valid;
+    retx_t retx;
+    logic pkt_arm_valid;
+    arm_req_t pkt_arm;
+    logic ack_arm_valid;
+    arm_req_t ack_arm;
+    logic edge_valid;
+    edge_evt_t edge_evt;
+    logic release_valid;
+    release_req_t release_req;
+    logic ctrl_valid;
+    ctrl_req_t ctrl;
+    logic placed_valid;
+    placed_evt_t placed;
+    logic ack_valid;
+    ack_evt_t ack;
+    logic path_valid;
+    path_evt_t path;
+    logic err_valid;
+    err_req_t err;
+    logic cfg_rsp_valid;
+    cfg_rsp_t cfg_rsp;
+    logic [1:0] inc_acked;
+    logic inc_rtx;
+    logic inc_timeout;
+    logic [3:0] inc_nack;
+    logic inc_sack;
+    logic inc_stale_sack;
+    logic inc_error;
+    logic inc_stale_wb;
+    logic [3:0] inc_drop;
+  } exec_out_t;
+
   // 16-bit serial order of SACK sequence numbers
   function automatic logic seq_newer(input logic [SackSeqW-1:0] old_seq,
                                      input logic [SackSeqW-1:0] new_seq);

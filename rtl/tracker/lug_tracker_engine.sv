@@ -12,24 +12,24 @@ module lug_tracker_engine
 
     // external sources, already registered, of which only some fields are used
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic          cmd_valid_i,
-    output logic          cmd_take_o,
-    input  tx_cmd_t       cmd_i,
-    input  logic          hdr_valid_i,
-    output logic          hdr_take_o,
-    input  rx_hdr_t       hdr_i,
-    input  logic          qp_evt_valid_i,
-    output logic          qp_evt_take_o,
-    input  qp_state_evt_t qp_evt_i,
-    input  logic          cfg_valid_i,
-    output logic          cfg_take_o,
-    input  cfg_req_t      cfg_i,
+    input  logic                    cmd_valid_i,
+    output logic                    cmd_take_o,
+    input  tx_cmd_t                 cmd_i,
+    input  logic                    hdr_valid_i,
+    output logic                    hdr_take_o,
+    input  rx_hdr_t                 hdr_i,
+    input  logic                    qp_evt_valid_i,
+    output logic                    qp_evt_take_o,
+    input  qp_state_evt_t           qp_evt_i,
+    input  logic                    cfg_valid_i,
+    output logic                    cfg_take_o,
+    input  cfg_req_t                cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           tag_valid_i,
-    output logic           tag_take_o,
-    input  logic [QpW-1:0] tag_qp_i,
-    input  logic           tag_drop_i,
-    input  logic           rtx_hold_i,
+    input  logic                    tag_valid_i,
+    output logic                    tag_take_o,
+    input  logic          [QpW-1:0] tag_qp_i,
+    input  logic                    tag_drop_i,
+    input  logic                    rtx_hold_i,
 
     // internal sources
     input  logic    exp_valid_i,
@@ -100,28 +100,28 @@ module lug_tracker_engine
     output slot_t                     slot_wdata_o,
 
     // in-flight table
-    input  logic                   ift_alloc_valid_i,
-    input  logic        [IftW-1:0] ift_alloc_i,
-    input  logic                   ift_alloc_fresh_i,
-    output logic                        ift_alloc_o,
-    output logic        [     1:0]      ift_free_o,
+    input  logic                             ift_alloc_valid_i,
+    input  logic        [IftW-1:0]           ift_alloc_i,
+    input  logic                             ift_alloc_fresh_i,
+    output logic                             ift_alloc_o,
+    output logic        [     1:0]           ift_free_o,
     output logic        [     1:0][IftW-1:0] ift_free_ift_o,
-    input  logic        [    15:0]      entries_used_i,
-    output logic                        live_set_o,
-    output logic        [IftW-1:0]      live_set_ift_o,
+    input  logic        [    15:0]           entries_used_i,
+    output logic                             live_set_o,
+    output logic        [IftW-1:0]           live_set_ift_o,
     output logic        [     1:0][IftW-1:0] live_ift_o,
-    input  logic        [     1:0]      live_i,
-    output logic                   ift_re_o,
-    output logic                   static_re_o,
-    output logic        [IftW-1:0] ift_raddr_o,
-    input  ift_dyn_t               dyn_rdata_i,
-    input  ift_static_t            static_rdata_i,
-    output logic                   dyn_we_o,
-    output logic        [IftW-1:0] dyn_waddr_o,
-    output ift_dyn_t               dyn_wdata_o,
-    output logic                   static_we_o,
-    output logic        [IftW-1:0] static_waddr_o,
-    output ift_static_t            static_wdata_o,
+    input  logic        [     1:0]           live_i,
+    output logic                             ift_re_o,
+    output logic                             static_re_o,
+    output logic        [IftW-1:0]           ift_raddr_o,
+    input  ift_dyn_t                         dyn_rdata_i,
+    input  ift_static_t                      static_rdata_i,
+    output logic                             dyn_we_o,
+    output logic        [IftW-1:0]           dyn_waddr_o,
+    output ift_dyn_t                         dyn_wdata_o,
+    output logic                             static_we_o,
+    output logic        [IftW-1:0]           static_waddr_o,
+    output ift_static_t                      static_wdata_o,
 
     // unit outputs
     output logic               edge_valid_o,
@@ -296,7 +296,7 @@ module lug_tracker_engine
   end
 
   // E1: in-flight entry read, its index from the op or from the slot
-  op_t e1_op;
+  op_t  e1_op;
 
   // a pair free reads the entry of its higher PSN, whose path the ack event reports
   logic e1_has_odd;
@@ -632,15 +632,15 @@ module lug_tracker_engine
   // registered responses and credit returns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_rsp_valid_o <= 1'b0;
-      ift_ret_o       <= '0;
+      cfg_rsp_valid_o   <= 1'b0;
+      ift_ret_o         <= '0;
       ift_ret_pending_q <= '0;
-      blk_ret_o       <= '0;
+      blk_ret_o         <= '0;
     end else begin
-      cfg_rsp_valid_o <= cfg_rsp_valid;
-      ift_ret_o       <= 2'(ift_ret_pending_q != '0 || ift_free != '0);
+      cfg_rsp_valid_o   <= cfg_rsp_valid;
+      ift_ret_o         <= 2'(ift_ret_pending_q != '0 || ift_free != '0);
       ift_ret_pending_q <= ift_ret_pending_d;
-      blk_ret_o       <= 2'(blk_free);
+      blk_ret_o         <= 2'(blk_free);
     end
   end
 

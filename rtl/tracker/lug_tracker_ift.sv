@@ -10,27 +10,27 @@ module lug_tracker_ift
 
     // entry allocation, and up to two frees per cycle
     output logic                      alloc_valid_o,
-    output logic      [     IftW-1:0] alloc_ift_o,
+    output logic [IftW-1:0]           alloc_ift_o,
     output logic                      alloc_fresh_o,
     input  logic                      alloc_i,
-    input  logic      [          1:0] free_i,
-    input  logic      [1:0][IftW-1:0] free_ift_i,
-    output logic      [         15:0] used_o,
+    input  logic [     1:0]           free_i,
+    input  logic [     1:0][IftW-1:0] free_ift_i,
+    output logic [    15:0]           used_o,
 
     // live bits, set by the commit and cleared by the free
     input  logic                      live_set_i,
-    input  logic      [     IftW-1:0] live_set_ift_i,
-    input  logic      [1:0][IftW-1:0] engine_ift_i,
-    output logic      [          1:0] engine_live_o,
-    input  logic      [     IftW-1:0] wheel_ift_i,
+    input  logic [IftW-1:0]           live_set_ift_i,
+    input  logic [     1:0][IftW-1:0] engine_ift_i,
+    output logic [     1:0]           engine_live_o,
+    input  logic [IftW-1:0]           wheel_ift_i,
     output logic                      wheel_live_o,
 
     // generation and PSN of each allocation, for the scheduler's read port
-    input  logic      [  IftGenW-1:0] state_gen_i,
-    input  logic      [     PsnW-1:0] state_psn_i,
-    input  logic                      rd_en_i,
-    input  logic      [     IftW-1:0] rd_idx_i,
-    output ift_state_t                rd_o,
+    input  logic       [IftGenW-1:0] state_gen_i,
+    input  logic       [   PsnW-1:0] state_psn_i,
+    input  logic                     rd_en_i,
+    input  logic       [   IftW-1:0] rd_idx_i,
+    output ift_state_t               rd_o,
 
     // entry fields, read in E1 and delivered in E2
     input  logic                   re_i,
@@ -101,10 +101,10 @@ module lug_tracker_ift
   end
 
   // pair packing
-  assign free_count = 2'(free_i[0]) + 2'(free_i[1]);
-  assign first_free = free_i[0] ? free_ift_i[0] : free_ift_i[1];
+  assign free_count  = 2'(free_i[0]) + 2'(free_i[1]);
+  assign first_free  = free_i[0] ? free_ift_i[0] : free_ift_i[1];
   assign second_free = free_ift_i[1];
-  assign hold_left = hold_valid_q && !take_hold;
+  assign hold_left   = hold_valid_q && !take_hold;
 
   always_comb begin
     pair_push = 1'b0;
@@ -310,7 +310,8 @@ module lug_tracker_ift
   `LUG_ASSERT(frees_distinct, free_i != 2'b11 || free_ift_i[0] != free_ift_i[1])
   `LUG_ASSERT(set_of_free_entry, !live_set_i || !live_q[live_set_ift_i])
   `LUG_ASSERT(entries_in_range, 32'(used_q) <= IftEntries)
-  `LUG_ASSERT(list_bounded,
-              2 * 32'(pair_count) + 32'(spare_valid_q) + 32'(hold_valid_q) + 32'(used_q) <= IftEntries)
+  `LUG_ASSERT(
+      list_bounded,
+      2 * 32'(pair_count) + 32'(spare_valid_q) + 32'(hold_valid_q) + 32'(used_q) <= IftEntries)
 
 endmodule

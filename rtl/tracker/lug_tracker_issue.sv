@@ -25,24 +25,24 @@ module lug_tracker_issue
     /* verilator lint_on UNUSEDSIGNAL */
 
     // internal sources
-    input  logic           recirc_valid_i,
-    output logic           recirc_take_o,
-    input  op_t            recirc_op_i,
-    input  logic           tag_valid_i,
-    output logic           tag_take_o,
-    input  logic [QpW-1:0] tag_qp_i,
-    input  logic           free_valid_i,
-    output logic           free_take_o,
-    input  op_t            free_op_i,
-    input  logic           walk_valid_i,
-    output logic           walk_take_o,
-    input  op_t            walk_op_i,
-    input  logic           exp_valid_i,
-    output logic           exp_take_o,
-    input  expiry_t        exp_i,
-    input  logic           offer_valid_i,
-    output logic           offer_take_o,
-    input  op_t            offer_op_i,
+    input  logic              recirc_valid_i,
+    output logic              recirc_take_o,
+    input  op_t               recirc_op_i,
+    input  logic              tag_valid_i,
+    output logic              tag_take_o,
+    input  logic    [QpW-1:0] tag_qp_i,
+    input  logic              free_valid_i,
+    output logic              free_take_o,
+    input  op_t               free_op_i,
+    input  logic              walk_valid_i,
+    output logic              walk_take_o,
+    input  op_t               walk_op_i,
+    input  logic              exp_valid_i,
+    output logic              exp_take_o,
+    input  expiry_t           exp_i,
+    input  logic              offer_valid_i,
+    output logic              offer_take_o,
+    input  op_t               offer_op_i,
 
     // room in the queues and the operations ahead in E1 and E2
     input logic     [NumQueues-1:0][QueueCountW-1:0] queue_count_i,
@@ -56,7 +56,7 @@ module lug_tracker_issue
     input logic                                      e2_bank_i,
     input logic                                      ift_alloc_valid_i,
     input logic                                      blk_alloc_valid_i,
-    input logic     [                           2:0] job_count_i,
+    input logic     [          2:0]                  job_count_i,
 
     output logic issue_o,
     output op_t  op_o,
@@ -80,7 +80,7 @@ module lug_tracker_issue
 
   localparam int unsigned NumShared = NumSrcs - SrcCmd;
 
-  op_t [NumSrcs-1:0] src_op;
+  op_t  [NumSrcs-1:0] src_op;
   logic [NumSrcs-1:0] src_valid;
   logic [NumSrcs-1:0] src_ok;
   logic [NumSrcs-1:0] src_grant;
@@ -190,9 +190,9 @@ module lug_tracker_issue
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign src_op[SrcRecirc] = recirc_op_i;
-  assign src_op[SrcFree] = free_op_i;
-  assign src_op[SrcWalk] = walk_op_i;
-  assign src_op[SrcOffer] = offer_op_i;
+  assign src_op[SrcFree]   = free_op_i;
+  assign src_op[SrcWalk]   = walk_op_i;
+  assign src_op[SrcOffer]  = offer_op_i;
 
   always_comb begin
     src_op[SrcTag] = '0;
@@ -226,8 +226,11 @@ module lug_tracker_issue
           ok = 1'b0;
         end
       end
-      if (reads_slot(src_op[s]) && e2_valid_i && e2_kind_i == ActCmdData &&
-          (reads_pair(src_op[s].kind) || e2_bank_i == src_op[s].psn[0])) begin
+      if (reads_slot(
+              src_op[s]
+          ) && e2_valid_i && e2_kind_i == ActCmdData && (reads_pair(
+              src_op[s].kind
+          ) || e2_bank_i == src_op[s].psn[0])) begin
         ok = 1'b0;
       end
       if (reads_static(src_op[s].kind) && e1_valid_i && e1_kind_i == ActCmdData) begin

@@ -18,25 +18,25 @@ module lug_tracker_terms
     input logic        [ PsnW-1:0] sack_cum_ack_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic [ WinSlotW-1:0] slot_o,
-    output logic [BlockPsnW-1:0] offset_o,
-    output logic [     PsnW-1:0] start_o,
-    output logic                 in_window_o,
-    output logic                 entry_ok_o,
-    output logic                 active_o,
-    output logic                 outstanding_o,
-    output logic [BlockPsns-1:0] live_range_o,
-    output logic [    TickW-1:0] pkt_deadline_o,
-    output logic [    TickW-1:0] ack_deadline_o,
-    output logic [    TickW-1:0] backoff_deadline_o,
-    output logic [         15:0] next_interval_o,
-    output logic [ WinSlotW-1:0] cum_slot_o,
-    output logic                 sum_found_o,
-    output logic [ WinSlotW-1:0] sum_index_o,
-    output logic [ WinSlotW-1:0] pick_slot_o,
-    output logic                 cand_found_o,
-    output logic [BlockPsnW-1:0] cand_index_o,
-    output logic [     PsnW-1:0] sack_cum_o,
+    output logic [    WinSlotW-1:0] slot_o,
+    output logic [   BlockPsnW-1:0] offset_o,
+    output logic [        PsnW-1:0] start_o,
+    output logic                    in_window_o,
+    output logic                    entry_ok_o,
+    output logic                    active_o,
+    output logic                    outstanding_o,
+    output logic [   BlockPsns-1:0] live_range_o,
+    output logic [       TickW-1:0] pkt_deadline_o,
+    output logic [       TickW-1:0] ack_deadline_o,
+    output logic [       TickW-1:0] backoff_deadline_o,
+    output logic [            15:0] next_interval_o,
+    output logic [    WinSlotW-1:0] cum_slot_o,
+    output logic                    sum_found_o,
+    output logic [    WinSlotW-1:0] sum_index_o,
+    output logic [    WinSlotW-1:0] pick_slot_o,
+    output logic                    cand_found_o,
+    output logic [   BlockPsnW-1:0] cand_index_o,
+    output logic [        PsnW-1:0] sack_cum_o,
     output logic [MaxMprBlocks-1:0] pass_mask_o
 );
 
@@ -74,10 +74,10 @@ module lug_tracker_terms
   /* verilator lint_off UNUSEDSIGNAL */
   logic [2*MaxMprBlocks-1:0] sum_twice;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [MaxMprBlocks-1:0] sum_rotated;
+  logic [  MaxMprBlocks-1:0] sum_rotated;
 
-  assign cum_slot_o = row_i.cum_ack[BlockPsnW+:WinSlotW];
-  assign sum_twice = {row_i.pend_sum, row_i.pend_sum} >> cum_slot_o;
+  assign cum_slot_o  = row_i.cum_ack[BlockPsnW+:WinSlotW];
+  assign sum_twice   = {row_i.pend_sum, row_i.pend_sum} >> cum_slot_o;
   assign sum_rotated = sum_twice[MaxMprBlocks-1:0];
   assign pick_slot_o = cum_slot_o + sum_index_o;
 

@@ -227,8 +227,7 @@ module lug_tracker_walk
     release_blk = 1'b0;
     unique case (wjob.kind)
       JobSack: begin
-        cum_mask =
-            range_mask(block_offset(wjob.old_cum, start), block_offset(wjob.new_cum, start));
+        cum_mask = range_mask(block_offset(wjob.old_cum, start), block_offset(wjob.new_cum, start));
         sack_mask = shifted &
             range_mask(block_offset(wjob.new_cum, start), block_offset(wjob.next_psn, start));
         release_blk = block_offset(wjob.new_cum, start) == (BlockPsnW + 1)'(BlockPsns);
@@ -390,7 +389,8 @@ module lug_tracker_walk
   `LUG_ASSERT(load_of_issued_walk, !fg_load_i || inflight_q != '0)
   `LUG_ASSERT(take_when_valid, !free_take_i || cur_valid_q)
   `LUG_ASSERT(walk_take_when_valid, !walk_take_i || walk_valid_o)
-  `LUG_ASSERT(cum_range_allocated, !(loaded_q && pos_found) || wjob.blk_valid[slot] || cum_mask == '0)
+  `LUG_ASSERT(cum_range_allocated,
+              !(loaded_q && pos_found) || wjob.blk_valid[slot] || cum_mask == '0)
   `LUG_ASSERT_HANDSHAKE(free_hold, free_valid_o, free_take_i, free_op_o)
 
 endmodule

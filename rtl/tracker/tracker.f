@@ -4,6 +4,8 @@ rtl/tracker/lug_tracker_wheel.sv
 rtl/tracker/lug_tracker_walk.sv
 rtl/tracker/lug_tracker_retx.sv
 rtl/tracker/lug_tracker_terms.sv
+rtl/tracker/lug_tracker_exec_window.sv
+rtl/tracker/lug_tracker_exec_loss.sv
 rtl/tracker/lug_tracker_exec.sv
 rtl/tracker/lug_tracker_issue.sv
 rtl/tracker/lug_tracker_outq.sv

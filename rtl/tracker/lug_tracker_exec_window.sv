@@ -1,0 +1,522 @@
+`include "lug_assert.svh"
+
+module lug_tracker_exec_window
+  import lug_cfg_pkg::*;
+  import lug_pkg::*;
+  import lug_tracker_pkg::*;
+(
+    // the operation in E2 and the state it read, of which each uses a few fields
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic valid_i,
+    input op_t op_i,
+    input logic qp_valid_i,
+    input qp_row_t row_i,
+    input blk_bits_t bits_i,
+    input slot_t slot_i,
+    input slot_t [1:0] pair_i,
+    input ift_dyn_t dyn_i,
+    input ift_static_t static_i,
+    input logic [1:0] live_i,
+    input logic [TickW-1:0] tick_i,
+    input logic [TsW-1:0] now_i,
+    input glb_cfg_t glb_i,
+    input walk_job_t job_i,
+    input acc_t acc_i,
+    input unit_stats_t stats_i,
+    input drop_stats_t drops_i,
+    input logic rtx_hold_i,
+    input exec_terms_t terms_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output exec_out_t out_o
+);
+
+  // views of the operation data
+  /* verilator lint_off UNUSEDSIGNAL */
+  cmd_data_t cmd;
+  nack_data_t nack;
+  walk_data_t walk;
+  free_data_t free;
+  cfg_data_t cfg;
+  seth_t seth;
+  cc_state_t cc;
+
+  assign cmd  = cmd_data_t'(op_i.data[$bits(cmd_data_t)-1:0]);
+  assign nack = nack_data_t'(op_i.data[$bits(nack_data_t)-1:0]);
+  assign walk = walk_data_t'(op_i.data[$bits(walk_data_t)-1:0]);
+  assign free = free_data_t'(op_i.data[$bits(free_data_t)-1:0]);
+  assign cfg  = cfg_data_t'(op_i.data[$bits(cfg_data_t)-1:0]);
+  assign seth = seth_t'(op_i.data[ExtHdrW-1-:$bits(seth_t)]);
+  assign cc   = cc_state_t'(op_i.data[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  exec_out_t out;
+
+  always_comb begin
+    qp_row_t row;
+    blk_bits_t bits;
+    ift_dyn_t dyn;
+    logic [BlkW-1:0] data_blk;
+    logic [PsnW-1:0] new_edge;
+    logic [MprBlkW-1:0] new_mpr;
+    logic [15:0] new_imm;
+    logic newest;
+    logic placed_move;
+    logic progress;
+    logic [MaxMprBlocks-1:0] old_valid;
+    logic [BlockPsns-1:0] frees;
+    logic [1:0] freed;
+    logic [31:0] freed_bytes;
+
+    row = row_i;
+    bits = bits_i;
+    dyn = dyn_i;
+    data_blk = row_i.blk_map[terms_i.slot];
+    new_edge = row_i.edge_psn;
+    new_mpr = row_i.mpr;
+    new_imm = row_i.imm_limit;
+    newest = 1'b0;
+    placed_move = 1'b0;
+    progress = 1'b0;
+    old_valid = row_i.blk_valid;
+    frees = '0;
+    freed = '0;
+    freed_bytes = '0;
+
+    out.row_we = 1'b0;
+    out.bits_we = 1'b0;
+    out.dyn_we = 1'b0;
+    out.static_we = 1'b0;
+    out.entry_static = '0;
+    out.slot_we = 1'b0;
+    out.slot_addr = {op_i.blk, terms_i.offset};
+    out.slot = '0;
+    out.live_set = 1'b0;
+    out.ift_free = '0;
+    out.blk_free = 1'b0;
+    out.qp_set = 1'b0;
+    out.qp_clear = 1'b0;
+    out.acc = acc_i;
+    out.recirc_valid = 1'b0;
+    out.recirc = '0;
+    out.recirc.qp = op_i.qp;
+    out.job_valid = 1'b0;
+    out.job = '0;
+    out.fg_load = 1'b0;
+    out.fg_frees = '0;
+    out.fg_release = 1'b0;
+    out.fg_done = 1'b0;
+    out.retire = 1'b0;
+    out.join_queue = 1'b0;
+    out.offer_done = 1'b0;
+    out.found_valid = 1'b0;
+    out.fast_valid = 1'b0;
+    out.retx = make_retx(static_i, dyn_i, op_i.ift);
+    out.pkt_arm_valid = 1'b0;
+    out.pkt_arm = '0;
+    out.pkt_arm.node = NodeW'(op_i.ift);
+    out.pkt_arm.deadline = terms_i.pkt_deadline;
+    out.pkt_arm.tag = {dyn_i.gen, dyn_i.attempt};
+    out.ack_arm_valid = 1'b0;
+    out.ack_arm = '0;
+    out.ack_arm.node = NodeW'(IftEntries) + NodeW'(op_i.qp);
+    out.ack_arm.deadline = terms_i.ack_deadline;
+    out.edge_valid = 1'b0;
+    out.edge_evt = '0;
+    out.edge_evt.qp = op_i.qp;
+    out.release_valid = 1'b0;
+    out.release_req.qp = op_i.qp;
+    out.release_req.next_psn = row_i.next_psn;
+    out.ctrl_valid = 1'b0;
+    out.ctrl = '0;
+    out.placed_valid = 1'b0;
+    out.placed = '0;
+    out.placed.qp = op_i.qp;
+    out.placed.code = ErrNone;
+    out.ack_valid = 1'b0;
+    out.ack = '0;
+    out.ack.qp = op_i.qp;
+    out.path_valid = 1'b0;
+    out.path = '0;
+    out.path.qp = op_i.qp;
+    out.path.path = dyn_i.path;
+    out.path.weight = 8'd1;
+    out.err_valid = 1'b0;
+    out.err.qp = op_i.qp;
+    out.err.code = ErrNone;
+    out.cfg_rsp_valid = 1'b0;
+    out.cfg_rsp = '0;
+    out.inc_acked = '0;
+    out.inc_drop = '0;
+    out.inc_rtx = 1'b0;
+    out.inc_timeout = 1'b0;
+    out.inc_nack = '0;
+    out.inc_sack = 1'b0;
+    out.inc_stale_sack = 1'b0;
+    out.inc_error = 1'b0;
+    out.inc_stale_wb = 1'b0;
+
+    if (valid_i) begin
+      unique case (op_i.kind)
+        ActCmdData: begin
+          out.row_we = 1'b1;
+          row.next_psn = op_i.psn + 1'b1;
+          row.release_sent = 1'b0;
+          if (cmd.new_block) begin
+            row.blk_map[terms_i.slot] = op_i.blk;
+            row.blk_valid[terms_i.slot] = 1'b1;
+            data_blk = op_i.blk;
+            out.bits_we = 1'b1;
+            bits = '0;
+          end
+          if (!cmd.no_path) begin
+            row.last_plane = cmd.plane;
+            row.last_ev = cmd.ev;
+          end
+
+          out.dyn_we = 1'b1;
+          // an entry never used since reset starts at generation 0
+          dyn.gen = op_i.sub[0] ? '0 : dyn_i.gen + 1'b1;
+          dyn.attempt = cmd.attempt;
+          dyn.losses = '0;
+          dyn.path = cmd.path;
+          // a packet never sent takes the last sent one's plane for probes
+          dyn.plane = cmd.no_path ? row_i.last_plane : cmd.plane;
+          dyn.ev = cmd.no_path ? row_i.last_ev : cmd.ev;
+          dyn.ts = cmd.ts;
+          dyn.line = cmd.line;
+          // a packet that found no path never filled its lines, so its
+          // position is recorded one lap back to fail the residency check
+          dyn.lap = cmd.no_path ? cmd.lap - 1'b1 : cmd.lap;
+          out.live_set = 1'b1;
+          out.static_we = 1'b1;
+          out.entry_static.qp = op_i.qp;
+          out.entry_static.blk = data_blk;
+          out.entry_static.psn = op_i.psn;
+          out.entry_static.last_psn = cmd.last_psn;
+          out.entry_static.first = cmd.first;
+          out.entry_static.last = cmd.last;
+          out.entry_static.msg = cmd.msg;
+          out.entry_static.offset = cmd.offset;
+          out.entry_static.len = cmd.len;
+          out.entry_static.imm_msn = cmd.imm_msn;
+          out.slot_we = 1'b1;
+          out.slot_addr = {data_blk, terms_i.offset};
+          out.slot.ift = op_i.ift;
+          out.slot.len = cmd.len;
+
+          // timers
+          out.pkt_arm.tag = {dyn.gen, cmd.attempt};
+          out.pkt_arm_valid = row_i.pkt_timer_en && !cmd.no_path;
+          if (!row_i.ack_armed) begin
+            row.ack_armed = 1'b1;
+            row.ack_gen = row_i.ack_gen + 1'b1;
+            out.ack_arm_valid = 1'b1;
+            out.ack_arm.tag = row.ack_gen;
+            out.ack_arm.deadline = deadline(tick_i, row_i.ack_interval);
+          end
+
+          // a command with no path goes back as pending
+          if (cmd.no_path) begin
+            out.recirc_valid = 1'b1;
+            out.recirc.kind = ActPend;
+            out.recirc.psn = op_i.psn;
+            out.recirc.blk_valid = 1'b1;
+            out.recirc.blk = data_blk;
+          end
+        end
+
+        ActCmdRtx: begin
+          if (rtx_hold_i && !cmd.no_path) begin
+            out.row_we   = 1'b1;
+            row.rtx_busy = row_i.rtx_busy + 1'b1;
+          end
+          if (live_i[0] && dyn_i.gen == cmd.gen) begin
+            if (cmd.no_path) begin
+              // a retransmit that found no path gives its attempt back
+              if (dyn_i.attempt == cmd.attempt) begin
+                out.dyn_we  = 1'b1;
+                dyn.attempt = cmd.attempt - 1'b1;
+              end
+              if (row_i.blk_valid[terms_i.slot]) begin
+                out.recirc_valid = 1'b1;
+                out.recirc.kind = ActPend;
+                out.recirc.psn = op_i.psn;
+                out.recirc.blk_valid = 1'b1;
+                out.recirc.blk = row_i.blk_map[terms_i.slot];
+              end
+            end else begin
+              out.dyn_we = 1'b1;
+              dyn.attempt = cmd.attempt;
+              dyn.path = cmd.path;
+              dyn.plane = cmd.plane;
+              dyn.ev = cmd.ev;
+              dyn.ts = cmd.ts;
+              dyn.line = cmd.line;
+              dyn.lap = cmd.lap;
+              out.pkt_arm.tag = {dyn_i.gen, cmd.attempt};
+              out.pkt_arm_valid = row_i.pkt_timer_en;
+              out.row_we = 1'b1;
+              row.last_plane = cmd.plane;
+              row.last_ev = cmd.ev;
+              row.st_rtx = row_i.st_rtx + 1'b1;
+              out.inc_rtx = 1'b1;
+            end
+          end else begin
+            out.inc_stale_wb = 1'b1;
+          end
+        end
+
+        ActCmdRelease: begin
+          out.row_we = 1'b1;
+          row.release_sent = 1'b0;
+          if (row_i.cum_ack == row_i.next_psn && row_i.blk_valid != '0) begin
+            row.blk_valid = '0;
+            row.pend_sum  = '0;
+            out.job_valid = 1'b1;
+            out.job.kind  = JobRelease;
+          end
+        end
+
+        ActCmdErr: begin
+          if (!row_i.closed) begin
+            out.row_we = 1'b1;
+            row.closed = 1'b1;
+            row.blk_valid = '0;
+            row.pend_sum = '0;
+            row.ack_armed = 1'b0;
+            out.job_valid = 1'b1;
+            out.job.kind = JobErr;
+            out.job.new_cum = row_i.next_psn;
+            out.job.code = row_i.err_raised ? row_i.err_code :
+                err_code_e'(cmd.imm_msn[$bits(err_code_e)-1:0]);
+          end
+        end
+
+        ActSack: begin
+          out.inc_sack = 1'b1;
+          if (!terms_i.active || psn_lt(row_i.next_psn, seth.cum_ack)) begin
+            out.inc_stale_sack = 1'b1;
+            out.inc_drop[0] = !terms_i.active;
+            out.inc_drop[1] = terms_i.active;
+          end else begin
+            out.row_we = 1'b1;
+            newest = !row_i.seq_valid || seq_newer(row_i.sack_seq, seth.sack_seq);
+            if (newest) begin
+              row.seq_valid = 1'b1;
+              row.sack_seq = seth.sack_seq;
+              row.bp_level = cc.bp_level;
+              new_mpr = clamp_mpr(seth.mpr_blocks);
+              new_imm = seth.imm_limit;
+            end else begin
+              out.inc_stale_sack = 1'b1;
+            end
+            new_edge = psn_edge(row_i.edge_psn, terms_i.sack_cum, new_mpr);
+            row.cum_ack = terms_i.sack_cum;
+            row.mpr = new_mpr;
+            row.imm_limit = new_imm;
+            row.edge_psn = new_edge;
+            row.blk_valid = row_i.blk_valid & ~terms_i.pass_mask;
+            row.pend_sum = row_i.pend_sum & ~terms_i.pass_mask;
+            placed_move = psn_lt(row_i.placed, seth.placed_psn) &&
+                psn_le(seth.placed_psn, row_i.next_psn);
+            if (placed_move) begin
+              row.placed = seth.placed_psn;
+            end
+            out.edge_valid = new_edge != row_i.edge_psn || new_imm != row_i.imm_limit;
+            out.edge_evt.edge_psn = new_edge;
+            out.edge_evt.imm_limit = new_imm;
+            // While a retransmit of the QP may still read host memory, its
+            // placed-through moves wait, so no completion frees that buffer.
+            out.placed_valid = placed_move && !rtx_holding(row_i.rtx_busy);
+            out.placed.placed_psn = seth.placed_psn;
+            if (placed_move) begin
+              row.placed_held = rtx_holding(row_i.rtx_busy);
+            end
+
+            // Progress restarts the ACK timer and the retry counts. A QP left idle disarms it and
+            // drops the old node by its generation, so its next commit arms a fresh deadline.
+            progress = terms_i.sack_cum != row_i.cum_ack || placed_move;
+            if (progress) begin
+              row.expiries = '0;
+              row.rnr_count = '0;
+              row.ack_interval = row_i.ack_timeout;
+              row.ack_gen = row_i.ack_gen + 1'b1;
+              row.ack_armed = row.cum_ack != row_i.next_psn || row.placed != row_i.next_psn;
+              out.ack_arm_valid = row.ack_armed;
+              out.ack_arm.tag = row.ack_gen;
+            end
+
+            out.job_valid = 1'b1;
+            out.job.kind = JobSack;
+            out.job.new_cum = terms_i.sack_cum;
+            out.job.base = seth.bitmap_base;
+            out.job.mask = seth.bitmap;
+            out.job.newest = newest;
+            out.job.rtt = now_i - cc.ts - cc.service_time;
+            out.job.ecn_count = cc.ecn_count;
+            out.job.pkt_count = cc.pkt_count;
+            out.job.bp_level = newest ? cc.bp_level : row_i.bp_level;
+          end
+        end
+
+        ActWalkBlk: begin
+          out.fg_load = 1'b1;
+          out.fg_release = walk.release_blk;
+          out.fg_done = walk.done;
+          if (op_i.blk_valid) begin
+            frees = (walk.cum_mask | walk.sack_mask) & ~bits_i.sacked;
+            out.fg_frees = frees;
+            if (walk.sack_mask != '0 && !walk.release_blk) begin
+              out.bits_we = 1'b1;
+              bits.sacked = bits_i.sacked | walk.sack_mask;
+            end
+          end
+        end
+
+        ActFree: begin
+          freed = free.has_entry & live_i;
+          out.ift_free = freed;
+          if (freed != '0) begin
+            out.row_we = 1'b1;
+            if (job_i.kind == JobSack) begin
+              row.st_acked  = row_i.st_acked + 32'(freed[0]) + 32'(freed[1]);
+              out.inc_acked = 2'(freed[0]) + 2'(freed[1]);
+            end
+          end
+          freed_bytes = acc_i.bytes + (freed[0] ? 32'(pair_i[0].len) : '0) +
+              (freed[1] ? 32'(pair_i[1].len) : '0);
+          out.acc.bytes = freed_bytes;
+          // the entry read is the higher PSN's of the pair
+          if (free.has_entry[1] ? freed[1] : freed[0]) begin
+            out.acc.path_valid = 1'b1;
+            out.acc.path = dyn_i.path;
+          end
+          out.blk_free = free.release_blk;
+          if (free.done) begin
+            out.retire = 1'b1;
+            unique case (job_i.kind)
+              JobSack: begin
+                out.ack.acked_bytes = freed_bytes;
+                out.ack.rtt_valid = job_i.newest;
+                out.ack.rtt = job_i.rtt;
+                out.ack.ecn_count = job_i.newest ? job_i.ecn_count : '0;
+                out.ack.pkt_count = job_i.newest ? job_i.pkt_count : '0;
+                out.ack.bp_level = job_i.bp_level;
+                out.ack.path_valid = out.acc.path_valid;
+                out.ack.path = out.acc.path;
+                out.ack_valid = job_i.newest || freed_bytes != '0;
+                if (terms_i.active && row_i.cum_ack == row_i.next_psn && row_i.blk_valid != '0 &&
+                    !row_i.release_sent) begin
+                  out.release_valid = 1'b1;
+                  out.row_we = 1'b1;
+                  row.release_sent = 1'b1;
+                end
+              end
+              JobErr: begin
+                out.placed_valid = 1'b1;
+                out.placed.flush = 1'b1;
+                out.placed.code = job_i.code;
+                out.placed.placed_psn = row_i.placed;
+              end
+              default: ;
+            endcase
+            out.acc = '0;
+          end
+        end
+
+        // A packet-done event can overtake its own commit copy, so the count
+        // may go below zero and holds only while above it.
+        ActRtxDone: begin
+          out.row_we   = 1'b1;
+          row.rtx_busy = row_i.rtx_busy - 1'b1;
+          if (!rtx_holding(row.rtx_busy) && row_i.placed_held) begin
+            row.placed_held = 1'b0;
+            out.placed_valid = terms_i.active;
+            out.placed.placed_psn = row_i.placed;
+          end
+        end
+
+        ActQpInit: begin
+          out.row_we = 1'b1;
+          out.qp_set = 1'b1;
+          row = '0;
+          row.pkt_timer_en = row_i.pkt_timer_en;
+          row.pkt_timeout = row_i.pkt_timeout;
+          row.ack_timeout = row_i.ack_timeout;
+          row.retry_limit = row_i.retry_limit;
+          row.rnr_limit = row_i.rnr_limit;
+          row.mpr_max = row_i.mpr_max;
+          row.imm_ring_log2 = row_i.imm_ring_log2;
+          row.mpr = clamp_mpr(8'(row_i.mpr_max));
+          row.edge_psn = PsnW'(row.mpr) << BlockPsnW;
+          row.imm_limit = 16'(1) << row_i.imm_ring_log2;
+          row.ack_interval = row_i.ack_timeout;
+          out.edge_valid = 1'b1;
+          out.edge_evt.edge_psn = row.edge_psn;
+          out.edge_evt.imm_limit = row.imm_limit;
+        end
+
+        ActQpReset: begin
+          out.qp_clear = 1'b1;
+        end
+
+        ActCfg: begin
+          out.cfg_rsp_valid = 1'b1;
+          if (cfg.table_id == TblQpc && 32'(cfg.index) < NumQp) begin
+            if (cfg.write) begin
+              out.row_we = 1'b1;
+              row.pkt_timer_en = cfg.pkt_timer_en;
+              row.pkt_timeout = cfg.pkt_timeout;
+              row.ack_timeout = cfg.ack_timeout;
+              row.retry_limit = cfg.retry_limit;
+              row.rnr_limit = cfg.rnr_limit;
+              row.mpr_max = cfg.mpr_max;
+              row.imm_ring_log2 = cfg.imm_ring_log2;
+            end else begin
+              qpc_t qpc;
+              qpc = '0;
+              qpc.pkt_timer_en = row_i.pkt_timer_en;
+              qpc.pkt_timeout = row_i.pkt_timeout;
+              qpc.ack_timeout = row_i.ack_timeout;
+              qpc.retry_limit = row_i.retry_limit;
+              qpc.resource_retry_limit = row_i.rnr_limit;
+              qpc.mpr_max_blocks = row_i.mpr_max;
+              qpc.imm_ring_log2 = row_i.imm_ring_log2;
+              out.cfg_rsp.rdata = CfgRowW'(qpc);
+            end
+          end else if (cfg.table_id == TblStats && !cfg.write && 32'(cfg.index) < NumQp) begin
+            out.cfg_rsp.rdata = CfgRowW'({
+              row_i.st_nack, row_i.st_timeouts, row_i.st_rtx, row_i.st_acked
+            });
+          end else if (cfg.table_id == TblStats && !cfg.write && cfg.index == StatsUnitRow) begin
+            out.cfg_rsp.rdata = CfgRowW'(stats_i);
+          end else if (cfg.table_id == TblStats && !cfg.write && cfg.index == StatsDropRow) begin
+            out.cfg_rsp.rdata = CfgRowW'(drops_i);
+          end else begin
+            out.cfg_rsp.err = 1'b1;
+          end
+        end
+
+        default: ;
+      endcase
+    end
+
+    // job snapshot of the window before this operation's changes
+    out.job.qp = op_i.qp;
+    out.job.old_cum = row_i.cum_ack;
+    if (op_i.kind != ActSack && op_i.kind != ActCmdErr) begin
+      out.job.new_cum = row_i.cum_ack;
+    end
+    out.job.next_psn = row_i.next_psn;
+    out.job.blk_valid = old_valid;
+    out.job.blk_map = row_i.blk_map;
+
+    out.row = row;
+    out.bits = bits;
+    out.dyn = dyn;
+  end
+
+  assign out_o = out;
+
+endmodule
