@@ -1069,7 +1069,9 @@ content, never a full queue.
      - retransmit packet-done events lost
    * - 223:192
      - cycles a header waited at the tracker's input
-   * - 511:224
+   * - 255:224
+     - idle-QP releases not sent because their queue was full
+   * - 511:256
      - zero
 
 Ordering

@@ -173,6 +173,7 @@
 #define LUG_TRK_DROP_HDR_OTHER      4u
 #define LUG_TRK_DROP_RTX_DONE       5u
 #define LUG_TRK_HDR_WAIT_CYCLES     6u
+#define LUG_TRK_DROP_RELEASE        7u
 
 /* QP state commands and readback */
 #define LUG_QP_CMD                  0x0500u

@@ -98,7 +98,10 @@ with the bytes of the freed entries, the path of the highest freed PSN and,
 for the newest SACK, RTT (now minus reflected timestamp minus service time),
 ECN and packet counts and the backpressure level. If the QP is then idle (cumulative ack equal to
 next PSN) and still holds its last block, the same operation sends
-``release_o``.
+``release_o``. The release queue holds one request per QP and frees never wait
+for it, because the scheduler takes releases only in admission slots that can
+wait on other units. A release that finds the queue full is not sent and is
+counted, and a later SACK job of the idle QP sends it.
 
 The edge follows the shared rule, the larger of the previous edge and the
 start of the cumulative ack's block plus MPR times 64, so it never moves
@@ -467,9 +470,9 @@ RAMs
      - 512 x 20
      - at most 1 push and 1 pop
      - FIFO wrapper
-   * - block free list, QP queue
-     - 512 x 9, 4,096 x 12
-     - 128 x 7, 256 x 8
+   * - block free list, QP queue, release queue
+     - 512 x 9, 4,096 x 12, 4,096 x 36
+     - 128 x 7, 256 x 8, 256 x 32
      - at most 1 push and 1 pop
      - FIFO wrapper
    * - entry generation and PSN (read port)
@@ -603,6 +606,8 @@ the last word counts the cycles it waited.
      - packet-done events of retransmits lost because their queue was full
    * - 223:192
      - cycles a header waited at the input
+   * - 255:224
+     - releases not sent because their queue was full
 
 Every other table or index answers with ``err``. Requests go through the
 engine in order with the rest of its work and are answered three to four

@@ -270,6 +270,7 @@ package lug_tracker_pkg;
 
   // internal drops, by reason
   typedef struct packed {
+    logic [31:0] releases;
     logic [31:0] hdr_wait;
     logic [31:0] tags;
     logic [31:0] hdr_other;
@@ -345,7 +346,6 @@ package lug_tracker_pkg;
         mask[QPktArm] = 1'b1;
       end
       ActFree: begin
-        mask[QRelease] = 1'b1;
         mask[QPlaced] = 1'b1;
         mask[QAck] = 1'b1;
       end
@@ -504,6 +504,7 @@ package lug_tracker_pkg;
     logic inc_error;
     logic inc_stale_wb;
     logic [3:0] inc_drop;
+    logic inc_release_drop;
   } exec_out_t;
 
   // 16-bit serial order of SACK sequence numbers

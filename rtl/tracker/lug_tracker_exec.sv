@@ -96,7 +96,10 @@ module lug_tracker_exec
     output logic       inc_stale_sack_o,
     output logic       inc_error_o,
     output logic       inc_stale_wb_o,
-    output logic [3:0] inc_drop_o
+    output logic [3:0] inc_drop_o,
+    output logic       inc_release_drop_o,
+
+    input logic release_room_i
 );
 
   // views of the operation data
@@ -205,26 +208,27 @@ module lug_tracker_exec
   logic loss_op;
 
   lug_tracker_exec_window u_window (
-      .valid_i   (valid_i),
-      .op_i      (op_i),
-      .qp_valid_i(qp_valid_i),
-      .row_i     (row_i),
-      .bits_i    (bits_i),
-      .slot_i    (slot_i),
-      .pair_i    (pair_i),
-      .dyn_i     (dyn_i),
-      .static_i  (static_i),
-      .live_i    (live_i),
-      .tick_i    (tick_i),
-      .now_i     (now_i),
-      .glb_i     (glb_i),
-      .job_i     (job_i),
-      .acc_i     (acc_i),
-      .stats_i   (stats_i),
-      .drops_i   (drops_i),
-      .rtx_hold_i(rtx_hold_i),
-      .terms_i   (terms),
-      .out_o     (window_out)
+      .valid_i       (valid_i),
+      .op_i          (op_i),
+      .qp_valid_i    (qp_valid_i),
+      .row_i         (row_i),
+      .bits_i        (bits_i),
+      .slot_i        (slot_i),
+      .pair_i        (pair_i),
+      .dyn_i         (dyn_i),
+      .static_i      (static_i),
+      .live_i        (live_i),
+      .tick_i        (tick_i),
+      .now_i         (now_i),
+      .glb_i         (glb_i),
+      .job_i         (job_i),
+      .acc_i         (acc_i),
+      .stats_i       (stats_i),
+      .drops_i       (drops_i),
+      .rtx_hold_i    (rtx_hold_i),
+      .release_room_i(release_room_i),
+      .terms_i       (terms),
+      .out_o         (window_out)
   );
 
   lug_tracker_exec_loss u_loss (
@@ -315,6 +319,7 @@ module lug_tracker_exec
     inc_error_o = out.inc_error;
     inc_stale_wb_o = out.inc_stale_wb;
     inc_drop_o = out.inc_drop;
+    inc_release_drop_o = out.inc_release_drop;
   end
 
   `LUG_ASSERT(commit_in_order,

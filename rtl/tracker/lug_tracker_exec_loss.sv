@@ -141,6 +141,7 @@ module lug_tracker_exec_loss
     out.cfg_rsp = '0;
     out.inc_acked = '0;
     out.inc_drop = '0;
+    out.inc_release_drop = 1'b0;
     out.inc_rtx = 1'b0;
     out.inc_timeout = 1'b0;
     out.inc_nack = '0;

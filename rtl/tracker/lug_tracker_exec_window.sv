@@ -26,6 +26,7 @@ module lug_tracker_exec_window
     input drop_stats_t drops_i,
     input logic rtx_hold_i,
     input exec_terms_t terms_i,
+    input logic release_room_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output exec_out_t out_o
@@ -148,6 +149,7 @@ module lug_tracker_exec_window
     out.cfg_rsp = '0;
     out.inc_acked = '0;
     out.inc_drop = '0;
+    out.inc_release_drop = 1'b0;
     out.inc_rtx = 1'b0;
     out.inc_timeout = 1'b0;
     out.inc_nack = '0;
@@ -408,9 +410,10 @@ module lug_tracker_exec_window
                 out.ack_valid = job_i.newest || freed_bytes != '0;
                 if (terms_i.active && row_i.cum_ack == row_i.next_psn && row_i.blk_valid != '0 &&
                     !row_i.release_sent) begin
-                  out.release_valid = 1'b1;
-                  out.row_we = 1'b1;
-                  row.release_sent = 1'b1;
+                  out.release_valid = release_room_i;
+                  out.inc_release_drop = !release_room_i;
+                  out.row_we = release_room_i;
+                  row.release_sent = release_room_i;
                 end
               end
               JobErr: begin

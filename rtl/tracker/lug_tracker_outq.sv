@@ -110,8 +110,13 @@ module lug_tracker_outq
       .count_o     (count_o[QEdge])
   );
 
-  lug_fifo #(
-      .Depth(OutDepth),
+  // The scheduler takes releases only in its admission slots, which can wait on
+  // other units for long. Frees therefore never wait for this queue, which
+  // holds a request of every QP.
+  logic [$clog2(NumQp+1)-1:0] release_count;
+
+  lug_fifo_ram #(
+      .Depth(NumQp),
       .Width($bits(release_req_t))
   ) u_release (
       .clk_i       (clk_i),
@@ -123,8 +128,12 @@ module lug_tracker_outq
       .pop_valid_o (release_valid_o),
       .pop_ready_i (release_ready_i),
       .pop_data_o  (release_o),
-      .count_o     (count_o[QRelease])
+      .count_o     (release_count)
   );
+
+  assign count_o[QRelease] = '0;
+
+  `LUG_ASSERT(release_bounded, 32'(release_count) <= NumQp)
 
   lug_fifo #(
       .Depth(OutDepth),
