@@ -774,7 +774,10 @@ Known limits
   generation is taken for a real one.
 - Any output queue that stays full holds the whole engine, including
   configuration requests, so the 64-cycle response bound assumes the other
-  units drain the tracker's outputs.
+  units drain the tracker's outputs. The edge queue, like the release queue
+  before it was made one request per QP deep, drains only through the
+  scheduler's admission slots, so a scheduler that waits on the work engine
+  can still hold SACK operations.
 - The QP table (2.4 Mbit in the large build) uses register files, which cost
   more area than single-port SRAM; a two-bank or double-width single-port
   table was not tried.
