@@ -731,9 +731,9 @@ also passed by hand from two random initial states of the unit
 is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
 for both builds, apart from unused parameters of the shared packages.
 Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``)
-meets the 2,350 ps clock with 71 ps of slack, on a path 47 cells deep from the
-walk's job queue to the entry free list. The unit has 169,625 cells (33,727
-registers), 250,722 um2 and 526 macros. The small build was not synthesized,
+meets the 2,350 ps clock with 46 ps of slack, on a path 39 cells deep from the
+walk's job queue to the block free list. The unit has 164,758 cells (33,861
+registers), 257,418 um2 and 528 macros. The small build was not synthesized,
 and formal proofs have not been run on the unit.
 
 Known limits
