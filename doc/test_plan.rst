@@ -38,6 +38,13 @@ Invariants
      - scoreboard timer per sent PSN, bounded by the retry limit and the ACK
        timeout schedule
 
+Beside the invariants, the scoreboard checks the codepoint of every frame at
+both ports of every top-level test. A transmitted frame carries the
+codepoint of its class (data, retransmit or control) and ECT(0) on data only.
+A received frame that is cut short carries the trimmed codepoint, and any
+other carries the codepoint of its class, since the fabric model changes only
+ECN and trims.
+
 Targets
 -------
 
@@ -46,17 +53,22 @@ Targets
 
    * - target
      - test
-   * - 64 QPs each way, no loss, within 3% of the aggregate plane rate at
-       4,096, 1,024 and 256 bytes
+   * - 64 QPs each way, each spraying 64 entropy values over every plane, no
+       loss, host memory at 1.2 microseconds: each direction busy at least
+       97% of the time on its transmit MACs (FCS, preamble and gap counted),
+       control frames at most 3% of the wire, and no drop inside either
+       instance, at 4,096, 1,024 and 256 bytes
      - ``top_throughput_4096``, ``top_throughput_1024``,
-       ``top_throughput_256``; each reports busy MAC time per plane and the
-       data share
+       ``top_throughput_256``; each reports the busy fraction, the data share
+       and the control share of every plane and direction, then the drop
+       counters of the unit chapters read over the control slave
    * - NACK at the receive port to retransmit first beat within 64 cycles,
        plane idle, 1,024 bytes, memory at 1.2 microseconds
      - ``top_nack_latency``
    * - 1% drop, 5% trim, reordering up to 256 packets over 64 paths: goodput
-       at least 90% of the lossless figure
-     - ``top_lossy``
+       at least 90% of the lossless figure, measured over 40,000 cycles so
+       that one hole does not decide it
+     - ``top_lossy`` and ``top_lossy_2`` to ``top_lossy_5``, one seed each
    * - one plane blackholed: no QP errors, survivors at 90% of their rate
        within 2,000 cycles of the port status update
      - ``top_plane_failover``
@@ -81,9 +93,42 @@ Directed cases
      - ``top_reset_midtraffic``
    * - random initial state
      - ``top_random_init``
-   * - PSN wrap at 2^24 inside a window
-     - ``tracker_psn_wrap``; no top-level test, because top-level PSNs start
-       at 0
+   * - PSN wrap at 2^24 inside a window, under loss and reordering with an
+       MPR shrink in flight, from a starting PSN set in the QP context
+     - ``tracker_psn_wrap``, ``top_psn_wrap``
+   * - a QP reset and made ready again with a starting PSN below its old
+       edge while the new first PSN is lost (DR-16): no success CQE for data
+       that never arrived; the same reuse from PSN 0
+     - ``top_psn_reuse``, ``top_qp_reuse``
+   * - a hole in the cumulative ack's block with later arrivals in it
+       (DR-17): no PSN that reached the responder is retransmitted, counted
+       by PSN at the fabric
+     - ``top_hole_in_ack_block``
+   * - a lost SACK that reported a block above a hole (DR-17): its bits are
+       reported again and no delivered PSN is retransmitted
+     - ``top_sack_drop_above_hole``
+   * - two holes of one QP: both retransmits leave before either repair is
+       acknowledged
+     - ``top_two_holes``
+   * - an idle QP after a repaired hole sends no SACK for eight coalescing
+       timeouts (DR-18)
+     - ``top_idle_sack_quiet``
+   * - a plane failing between commit and the payload read (DR-15): the
+       other QPs keep running while it is down, and the retransmits after it
+       returns carry their own payload
+     - ``top_plane_fail_commit``
+   * - a retransmit racing the SACK that frees its entry, with the
+       per-packet timer just below the round trip
+     - ``top_rtx_sack_race``
+   * - a retransmit after the payload ring has wrapped reads its payload
+       again
+     - ``top_resident_reuse``
+   * - the SACK carrying the final placed-through move lost after every
+       packet was SACKed: the ACK timer's probe brings the CQE
+     - ``top_placed_sack_lost``
+   * - a WriteIMM ring of four with responder CQE writes stalled past a
+       round trip: every WriteIMM completes with its own immediate data
+     - ``top_imm_ring_four``
    * - MPR shrink with packets past the new edge in flight (DR-5, DR-6)
      - ``tracker_mpr_shrink``, ``top_mpr_shrink``
    * - stale SACKs arriving after newer ones
@@ -130,8 +175,59 @@ Directed cases
        (plane 3)
    * - an MPR grant after an idle shrink
      - ``top_mpr_grant``
-   * - resource NACKs up to the resource retry limit
-     - ``top_resource_retry``
+   * - resource NACKs from an empty responder block pool, the backoff of a
+       quarter of the ACK timeout, and the resource retry limit ending a QP
+       with its CQE status while a QP with a larger limit recovers
+     - ``top_resource_retry``, ``top_resource_retry_error_all`` (the 64
+       holders put in error at once), ``top_resource_retry_overlap`` (new
+       Writes posted while they are flushed)
+   * - every frame at both ports of every top-level test carries the
+       codepoint of its class, and a trimmed frame the trimmed one, under
+       codepoints other than the reset values
+     - ``top_dscp_classes``
+   * - ECN marks on two of eight paths lower their share of a QP's packets,
+       which recovers after marking stops
+     - ``top_ecn_paths``, ``top_ecn_paths_ack_all``
+   * - ECN marks on every path cut the window to at most half and the rate
+       below half, a QP over one path and a QP whose paths all turn SKIP keep
+       sending, and both windows grow again after marking stops
+     - ``top_ecn_window``
+   * - fabric delay above the target delay cuts the window through the RTT
+       and the window regrows without it, while SACKs held at the responder
+       raise neither the smoothed RTT nor a cut
+     - ``top_cc_delay``
+   * - a paced QP sends no more than one packet per pacing interval, with
+       the advisory gate's slack
+     - ``top_cc_pacing``
+   * - a blackholed path becomes ASSUMED_BAD, carries no data, is probed,
+       and returns to GOOD with data when it heals
+     - ``top_path_blackhole``
+   * - a plane down and up at one instance with the first port status
+       update lost and an older update arriving after a newer one
+     - ``top_port_status_race``, ``top_port_status_plain`` (no loss)
+   * - path probes answered with swapped addresses and reflected fields, a
+       bad ICRC and an unknown operation dropped and counted
+     - ``top_endpoint_ops``
+   * - forty and sixty-four QPs with Writes in flight put in error one after
+       another
+     - ``top_mass_error``, ``top_mass_error_64``
+   * - an event from every source that a top-level test can raise, queue
+       overflow with its drop count, and ``irq_o`` against the count and
+       the enable
+     - ``top_event_queue``
+   * - four QPs whose responders stop answering end in error within the
+       retry bound while a QP in each direction keeps completing Writes
+     - ``top_dead_peer_four``
+   * - each instance reset alone in mid-traffic while the other runs on,
+       with a doorbell and a read in the first cycle after the reset
+     - ``top_reset_alone_a``, ``top_reset_alone_b``
+   * - every per-plane and per-QP counter read over AXI4-Lite at the end of
+       the random tests against the scoreboard's own counts
+     - ``top_random_writes``, ``top_random_writes_large``,
+       ``top_backpressure``, ``top_dscp_classes``
+   * - rounds of traffic under loss, trims, ECN, corruption, reordering and
+       plane flaps, each ended by a reset of one or both instances
+     - ``top_stress_1``, ``top_stress_2``
    * - the model-checking findings: a probe not counted, a SACK in the cycles
        after a commit of its QP, and a stale per-packet expiry
      - ``trk_ind_probe_count``, ``trk_ind_forward``, ``trk_ind_stale_expiry``
@@ -188,7 +284,8 @@ until a test reaches it.
      - ``top_trimmed_retransmit``, ``top_nack_latency``
    * - NACK reason resource
      - ``nack_resource``
-     - none
+     - ``top_resource_retry`` (its log shows the NACKs; not yet measured by
+       ``make coverage``)
    * - NACK reason access
      - ``nack_access``
      - ``top_remote_access``
@@ -198,7 +295,9 @@ until a test reaches it.
    * - DSCP classes data, retransmit and control sent, trimmed received
      - ``dscp_data``, ``dscp_retransmit``, ``dscp_control``, ``dscp_trimmed``
      - ``top_smoke`` (data, control), ``top_trimmed_retransmit`` (retransmit,
-       trimmed)
+       trimmed), ``top_dscp_classes`` (all four under codepoints other than
+       the reset values, counted by its scoreboard; not yet measured by
+       ``make coverage``)
    * - a full packet at each MTU (1,024, 2,048 and 4,096 bytes of payload)
      - ``mtu_1024``, ``mtu_2048``, ``mtu_4096``
      - ``top_backpressure``, ``top_random_writes_large``
@@ -232,7 +331,8 @@ until a test reaches it.
      - ``top_mpr_grant``
    * - PSN wrap
      - ``psn_wrap``
-     - none, because top-level PSNs start at 0
+     - ``top_psn_wrap`` once the design takes the starting PSN; none until
+       then, because every QP starts at PSN 0
    * - pool empty
      - design point ``pool_empty`` of the delivery layer's block pool
      - hit in ``make coverage`` (the run does not say by which test)
@@ -250,7 +350,8 @@ until a test reaches it.
    * - event queue full
      - ``event_queue_full``, and design point ``queue_full`` of the event
        queue
-     - ``top_rtx_pin_race``
+     - ``top_rtx_pin_race``; ``top_event_queue`` fills the queue too, which
+       ``make coverage`` has not yet measured
    * - CQE status success, retry limit exceeded, remote operation error and
        flushed
      - ``status_success``, ``status_retry``, ``status_remote_op``,
@@ -264,5 +365,6 @@ until a test reaches it.
        ``status_local_write``, ``status_cq_overflow``
      - ``top_remote_access`` (remote access), ``top_malformed_wqe``,
        ``top_payload_read_error``, ``top_local_write_error`` and
-       ``top_cq_overflow``. None for the resource retry limit, which the
-       known issue ``top_resource_retry`` does not yet reach.
+       ``top_cq_overflow``. The resource retry status is reached by
+       ``top_resource_retry``, whose scoreboard checks the CQEs, but
+       ``make coverage`` has not yet measured it.

@@ -262,11 +262,11 @@ source but recirculated operations.
      - ``line_tag_t``
      - that packet's owner tag (only ``qp`` and ``rtx`` are used)
 
-The parameter ``RtxHold`` enables the count. It is 0 by default and in
-``lug_top`` while the framer's packet-done event is not connected, because the
-count would then never fall and every QP that retransmits would stop
-completing. Inputs left open read as an idle read port and no packet-done
-event.
+The parameter ``RtxHold`` enables the count. ``lug_top`` sets it and
+connects the framer's packet-done event and the scheduler's read port. It is 0
+by default, because with the event left open the count would never fall and
+every QP that retransmits would stop completing. Inputs left open read as an
+idle read port and no packet-done event.
 
 Errors and release
 ~~~~~~~~~~~~~~~~~~
@@ -717,7 +717,7 @@ including those of the read's cycle. Outputs see random backpressure.
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 27 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 26 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no

@@ -79,6 +79,9 @@ module lug_path_issue
   logic cmd_valid;
   logic cmd_take;
   tx_cmd_t cmd;
+  logic cmd_held;
+  tx_cmd_t cmd_held_data;
+  logic cmd_direct;
   logic trk_valid;
   logic trk_take;
   path_evt_t trk_evt;
@@ -98,17 +101,24 @@ module lug_path_issue
   logic cfg_take;
   cfg_req_t cfg_in;
 
+  // A command that meets a free slot with nothing held issues in the cycle of
+  // its handshake instead of passing the register. It waits for a state event
+  // arriving in the same cycle, which keeps QP initialization first.
+  assign cmd_direct = !cmd_held && cmd_valid_i && cmd_ready_o && !qp_evt_valid_i;
+  assign cmd_valid = cmd_held || cmd_direct;
+  assign cmd = cmd_held ? cmd_held_data : cmd_i;
+
   lug_skid #(
       .Width($bits(tx_cmd_t))
   ) u_cmd_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cmd_valid_i),
+      .in_valid_i (cmd_valid_i && !(cmd_direct && cmd_take)),
       .in_ready_o (cmd_ready_o),
       .in_data_i  (cmd_i),
-      .out_valid_o(cmd_valid),
-      .out_ready_i(cmd_take),
-      .out_data_o (cmd)
+      .out_valid_o(cmd_held),
+      .out_ready_i(cmd_take && cmd_held),
+      .out_data_o (cmd_held_data)
   );
 
   lug_skid #(
@@ -179,6 +189,7 @@ module lug_path_issue
   // one configuration request and one received header at a time
   logic cfg_full_q;
   logic cfg_issued_q;
+  logic cfg_new_q;
   cfg_req_t cfg_q;
   logic hdr_full_q;
   logic hdr_issued_q;
@@ -209,7 +220,8 @@ module lug_path_issue
   assign even_o = even_q;
 
   assign cmd_req = cmd_valid && cmd_room_i && gate_room_i;
-  assign bg_req[BgCfg] = cfg_full_q && !cfg_issued_q && gate_room_i;
+  // a request waits one cycle after it is taken, while its GID set is registered
+  assign bg_req[BgCfg] = cfg_full_q && !cfg_issued_q && !cfg_new_q && gate_room_i;
   assign bg_req[BgHdr] = hdr_full_q && !hdr_issued_q && ctrl_room_i && gate_room_i;
   assign bg_req[BgTrk] = trk_valid;
   assign bg_req[BgCc] = cc_valid;
@@ -326,10 +338,12 @@ module lug_path_issue
       turn_q       <= 1'b0;
       cfg_full_q   <= 1'b0;
       cfg_issued_q <= 1'b0;
+      cfg_new_q    <= 1'b0;
       hdr_full_q   <= 1'b0;
       hdr_issued_q <= 1'b0;
     end else begin
       even_q <= !even_q;
+      cfg_new_q <= cfg_take;
       if (even_q) begin
         bubble_q <= issue_bg && bg_gnt[BgCfg] && cfg_q.write;
       end
@@ -369,6 +383,7 @@ module lug_path_issue
   `LUG_ASSERT(cfg_done_when_issued, !cfg_done_i || (cfg_full_q && cfg_issued_q))
   `LUG_ASSERT(hdr_done_when_issued, !hdr_done_i || (hdr_full_q && hdr_issued_q))
   `LUG_ASSERT(issue_in_even_cycle, !issue_o || even_q)
+  `LUG_ASSERT(direct_cmd_behind_nothing, !(issue_cmd && cmd_direct) || !cmd_held)
   `LUG_ASSERT_ONEHOT0(one_source, {issue_qp, issue_cmd, issue_bg})
 
 endmodule

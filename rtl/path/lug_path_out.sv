@@ -61,6 +61,10 @@ module lug_path_out
   logic [2:0] taken_q;
   logic [2:0] take;
   logic [2:0] done;
+  logic bypass;
+  logic passed;
+  logic offer_valid;
+  tx_cmd_t offer;
 
   lug_fifo #(
       .Depth(CmdDepth),
@@ -69,7 +73,7 @@ module lug_path_out
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
-      .push_valid_i(cmd_push_i),
+      .push_valid_i(cmd_push_i && !passed),
       .push_ready_o(cmd_push_ready),
       .push_data_i (cmd_i),
       .pop_valid_o (head_valid),
@@ -78,12 +82,19 @@ module lug_path_out
       .count_o     (cmd_count_o)
   );
 
-  assign fetch_cmd_valid_o = head_valid && !taken_q[0];
-  assign trk_cmd_valid_o = head_valid && !taken_q[1];
-  assign cc_cmd_valid_o = head_valid && !taken_q[2];
-  assign fetch_cmd_o = head;
-  assign trk_cmd_o = head;
-  assign cc_cmd_o = head;
+  // A command pushed into an empty queue is offered in the same cycle and
+  // stored only if some consumer has not taken it, so an idle fork adds no
+  // cycle. The stored copy keeps the taken bits.
+  assign bypass = cmd_push_i && !head_valid;
+  assign offer_valid = head_valid || cmd_push_i;
+  assign offer = head_valid ? head : cmd_i;
+
+  assign fetch_cmd_valid_o = offer_valid && !taken_q[0];
+  assign trk_cmd_valid_o = offer_valid && !taken_q[1];
+  assign cc_cmd_valid_o = offer_valid && !taken_q[2];
+  assign fetch_cmd_o = offer;
+  assign trk_cmd_o = offer;
+  assign cc_cmd_o = offer;
 
   assign take = {
     cc_cmd_valid_o && cc_cmd_ready_i,
@@ -92,11 +103,12 @@ module lug_path_out
   };
   assign done = taken_q | take;
   assign head_pop = head_valid && done == 3'b111;
+  assign passed = bypass && done == 3'b111;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       taken_q <= '0;
-    end else if (head_pop) begin
+    end else if (head_pop || passed) begin
       taken_q <= '0;
     end else begin
       taken_q <= done;
@@ -143,6 +155,9 @@ module lug_path_out
 
   // controller events
   logic evt_push_ready;
+  logic evt_head_valid;
+  logic evt_head_ready;
+  evt_t evt_head;
   logic evt_push;
   evt_t evt_push_data;
 
@@ -161,12 +176,27 @@ module lug_path_out
       .push_valid_i(evt_push),
       .push_ready_o(evt_push_ready),
       .push_data_i (evt_push_data),
-      .pop_valid_o (evt_valid_o),
-      .pop_ready_i (evt_ready_i),
-      .pop_data_o  (evt_o),
+      .pop_valid_o (evt_head_valid),
+      .pop_ready_i (evt_head_ready),
+      .pop_data_o  (evt_head),
       /* verilator lint_off PINCONNECTEMPTY */  /* fill level not needed */
       .count_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // the port is driven from registers, because the queue's read mux leaves
+  // too little of the half cycle the controller is given
+  lug_skid #(
+      .Width($bits(evt_t))
+  ) u_evt_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (evt_head_valid),
+      .in_ready_o (evt_head_ready),
+      .in_data_i  (evt_head),
+      .out_valid_o(evt_valid_o),
+      .out_ready_i(evt_ready_i),
+      .out_data_o (evt_o)
   );
 
   `LUG_ASSERT(cmd_room, !cmd_push_i || cmd_push_ready)

@@ -4,7 +4,9 @@ module lug_sched_commit
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_sched_pkg::*;
-(
+#(
+    parameter bit IftCheck = 1'b1
+) (
     input logic           clk_i,
     input logic           rst_ni,
     input logic [TsW-1:0] now_i,
@@ -55,11 +57,17 @@ module lug_sched_commit
     input logic [1:0] line_ret_i,
     input logic       pin_release_i,
 
+    input logic      tag_valid_i,
+    input line_tag_t tag_i,
+
+    output logic                  reread_o,
+    output logic       [IftW-1:0] reread_idx_o,
+    input  ift_state_t            ift_rd_i,
+
     output sched_stats_t   stats_o,
     output sched_credits_t credits_o
 );
 
-  localparam int unsigned CmdQueueDepth = 2;
   localparam int unsigned DoneQueueDepth = 4;
   localparam int unsigned PinW = $clog2(PinSlots);
   localparam logic [PosW-1:0] PbufSpan = PosW'(PbufLines);
@@ -74,100 +82,114 @@ module lug_sched_commit
   } msg_info_t;
 
   // prepare stage
-  logic                                  p_valid_q;
-  sched_entry_t                          p_entry_q;
-  msg_info_t                             p_msg_q;
-  logic         [AxiAddrW-1:0]           p_local_q;
-  logic         [        63:0]           p_remote_q;
-  logic         [ MsgLenW-1:0]           p_remaining_q;
-  logic         [    PsnW-1:0]           p_span_q;
-  logic         [ PktLenW-1:0]           p_mtu_q;
-  logic signed  [DeficitW-1:0]           p_deficit_q;
-  logic                                  p_load;
-  logic                                  c_load;
-  logic         [ MsgLenW-1:0]           entry_offset;
-  logic         [ MsgLenW-1:0]           entry_len_m1;
-  logic         [DeficitW-1:0]           entry_quantum;
-  logic         [ PktLenW-1:0]           entry_mtu;
+  logic                                          p_valid_q;
+  sched_entry_t                                  p_entry_q;
+  msg_info_t                                     p_msg_q;
+  logic         [        AxiAddrW-1:0]           p_local_q;
+  logic         [                63:0]           p_remote_q;
+  logic         [         MsgLenW-1:0]           p_len_q;
+  logic         [         MsgLenW-1:0]           p_offset_q;
+  logic         [            PsnW-1:0]           p_span_q;
+  logic         [         PktLenW-1:0]           p_mtu_q;
+  logic signed  [        DeficitW-1:0]           p_deficit_q;
+  logic                                          p_load;
+  logic                                          c_load;
+  logic         [         MsgLenW-1:0]           entry_offset;
+  logic         [         MsgLenW-1:0]           entry_len_m1;
+  logic         [        DeficitW-1:0]           entry_quantum;
+  logic         [         PktLenW-1:0]           entry_mtu;
 
   // commit stage
-  logic                                  c_valid_q;
-  sched_op_t                             c_op_q;
-  sched_row_t                            c_row_q;
-  msg_info_t                             c_msg_q;
-  logic                                  c_has_msg_q;
-  logic                                  c_stop_q;
-  logic         [AxiAddrW-1:0]           c_local_q;
-  logic         [        63:0]           c_remote_q;
-  logic         [ MsgLenW-1:0]           c_remaining_q;
-  logic         [    PsnW-1:0]           c_span_q;
-  logic         [ PktLenW-1:0]           c_mtu_q;
-  logic         [         7:0]           c_sent_q;
+  logic                                          c_valid_q;
+  sched_op_t                                     c_op_q;
+  sched_row_t                                    c_row_q;
+  msg_info_t                                     c_msg_q;
+  logic                                          c_has_msg_q;
+  logic                                          c_stop_q;
+  logic         [        AxiAddrW-1:0]           c_local_q;
+  logic         [                63:0]           c_remote_q;
+  logic         [         MsgLenW-1:0]           c_remaining_q;
+  logic         [         MsgLenW-1:0]           c_done_q;
+  logic         [            PsnW-1:0]           c_span_q;
+  logic         [         PktLenW-1:0]           c_mtu_q;
+  logic         [                 7:0]           c_sent_q;
 
   // first half of a slot
-  logic                                  h_valid_q;
-  logic         [ PktLenW-1:0]           h_len_q;
-  logic         [     LineW:0]           h_lines_q;
-  logic                                  h_first_q;
-  logic                                  h_last_q;
-  logic                                  h_new_block_q;
-  logic                                  h_edge_ok_q;
-  logic                                  h_imm_ok_q;
-  logic                                  h_room_ok_q;
-  logic                                  h_resident_q;
-  logic         [    PsnW-1:0]           h_last_psn_q;
-  logic         [ PktLenW-1:0]           h_len;
-  logic         [     LineW:0]           h_lines;
-  logic                                  h_first;
-  logic         [    PosW-1:0]           retx_pos;
-  logic         [    PosW-1:0]           retx_age;
-  logic         [PinSlots-1:0]           pin_room;
-  logic         [ ImmMsnW-1:0]           imm_in_flight;
+  logic                                          h_valid_q;
+  logic         [         PktLenW-1:0]           h_len_q;
+  logic         [             LineW:0]           h_lines_q;
+  logic                                          h_first_q;
+  logic                                          h_last_q;
+  logic         [         MsgLenW-1:0]           h_rest_q;
+  logic                                          h_spent_q;
+  logic         [           MsgLenW:0]           h_local_low_q;
+  logic         [           MsgLenW:0]           h_remote_low_q;
+  logic         [AxiAddrW-MsgLenW-1:0]           h_local_high_q;
+  logic         [        63-MsgLenW:0]           h_remote_high_q;
+  logic         [        AxiAddrW-1:0]           h_local;
+  logic         [                63:0]           h_remote;
+  logic                                          h_new_block_q;
+  logic                                          h_edge_ok_q;
+  logic                                          h_imm_ok_q;
+  logic                                          h_room_ok_q;
+  logic                                          h_resident_q;
+  logic         [            LapW-1:0]           h_line_lap_q;
+  logic         [            PsnW-1:0]           h_init_edge_q;
+  logic         [            PsnW-1:0]           init_span;
+  logic         [            PsnW-1:0]           h_last_psn_q;
+  logic         [         PktLenW-1:0]           h_len;
+  logic         [             LineW:0]           h_lines;
+  logic                                          h_first;
+  logic         [            PosW-1:0]           retx_pos;
+  logic                                          tag_match;
+  logic         [            LapW-1:0]           tag_lap;
+  logic                                          stale;
+  logic         [        PinSlots-1:0]           pin_room;
+  logic         [         ImmMsnW-1:0]           imm_in_flight;
 
   // credits and pins
-  logic         [      IftW:0]           ift_free_q;
-  logic         [      BlkW:0]           blk_free_q;
-  logic         [     LineW:0]           line_free_q;
-  logic         [    PosW-1:0]           alloc_pos_q;
-  logic         [PinSlots-1:0][PosW-1:0] pin_pos_q;
-  logic         [    PinW-1:0]           pin_head_q;
-  logic         [      PinW:0]           pin_count_q;
+  logic         [              IftW:0]           ift_free_q;
+  logic         [              BlkW:0]           blk_free_q;
+  logic         [             LineW:0]           line_free_q;
+  logic         [            PosW-1:0]           alloc_pos_q;
+  logic         [        PinSlots-1:0][PosW-1:0] pin_pos_q;
+  logic         [            PinW-1:0]           pin_head_q;
+  logic         [              PinW:0]           pin_count_q;
 
   // second half decisions
-  logic                                  finish;
-  logic                                  write_back;
-  sched_row_t                            row_next;
-  logic                                  emit;
-  tx_cmd_t                               cmd;
-  logic                                  done_push;
-  msg_done_t                             done;
-  logic                                  fb_push;
-  sched_fb_t                             fb;
-  logic                                  push;
-  logic                                  take_ift;
-  logic                                  take_blk;
-  logic                                  take_lines;
-  logic                                  take_pin;
-  logic                                  data_ok;
-  logic                                  slot_ok;
-  logic                                  queues_ok;
-  logic                                  lines_ok;
-  logic                                  step;
-  logic                                  yield_eff;
-  logic                                  cmd_push_ready;
-  logic         [         1:0]           cmd_count;
-  logic         [         2:0]           done_count;
-  logic                                  done_push_ready;
-  logic                                  cfg_hit_entry;
-  logic                                  cfg_hit_p;
-  logic                                  cfg_hit_c;
-  logic                                  count_release;
-  logic                                  count_release_drop;
-  logic                                  count_err;
-  logic                                  count_retx_drop;
-  sched_stats_t                          stats_q;
-  logic         [    PsnW-1:0]           first_psn;
-  logic         [ ImmMsnW-1:0]           msg_imm_msn;
+  logic                                          finish;
+  logic                                          write_back;
+  sched_row_t                                    row_next;
+  logic                                          emit;
+  tx_cmd_t                                       cmd;
+  logic                                          done_push;
+  msg_done_t                                     done;
+  logic                                          fb_push;
+  sched_fb_t                                     fb;
+  logic                                          push;
+  logic                                          take_ift;
+  logic                                          take_blk;
+  logic                                          take_lines;
+  logic                                          take_pin;
+  logic                                          data_ok;
+  logic                                          slot_ok;
+  logic                                          queues_ok;
+  logic                                          lines_ok;
+  logic                                          step;
+  logic                                          yield_eff;
+  logic                                          cmd_push_ready;
+  logic         [                 2:0]           done_count;
+  logic                                          done_push_ready;
+  logic                                          cfg_hit_entry;
+  logic                                          cfg_hit_p;
+  logic                                          cfg_hit_c;
+  logic                                          count_release;
+  logic                                          count_release_drop;
+  logic                                          count_err;
+  logic                                          count_retx_drop;
+  logic                                          count_retx_stale;
+  logic         [            PsnW-1:0]           first_psn;
+  logic         [         ImmMsnW-1:0]           msg_imm_msn;
 
   // prepare
   assign entry_offset = entry_offset_i;
@@ -211,9 +233,11 @@ module lug_sched_commit
           next: msg_i.next
       }
       : '0;
-      p_local_q <= msg_i.local_addr + AxiAddrW'(entry_offset);
-      p_remote_q <= msg_i.remote_va + 64'(entry_offset);
-      p_remaining_q <= msg_i.len - entry_offset;
+      // the offset is added in the move to C, to keep the turn queue's head select off the adders
+      p_local_q <= msg_i.local_addr;
+      p_remote_q <= msg_i.remote_va;
+      p_len_q <= msg_i.len;
+      p_offset_q <= entry_offset;
       p_span_q <= (msg_i.len == '0) ? '0 : PsnW'(entry_len_m1 >> mtu_log2(entry_i.row.mtu));
       p_mtu_q <= entry_mtu;
       p_deficit_q <= (entry_i.row.deficit <= 0) ? entry_i.row.deficit + $signed(
@@ -251,16 +275,19 @@ module lug_sched_commit
       c_stop_q <= p_entry_q.stop || (close_valid_i && close_qp_i == p_entry_q.op.qp);
       c_local_q <= p_local_q;
       c_remote_q <= p_remote_q;
-      c_remaining_q <= p_remaining_q;
+      c_remaining_q <= p_len_q - p_offset_q;
+      c_done_q <= p_offset_q;
       c_span_q <= p_span_q;
       c_mtu_q <= p_mtu_q;
       c_sent_q <= '0;
     end else if (c_valid_q) begin
+      // Packet addresses are the message's addresses plus the bytes done, summed in the first
+      // half, and the remaining length after a packet is found there too. No wide adder then
+      // sits behind the late load and step selects.
       if (step) begin
         c_row_q <= row_next;
-        c_local_q <= c_local_q + AxiAddrW'(h_len_q);
-        c_remote_q <= c_remote_q + 64'(h_len_q);
-        c_remaining_q <= c_remaining_q - MsgLenW'(h_len_q);
+        c_done_q <= c_done_q + MsgLenW'(h_len_q);
+        c_remaining_q <= h_rest_q;
         c_sent_q <= c_sent_q + 1'b1;
       end
       if (close_valid_i && close_qp_i == c_op_q.qp) begin
@@ -280,13 +307,68 @@ module lug_sched_commit
   assign busy_qp_o = {c_op_q.qp, p_entry_q.op.qp};
 
   // work other than data waits behind this turn
-  assign yield_eff = yield_i || (p_valid_q && p_entry_q.op.kind != OpTurn);
+  assign yield_eff = yield_i || (p_valid_q && p_entry_q.op.kind != OpTurn && !p_entry_q.op.no_path);
 
   // first half, on even cycles
   assign h_first = c_row_q.offset == '0;
   assign imm_in_flight = c_row_q.imm_msn - c_row_q.imm_done;
-  assign retx_pos = {c_op_q.retx.lap, c_op_q.retx.line};
-  assign retx_age = alloc_pos_q - retx_pos;
+  assign retx_pos = {h_line_lap_q, c_op_q.retx.line};
+
+  // owner tags of the payload lines
+  lug_sched_tags u_tags (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .alloc_valid_i(take_lines),
+      .alloc_pos_i  (alloc_pos_q),
+      .alloc_lines_i(h_lines_q),
+      .tag_valid_i  (tag_valid_i),
+      .tag_i        (tag_i),
+      .look_valid_i (odd_i && p_valid_q && p_entry_q.op.kind == OpRetx),
+      .look_load_i  (c_load),
+      .look_line_i  (p_entry_q.op.retx.line),
+      .look_qp_i    (p_entry_q.op.retx.qp),
+      .look_psn_i   (p_entry_q.op.retx.psn),
+      .look_match_o (tag_match),
+      .look_lap_o   (tag_lap)
+  );
+
+  // The in-flight entry was read as the retransmit left R. While it waits in C, the entry is read
+  // again in every first half, and the registered answer decides the following slots. The answer
+  // arrives late in its cycle, so it is never used before it is registered.
+  logic c_stale_q;
+  logic reread_q;
+
+  assign reread_o = IftCheck && !odd_i && c_valid_q && c_op_q.kind == OpRetx;
+  assign reread_idx_o = c_op_q.retx.ift;
+  assign stale = IftCheck && c_stale_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reread_q <= 1'b0;
+    end else begin
+      reread_q <= reread_o;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (c_load) begin
+      c_stale_q <= p_entry_q.stale;
+    end else if (reread_q) begin
+      c_stale_q <= !(ift_rd_i.live && ift_rd_i.gen == c_op_q.retx.gen &&
+                     ift_rd_i.psn == c_op_q.retx.psn);
+    end
+  end
+
+  // initial window of a QP made ready
+  always_comb begin
+    if (c_row_q.mpr_max_blocks == '0) begin
+      init_span = PsnW'(BlockPsns);
+    end else if (32'(c_row_q.mpr_max_blocks) > MaxMprBlocks) begin
+      init_span = PsnW'(MaxMprBlocks * BlockPsns);
+    end else begin
+      init_span = PsnW'(c_row_q.mpr_max_blocks) << BlockPsnW;
+    end
+  end
 
   always_comb begin
     if (c_op_q.kind == OpRetx) begin
@@ -298,7 +380,27 @@ module lug_sched_commit
     end
   end
 
-  assign h_lines = host_lines(c_local_q[DpByteW-1:0], h_len);
+  // packet addresses as carry-select sums, the upper halves incremented beside the lower add
+  logic [MsgLenW:0] local_low;
+  logic [MsgLenW:0] remote_low;
+  logic [AxiAddrW-MsgLenW-1:0] local_high_next;
+  logic [63-MsgLenW:0] remote_high_next;
+
+  assign local_low = {1'b0, c_local_q[MsgLenW-1:0]} + {1'b0, c_done_q};
+  assign remote_low = {1'b0, c_remote_q[MsgLenW-1:0]} + {1'b0, c_done_q};
+  assign local_high_next = c_local_q[AxiAddrW-1:MsgLenW] + 1'b1;
+  assign remote_high_next = c_remote_q[63:MsgLenW] + 1'b1;
+
+  // the carry of the lower half picks the upper half in the second half, off the decision path
+  assign h_local = {
+    h_local_low_q[MsgLenW] ? h_local_high_q : c_local_q[AxiAddrW-1:MsgLenW],
+    h_local_low_q[MsgLenW-1:0]
+  };
+  assign h_remote = {
+    h_remote_low_q[MsgLenW] ? h_remote_high_q : c_remote_q[63:MsgLenW], h_remote_low_q[MsgLenW-1:0]
+  };
+
+  assign h_lines = host_lines(c_local_q[DpByteW-1:0] + c_done_q[DpByteW-1:0], h_len);
 
   // pinned lines bound how far allocation may run ahead
   for (genvar i = 0; i < PinSlots; i++) begin : g_pin_room
@@ -322,13 +424,22 @@ module lug_sched_commit
     h_lines_q <= h_lines;
     h_first_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.first : h_first;
     h_last_q <= (c_op_q.kind == OpRetx) ? c_op_q.retx.last : c_remaining_q <= MsgLenW'(c_mtu_q);
+    h_rest_q <= (c_remaining_q > MsgLenW'(c_mtu_q)) ? c_remaining_q - MsgLenW'(c_mtu_q) : '0;
+    h_spent_q <= $signed(c_row_q.deficit - DeficitW'(h_len)) <= 0;
+    h_local_low_q <= local_low;
+    h_remote_low_q <= remote_low;
+    h_local_high_q <= local_high_next;
+    h_remote_high_q <= remote_high_next;
     h_new_block_q <= c_row_q.next_psn[BlockPsnW-1:0] == '0 || c_row_q.need_block;
     h_edge_ok_q <= psn_lt(
         (c_op_q.kind == OpRetx) ? c_op_q.retx.psn : c_row_q.next_psn, c_row_q.edge_psn
     );
     h_imm_ok_q <= !(c_msg_q.imm && h_first) || imm_in_flight < c_row_q.imm_limit;
     h_room_ok_q <= &pin_room;
-    h_resident_q <= h_lines != '0 && retx_age <= PbufSpan && 32'(pin_count_q) < PinSlots;
+    h_resident_q <= c_op_q.kind == OpRetx && h_lines != '0 && tag_match &&
+        32'(pin_count_q) < PinSlots;
+    h_line_lap_q <= tag_lap;
+    h_init_edge_q <= psn_block_start(c_op_q.psn) + init_span;
     h_last_psn_q <= (h_first ? c_row_q.next_psn : c_row_q.msg_first_psn) + c_span_q;
   end
 
@@ -368,6 +479,7 @@ module lug_sched_commit
     count_release_drop = 1'b0;
     count_err = 1'b0;
     count_retx_drop = 1'b0;
+    count_retx_stale = 1'b0;
 
     // the cursor table port belongs to a context write in its cycle, so nothing finishes then
     if (c_valid_q && odd_i && h_valid_q && !cfg_write_i) begin
@@ -425,8 +537,8 @@ module lug_sched_commit
             cmd.imm_msn = msg_imm_msn;
             cmd.msg = c_row_q.msg;
             cmd.offset = c_row_q.offset;
-            cmd.local_addr = c_local_q;
-            cmd.remote_va = c_remote_q;
+            cmd.local_addr = h_local;
+            cmd.remote_va = h_remote;
             cmd.rkey = c_msg_q.rkey;
             cmd.msg_len = c_msg_q.len;
             cmd.len = h_len_q;
@@ -470,7 +582,7 @@ module lug_sched_commit
                 fb.kind = FbPoll;
                 fb.turn_end = 1'b1;
               end
-            end else if ($signed(row_next.deficit) <= 0) begin
+            end else if (h_spent_q) begin
               finish = 1'b1;
               push   = 1'b1;
             end
@@ -482,6 +594,10 @@ module lug_sched_commit
           if (c_row_q.state != QpReady || !h_edge_ok_q) begin
             finish = 1'b1;
             count_retx_drop = 1'b1;
+          end else if (stale) begin
+            // acknowledged or reallocated since the tracker queued it
+            finish = 1'b1;
+            count_retx_stale = 1'b1;
           end else if (slot_ok && (h_resident_q || lines_ok)) begin
             emit = 1'b1;
             finish = 1'b1;
@@ -498,8 +614,8 @@ module lug_sched_commit
             cmd.imm_msn = c_op_q.retx.imm_msn;
             cmd.msg = c_op_q.retx.msg;
             cmd.offset = c_op_q.retx.offset;
-            cmd.local_addr = c_local_q;
-            cmd.remote_va = c_remote_q;
+            cmd.local_addr = h_local;
+            cmd.remote_va = h_remote;
             cmd.rkey = c_msg_q.rkey;
             cmd.msg_len = c_msg_q.len;
             cmd.len = c_op_q.retx.len;
@@ -508,7 +624,7 @@ module lug_sched_commit
             cmd.gen = c_op_q.retx.gen;
             cmd.resident = h_resident_q;
             cmd.line = h_resident_q ? c_op_q.retx.line : alloc_pos_q[LineW-1:0];
-            cmd.lap = h_resident_q ? c_op_q.retx.lap : alloc_pos_q[PosW-1:LineW];
+            cmd.lap = h_resident_q ? h_line_lap_q : alloc_pos_q[PosW-1:LineW];
             cmd.lines = h_lines_q;
             cmd.avoid_valid = 1'b1;
             cmd.avoid_path = c_op_q.retx.orig_path;
@@ -571,19 +687,14 @@ module lug_sched_commit
         end
 
         OpInit: begin
+          // a new connection starts from its own PSN, so the old edge is not kept
           row_next.state = QpReady;
-          row_next.next_psn = '0;
-          row_next.msg_first_psn = '0;
+          row_next.next_psn = c_op_q.psn;
+          row_next.msg_first_psn = c_op_q.psn;
           row_next.imm_msn = '0;
           row_next.imm_done = '0;
           row_next.imm_limit = 16'(32'd1 << c_row_q.imm_ring_log2);
-          if (c_row_q.mpr_max_blocks == '0) begin
-            row_next.edge_psn = PsnW'(BlockPsns);
-          end else if (32'(c_row_q.mpr_max_blocks) > MaxMprBlocks) begin
-            row_next.edge_psn = PsnW'(MaxMprBlocks * BlockPsns);
-          end else begin
-            row_next.edge_psn = PsnW'(c_row_q.mpr_max_blocks) << BlockPsnW;
-          end
+          row_next.edge_psn = h_init_edge_q;
           row_next.deficit = '0;
           row_next.need_block = 1'b1;
           row_next.edge_wait = 1'b0;
@@ -699,39 +810,23 @@ module lug_sched_commit
   end
 
   // unit counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stats_q <= '0;
-    end else begin
-      if (emit && cmd.kind == CmdData) begin
-        stats_q.data_pkts  <= stats_q.data_pkts + 1'b1;
-        stats_q.data_bytes <= stats_q.data_bytes + 48'(h_len_q);
-      end
-      if (emit && cmd.kind == CmdRtx) begin
-        stats_q.retx_pkts <= stats_q.retx_pkts + 1'b1;
-      end
-      if (take_pin) begin
-        stats_q.resident_retx <= stats_q.resident_retx + 1'b1;
-      end
-      if (slot_taken_i) begin
-        stats_q.ctrl_frames <= stats_q.ctrl_frames + 1'b1;
-      end
-      if (count_release) begin
-        stats_q.releases <= stats_q.releases + 1'b1;
-      end
-      if (count_release_drop) begin
-        stats_q.releases_dropped <= stats_q.releases_dropped + 1'b1;
-      end
-      if (count_err) begin
-        stats_q.err_markers <= stats_q.err_markers + 1'b1;
-      end
-      if (count_retx_drop) begin
-        stats_q.retx_dropped <= stats_q.retx_dropped + 1'b1;
-      end
-    end
-  end
+  lug_sched_stats u_stats (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .data_i        (emit && cmd.kind == CmdData),
+      .data_len_i    (h_len_q),
+      .retx_i        (emit && cmd.kind == CmdRtx),
+      .pin_i         (take_pin),
+      .ctrl_i        (slot_taken_i),
+      .release_i     (count_release),
+      .release_drop_i(count_release_drop),
+      .err_i         (count_err),
+      .retx_drop_i   (count_retx_drop),
+      .retx_stale_i  (count_retx_stale),
+      .retx_no_path_i(emit && cmd.kind == CmdRtx && c_op_q.no_path),
+      .stats_o       (stats_o)
+  );
 
-  assign stats_o = stats_q;
   assign credits_o = '{
           ift_free: ift_free_q,
           line_free: line_free_q,
@@ -740,20 +835,18 @@ module lug_sched_commit
       };
 
   // outputs
-  lug_fifo #(
-      .Depth(CmdQueueDepth),
+  // two commands deep like a FIFO, with cmd_o straight from a register
+  lug_skid #(
       .Width($bits(tx_cmd_t))
   ) u_cmd_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(emit),
-      .push_ready_o(cmd_push_ready),
-      .push_data_i (cmd),
-      .pop_valid_o (cmd_valid_o),
-      .pop_ready_i (cmd_ready_i),
-      .pop_data_o  (cmd_o),
-      .count_o     (cmd_count)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (emit),
+      .in_ready_o (cmd_push_ready),
+      .in_data_i  (cmd),
+      .out_valid_o(cmd_valid_o),
+      .out_ready_i(cmd_ready_i),
+      .out_data_o (cmd_o)
   );
 
   lug_fifo #(
@@ -787,12 +880,23 @@ module lug_sched_commit
   `LUG_ASSERT(
       imm_limit_kept,
       !(emit && cmd.kind == CmdData && cmd.first && cmd.imm) || imm_in_flight < c_row_q.imm_limit)
+  `LUG_ASSERT(
+      edge_within_window,
+      !(write_back && row_next.state == QpReady) || row_next.edge_psn - row_next.next_psn <= PsnW'(MaxMprBlocks * BlockPsns))
+  `LUG_ASSERT(edge_never_back,
+              !(write_back && c_op_q.kind == OpEdge && c_row_q.state == QpReady) || !psn_lt(
+              c_op_q.psn, c_row_q.edge_psn))
+  `LUG_ASSERT(spent_as_computed, !(emit && cmd.kind == CmdData) || h_spent_q == ($signed
+              (row_next.deficit) <= 0))
+  `LUG_ASSERT(stale_retx_not_sent, !(emit && cmd.kind == CmdRtx && stale))
+  `LUG_ASSERT(resident_line_tagged, !(emit && cmd.kind == CmdRtx && cmd.resident) || tag_match)
   `LUG_ASSERT(commit_on_odd, !(emit || write_back) || odd_i)
   `LUG_ASSERT(port_left_to_cfg, !(write_back && cfg_write_i))
   `LUG_ASSERT(no_commit_on_control_slot, !(emit && slot_taken_i))
-  `LUG_ASSERT(cmd_count_in_range, 32'(cmd_count) <= CmdQueueDepth)
   `LUG_ASSERT(done_count_in_range, 32'(done_count) <= DoneQueueDepth)
   `LUG_COVER(resident_retx, take_pin)
+  `LUG_COVER(stale_retx_dropped, count_retx_stale)
+  `LUG_COVER(start_psn_nonzero, write_back && c_op_q.kind == OpInit && c_op_q.psn != '0)
   `LUG_COVER(non_resident_retx, c_op_q.kind == OpRetx && take_lines)
   `LUG_COVER(ift_credits_zero, ift_free_q == '0)
   `LUG_COVER(line_credits_zero, line_free_q == '0)

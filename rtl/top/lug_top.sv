@@ -240,10 +240,15 @@ module lug_top
   logic [LineW-1:0] buf_rd_line;
   logic buf_rd_free;
   logic [DpW-1:0] buf_rd_data;
-  logic [LineW-1:0] buf_query_line;
-  logic buf_query_present;
+  logic [lug_fetch_pkg::PbufBanks-1:0] buf_fill_valid;
+  logic [lug_fetch_pkg::PbufBanks-1:0][LineW-1:0] buf_fill_line;
   logic [1:0] line_ret;
   logic pin_release;
+  // the owner tags go to the scheduler and the tracker once they take them
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic tag_valid;
+  line_tag_t tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NumPlanes-1:0] egress_high;
 
   // feedback into the requester
@@ -437,7 +442,14 @@ module lug_top
     .m_axi_rready_o      (m_axi_desc_rready_o)
   );
 
-  lug_sched u_sched (
+  // the scheduler reads the tracker's in-flight state for its stale check
+  logic sched_ift_rd_en;
+  logic [IftW-1:0] sched_ift_rd_idx;
+  ift_state_t ift_rd;
+
+  lug_sched #(
+    .IftCheck(1'b1)
+  ) u_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .now_i              (now),
@@ -483,6 +495,11 @@ module lug_top
     .blk_ret_i          (blk_ret),
     .line_ret_i         (line_ret),
     .pin_release_i      (pin_release),
+    .tag_valid_i        (tag_valid),
+    .tag_i              (tag),
+    .ift_rd_en_o        (sched_ift_rd_en),
+    .ift_rd_idx_o       (sched_ift_rd_idx),
+    .ift_rd_i           (ift_rd),
     .fb_ctrl_valid_i    (fb_ctrl_valid),
     .fb_ctrl_ready_o    (fb_ctrl_ready),
     .fb_ctrl_i          (fb_ctrl),
@@ -570,8 +587,8 @@ module lug_top
     .buf_rd_line_i       (buf_rd_line),
     .buf_rd_free_i       (buf_rd_free),
     .buf_rd_data_o       (buf_rd_data),
-    .buf_query_line_i    (buf_query_line),
-    .buf_query_present_o (buf_query_present),
+    .buf_fill_valid_o    (buf_fill_valid),
+    .buf_fill_line_o     (buf_fill_line),
     .err_valid_o         (err_valid[ErrSrcFetch]),
     .err_ready_i         (err_ready[ErrSrcFetch]),
     .err_o               (err[ErrSrcFetch]),
@@ -617,10 +634,12 @@ module lug_top
     .buf_rd_line_o       (buf_rd_line),
     .buf_rd_free_o       (buf_rd_free),
     .buf_rd_data_i       (buf_rd_data),
-    .buf_query_line_o    (buf_query_line),
-    .buf_query_present_i (buf_query_present),
+    .buf_fill_valid_i    (buf_fill_valid),
+    .buf_fill_line_i     (buf_fill_line),
     .line_ret_o          (line_ret),
     .pin_release_o       (pin_release),
+    .tag_valid_o         (tag_valid),
+    .tag_o               (tag),
     .egress_high_o       (egress_high),
     .tx_tdata_o          (tx_plane_tdata_o),
     .tx_tkeep_o          (tx_plane_tkeep_o),
@@ -629,23 +648,8 @@ module lug_top
     .tx_tready_i         (tx_plane_tready_i)
   );
 
-  // The scheduler's read of the in-flight state and the framer's packet-done
-  // event are not connected yet, so the placed-through hold stays off.
-  logic ift_rd_en;
-  logic [IftW-1:0] ift_rd_idx;
-  /* verilator lint_off UNUSEDSIGNAL */
-  ift_state_t ift_rd;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic rtx_tag_valid;
-  line_tag_t rtx_tag;
-
-  assign ift_rd_en = 1'b0;
-  assign ift_rd_idx = '0;
-  assign rtx_tag_valid = 1'b0;
-  assign rtx_tag = '0;
-
   lug_tracker #(
-    .RtxHold(1'b0)
+    .RtxHold(1'b1)
   ) u_tracker (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -668,11 +672,11 @@ module lug_top
     .retx_valid_o       (retx_valid),
     .retx_ready_i       (retx_ready),
     .retx_o             (retx),
-    .ift_rd_en_i        (ift_rd_en),
-    .ift_rd_idx_i       (ift_rd_idx),
+    .ift_rd_en_i        (sched_ift_rd_en),
+    .ift_rd_idx_i       (sched_ift_rd_idx),
     .ift_rd_o           (ift_rd),
-    .tag_valid_i        (rtx_tag_valid),
-    .tag_i              (rtx_tag),
+    .tag_valid_i        (tag_valid),
+    .tag_i              (tag),
     .edge_evt_valid_o   (edge_evt_valid),
     .edge_evt_ready_i   (edge_evt_ready),
     .edge_evt_o         (edge_evt),

@@ -148,6 +148,10 @@ package lug_ref_model_pkg;
       log = new(name);
     endfunction
 
+    // A flow is one connection. Sequence number 0 is the starting PSN, which
+    // is next PSN, cumulative ack and placed-through on both sides, and the
+    // edge is set to the start of its block plus the initial MPR, never
+    // taken from an earlier connection of the same QP.
     function lug_ref_flow add_flow(lug_ref_qp_cfg cfg);
       lug_ref_flow flow = new();
       flow.id = next_id;
@@ -318,7 +322,8 @@ package lug_ref_model_pkg;
       flow.attempts_seen[number][packet.attempt] = 1'b1;
       if (!flow.attempt.exists(number) || packet.attempt > flow.attempt[number])
         flow.attempt[number] = packet.attempt;
-      if (!flow.first_sent.exists(number)) flow.first_sent[number] = now;
+      // a retransmit may leave after the SACK that acknowledged its PSN
+      if (!flow.first_sent.exists(number) && number >= flow.cum) flow.first_sent[number] = now;
       if (number + 1 > flow.sent_end) flow.sent_end = number + 1;
     endfunction
 
@@ -330,6 +335,8 @@ package lug_ref_model_pkg;
       string  what = sack.text();
 
       if (flow.error) return;
+      if (cum < 0 || placed < 0)
+        error(flow, {what, ": cumulative ack or placed-through PSN below the starting PSN"});
       if (cum > flow.sent_end) error(flow, {what, ": cumulative ack beyond every PSN sent"});
       if (placed > cum) error(flow, {what, ": placed-through PSN beyond the cumulative ack"});
       for (int bit_index = 0; bit_index < 64; bit_index++)
@@ -571,6 +578,12 @@ package lug_ref_model_pkg;
       bit newest;
 
       if (sack.dest_qpn != flow.cfg.requester_qpn) error(flow, {what, ": destination QP"});
+      if (cum < 0 || placed < 0)
+        error(flow, $sformatf(
+              "%s: cumulative ack or placed-through PSN below the starting PSN %06h",
+              what,
+              flow.cfg.start_psn
+              ));
       if (cum > flow.rsp_cum)
         error(flow, $sformatf(
               "%s: cumulative ack beyond what arrived (%06h)", what, psn_of(flow, flow.rsp_cum)));
