@@ -12,8 +12,9 @@ All per-QP work runs through one in-order engine pipeline that reads a QP's
 row, the block bits and PSN slot of the PSN concerned and the in-flight entry,
 and writes them back two cycles later. Work that spans many PSNs (a SACK, an
 error marker, a release) is handed to a block walk that feeds one operation
-per block and one per freed PSN back into the engine. The timer wheel has its
-own short pipeline, and the retransmit queue sits at the engine's output.
+per block and one per freed pair of PSNs back into the engine. The timer wheel
+has its own short pipeline, and the retransmit queue sits at the engine's
+output.
 
 .. list-table:: Module files
    :header-rows: 1
@@ -21,18 +22,34 @@ own short pipeline, and the retransmit queue sits at the engine's output.
    * - module
      - contents
    * - ``lug_tracker``
-     - input registers, wiring
+     - input registers, retransmit-done queue, wiring
    * - ``lug_tracker_engine``
-     - source arbitration, engine pipeline, QP table, output queues,
+     - engine pipeline registers, QP table, forwarding, recirculation queue,
        statistics
+   * - ``lug_tracker_issue``
+     - the engine's E0 stage: source operations, issue checks, arbitration
+   * - ``lug_tracker_outq``
+     - output queues
    * - ``lug_tracker_exec``
-     - the engine's E2 stage: every operation's update of the state it read
+     - the engine's E2 stage: selects the result of one of the two operation
+       families
+   * - ``lug_tracker_exec_window``
+     - E2 of commits, SACKs, block walks, frees, retransmit-done events, QP
+       events and configuration requests
+   * - ``lug_tracker_exec_loss``
+     - E2 of NACKs, timers, losses, pending marks and offers, with the
+       pending, probe and error steps they share
+   * - ``lug_tracker_terms``
+     - terms of E2 shared by the operations: window position, deadlines,
+       ACK timeout growth, oldest pending block and PSN, blocks passed
    * - ``lug_tracker_pool``
      - block free list, block bits, PSN slots
    * - ``lug_tracker_ift``
-     - entry free list, live bits, dynamic and static entry fields
+     - entry free list, live bits, dynamic and static entry fields, the
+       scheduler's read port
    * - ``lug_tracker_walk``
-     - SACK, error and release jobs, block sequencer, free generator
+     - SACK, error and release jobs, block sequencer, block queue, free
+       generator
    * - ``lug_tracker_retx``
      - QP retransmit queue, offer search control, trimmed-NACK queue, output
        register
@@ -51,25 +68,40 @@ the entry's per-packet timer when the QP context enables it, and the QP's ACK
 timer when that is not armed. The scheduler's credits guarantee that an entry
 and a block are free; the engine holds the commit at issue if the free lists
 have not yet caught up. ``ift_ret_o`` and ``blk_ret_o`` give back one credit
-each for an entry or block freed, as a count that is at most 1 in any cycle,
-one cycle after the free.
+for each entry or block freed, as a count that is at most 1 in any cycle. A
+block credit follows its free by one cycle. Entries can be freed two in a
+cycle, so their credits wait in a counter that returns one per cycle, and a
+burst of frees is returned as many cycles later as it held entries beyond one
+per cycle.
 
 A SACK moves the cumulative ack and the placed-through PSN forward only, and
 applies MPR, WriteIMM limit and congestion fields only when its 16-bit
 sequence number is newer than the last applied one. The engine clears the
 window slots of blocks the cumulative ack has passed, sends ``edge_evt_o``
 when the edge or the WriteIMM limit changed and ``placed_evt_o`` when the
-placed-through PSN moved, and starts a SACK job. The walk visits every
-window block from the old cumulative ack's block. For each block it frees
-the PSNs newly covered by the cumulative ack or by bitmask bits at or above
-the new cumulative ack that were not yet SACKed, sets the SACKed bits of the
-bitmask, and returns the block to the pool when the cumulative ack has passed
-it. The last operation of the job sends ``ack_evt_o`` with the bytes of the
-freed entries, the path of the highest freed PSN and, for the newest SACK,
-RTT (now minus reflected timestamp minus service time), ECN and packet counts
-and the backpressure level. If the QP is then idle (cumulative ack equal to
+placed-through PSN moved (unless a retransmit holds it, see `Retransmit
+safety`_), and starts a SACK job. The bitmask may cover any
+window block (``bitmap_base`` is that block's start), and its bits at or
+above the new cumulative ack apply whatever the SACK's age. The walk finds,
+in the cycle after a job reaches it, the window blocks the job touches: those
+the cumulative ack moved over and the one or two the bitmask covers, each
+only if the QP holds it. It sends one operation per such block, lowest
+first. The operation frees the PSNs newly covered by the cumulative ack or by
+bitmask bits at or above the new cumulative ack that were not yet SACKed,
+sets the SACKed bits of the bitmask, and returns the block to the pool when
+the cumulative ack has passed it. The frees of up to four blocks wait in the
+walk's block queue, so the walk runs ahead of them and starts the next job
+before the last one's frees are done. The free generator takes the PSNs of a
+block two at a time, an even and an odd one, which sit in different slot
+banks and are read together. The last free of the job sends ``ack_evt_o``
+with the bytes of the freed entries, the path of the highest freed PSN and,
+for the newest SACK, RTT (now minus reflected timestamp minus service time),
+ECN and packet counts and the backpressure level. If the QP is then idle (cumulative ack equal to
 next PSN) and still holds its last block, the same operation sends
-``release_o``.
+``release_o``. The release queue holds one request per QP and frees never wait
+for it, because the scheduler takes releases only in admission slots that can
+wait on other units. A release that finds the queue full is not sent and is
+counted, and a later SACK job of the idle QP sends it.
 
 The edge follows the shared rule, the larger of the previous edge and the
 start of the cumulative ack's block plus MPR times 64, so it never moves
@@ -117,26 +149,21 @@ One search runs at a time.
      - PSN below the next PSN, entry state not needed
      - ``ErrRemOp``
    * - per-packet timer
-     - node's generation and attempt match the entry, PSN below the end of
-       the cumulative ack's block
+     - node's generation and attempt match the entry, PSN in the window
+       and not SACKed
      - ``path_evt_o`` timeout, PSN pending
-   * - per-packet timer
-     - as above, PSN at or past the end of the cumulative ack's block
-     - timer re-armed for a quarter of the per-packet timeout
    * - ACK timer
      - QP has a PSN not acknowledged or not yet placed
      - reliability probe and, if a PSN is unacknowledged, the cumulative ack
        PSN pending
 
-The delivery layer's SACK bitmask covers only the block of its cumulative
-ack, so while a hole holds the cumulative ack, no SACK can report a PSN at or
-past the end of that block. The expiry of such a PSN's per-packet timer
-therefore says nothing about loss. The timer is re-armed for a quarter of the
-per-packet timeout instead of marking the PSN pending, with no timeout
-counted and no path event, and each later expiry is judged the same way, as
-a loss once the PSN lies inside the cumulative ack's block. Without this rule
-every packet sent in the time a hole takes to repair would be retransmitted,
-and each of those retransmits reads host memory again.
+A SACK's bitmask may cover any block of the window (``bitmap_base`` is the
+start of that block), because the responder reports the lowest block with
+unreported arrivals at or above its cumulative ack's block and rotates over
+its run when none is pending. An expired per-packet timer of an entry that is
+not SACKed is therefore a loss wherever its PSN lies in the window. Each lost
+PSN is marked pending on its own, so the holes of one QP are offered oldest
+first without waiting for the repair of the hole below.
 
 A loss other than a resource NACK counts against the entry's loss count, and
 a loss that finds the count at the context's retry limit raises
@@ -179,6 +206,68 @@ PSNs are then offered oldest first. The ACK timer keeps running while PSNs
 are unacknowledged, so a QP whose path gate opens again is served within one
 ACK timeout, and one that never gets a path reaches the retry limit.
 
+Retransmit safety
+~~~~~~~~~~~~~~~~~
+
+A retransmit offer can wait in the scheduler while its PSN is acknowledged
+and its entry freed or given to another packet. The scheduler reads the
+entry's state through the tracker's read port at commit and drops the
+retransmit when the entry is not live or its generation or PSN differ from
+the offer's. The answer comes exactly one cycle after ``ift_rd_en_i``, never
+waits, and shows every allocation and free made in the enable's cycle and
+before. An allocation becomes visible when the commit writes the entry, two
+cycles after the entry leaves the free list, and until then the entry reads
+as not live.
+
+An entry can still be freed after that commit and before the fetch unit has
+read the payload. To keep the host buffer valid, the tracker counts per QP the
+retransmits committed and not yet framed. Each ``CmdRtx`` commit copy without
+``no_path`` adds one, and each packet-done event of the framer with ``rtx``
+set takes one away. A copy with ``no_path`` was sent back by the path stage
+and adds nothing. While the count is not zero, a SACK still moves the
+placed-through PSN in the QP row, frees entries and restarts the ACK timer,
+but ``placed_evt_o`` waits, so no message completes and no buffer is handed
+back to software. The event that brings the count to zero sends the held
+placed-through PSN. A packet-done event can reach the engine before its own
+commit copy, so the count is signed and holds only while above zero. QP ready
+clears it. Packet-done events without ``rtx`` are ignored, and those with
+``rtx`` wait in a 16-entry queue that the engine serves ahead of every other
+source but recirculated operations.
+
+.. list-table:: Retransmit safety ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``ift_rd_en_i``
+     - in
+     - ``logic``
+     - read the entry ``ift_rd_idx_i`` in this cycle
+   * - ``ift_rd_idx_i``
+     - in
+     - ``logic [IftW-1:0]``
+     - entry index
+   * - ``ift_rd_o``
+     - out
+     - ``ift_state_t``
+     - live bit, generation and PSN, valid the cycle after the enable
+   * - ``tag_valid_i``
+     - in
+     - ``logic``
+     - the framer has read a packet's last payload line
+   * - ``tag_i``
+     - in
+     - ``line_tag_t``
+     - that packet's owner tag (only ``qp`` and ``rtx`` are used)
+
+The parameter ``RtxHold`` enables the count. ``lug_top`` sets it and
+connects the framer's packet-done event and the scheduler's read port. It is 0
+by default, because with the event left open the count would never fall and
+every QP that retransmits would stop completing. Inputs left open read as an
+idle read port and no packet-done event.
+
 Errors and release
 ~~~~~~~~~~~~~~~~~~
 
@@ -212,9 +301,12 @@ Engine pipeline
      - forwarding, the operation's update, writes of the QP row, block bits,
        entry fields and slot, pushes to the output and work queues
 
-The sources are, in order of priority, recirculated operations, the free
-generator, and then in round robin the block sequencer, commits, headers,
-timer expiries, the offer search, QP events and configuration requests. An
+The sources are, in order of priority, recirculated operations, the block
+sequencer, the free generator, and then in round robin commits, headers,
+timer expiries, the offer search, QP events, configuration requests and
+retransmit-done events. While no walk job is queued, the free generator and
+the round robin take turns, so a SACK that would feed the walk does not wait
+behind the frees of the jobs before it. An
 operation issues only if every queue it may write has room for it and for
 the operations already in E1 and E2, so E2 never stalls, and no queue that
 feeds the engine can block its own drain. Recirculated operations are the
@@ -250,8 +342,11 @@ block and PSN, and a pending mark from a command with no path.
      - row; row, bits; row, bits, slot, entry
      - the next pass
    * - block walk, free
-     - row, bits; row, slot, entry
+     - row, bits; row, both slot banks, entry
      - frees
+   * - retransmit done
+     - row
+     -
    * - QP init, QP reset, configuration
      - row
      -
@@ -301,9 +396,10 @@ entry never stall.
    * - block walk
      -
      -
-     - one block at a time: the next block operation issues only after the
-       previous block's frees have left the free generator, and a job
-       retires before the next starts
+     - frees leave in walk order and each job retires with its last free;
+       a block operation sets the SACKed bits before any later job's
+       operation on that block reads them, and a block is returned only by
+       its own last free
 
 The in-flight entry's generation (4 bits) changes on every allocation and
 tags the per-packet timer node together with the attempt, so a late
@@ -369,11 +465,21 @@ RAMs
      - 1,280 x 42
      - 1 arm and 1 visit
      - one-read-one-write register files
-   * - free lists, QP queue
-     - 4,096 x 12, 512 x 9, 4,096 x 12
-     - 1,024 x 10, 128 x 7, 256 x 8
+   * - entry free list (pairs)
+     - 2,048 x 24
+     - 512 x 20
      - at most 1 push and 1 pop
      - FIFO wrapper
+   * - block free list, QP queue, release queue
+     - 512 x 9, 4,096 x 12, 4,096 x 36
+     - 128 x 7, 256 x 8, 256 x 32
+     - at most 1 push and 1 pop
+     - FIFO wrapper
+   * - entry generation and PSN (read port)
+     - 4,096 x 28
+     - 1,024 x 28
+     - 1 write per commit, 1 read per scheduler request
+     - one-read-one-write register files
 
 The QP rows, entry dynamic fields and timer nodes are read and written in
 the same cycle, so they use register-file tiles (the wrapper's register-file
@@ -475,6 +581,34 @@ Row 0x80000 holds the unit totals, 32-bit counters that wrap.
    * - 383:352
      - packets acknowledged by SACKs
 
+Row 0x80001 counts what the tracker drops, by reason, in 32-bit counters that
+wrap. Nothing is dropped for lack of room: the header input waits instead, and
+the last word counts the cycles it waited.
+
+.. list-table:: Drop statistics row
+   :header-rows: 1
+
+   * - bits
+     - counter
+   * - 31:0
+     - SACKs for a QP that is not ready or is closed
+   * - 63:32
+     - SACKs whose cumulative ack is past the next PSN
+   * - 95:64
+     - NACKs dropped at lookup (QP not ready or closed, PSN not below the next
+       PSN, or below the cumulative ack, or in a block the QP does not hold)
+   * - 127:96
+     - NACKs dropped at apply (error raised, entry freed or reused, PSN
+       SACKed or outside the window, or attempt differs)
+   * - 159:128
+     - headers with no QP or an opcode other than SACK and NACK
+   * - 191:160
+     - packet-done events of retransmits lost because their queue was full
+   * - 223:192
+     - cycles a header waited at the input
+   * - 255:224
+     - releases not sent because their queue was full
+
 Every other table or index answers with ``err``. Requests go through the
 engine in order with the rest of its work and are answered three to four
 cycles after issue.
@@ -486,8 +620,9 @@ Each module carries its checks: handshake stability on every output channel,
 room in every queue an operation writes, no double allocation or free of an
 entry or block, occupancy within the table sizes, one access per cycle on
 each single-port bank, commits in PSN order on a block the QP holds, release
-only of an idle QP, frees only of live entries, and the wheel's expiry room
-and visit spacing.
+only of an idle QP, frees only of live and distinct entries, room in the walk's
+job, retire and block queues, no lost packet-done event, and the wheel's
+expiry room and visit spacing.
 
 Verification
 ------------
@@ -495,16 +630,24 @@ Verification
 The unit testbench (``dv/unit/tracker``) models the scheduler (commits in PSN
 order below the edge from ``edge_evt_o``, in-flight and block credits,
 release confirmation, retransmit commits with a changed path and sometimes no
-path, error markers after ``err_o``) and the responder (per-QP received
-state, coalesced SACKs with bitmask, placed-through lag, duplicated and stale
-SACKs, drops and trims with delay and reordering, probe answers). It checks
+path, error markers after ``err_o``), the framer (a packet-done event with
+``rtx`` for each retransmit commit without ``no_path``, 4 to 80 cycles later,
+in commit order and at least two cycles apart) and the responder (per-QP
+received state, coalesced SACKs whose bitmask covers the lowest block with
+unreported arrivals or else the next block of the run in rotation,
+placed-through lag, duplicated and stale SACKs, drops and trims with delay and
+reordering, probe answers). It checks
 that no edge moves back, no retransmit is offered for an unsent PSN or past
 the edge, credits never exceed the table sizes and return to full at rest,
 acknowledged bytes equal committed bytes per QP, the placed-through PSN
 reaches the next PSN, each errored QP is flushed once with the raised code,
-no PSN that arrived before its timer could expire and lies 64 or more PSNs
-past the responder's cumulative ack is retransmitted,
-and the context and statistics read back. Outputs see random backpressure.
+no PSN is offered for retransmit more than 1,000 cycles after a SACK taken by
+the unit reported it received, no placed-through move leaves E2 while a
+retransmit counted there is not finished, and the context and statistics read
+back. Every cycle it reads one entry through the read port (the entry in E1,
+the entry of the latest allocation or free, or a random one) and compares the
+answer with a model kept from the engine's own allocations and frees,
+including those of the read's cycle. Outputs see random backpressure.
 
 .. list-table::
    :header-rows: 1
@@ -536,37 +679,68 @@ and the context and statistics read back. Outputs see random backpressure.
        (8 measured)
    * - ``tracker_reset_midtraffic``
      - reset under traffic, then bring-up and a full run
-   * - ``tracker_beyond_reach``
-     - per-packet timer at 40 ticks, 3% drop, two QPs with MPR 16; no PSN
-       that arrived before its timer could expire and lies 64 or more PSNs
-       past the responder's cumulative ack may be retransmitted
+   * - ``tracker_expiry_any_block``
+     - per-packet timer at 40 ticks, 3% drop, two QPs with MPR 16
+   * - ``tracker_sack_any_base``
+     - 130 PSNs with PSN 5 missing: a SACK for the block above the
+       cumulative ack's, then one at that block, a stale one (older
+       sequence, lower cumulative ack, MPR 1, WriteIMM limit 5) for the third
+       block, a reordered one, then the final one; the acknowledged bytes and
+       credits are checked after each, and the stale WriteIMM limit must not
+       appear
+   * - ``tracker_two_holes``
+     - PSNs 3 and 70 lost on their first transmission with the per-packet
+       timer on; PSN 70 must be offered while the responder still misses
+       PSN 3
+   * - ``tracker_placed_behind``
+     - every PSN SACKed with the placed-through PSN 10 behind and no reply to
+       any probe; probes up to the retry limit, then ``ErrRetryExc`` within
+       the sum of the ACK timer intervals
+   * - ``tracker_dead_no_path``
+     - no reply and no path for any command; ``ErrRetryExc`` within the same
+       bound
+   * - ``tracker_rate``, ``tracker_rate_large``
+     - eight QPs with their windows in flight (1,024 and 4,096 entries), then
+       SACKs offered back to back, each moving one QP's cumulative ack by 16;
+       at least one entry freed per cycle from the first SACK taken to the
+       last entry freed, and no drop in the drop statistics row
+   * - ``tracker_rate_small_sacks``
+     - as ``tracker_rate`` with each SACK moving the cumulative ack by 2; the
+       SACK rate is reported and no free rate is required
+   * - ``tracker_rtx_hold``
+     - a trimmed NACK's retransmit is committed and its packet-done event
+       held back; a SACK that completes the transfer must not move the
+       placed-through PSN for 300 cycles, and the move must follow the event;
+       a retransmit sent back without a path must hold nothing
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 18 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator. The
-small-build tests passed when built with Verilator (``--binary --timing
---assert``) before the timer rule for PSNs past the cumulative ack's block,
-the idle disarm of the ACK timer and the probe plane of unsent entries were
-added, and that build has not been repeated since. ``tracker_random`` also
-passed by hand from two random initial states of the unit
+All 26 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+(``make test``). The rate figures are 1.59 entries freed per cycle in
+``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
+and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
+drop. SACKs that free two entries each are taken at 0.34 per cycle
+(``tracker_rate_small_sacks``, 512 SACKs in 1,526 cycles). The small-build tests passed when built with Verilator (``--binary
+--timing --assert``) before the timer rule for PSNs past the cumulative ack's
+block, the idle disarm of the ACK timer and the probe plane of unsent entries
+were added, and that build has not been repeated since. ``tracker_random``
+also passed by hand from two random initial states of the unit
 (``--two-state=random:N`` on ``lug_tracker``) before those changes; that run
-is not in the test list. Verilator ``-Wall`` and slang are clean on the unit for both builds, apart from unused parameters of
-the shared packages. Synthesis, timing and formal proofs have not been run on
-the unit.
+is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
+for both builds, apart from unused parameters of the shared packages.
+Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``)
+meets the 2,350 ps clock with 46 ps of slack, on a path 39 cells deep from the
+walk's job queue to the block free list. The unit has 164,758 cells (33,861
+registers), 257,418 um2 and 528 macros. The small build was not synthesized,
+and formal proofs have not been run on the unit.
 
 Known limits
 ------------
 
 - The PSN wrap tests depend on the QP table's tile layout (128 x 64
   register files) through their back door.
-- A real loss past the end of the cumulative ack's block is found only after
-  the holes below it are repaired, up to a quarter of the per-packet timeout
-  after its block comes into reach, so several losses of one QP are repaired
-  one after another. In ``tracker_beyond_reach`` this makes the run take
-  about 10,700 cycles where retransmitting every expired PSN took about
-  5,700, with 50 retransmits against 208.
 - The trimmed-NACK path offers its entry ahead of older pending PSNs of the
   same QP, and an ACK timeout that marks a PSN pending while its offer waits
   at the output sends it twice, with consecutive attempts.
@@ -576,12 +750,21 @@ Known limits
 - Bitmask bits newly reported by a SACK are applied by the walk after the
   SACK's row update and behind every walk job queued before it, so an offer
   built in between can retransmit a packet that was just acknowledged. The
-  delay has no bound in the design. The independent testbench saw 181 cycles
-  under output backpressure.
-- A SACK costs the engine one cycle for its row, one per window block the walk
-  visits and one per freed PSN. No SACK rate is specified for the unit, and
-  none was measured beyond the independent testbench's 16 QPs (about one
-  header every 12 cycles while headers were waiting).
+  delay has no bound in the design.
+- A SACK costs the engine one cycle for its row, one per block it touches and
+  one per pair of freed PSNs, so SACKs that each free one or two entries are
+  taken at one every three cycles when nothing else runs, and more slowly
+  beside commits and timers.
+- Entry credits are returned one per cycle, so after a burst of frees the
+  scheduler's count lags the free list (by 394 cycles at the end of
+  ``tracker_rate``).
+- A packet-done event left over from a QP's previous life makes the count of
+  unfinished retransmits negative after QP ready, and the next retransmit of
+  the QP is then not held.
+- The packet-done queue holds 16 events, and the engine takes them only while
+  the placed-through output queue has room, so a work engine that stops
+  taking placed-through events for long enough loses events (counted in the
+  drop row) and can leave a QP's placed-through moves held.
 - A QP reset without an error marker (a QP made ready again while it still
   holds entries) leaks its entries and blocks.
 - A retransmit offered before an error marker reaches the tracker is still
@@ -591,10 +774,10 @@ Known limits
   generation is taken for a real one.
 - Any output queue that stays full holds the whole engine, including
   configuration requests, so the 64-cycle response bound assumes the other
-  units drain the tracker's outputs.
-- The E2 stage and the block sequencer's mask computation are long
-  combinational paths that have not been timed. ``lug_tracker_exec`` and
-  ``lug_tracker_engine`` are longer than the 600-line guide.
+  units drain the tracker's outputs. The edge queue, like the release queue
+  before it was made one request per QP deep, drains only through the
+  scheduler's admission slots, so a scheduler that waits on the work engine
+  can still hold SACK operations.
 - The QP table (2.4 Mbit in the large build) uses register files, which cost
   more area than single-port SRAM; a two-bank or double-width single-port
   table was not tried.

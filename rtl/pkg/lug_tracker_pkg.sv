@@ -16,6 +16,7 @@ package lug_tracker_pkg;
 
   // unit statistics row of TblStats
   localparam logic [CfgIndexW-1:0] StatsUnitRow = 20'h80000;
+  localparam logic [CfgIndexW-1:0] StatsDropRow = 20'h80001;
 
   typedef enum logic [4:0] {
     ActNone,
@@ -37,7 +38,8 @@ package lug_tracker_pkg;
     ActFree,
     ActQpInit,
     ActQpReset,
-    ActCfg
+    ActCfg,
+    ActRtxDone
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -116,6 +118,9 @@ package lug_tracker_pkg;
     logic                              queued;
     logic                              parked;
     logic                              release_sent;
+    // retransmits committed less those framed, two's complement
+    logic [IftW:0]                     rtx_busy;
+    logic                              placed_held;
     // ack timer and retries
     logic                              ack_armed;
     logic [TimerTagW-1:0]              ack_gen;
@@ -188,10 +193,11 @@ package lug_tracker_pkg;
     logic [BlockPsns-1:0] sack_mask;
   } walk_data_t;
 
+  // a free covers the even and odd PSN of one pair
   typedef struct packed {
-    logic done;
-    logic release_blk;
-    logic has_entry;
+    logic       done;
+    logic       release_blk;
+    logic [1:0] has_entry;
   } free_data_t;
 
   // data of a configuration request, with the context fields the tracker keeps
@@ -261,6 +267,245 @@ package lug_tracker_pkg;
     logic [15:0]      blocks_used;
     logic [15:0]      entries_used;
   } unit_stats_t;
+
+  // internal drops, by reason
+  typedef struct packed {
+    logic [31:0] releases;
+    logic [31:0] hdr_wait;
+    logic [31:0] tags;
+    logic [31:0] hdr_other;
+    logic [31:0] nack_apply;
+    logic [31:0] nack_lookup;
+    logic [31:0] sack_beyond;
+    logic [31:0] sack_closed;
+  } drop_stats_t;
+
+  // Queues are written in E2. An operation issues only if every queue it may
+  // write keeps room for the operations already in E1 and E2.
+  typedef enum int unsigned {
+    QRecirc,
+    QJob,
+    QEdge,
+    QRelease,
+    QCtrl,
+    QPlaced,
+    QAck,
+    QPath,
+    QErr,
+    QFast,
+    QPktArm,
+    QAckArm,
+    NumQueues
+  } queue_e;
+
+  localparam int unsigned RecircDepth = 8;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned QueueCountW = 4;
+
+  function automatic logic [NumQueues-1:0] queues_of(input op_kind_e kind);
+    logic [NumQueues-1:0] mask;
+    mask = '0;
+    unique case (kind)
+      ActCmdData: begin
+        mask[QRecirc] = 1'b1;
+        mask[QPktArm] = 1'b1;
+        mask[QAckArm] = 1'b1;
+      end
+      ActCmdRtx: begin
+        mask[QRecirc] = 1'b1;
+        mask[QPktArm] = 1'b1;
+      end
+      ActCmdRelease, ActCmdErr: mask[QJob] = 1'b1;
+      ActSack: begin
+        mask[QJob] = 1'b1;
+        mask[QEdge] = 1'b1;
+        mask[QPlaced] = 1'b1;
+        mask[QAckArm] = 1'b1;
+      end
+      ActNackLookup: begin
+        mask[QRecirc] = 1'b1;
+        mask[QErr] = 1'b1;
+      end
+      ActNackApply: begin
+        mask[QPath] = 1'b1;
+        mask[QErr] = 1'b1;
+        mask[QFast] = 1'b1;
+        mask[QPktArm] = 1'b1;
+      end
+      ActTimerEntry, ActOfferQp, ActOfferBlk, ActOfferPsn: mask[QRecirc] = 1'b1;
+      ActAckTimer: begin
+        mask[QRecirc] = 1'b1;
+        mask[QCtrl] = 1'b1;
+        mask[QErr] = 1'b1;
+        mask[QAckArm] = 1'b1;
+      end
+      ActLoss: begin
+        mask[QCtrl] = 1'b1;
+        mask[QPath] = 1'b1;
+        mask[QErr] = 1'b1;
+        mask[QPktArm] = 1'b1;
+      end
+      ActFree: begin
+        mask[QPlaced] = 1'b1;
+        mask[QAck] = 1'b1;
+      end
+      ActQpInit: mask[QEdge] = 1'b1;
+      ActRtxDone: mask[QPlaced] = 1'b1;
+      default: ;
+    endcase
+    return mask;
+  endfunction
+
+  // the helpers look at a few fields of the operation
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic reads_slot(input op_t op);
+    free_data_t free;
+    free = free_data_t'(op.data[$bits(free_data_t)-1:0]);
+    unique case (op.kind)
+      ActFree: return free.has_entry != '0;
+      ActNackApply, ActOfferPsn: return 1'b1;
+      ActLoss: return !op.ift_valid;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic reads_pair(input op_kind_e kind);
+    return kind == ActFree;
+  endfunction
+
+  function automatic logic reads_static(input op_kind_e kind);
+    return kind inside {ActNackApply, ActOfferPsn, ActTimerEntry, ActLoss};
+  endfunction
+
+  function automatic logic reads_entry(input op_t op);
+    return op.kind inside {ActCmdData, ActCmdRtx, ActTimerEntry} || reads_slot(op) ||
+        op.kind == ActLoss;
+  endfunction
+
+  function automatic logic [TickW-1:0] deadline(input logic [TickW-1:0] tick,
+                                                input logic [15:0] interval);
+    return tick + TickW'((interval == '0) ? 16'd1 : interval);
+  endfunction
+
+  function automatic logic rtx_holding(input logic [IftW:0] count);
+    return !count[IftW] && count != '0;
+  endfunction
+
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic retx_t make_retx(input ift_static_t entry, input ift_dyn_t dyn,
+                                      input logic [IftW-1:0] ift);
+    retx_t retx;
+    retx.qp = entry.qp;
+    retx.psn = entry.psn;
+    retx.last_psn = entry.last_psn;
+    retx.first = entry.first;
+    retx.last = entry.last;
+    retx.ift = ift;
+    retx.gen = dyn.gen;
+    retx.msg = entry.msg;
+    retx.offset = entry.offset;
+    retx.len = entry.len;
+    retx.attempt = dyn.attempt + 1'b1;
+    retx.orig_path = dyn.path;
+    retx.line = dyn.line;
+    retx.lap = dyn.lap;
+    retx.imm_msn = entry.imm_msn;
+    return retx;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+
+  // terms of E2 shared by the operations
+  typedef struct packed {
+    logic [WinSlotW-1:0] slot;
+    logic [BlockPsnW-1:0] offset;
+    logic [PsnW-1:0] start;
+    logic in_window;
+    logic entry_ok;
+    logic active;
+    logic outstanding;
+    logic [BlockPsns-1:0] live_range;
+    logic [TickW-1:0] pkt_deadline;
+    logic [TickW-1:0] ack_deadline;
+    logic [TickW-1:0] backoff_deadline;
+    logic [15:0] next_interval;
+    logic [WinSlotW-1:0] cum_slot;
+    logic sum_found;
+    logic [WinSlotW-1:0] sum_index;
+    logic [WinSlotW-1:0] pick_slot;
+    logic cand_found;
+    logic [BlockPsnW-1:0] cand_index;
+    logic [PsnW-1:0] sack_cum;
+    logic [MaxMprBlocks-1:0] pass_mask;
+  } exec_terms_t;
+
+  // everything E2 writes or sends, as one operation family leaves it
+  typedef struct packed {
+    logic row_we;
+    qp_row_t row;
+    logic bits_we;
+    blk_bits_t bits;
+    logic dyn_we;
+    ift_dyn_t dyn;
+    logic static_we;
+    ift_static_t entry_static;
+    logic slot_we;
+    logic [SlotAddrW-1:0] slot_addr;
+    slot_t slot;
+    logic live_set;
+    logic [1:0] ift_free;
+    logic blk_free;
+    logic qp_set;
+    logic qp_clear;
+    acc_t acc;
+    logic recirc_valid;
+    op_t recirc;
+    logic job_valid;
+    walk_job_t job;
+    logic fg_load;
+    logic [BlockPsns-1:0] fg_frees;
+    logic fg_release;
+    logic fg_done;
+    logic retire;
+    logic join_queue;
+    logic offer_done;
+    logic found_valid;
+    logic fast_valid;
+    retx_t retx;
+    logic pkt_arm_valid;
+    arm_req_t pkt_arm;
+    logic ack_arm_valid;
+    arm_req_t ack_arm;
+    logic edge_valid;
+    edge_evt_t edge_evt;
+    logic release_valid;
+    release_req_t release_req;
+    logic ctrl_valid;
+    ctrl_req_t ctrl;
+    logic placed_valid;
+    placed_evt_t placed;
+    logic ack_valid;
+    ack_evt_t ack;
+    logic path_valid;
+    path_evt_t path;
+    logic err_valid;
+    err_req_t err;
+    logic cfg_rsp_valid;
+    cfg_rsp_t cfg_rsp;
+    logic [1:0] inc_acked;
+    logic inc_rtx;
+    logic inc_timeout;
+    logic [3:0] inc_nack;
+    logic inc_sack;
+    logic inc_stale_sack;
+    logic inc_error;
+    logic inc_stale_wb;
+    logic [3:0] inc_drop;
+    logic inc_release_drop;
+  } exec_out_t;
 
   // 16-bit serial order of SACK sequence numbers
   function automatic logic seq_newer(input logic [SackSeqW-1:0] old_seq,

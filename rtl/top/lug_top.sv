@@ -442,14 +442,13 @@ module lug_top
     .m_axi_rready_o      (m_axi_desc_rready_o)
   );
 
-  // the tracker has no in-flight read port yet, so the stale check is off at top level
+  // the scheduler reads the tracker's in-flight state for its stale check
   logic sched_ift_rd_en;
   logic [IftW-1:0] sched_ift_rd_idx;
-  logic unused_sched_ift_rd;
-  assign unused_sched_ift_rd = sched_ift_rd_en ^ (^sched_ift_rd_idx);
+  ift_state_t ift_rd;
 
   lug_sched #(
-    .IftCheck(1'b0)
+    .IftCheck(1'b1)
   ) u_sched (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
@@ -500,7 +499,7 @@ module lug_top
     .tag_i              (tag),
     .ift_rd_en_o        (sched_ift_rd_en),
     .ift_rd_idx_o       (sched_ift_rd_idx),
-    .ift_rd_i           ('0),
+    .ift_rd_i           (ift_rd),
     .fb_ctrl_valid_i    (fb_ctrl_valid),
     .fb_ctrl_ready_o    (fb_ctrl_ready),
     .fb_ctrl_i          (fb_ctrl),
@@ -649,7 +648,9 @@ module lug_top
     .tx_tready_i         (tx_plane_tready_i)
   );
 
-  lug_tracker u_tracker (
+  lug_tracker #(
+    .RtxHold(1'b1)
+  ) u_tracker (
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .now_i              (now),
@@ -671,6 +672,11 @@ module lug_top
     .retx_valid_o       (retx_valid),
     .retx_ready_i       (retx_ready),
     .retx_o             (retx),
+    .ift_rd_en_i        (sched_ift_rd_en),
+    .ift_rd_idx_i       (sched_ift_rd_idx),
+    .ift_rd_o           (ift_rd),
+    .tag_valid_i        (tag_valid),
+    .tag_i              (tag),
     .edge_evt_valid_o   (edge_evt_valid),
     .edge_evt_ready_i   (edge_evt_ready),
     .edge_evt_o         (edge_evt),

@@ -48,6 +48,15 @@ module tb_lug_tracker;
   int run_limit;
   int expect_race;
   int wrap_at;
+  int drop_a;
+  int drop_b;
+  int reach_slack;
+  int expect_parallel;
+  int check_bound;
+  int rd_check;
+  int sack_step;
+  bit hold_tags = 1'b0;
+  bit responder_off = 1'b0;
   lug_tb_rng rng;
 
   // DUT
@@ -77,6 +86,12 @@ module tb_lug_tracker;
   release_req_t release_req;
   logic [1:0] ift_ret;
   logic [1:0] blk_ret;
+  logic ift_rd_en;
+  logic [IftW-1:0] ift_rd_idx;
+  ift_state_t ift_rd;
+  logic tag_valid;
+  line_tag_t tag;
+  logic [IftW-1:0] ift_rd_idx_q;
   logic ctrl_valid;
   logic ctrl_ready;
   ctrl_req_t ctrl;
@@ -93,7 +108,9 @@ module tb_lug_tracker;
   logic err_ready;
   err_req_t err;
 
-  lug_tracker dut (
+  lug_tracker #(
+      .RtxHold(1'b1)
+  ) dut (
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .now_i             (now),
@@ -115,6 +132,11 @@ module tb_lug_tracker;
       .retx_valid_o      (retx_valid),
       .retx_ready_i      (retx_ready),
       .retx_o            (retx),
+      .ift_rd_en_i       (ift_rd_en),
+      .ift_rd_idx_i      (ift_rd_idx),
+      .ift_rd_o          (ift_rd),
+      .tag_valid_i       (tag_valid),
+      .tag_i             (tag),
       .edge_evt_valid_o  (edge_valid),
       .edge_evt_ready_i  (edge_ready),
       .edge_evt_o        (edge_evt),
@@ -186,6 +208,16 @@ module tb_lug_tracker;
   longint r_first_change[MaxQps];
   longint r_last_sack[MaxQps];
   rx_hdr_t r_saved[MaxQps][$];
+  bit r_unrep[MaxQps][int];
+  int r_rot[MaxQps];
+  int r_high[MaxQps];
+  longint reported_at[MaxQps][int];
+  int s_len[MaxQps][int];
+  longint bound_from[MaxQps];
+  int s_imm[MaxQps];
+  bit offered_a;
+  bit offered_b;
+  int taken_cum[MaxQps];
 
   typedef struct {
     longint due;
@@ -198,6 +230,29 @@ module tb_lug_tracker;
   rx_hdr_t ack_q[$];
   longint ack_due[$];
   rx_hdr_t inject_q[$];
+
+  // framer model: a retransmit's packet is finished in commit order
+  typedef struct {
+    longint due;
+    int qp;
+  } tag_ev_t;
+
+  tag_ev_t tag_q[$];
+  int rtx_open[MaxQps];
+  longint last_tag_due;
+  int tags_sent;
+  int placed_held_seen;
+
+  // in-flight state read port model
+  bit m_live[IftEntries];
+  logic [IftGenW-1:0] m_gen[IftEntries];
+  logic [PsnW-1:0] m_psn[IftEntries];
+  bit rd_pending;
+  ift_state_t rd_expect;
+  int rd_checks;
+  int rd_same_cycle;
+  int rd_prev_cycle;
+  int last_event_ift;
 
   // observations
   bit verbose;
@@ -242,9 +297,19 @@ module tb_lug_tracker;
       r_first_change[q] = 0;
       r_last_sack[q] = 0;
       r_saved[q].delete();
+      r_unrep[q].delete();
+      r_rot[q] = 0;
+      r_high[q] = 0;
+      reported_at[q].delete();
+      s_len[q].delete();
+      bound_from[q] = -1;
+      s_imm[q] = 0;
+      taken_cum[q] = 0;
     end
     nacks_qp   = '{default: 0};
     nacks_unit = '{default: 0};
+    offered_a = 1'b0;
+    offered_b = 1'b0;
     ift_credit = IftEntries;
     blk_credit = NumBlocks;
     cmd_q.delete();
@@ -254,6 +319,12 @@ module tb_lug_tracker;
     ack_q.delete();
     ack_due.delete();
     inject_q.delete();
+    tag_q.delete();
+    rtx_open = '{default: 0};
+    last_tag_due = 0;
+    m_live = '{default: 0};
+    rd_pending = 1'b0;
+    last_event_ift = 0;
   endtask
 
   // Back door into the QP table's register-file tiles, for starting a QP near
@@ -304,10 +375,48 @@ module tb_lug_tracker;
     s_edge[q] = int'(row.edge_psn);
     r_cum[q] = psn;
     r_placed[q] = psn;
+    r_rot[q] = psn & ~63;
+    r_high[q] = psn;
+    taken_cum[q] = psn;
   endtask
 
   // headers from the responder
-  function automatic rx_hdr_t make_sack(int q);
+  function automatic int block_of(int psn);
+    return psn & (PsnMask & ~63);
+  endfunction
+
+  // The bitmask covers the lowest block holding unreported arrivals at or above
+  // the cumulative ack's block, else the next block of the run in rotation.
+  function automatic int sack_base(int q);
+    int cum_block;
+    int best;
+    int best_dist;
+    int last_block;
+    bit blocks[int];
+    cum_block = block_of(r_cum[q]);
+    best = -1;
+    best_dist = 1 << 24;
+    blocks = r_unrep[q];
+    foreach (blocks[b]) begin
+      int gap = (b - cum_block) & PsnMask;
+      if (gap < (1 << 23) && gap < best_dist) begin
+        best = b;
+        best_dist = gap;
+      end
+    end
+    if (best >= 0) begin
+      r_unrep[q].delete(best);
+      r_rot[q] = best;
+      return best;
+    end
+    last_block = psn_before(r_high[q], r_cum[q]) ? cum_block : block_of(r_high[q]);
+    if (psn_before(r_rot[q], cum_block) || r_rot[q] == last_block) r_rot[q] = cum_block;
+    else r_rot[q] = step(r_rot[q], 64);
+    return r_rot[q];
+  endfunction
+
+  function automatic rx_hdr_t make_sack_at(int q, int cum, int placed, int base, logic [63:0] bitmap,
+                                           int seq, int mpr, int imm);
     rx_hdr_t h;
     seth_t seth;
     cc_state_t cc;
@@ -316,23 +425,31 @@ module tb_lug_tracker;
     h.qp = QpW'(q);
     h.opcode = OpSack;
     seth = '0;
-    seth.cum_ack = PsnW'(r_cum[q]);
-    seth.mpr_blocks = 8'(r_mpr[q]);
-    seth.placed_psn = PsnW'(r_placed[q]);
-    seth.bitmap_base = PsnW'(r_cum[q]);
-    for (int i = 0; i < 64; i++) begin
-      int p = step(r_cum[q], i);
-      seth.bitmap[i] = r_rx[q].exists(p) ? r_rx[q][p] : 1'b0;
-    end
-    seth.imm_limit = 16'd64;
-    seth.sack_seq  = 16'(r_seq[q]);
-    r_seq[q]++;
+    seth.cum_ack = PsnW'(cum);
+    seth.mpr_blocks = 8'(mpr);
+    seth.placed_psn = PsnW'(placed);
+    seth.bitmap_base = PsnW'(base);
+    seth.bitmap = bitmap;
+    seth.imm_limit = 16'(imm);
+    seth.sack_seq = 16'(seq);
     cc = '0;
     cc.pkt_count = 16'd1;
     cc.ts = now - 32'd40;
     cc.service_time = 32'd8;
     h.ext = {seth, cc};
     return h;
+  endfunction
+
+  function automatic rx_hdr_t make_sack(int q);
+    int base;
+    logic [63:0] bitmap;
+    base = sack_base(q);
+    for (int i = 0; i < 64; i++) begin
+      int p = step(base, i);
+      bitmap[i] = psn_before(p, r_cum[q]) || (r_rx[q].exists(p) && r_rx[q][p]);
+    end
+    r_seq[q]++;
+    return make_sack_at(q, r_cum[q], r_placed[q], base, bitmap, r_seq[q] - 1, r_mpr[q], 64);
   endfunction
 
   function automatic rx_hdr_t make_nack(int q, int psn, nack_reason_e reason, int attempt);
@@ -362,9 +479,9 @@ module tb_lug_tracker;
       r_placed[q] = r_cum[q];
     end
     h = make_sack(q);
-    r_dirty[q] = r_placed[q] != r_cum[q];
+    r_dirty[q] = r_placed[q] != r_cum[q] || r_unrep[q].size() != 0;
     r_unreported[q] = 0;
-    r_first_change[q] = cycle;
+    r_first_change[q] = r_unrep[q].size() != 0 ? cycle - 90 : cycle;
     r_last_sack[q] = cycle;
     if (lose_final && !forced && r_placed[q] == budget) begin
       return;
@@ -513,6 +630,8 @@ module tb_lug_tracker;
       s_holds[q] = 1'b1;
       s_bytes[q] += longint'(c.len);
       s_commits[q]++;
+      s_len[q][s_next[q]] = int'(c.len);
+      if (bound_from[q] < 0) bound_from[q] = cycle;
       cmd_q.push_back(c);
       if (!c.no_path) send_data(q, s_next[q], 0);
       s_next[q] = step(s_next[q], 1);
@@ -528,7 +647,8 @@ module tb_lug_tracker;
         p = data_q[i];
         data_q.delete(i);
         i--;
-        if (dead_qp == p.qp || rng.chance(drop_ppm)) continue;
+        if (dead_qp == p.qp || responder_off || rng.chance(drop_ppm)) continue;
+        if (p.qp == 0 && p.attempt == 0 && (p.psn == drop_a || p.psn == drop_b)) continue;
         r_trimmed[p.qp][p.psn] = 1'b0;
         if (rng.chance(trim_ppm)) begin
           r_trimmed[p.qp][p.psn] = 1'b1;
@@ -537,11 +657,20 @@ module tb_lug_tracker;
         end
         if (!r_rx_at[p.qp].exists(p.psn)) r_rx_at[p.qp][p.psn] = cycle;
         r_rx[p.qp][p.psn] = 1'b1;
+        if (!psn_before(p.psn, r_cum[p.qp])) r_unrep[p.qp][block_of(p.psn)] = 1'b1;
+        if (psn_before(r_high[p.qp], p.psn)) r_high[p.qp] = p.psn;
         while (r_rx[p.qp].exists(
             r_cum[p.qp]
         ) && r_rx[p.qp][r_cum[p.qp]]) begin
           r_rx[p.qp].delete(r_cum[p.qp]);
           r_cum[p.qp] = step(r_cum[p.qp], 1);
+        end
+        begin
+          bit blocks[int];
+          blocks = r_unrep[p.qp];
+          foreach (blocks[b]) begin
+            if (psn_before(b, block_of(r_cum[p.qp]))) r_unrep[p.qp].delete(b);
+          end
         end
         if (!r_dirty[p.qp]) r_first_change[p.qp] = cycle;
         r_dirty[p.qp] = 1'b1;
@@ -550,6 +679,7 @@ module tb_lug_tracker;
     end
     // coalescing: a SACK per 16 arrivals or 100 cycles after the first change
     for (int q = 0; q < qps; q++) begin
+      if (responder_off) break;
       if (r_dirty[q] && (r_unreported[q] >= 16 || cycle - r_first_change[q] > 100)) begin
         responder_sack(q, 1'b0);
       end
@@ -562,28 +692,79 @@ module tb_lug_tracker;
     end
   endtask
 
-  // A PSN that arrived before its timer could expire, beyond the reach of every
-  // SACK bitmask while the hole below it holds the cumulative ack, is not lost
-  // and must not be retransmitted.
-  task automatic check_reach(int q, int psn);
-    longint expiry;
-    if (!r_rx_at[q].exists(psn) || !s_sent_at[q].exists(psn)) return;
-    if (r_trimmed[q].exists(psn) && r_trimmed[q][psn]) return;
-    if (psn_before(psn, step(r_cum[q], 64))) return;
-    expiry = s_sent_at[q][psn] + longint'(pkt_timeout - 1) * longint'(tick_cycles);
-    if (r_rx_at[q][psn] < expiry) begin
+  // A PSN that a SACK taken by the unit reported as received must not be
+  // offered again once the unit has had time to apply that SACK.
+  task automatic check_reported(int q, int psn);
+    if (!reported_at[q].exists(psn)) return;
+    if (cycle - reported_at[q][psn] > longint'(reach_slack)) begin
       fail($sformatf(
-           "qp %0d retransmit of psn %0d, received at %0d, beyond the SACK reach of %0d",
+           "qp %0d retransmit of psn %0d, reported received %0d cycles before",
            q,
            psn,
-           r_rx_at[q][psn],
-           r_cum[q]
+           cycle - reported_at[q][psn]
            ));
     end
   endtask
 
+  task automatic note_sack(rx_hdr_t h);
+    seth_t seth;
+    int q;
+    q = int'(h.qp);
+    seth = seth_t'(h.ext[ExtHdrW-1-:$bits(seth_t)]);
+    while (psn_before(taken_cum[q], int'(seth.cum_ack))) begin
+      if (!reported_at[q].exists(taken_cum[q])) reported_at[q][taken_cum[q]] = cycle;
+      taken_cum[q] = step(taken_cum[q], 1);
+    end
+    for (int i = 0; i < 64; i++) begin
+      int p = step(int'(seth.bitmap_base), i);
+      if (seth.bitmap[i] && !reported_at[q].exists(p)) reported_at[q][p] = cycle;
+    end
+  endtask
+
+  // ACK timer intervals up to the retry limit, with the wheel's lateness
+  task automatic check_retry_bound(int q);
+    longint interval;
+    longint total;
+    total = 0;
+    interval = ack_timeout;
+    for (int n = 0; n <= retry_limit; n++) begin
+      total += interval;
+      if (n < 2) interval += ack_timeout;
+      else interval *= 2;
+      if (interval > 8 * ack_timeout) interval = 8 * ack_timeout;
+    end
+    total = total * tick_cycles + longint'(retry_limit + 1) * (WheelSlots + 4) * 2 + 200;
+    if (bound_from[q] < 0 || cycle - bound_from[q] > total) begin
+      fail($sformatf("qp %0d error after %0d cycles, bound %0d", q, cycle - bound_from[q], total));
+    end
+    $display("qp %0d error %0d cycles after its last progress, bound %0d", q, cycle - bound_from[q],
+             total);
+  endtask
+
   // observation of every DUT output, with the checks that need no waiting
   task automatic observe();
+    if (cmd_valid && cmd_ready && cmd.kind == CmdRtx && !cmd.no_path) begin
+      tag_ev_t t;
+      t.due = cycle + longint'(rng.between(4, 80));
+      if (t.due < last_tag_due + 2) t.due = last_tag_due + 2;
+      last_tag_due = t.due;
+      t.qp = int'(cmd.qp);
+      tag_q.push_back(t);
+    end
+    // retransmits counted by the engine and not yet finished by the framer
+    if (dut.u_engine.e2_valid_q && dut.u_engine.e2_q.kind == ActCmdRtx &&
+        !dut.u_engine.u_exec.cmd.no_path) begin
+      rtx_open[int'(dut.u_engine.e2_q.qp)]++;
+    end
+    if (tag_valid) begin
+      rtx_open[int'(tag.qp)]--;
+      tags_sent++;
+    end
+    if (dut.u_engine.e2_valid_q && dut.u_engine.u_exec.placed_valid_o &&
+        !dut.u_engine.u_exec.placed_o.flush && rtx_open[int'(dut.u_engine.e2_q.qp)] > 0) begin
+      fail($sformatf("qp %0d placed-through sent with %0d retransmits unfinished",
+                     dut.u_engine.e2_q.qp, rtx_open[int'(dut.u_engine.e2_q.qp)]));
+    end
     ift_credit += int'(ift_ret);
     blk_credit += int'(blk_ret);
     if (ift_credit > IftEntries) fail("in-flight credits above the table size");
@@ -595,6 +776,7 @@ module tb_lug_tracker;
         fail($sformatf("qp %0d edge moved back from %0d to %0d", q, s_edge[q], edge_evt.edge_psn));
       end
       s_edge[q] = int'(edge_evt.edge_psn);
+      s_imm[q]  = int'(edge_evt.imm_limit);
       if (verbose) $display("%0d edge qp %0d psn %0d", cycle, q, edge_evt.edge_psn);
     end
 
@@ -606,7 +788,19 @@ module tb_lug_tracker;
       if (!psn_before(int'(retx.psn), s_edge[q])) begin
         fail($sformatf("qp %0d retransmit of psn %0d at or beyond the edge", q, retx.psn));
       end
-      check_reach(q, int'(retx.psn));
+      check_reported(q, int'(retx.psn));
+      if (q == 0 && int'(retx.psn) == drop_a) offered_a = 1'b1;
+      if (q == 0 && int'(retx.psn) == drop_b && !offered_b) begin
+        offered_b = 1'b1;
+        if (expect_parallel && psn_before(drop_a, r_cum[0])) begin
+          fail($sformatf("psn %0d offered only after the hole at %0d was repaired", drop_b, drop_a));
+        end
+        if (expect_parallel && !offered_a) fail("the older hole was not offered first");
+        if (expect_parallel) begin
+          $display("psn %0d offered at cycle %0d, responder's cumulative ack %0d", drop_b, cycle,
+                   r_cum[0]);
+        end
+      end
       retx_log_qp.push_back(q);
       retx_log_psn.push_back(int'(retx.psn));
       if (measure_nack) begin
@@ -668,6 +862,7 @@ module tb_lug_tracker;
       int q = int'(err.qp);
       tx_cmd_t c;
       errors_seen++;
+      if (check_bound && q == dead_qp) check_retry_bound(q);
       if (s_closed[q]) fail($sformatf("qp %0d error raised twice", q));
       s_closed[q] = 1'b1;
       s_code[q] = err.code;
@@ -680,6 +875,7 @@ module tb_lug_tracker;
     if (verbose && qp_evt_valid && qp_evt_ready) $display("%0d qp_evt %0d", cycle, qp_evt.qp);
     if (verbose && cfg_req_valid && cfg_req_ready) $display("%0d cfg %0d", cycle, cfg_req.index);
     if (verbose && cfg_rsp_valid) $display("%0d cfg rsp", cycle);
+    if (hdr_valid && hdr_ready && hdr.opcode == OpSack) note_sack(hdr);
     if (hdr_valid && hdr_ready && hdr.opcode == OpNack) begin
       neth_t neth;
       nack_taken_cycle = cycle;
@@ -688,6 +884,15 @@ module tb_lug_tracker;
         nacks_qp[int'(hdr.qp)][int'(neth.reason)-1]++;
         nacks_unit[int'(neth.reason)-1]++;
       end
+    end
+  endtask
+
+  task automatic check_acked(int q, longint bytes, int credits, string what);
+    if (s_acked[q] != bytes) begin
+      fail($sformatf("%s: %0d bytes acknowledged, %0d expected", what, s_acked[q], bytes));
+    end
+    if (ift_credit != credits) begin
+      fail($sformatf("%s: %0d in-flight credits, %0d expected", what, ift_credit, credits));
     end
   endtask
 
@@ -725,8 +930,70 @@ module tb_lug_tracker;
              nacks_unit[1], nacks_unit[2], nacks_unit[3]);
   endtask
 
+  // The read port shows every allocation and free of the enable's cycle and
+  // before. The model follows the engine's own events, checked one cycle late.
+  task automatic read_port_step();
+    if (rd_pending) begin
+      rd_checks++;
+      if (ift_rd.live != rd_expect.live ||
+          (rd_expect.live && (ift_rd.gen != rd_expect.gen || ift_rd.psn != rd_expect.psn))) begin
+        fail($sformatf("read port: entry %0d live %0d gen %0d psn %0d, expected %0d %0d %0d",
+                       ift_rd_idx_q, ift_rd.live, ift_rd.gen, ift_rd.psn, rd_expect.live,
+                       rd_expect.gen, rd_expect.psn));
+      end
+    end
+    rd_pending = 1'b0;
+    if (dut.u_ift.live_set_i) begin
+      int e = int'(dut.u_ift.live_set_ift_i);
+      m_live[e] = 1'b1;
+      m_gen[e] = dut.u_ift.state_gen_i;
+      m_psn[e] = dut.u_ift.state_psn_i;
+      if (ift_rd_en && int'(ift_rd_idx) == e) rd_same_cycle++;
+      last_event_ift = e;
+    end
+    for (int f = 0; f < 2; f++) begin
+      if (dut.u_ift.free_i[f]) begin
+        int e = int'(dut.u_ift.free_ift_i[f]);
+        m_live[e] = 1'b0;
+        if (ift_rd_en && int'(ift_rd_idx) == e) rd_same_cycle++;
+        last_event_ift = e;
+      end
+    end
+    if (ift_rd_en) begin
+      rd_pending = 1'b1;
+      rd_expect.live = m_live[int'(ift_rd_idx)];
+      rd_expect.gen = m_gen[int'(ift_rd_idx)];
+      rd_expect.psn = m_psn[int'(ift_rd_idx)];
+      ift_rd_idx_q <= ift_rd_idx;
+    end
+    ift_rd_en <= rd_check != 0;
+    unique case (rng.below(3))
+      0: begin
+        if (dut.u_engine.e1_valid_q && !$isunknown(dut.u_engine.e1_op.ift)) begin
+          ift_rd_idx <= dut.u_engine.e1_op.ift;
+        end else begin
+          ift_rd_idx <= IftW'(rng.below(IftEntries));
+        end
+      end
+      1: begin
+        ift_rd_idx <= IftW'(last_event_ift);
+        rd_prev_cycle++;
+      end
+      default: ift_rd_idx <= IftW'(rng.below(IftEntries));
+    endcase
+  endtask
+
   // drivers
   task automatic drive();
+    tag_valid <= 1'b0;
+    if (!hold_tags && tag_q.size() > 0 && tag_q[0].due <= cycle) begin
+      tag_ev_t t;
+      t = tag_q.pop_front();
+      tag <= '0;
+      tag.qp <= QpW'(t.qp);
+      tag.rtx <= 1'b1;
+      tag_valid <= 1'b1;
+    end
     if (cmd_valid && cmd_ready) cmd_valid <= 1'b0;
     if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && !rng.chance(bp_ppm)) begin
       cmd <= cmd_q.pop_front();
@@ -769,17 +1036,21 @@ module tb_lug_tracker;
       hdr_valid <= 1'b0;
     end else if (traffic_on) begin
       observe();
+      read_port_step();
       scheduler_step();
       responder_step();
       drive();
     end else begin
       observe();
+      read_port_step();
+      tag_valid <= 1'b0;
     end
   end
 
   // quiescence: every budget sent and every QP either complete or flushed
   function automatic bit quiet();
     if (cmd_q.size() != 0 || rtx_q.size() != 0 || data_q.size() != 0) return 1'b0;
+    if (tag_q.size() != 0) return 1'b0;
     for (int q = 0; q < qps; q++) begin
       if (!s_ready[q]) continue;
       if (s_closed[q]) begin
@@ -905,6 +1176,13 @@ module tb_lug_tracker;
     run_limit = plusarg_int("run_limit", 150_000);
     expect_race = plusarg_int("expect_race", 0);
     wrap_at = plusarg_int("wrap_at", 0);
+    drop_a = plusarg_int("drop_a", -1);
+    drop_b = plusarg_int("drop_b", -1);
+    reach_slack = plusarg_int("reach_slack", 1000);
+    expect_parallel = plusarg_int("expect_parallel", 0);
+    check_bound = plusarg_int("check_bound", 0);
+    rd_check = plusarg_int("rd_check", 1);
+    sack_step = plusarg_int("sack_step", 16);
     if (qps > MaxQps) qps = MaxQps;
 
     glb = '0;
@@ -917,6 +1195,10 @@ module tb_lug_tracker;
     qp_evt_valid = 1'b0;
     cmd = '0;
     hdr = '0;
+    ift_rd_en = 1'b0;
+    ift_rd_idx = '0;
+    tag_valid = 1'b0;
+    tag = '0;
     {retx_ready, edge_ready, release_ready, ctrl_ready} = '1;
     {placed_ready, ack_ready, path_ready, err_ready} = '1;
     measure_nack = 1'b0;
@@ -993,6 +1275,178 @@ module tb_lug_tracker;
         end
       end
       run_traffic(run_limit);
+    end else if (test_name == "sack_any_base") begin
+      // bitmasks above, at and below the cumulative ack's block, stale and reordered
+      automatic longint expect_bytes;
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 130;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 130 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      expect_bytes = 0;
+      for (int p = 64; p < 128; p++) expect_bytes += s_len[0][p];
+      inject_q.push_back(make_sack_at(0, 0, 0, 64, '1, 1, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 66, "block above the cumulative ack's");
+      for (int p = 0; p < 64; p++) if (p != 5) expect_bytes += s_len[0][p];
+      inject_q.push_back(make_sack_at(0, 5, 5, 0, ~(64'd1 << 5), 2, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 3, "cumulative ack's block");
+      expect_bytes += s_len[0][128] + s_len[0][129];
+      inject_q.push_back(make_sack_at(0, 0, 0, 128, 64'd3, 0, 1, 5));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 1, "stale SACK above the block");
+      if (s_imm[0] == 5) fail("stale SACK applied its WriteIMM limit");
+      inject_q.push_back(make_sack_at(0, 3, 3, 64, '1, 1, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries - 1, "reordered SACK");
+      expect_bytes += s_len[0][5];
+      inject_q.push_back(make_sack_at(0, 130, 130, 128, 64'd3, 3, 4, 64));
+      repeat (300) @(posedge clk);
+      check_acked(0, expect_bytes, IftEntries, "final SACK");
+      if (s_placed[0] != 130) fail($sformatf("placed-through %0d after the final SACK", s_placed[0]));
+      dead_qp = -1;
+      r_cum[0] = 130;
+      r_placed[0] = 130;
+      run_traffic(run_limit);
+    end else if (test_name == "placed_behind") begin
+      // every packet acknowledged, placed-through behind, and no reply to any probe
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 40;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 40 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 40, 30, 0, '1, 1, 4, 64));
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      bound_from[0] = cycle;
+      probes = 0;
+      while (!s_closed[0] && cycle - bound_from[0] < 200_000) @(posedge clk);
+      if (!s_closed[0]) fail("no error with placed-through behind and no reply");
+      if (probes < retry_limit) fail($sformatf("%0d probes before the error", probes));
+      $display("probes before the error: %0d", probes);
+      run_traffic(run_limit);
+    end else if (test_name == "rate") begin
+      // every QP's window in flight, then SACKs back to back that each move one
+      // QP's cumulative ack by 16
+      automatic longint t_first;
+      automatic longint t_last_take;
+      automatic longint t_done;
+      automatic int sacks;
+      automatic int taken;
+      automatic real free_rate;
+      cfg_rsp_t rsp;
+      drop_stats_t drops;
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      responder_off = 1'b1;
+      traffic_on = 1'b1;
+      begin
+        automatic bit sent;
+        do begin
+          @(posedge clk);
+          sent = cmd_q.size() == 0 && !cmd_valid;
+          for (int q = 0; q < qps; q++) if (s_next[q] != budget) sent = 1'b0;
+        end while (!sent);
+      end
+      repeat (50) @(posedge clk);
+      for (int r = 0; r < budget / sack_step; r++) begin
+        for (int q = 0; q < qps; q++) begin
+          automatic int cum = sack_step * (r + 1);
+          automatic int base = block_of(sack_step * r);
+          automatic logic [63:0] bits = (cum - base >= 64) ? '1 : (64'd1 << (cum - base)) - 1;
+          inject_q.push_back(make_sack_at(q, cum, cum, base, bits, r + 1, mpr_max, 64));
+        end
+      end
+      sacks = inject_q.size();
+      taken = 0;
+      while (!(hdr_valid && hdr_ready)) @(posedge clk);
+      t_first = cycle;
+      t_last_take = cycle;
+      while (dut.u_ift.used_o != 0 && cycle - t_first < 20_000) begin
+        if (hdr_valid && hdr_ready) begin
+          taken++;
+          t_last_take = cycle;
+        end
+        @(posedge clk);
+      end
+      t_done = cycle;
+      free_rate = real'(qps * budget) / real'(t_done - t_first);
+      $display("rate: %0d SACKs taken in %0d cycles, %0d entries freed in %0d cycles (%0.2f a cycle)",
+               sacks, t_last_take - t_first + 1, qps * budget, t_done - t_first, free_rate);
+      if (dut.u_ift.used_o != 0) fail("entries not freed after the SACKs");
+      while (ift_credit != IftEntries && cycle - t_first < 20_000) @(posedge clk);
+      $display("rate: every credit returned %0d cycles after the first SACK", cycle - t_first);
+      if (sack_step >= 16 && free_rate < 1.0) begin
+        fail($sformatf("%0.2f entries freed per cycle, at least 1 required", free_rate));
+      end
+      $display("rate: %0.3f SACKs taken per cycle", real'(sacks) / real'(t_last_take - t_first + 1));
+      cfg_read(TblStats, int'(StatsDropRow), rsp);
+      drops = drop_stats_t'(rsp.rdata[$bits(drop_stats_t)-1:0]);
+      $display("drops: SACK closed %0d beyond %0d NACK %0d %0d other %0d tags %0d, header wait %0d",
+               drops.sack_closed, drops.sack_beyond, drops.nack_lookup, drops.nack_apply,
+               drops.hdr_other, drops.tags, drops.hdr_wait);
+      if (rsp.err || drops.sack_closed != 0 || drops.sack_beyond != 0 || drops.hdr_other != 0 ||
+          drops.tags != 0) begin
+        fail("SACKs dropped in the rate test");
+      end
+      responder_off = 1'b0;
+      for (int q = 0; q < qps; q++) begin
+        r_cum[q] = s_next[q];
+        r_placed[q] = s_next[q];
+      end
+      run_traffic(run_limit);
+    end else if (test_name == "rtx_hold") begin
+      // a retransmit committed and not yet framed holds the placed-through move
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 10;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      hold_tags = 1'b1;
+      traffic_on = 1'b1;
+      while (s_next[0] != 10 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_nack(0, 3, NackTrimmed, 0));
+      while (rtx_open[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 10, 10, 0, 64'h3FF, 1, mpr_max, 64));
+      repeat (300) @(posedge clk);
+      if (s_placed[0] != 0) fail("placed-through moved while a retransmit was unfinished");
+      if (ift_credit != IftEntries) fail("entries not freed by the held SACK");
+      hold_tags = 1'b0;
+      repeat (100) @(posedge clk);
+      if (s_placed[0] != 10) fail("placed-through not sent after the retransmit finished");
+      // a retransmit sent back by the path stage holds nothing
+      s_left[0] = 10;
+      while (s_next[0] != 20 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      nopath_ppm = 1_000_000;
+      inject_q.push_back(make_nack(0, 13, NackTrimmed, 0));
+      repeat (100) @(posedge clk);
+      nopath_ppm = 0;
+      hold_tags = 1'b1;
+      inject_q.push_back(make_sack_at(0, 20, 20, 0, 64'hFFFFF, 2, mpr_max, 64));
+      repeat (100) @(posedge clk);
+      if (s_placed[0] != 20) fail("placed-through held by a retransmit that found no path");
+      hold_tags = 1'b0;
+      dead_qp = -1;
+      r_cum[0] = 20;
+      r_placed[0] = 20;
+      run_traffic(run_limit);
     end else if (test_name == "nack_reasons") begin
       // one NACK of each reason at rest, with a different count per reason
       run_traffic(run_limit);
@@ -1037,6 +1491,11 @@ module tb_lug_tracker;
       fail($sformatf("dead peer on qp %0d did not reach the retry limit", dead_qp));
     end
     if (lose_final && probes == 0) fail("no reliability probe with the final SACK lost");
+    if (rd_check) begin
+      $display("read port: %0d reads checked, %0d met an event of their own cycle", rd_checks,
+               rd_same_cycle);
+      if (rd_same_cycle == 0) fail("no read of the in-flight state met an event of its own cycle");
+    end
     $display("cycles %0d probes %0d timeouts %0d trims %0d errors %0d retransmits %0d", cycle,
              probes, timeouts_seen, trims_seen, errors_seen, retx_log_psn.size());
     finish_test();
