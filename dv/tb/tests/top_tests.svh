@@ -592,7 +592,12 @@ task automatic test_dead_peer();
          "the QP went to error with status %02h, expected %02h", flow.error_status, StatusRetry));
   sw[0].read_qp_state(0, state);
   if (state != QpStateError) fail($sformatf("QP_STATE reads %0d, expected error", state));
+  // the flushed event follows the last flushed CQE by a few hundred cycles at most
   sw[0].read(RegEvtCount, count);
+  for (int waited = 0; count < 2 && waited < 2000; waited += 50) begin
+    u_top.wait_cycles(50);
+    sw[0].read(RegEvtCount, count);
+  end
   for (int index = 0; index < int'(count); index++) begin
     lug_ref_event entry;
     sw[0].read_event(entry);
