@@ -1,5 +1,6 @@
 bind lug_tracker_ift lug_alloc_props #(
-    .Entries(lug_cfg_pkg::IftEntries)
+    .Entries(lug_cfg_pkg::IftEntries),
+    .Frees  (2)
 ) u_alloc_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
