@@ -508,6 +508,7 @@ module top_tb;
 
   `include "top_tests.svh"
   `include "top_loss_tests.svh"
+  `include "top_review_tests.svh"
 
   initial begin
     rng.set_seed({$urandom, $urandom});

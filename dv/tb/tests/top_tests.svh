@@ -39,6 +39,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_loss_test(name, found);
+      if (!found) run_review_test(name, found);
       if (!found) begin
         fail($sformatf("no test named %s", name));
         finish_test();
