@@ -16,13 +16,18 @@ const
   FAULT_LIMIT: 1;
   REQUEST_SLOTS: 2;
   REPLY_SLOTS: 2;
+  BLOCKS: 8;
+  RUN_LIMIT: 2;
+  CHECK_LOST_REPORT: false;
 
 type
   psn_t: 0..PSN_SPACE - 1;
   seq_t: 0..SEQ_SPACE - 1;
   mpr_t: MPR_MIN..MPR_MAX;
   attempt_t: 0..RETRY_LIMIT;
-  offset_t: 1..MPR_MAX - 1;
+  bit_t: 0..BLOCK - 1;
+  block_t: 0..BLOCKS - 1;
+  run_t: 0..RUN_LIMIT - 1;
   write_index_t: 0..WRITE_DEPTH - 1;
   request_slot_t: scalarset(REQUEST_SLOTS);
   reply_slot_t: scalarset(REPLY_SLOTS);
@@ -42,7 +47,8 @@ type
     attempt: attempt_t;
     cack: psn_t;
     placed: psn_t;
-    mask: array [offset_t] of boolean;
+    base: psn_t;
+    mask: array [bit_t] of boolean;
     mpr: mpr_t;
     seq: seq_t;
   end;
@@ -76,6 +82,8 @@ var
   rsp_mpr: mpr_t;
   rsp_shrunk: boolean;
   rsp_received: array [psn_t] of boolean;
+  rsp_pending: array [block_t] of boolean;
+  rsp_rotate: run_t;
   rsp_writes: array [write_index_t] of write_t;
   rsp_write_count: 0..WRITE_DEPTH;
   rsp_error: boolean;
@@ -91,6 +99,7 @@ var
   placed: array [psn_t] of boolean;
   written: array [psn_t] of boolean;
   completed: array [psn_t] of boolean;
+  reported: array [psn_t] of boolean;
 
 -- serial arithmetic
 
@@ -130,6 +139,33 @@ begin
   return edge;
 end;
 
+function block_of(p: psn_t): block_t;
+begin
+  return p / BLOCK;
+end;
+
+-- The run holds the cumulative ack's block and every block up to the
+-- highest arrival above it.
+function run_length(): 0..RUN_LIMIT;
+var length: 0..RUN_LIMIT;
+begin
+  length := 0;
+  for p: psn_t do
+    if !isundefined(rsp_received[p]) then
+      assert distance(block_start(rsp_cack), p) < RUN_LIMIT * BLOCK "arrival beyond the run";
+      if distance(block_start(rsp_cack), p) / BLOCK + 1 > length then
+        length := distance(block_start(rsp_cack), p) / BLOCK + 1;
+      end;
+    end;
+  end;
+  return length;
+end;
+
+function mask_clear(): boolean;
+begin
+  return forall b: block_t do isundefined(rsp_pending[b]) end;
+end;
+
 function is_last(p: psn_t): boolean;
 begin
   return p % MESSAGE = MESSAGE - 1;
@@ -147,12 +183,13 @@ begin
   return exists slot: reply_slot_t do isundefined(reply_channel[slot].kind) end;
 end;
 
--- Timers expire once nothing is in flight. A per-packet timer may also
+-- Timers expire once nothing is in flight and the mask is clear, because
+-- the coalescing timeout is the shortest. A per-packet timer may also
 -- expire early while its own request is still in the fabric, and that
 -- counts against the fault budget.
 function quiet(): boolean;
 begin
-  return rsp_write_count = 0
+  return rsp_write_count = 0 & mask_clear()
     & forall slot: request_slot_t do isundefined(request_channel[slot].kind) end
     & forall slot: reply_slot_t do isundefined(reply_channel[slot].kind) end;
 end;
@@ -248,6 +285,8 @@ var amount: psn_t;
     was_placed: array [psn_t] of boolean;
     was_written: array [psn_t] of boolean;
     was_completed: array [psn_t] of boolean;
+    was_reported: array [psn_t] of boolean;
+    blocks: array [block_t] of boolean;
 begin
   amount := distance(req_done, NORMAL_DONE);
   if amount != 0 then
@@ -255,6 +294,8 @@ begin
     attempt := req_attempt;
     pending := req_pending;
     received := rsp_received;
+    was_reported := reported;
+    blocks := rsp_pending;
     was_placed := placed;
     was_written := written;
     was_completed := completed;
@@ -262,6 +303,13 @@ begin
     undefine req_attempt;
     undefine req_pending;
     undefine rsp_received;
+    undefine reported;
+    undefine rsp_pending;
+    for b: block_t do
+      if !isundefined(blocks[b]) then
+        rsp_pending[block_of(step(b * BLOCK, amount))] := blocks[b];
+      end;
+    end;
     for p: psn_t do
       q := step(p, amount);
       if !isundefined(sacked[p]) then
@@ -275,6 +323,9 @@ begin
       end;
       if !isundefined(received[p]) then
         rsp_received[q] := received[p];
+      end;
+      if !isundefined(was_reported[p]) then
+        reported[q] := was_reported[p];
       end;
       placed[q] := was_placed[p];
       written[q] := was_written[p];
@@ -300,6 +351,7 @@ begin
       rotate(reply_channel[slot].psn, amount);
       rotate(reply_channel[slot].cack, amount);
       rotate(reply_channel[slot].placed, amount);
+      rotate(reply_channel[slot].base, amount);
     end;
   end;
 end;
@@ -328,6 +380,9 @@ begin
   undefine rsp_mpr;
   undefine rsp_shrunk;
   undefine rsp_received;
+  undefine rsp_pending;
+  undefine rsp_rotate;
+  undefine reported;
   undefine rsp_writes;
   undefine rsp_write_count;
   undefine rsp_error;
@@ -455,9 +510,11 @@ begin
   end;
 
   -- bitmask
-  for offset: offset_t do
-    if message.mask[offset] then
-      p := step(message.cack, offset);
+  -- Bits at or above the cumulative ack apply from any sack, stale or
+  -- reordered, because received state only grows.
+  for index: bit_t do
+    if message.mask[index] then
+      p := step(message.base, index);
       if !before(p, req_next) then
         error "sack bit for a psn never sent";
       end;
@@ -522,10 +579,39 @@ end;
 
 -- responder
 
--- The responder sends a sack on every change. That covers every way of
--- coalescing them, because the fabric can drop the earlier ones.
+procedure fix_rotation();
+begin
+  if run_length() < RUN_LIMIT then
+    undefine rsp_rotate;
+  elsif isundefined(rsp_rotate) then
+    rsp_rotate := 0;
+  end;
+end;
+
+-- The model's pending mask is indexed by absolute block, so a freed block
+-- must lose its bit here or it would be read again one lap later.
+procedure release_blocks();
+begin
+  for b: block_t do
+    if before(b * BLOCK, block_start(rsp_cack)) then
+      undefine rsp_pending[b];
+    end;
+  end;
+
+  -- idle release
+  if forall p: psn_t do isundefined(rsp_received[p]) end then
+    undefine rsp_pending;
+  end;
+  fix_rotation();
+end;
+
+-- A sack reports one block: the lowest pending one at or above the
+-- cumulative ack's block, or else the next block of the run in rotation.
 procedure send_sack();
 var message: reply_t;
+    base: psn_t;
+    found: boolean;
+    p: psn_t;
 begin
   -- Sequence numbers are stored relative to the responder's own, which
   -- stays 0, so older ones move back by one on every sack.
@@ -545,8 +631,30 @@ begin
   message.kind := SACK;
   message.cack := rsp_cack;
   message.placed := rsp_placed;
-  for offset: offset_t do
-    message.mask[offset] := !isundefined(rsp_received[step(rsp_cack, offset)]);
+  found := false;
+  for index: run_t do
+    if !found then
+      base := step(block_start(rsp_cack), index * BLOCK);
+      if !isundefined(rsp_pending[block_of(base)]) then
+        found := true;
+        undefine rsp_pending[block_of(base)];
+      end;
+    end;
+  end;
+  if !found then
+    base := block_start(rsp_cack);
+    if !isundefined(rsp_rotate) then
+      base := step(base, rsp_rotate * BLOCK);
+      rsp_rotate := (rsp_rotate + 1) % RUN_LIMIT;
+    end;
+  end;
+  message.base := base;
+  for index: bit_t do
+    p := step(base, index);
+    message.mask[index] := !isundefined(rsp_received[p]);
+    if !isundefined(rsp_received[p]) then
+      reported[p] := true;
+    end;
   end;
   message.mpr := rsp_mpr;
   message.seq := 0;
@@ -583,6 +691,9 @@ begin
   -- duplicate
   if before(p, rsp_cack) | !isundefined(rsp_received[p]) then
     assert placed[p] "duplicate of a packet never placed";
+    if run_length() > 0 & !before(p, block_start(rsp_cack)) then
+      rsp_pending[block_of(p)] := true;
+    end;
     send_sack();
     return;
   end;
@@ -597,11 +708,14 @@ begin
   assert !placed[p] "packet placed twice";
   placed[p] := true;
   rsp_received[p] := true;
+  reported[p] := false;
+  rsp_pending[block_of(p)] := true;
   rsp_writes[rsp_write_count].psn := p;
   rsp_writes[rsp_write_count].marked := false;
   if p = rsp_cack then
     while !isundefined(rsp_received[rsp_cack]) do
       undefine rsp_received[rsp_cack];
+      undefine reported[rsp_cack];
       rsp_cack := step(rsp_cack, 1);
     end;
     rsp_writes[rsp_write_count].marked := true;
@@ -616,12 +730,16 @@ begin
     undefine rsp_writes[rsp_write_count];
   end;
 
-  -- mpr grant on an arrival in the top block
+  release_blocks();
+
+  -- A new arrival waits for the coalescing timer, except one that grants
+  -- the larger mpr.
   if rsp_mpr = MPR_MIN & block_start(p) = block_start(step(rsp_edge, -1)) then
     rsp_mpr := MPR_MAX;
+    rsp_edge := edge_of(rsp_edge, rsp_cack, rsp_mpr);
+    send_sack();
   end;
   rsp_edge := edge_of(rsp_edge, rsp_cack, rsp_mpr);
-  send_sack();
 end;
 
 procedure pop_write();
@@ -657,6 +775,9 @@ begin
   rsp_shrunk := false;
   rsp_edge := step(NORMAL_DONE, MPR_MAX);
   undefine rsp_received;
+  undefine rsp_pending;
+  undefine rsp_rotate;
+  undefine reported;
   undefine rsp_writes;
   rsp_write_count := 0;
   rsp_error := false;
@@ -712,14 +833,26 @@ begin
   send_retransmit(p);
 end;
 
--- Only the per-packet timer of the oldest unacknowledged psn is modelled.
-rule "per-packet timeout"
-  !req_error & req_cack != req_next & isundefined(req_pending[req_cack])
-  & request_room() & (quiet() | faults < FAULT_LIMIT & in_fabric(req_cack))
-==>
-begin
-  count_expiry();
-  send_retransmit(req_cack);
+-- Every psn below the next one that is not sacked has its own timer, and
+-- its expiry is a loss wherever the psn lies in the window.
+ruleset p: psn_t do
+  rule "per-packet timeout"
+    !req_error & !isundefined(req_sacked[p]) & !req_sacked[p]
+    & isundefined(req_pending[p])
+    & request_room() & (quiet() | faults < FAULT_LIMIT & in_fabric(p))
+  ==>
+  begin
+    if quiet() & placed[p] & !peer_dead & !rsp_error then
+      if !before(p, rsp_cack) & !reported[p] then
+        error "received psn never reported";
+      end;
+      if CHECK_LOST_REPORT then
+        error "delivered psn retransmitted after its report was lost";
+      end;
+    end;
+    count_expiry();
+    send_retransmit(p);
+  end;
 end;
 
 rule "ack timeout"
@@ -763,6 +896,9 @@ begin
   undefine rsp_writes;
   rsp_write_count := 0;
   undefine rsp_received;
+  undefine reported;
+  undefine rsp_pending;
+  undefine rsp_rotate;
 end;
 
 rule "mpr shrink on idle"
@@ -772,6 +908,13 @@ rule "mpr shrink on idle"
 begin
   rsp_mpr := MPR_MIN;
   rsp_shrunk := true;
+  send_sack();
+end;
+
+rule "coalescing timer"
+  !req_error & !rsp_error & !mask_clear() & reply_room()
+==>
+begin
   send_sack();
 end;
 
@@ -861,8 +1004,14 @@ invariant "acknowledgment pointers ordered"
     & !before(req_next, req_cack) & !before(rsp_cack, req_cack)
     & !before(rsp_placed, req_placed) & !before(rsp_cack, rsp_placed));
 
+invariant "pending mask within the run"
+  req_error | forall b: block_t do
+    isundefined(rsp_pending[b])
+    | distance(block_start(rsp_cack), b * BLOCK) < RUN_LIMIT * BLOCK
+  end;
+
 liveness "quiescent or qp error"
-  req_error | (req_stop & req_done = req_next);
+  req_error | (req_stop & req_done = req_next & mask_clear());
 
 cover "window crosses the wrap"
   !req_error & req_next < req_cack;
@@ -891,6 +1040,18 @@ cover "stale sack in flight"
     !isundefined(reply_channel[slot].kind) & reply_channel[slot].kind = SACK
     & !seq_newer(req_seq, reply_channel[slot].seq)
   end;
+
+cover "sack reports a block above the cumulative ack's block"
+  !req_error
+  & exists slot: reply_slot_t do
+    !isundefined(reply_channel[slot].kind) & reply_channel[slot].kind = SACK
+    & reply_channel[slot].base != block_start(reply_channel[slot].cack)
+    & exists index: bit_t do reply_channel[slot].mask[index] end
+  end;
+
+cover "loss above the cumulative ack"
+  !req_error
+  & exists p: psn_t do !isundefined(req_pending[p]) & p != req_cack end;
 
 cover "trimmed retransmission"
   !req_error

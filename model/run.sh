@@ -102,12 +102,28 @@ no_path='s/^rule "peer dies"$/rule "peer dies" false \&/'
 no_fault='s/^rule "placement write fails"$/rule "placement write fails" false \&/'
 no_trim='s/^  rule "deliver request trimmed"$/  rule "deliver request trimmed" false \&/'
 no_cover='/^cover /,$d'
+no_shrink_cover='/^cover "shrink with psn beyond new edge"$/,/^$/d'
+no_path_cover='/^cover "dead peer with data outstanding"$/,/^$/d'
+no_fault_cover='/^cover "remote error after cumulative ack"$/,/^$/d'
+no_trim_cover='/^cover "trimmed retransmission"$/,$d'
+no_lost_cover='/^cover "last sack lost"$/,/^$/d'
 
-check delivery delivery.m pass
+# The mpr shrink triples the delivery model's states, so it runs in a second
+# configuration without fabric faults, the dead peer and the failed
+# placement write.
+check delivery delivery.m pass "$no_shrink" "$no_shrink_cover"
+check delivery_shrink delivery.m pass 's/^  FAULT_LIMIT: 1;$/  FAULT_LIMIT: 0;/' \
+  "$no_path" "$no_fault" "$no_path_cover" "$no_fault_cover" "$no_lost_cover" "$no_trim_cover"
 check tracker tracker.m pass
 
 # With one block for two qps, a qp waits for the block that an idle qp holds.
 check tracker_one_block tracker.m pass 's/^  BLOCKS: 2;$/  BLOCKS: 1;/'
+
+# Not a mutation: the check that no delivered psn is retransmitted because
+# its report was lost, which the protocol does not keep.
+check delivery_lost_report delivery.m 'delivered psn retransmitted after its report was lost' \
+  's/^  CHECK_LOST_REPORT: false;$/  CHECK_LOST_REPORT: true;/' \
+  "$no_shrink" "$no_path" "$no_fault" "$no_trim" "$no_cover"
 
 check mutation_no_probe delivery.m 'liveness property "quiescent or qp error" violated' \
   's/^  return req_cack != req_next | req_placed != req_next;$/  return req_cack != req_next;/' \
@@ -120,6 +136,9 @@ check mutation_remote_error_by_attempt delivery.m 'remote error for a freed entr
   "$no_shrink" "$no_path" "$no_trim" "$no_cover"
 check mutation_window_fields_by_sequence delivery.m 'requester edge within responder edge|psn at or beyond the responder edge' \
   's/^    newest := true;$/    newest := seq_newer(req_seq, message.seq);/' \
+  "$no_path" "$no_fault" "$no_trim" "$no_cover"
+check mutation_mask_kept_past_cack delivery.m 'pending mask within the run' \
+  's/^    if before(b \* BLOCK, block_start(rsp_cack)) then$/    if false then/' \
   "$no_path" "$no_fault" "$no_trim" "$no_cover"
 
 check mutation_no_forwarding tracker.m 'entry owned by one psn|slot names its own entry|psn freed twice|frees an entry it does not own|commit copies out of order' \
