@@ -12,8 +12,9 @@ progress. The rules they check are those of the delivery protocol chapter,
 the transmit scheduler and requester reliability tracker chapters, and the
 design chapter's section on credits and ownership.
 
-``make model`` runs both models, a second configuration of the pipeline
-model and nine deliberate mutations through ``model/run.sh``. Each model is
+``make model`` runs two configurations of each model, ten deliberate
+mutations and one check of a property that the protocol does not keep
+through ``model/run.sh``. Each model is
 translated by rumur, compiled with ``cc -O2 -mcx16`` and explored with
 ``MODEL_THREADS`` threads (2 by default) under a limit of
 ``MODEL_TIME_LIMIT`` seconds (300 by default). ``MODEL_ONLY`` takes a
@@ -28,19 +29,39 @@ runs outside CI.
 Delivery model
 --------------
 
-The requester sends new PSNs below its edge, retransmits the oldest pending
-PSN, stops posting at a message boundary, and applies SACKs and NACKs by the
-protocol's rules. Its loss sources are trimmed and resource NACKs, the
-per-packet timer of the oldest unacknowledged PSN and the ACK timer, which
-sends a reliability probe. The responder classifies each packet in the
-protocol's order, keeps the received bits, the cumulative ack and the edge,
-queues the placement write that moves the cumulative ack and moves the
-placed-through PSN when that write completes. It grants one more block when
-an arrival reaches its top block, shrinks the MPR once when the QP is idle,
-and sends a SACK after every change. The fabric holds requests and replies in
-unordered slots, so any packet can overtake any other, and it may drop or
-trim a message, kill the peer (both paths at once) or fail one placement
-write.
+The requester sends new PSNs below its edge, stops posting at a message
+boundary, and applies SACKs and NACKs by the protocol's rules. A SACK's
+bitmask covers one block at any base, and its bits at or above the
+requester's cumulative ack apply from any SACK, stale or reordered. The
+requester finds loss by trimmed and resource NACKs, by a per-packet timer on
+every PSN of the window that is not SACKed, and by the ACK timer, which sends
+a reliability probe and retransmits the oldest unacknowledged PSN. Every lost
+PSN is marked pending and retransmitted on its own, lowest first, so a second
+hole never waits for the repair of the first.
+
+The responder classifies each packet in the protocol's order, keeps the
+received bits, the cumulative ack, the edge and a pending mask with one bit
+per block, queues the placement write that moves the cumulative ack and
+moves the placed-through PSN when that write completes. Its run is the
+cumulative ack's block and every block up to the highest arrival. A new
+arrival marks its block pending, and a duplicate marks its own block pending
+while the run holds it. A SACK reports the lowest pending block at or above
+the cumulative ack's block and clears that bit, or, with no block pending,
+the next block of the run in rotation. The coalescing timer may send a SACK
+at any moment while a bit is set, which covers every packet count and
+timeout. A duplicate, a probe, an MPR change and a move of the placed-through
+PSN send a SACK at once. Mask bits are cleared as the cumulative ack passes
+their blocks, and the whole mask on idle release and on a QP error. The
+responder grants one more block when an arrival reaches its top block and
+shrinks the MPR once when the QP is idle.
+
+The fabric holds requests and replies in unordered slots, so any packet can
+overtake any other, and it may drop or trim a message, kill the peer (both
+directions at once) or fail one placement write. The MPR shrink multiplies
+the state count by about three, so the model runs twice: ``delivery`` without
+the shrink, and ``delivery_shrink`` with the shrink but without fabric
+faults, the dead peer and the failed placement write. Its SACKs still go
+stale through reordering.
 
 A message that a state does not expect is an error: a SACK whose cumulative
 ack or bitmask covers a PSN never sent, a placed-through PSN ahead of the
@@ -62,6 +83,12 @@ remote-error NACK for a PSN that is already placed.
    * - MPR
      - 2 or 4 PSNs (1 or 2 blocks), starting at 4
      - 1 to 16 blocks
+   * - SACK bitmask
+     - one block of 2 bits, at either block of the run
+     - 64 bits at any of 16 blocks
+   * - responder run
+     - at most 2 blocks, from the cumulative ack's block
+     - up to 16 blocks
    * - message
      - 2 packets
      - any length
@@ -78,10 +105,15 @@ remote-error NACK for a PSN that is already placed.
      - 1 outstanding, which is also the receive buffer
      - 256 bursts and the plane receive buffers
    * - fabric
-     - 2 request and 2 reply slots, in any order
+     - 2 request and 2 reply slots, in any order, one path
      - the paths, planes and switches
+   * - timers
+     - the per-packet timer of every PSN not SACKed and the ACK timer,
+       expiring only when nothing is in flight and no mask bit is set
+     - timeouts longer than the round trip and the coalescing timeout
    * - faults
-     - 1 drop, trim or early per-packet expiry in a run
+     - 1 drop, trim or early per-packet expiry in a run, none in
+       ``delivery_shrink``
      - loss and trimming
    * - other events
      - 1 dead peer, 1 failed placement write, 1 MPR shrink
@@ -121,30 +153,45 @@ are also one state.
      - a Write completes with success only after all its data reached
        memory, and exactly once (the model's requester completes in PSN
        order by construction, so order itself is not a check)
+   * - ``pending mask within the run``
+     - invariant
+     - no mask bit outlives the block it stands for
+   * - ``received psn never reported``
+     - assertion on a per-packet expiry with nothing in flight
+     - every PSN that reached the responder went out in at least one SACK
+       before the fabric fell quiet
    * - ``quiescent or qp error``
      - liveness
      - from every reachable state the requester can reach a state in which
-       every posted Write has completed, or its QP is in error
+       every posted Write has completed and the responder's mask is clear,
+       or its QP is in error
 
 Its covers are a window that crosses the PSN wrap, a lost last SACK (every
 PSN acknowledged, the final placed-through move lost and nothing in flight),
 a remote-error NACK for a PSN below the requester's cumulative ack, a dead
 peer with data outstanding, an MPR shrink with PSNs beyond the new edge in
-flight, a stale SACK in flight, and a trimmed retransmission.
+flight, a stale SACK in flight, a SACK that reports a block above its own
+cumulative ack's block, a loss found above the cumulative ack, and a trimmed
+retransmission. Each configuration leaves out the covers of the features it
+switches off.
 
 The liveness property is checked as "can always still reach", which finds
 deadlock and livelock that no schedule escapes. The checker's own deadlock
 detection is off in both models, because a finished run has no rule left to
 fire, and the liveness properties take its place.
 
-The model leaves out: paths as such (a single path failing, the choice of a
-path other than the original for a retransmit, path states and the only-GOOD
-rule), the separate resource retry limit and its backoff (a resource NACK is
-handled like a trimmed one and counts against the same retry limit), ACK
-timeout growth, per-packet timers of PSNs other than the oldest, SACK
-coalescing (a SACK after every change covers it, because the fabric can drop
-any SACK), access NACKs, WriteIMM records and limits, congestion fields, more
-than one QP, and the requester after its QP has entered error (the run stops
+The model leaves out: paths as such (a second path, a single path failing,
+the choice of a path other than the original for a retransmit, path states
+and the only-GOOD rule), a second path did not fit in the time limit; an MPR
+shrink together with a lost, trimmed or early-expired packet, a dead peer or
+a failed placement write; timer
+expiries while packets are in flight, apart from the one early expiry, so it
+cannot follow a lost report while traffic keeps flowing; the separate
+resource retry limit and its backoff (a resource NACK is handled like a
+trimmed one and counts against the same retry limit); ACK timeout growth;
+access NACKs, WriteIMM records and limits, congestion fields, more than one
+QP, QP reset and ready with a starting PSN (the run is one connection from
+reset); and the requester after its QP has entered error (the run stops
 there, so packets still in flight are not followed to the responder).
 
 Pipeline model
@@ -324,6 +371,13 @@ not apply fails the check.
      - see the findings below
      - no test, because the case lies outside the bound that the protocol
        chapter states
+   * - ``mutation_mask_kept_past_cack``
+     - mask bits are not cleared as the cumulative ack passes their blocks
+       (idle release still clears the whole mask)
+     - ``pending mask within the run``
+     - a freed block keeps its bit, which one lap later stands for another
+       block
+     - ``top_idle_sack_quiet``, ``top_pending_mask_reset``
    * - ``mutation_no_forwarding``
      - the tracker's read takes the row as it was before the previous write
      - an ownership or order property
@@ -358,10 +412,10 @@ Measured run
 ------------
 
 The figures below are from one run of ``make model`` with two threads, on a
-machine whose load average was about 50 on eight cores, so the times are
+machine whose load average was about 45 on eight cores, so the times are
 upper figures. State counts of a passing check do not depend on the thread
-count. A mutation's count is the number of states explored when its error
-was found, which varies a little from run to run with two threads.
+count. A failing check's count is the number of states explored when its
+error was found, which varies a little from run to run with two threads.
 
 .. list-table::
    :header-rows: 1
@@ -372,59 +426,107 @@ was found, which varies a little from run to run with two threads.
      - checker time
    * - ``delivery``
      - no error
-     - 1,817,005
-     - 159 s
+     - 1,484,683
+     - 63 s
+   * - ``delivery_shrink``
+     - no error
+     - 444,639
+     - 18 s
    * - ``tracker``
      - no error
      - 839,787
-     - 155 s
+     - 56 s
    * - ``tracker_one_block``
      - no error
      - 90,789
-     - 14 s
-   * - ``mutation_no_probe``
-     - fails as expected
-     - 285,983
-     - 27 s
-   * - ``mutation_probe_not_counted``
-     - fails as expected
-     - 57,085
-     - 4 s
-   * - ``mutation_remote_error_by_attempt``
+     - 5 s
+   * - ``delivery_lost_report``
      - fails as expected
      - 133
      - under 1 s
+   * - ``mutation_no_probe``
+     - fails as expected
+     - 942,658
+     - 37 s
+   * - ``mutation_probe_not_counted``
+     - fails as expected
+     - 168,153
+     - 6 s
+   * - ``mutation_remote_error_by_attempt``
+     - fails as expected
+     - 2,508
+     - under 1 s
    * - ``mutation_window_fields_by_sequence``
      - fails as expected
-     - 602
+     - 670
+     - under 1 s
+   * - ``mutation_mask_kept_past_cack``
+     - fails as expected
+     - 2,983
      - under 1 s
    * - ``mutation_no_forwarding``
      - fails as expected
-     - 107
+     - 37
      - under 1 s
    * - ``mutation_no_forwarding_sack``
      - fails as expected
-     - 649
+     - 186
      - under 1 s
    * - ``mutation_no_generation``
      - fails as expected
-     - 5,196
-     - 1 s
+     - 5,909
+     - under 1 s
    * - ``mutation_release_unconfirmed``
      - fails as expected
-     - 3,231
-     - 1 s
+     - 1,771
+     - under 1 s
    * - ``mutation_release_before_marker``
      - fails as expected
-     - 2,945
-     - under 1 s
+     - 17,207
+     - 1 s
 
-The whole target took about eleven minutes, most of it in compiling the
-checkers. The trace of each mutation was read and fails for the reason given
-in its row above.
+The whole target took about five minutes. The traces of
+``delivery_lost_report`` and ``mutation_mask_kept_past_cack`` were read and
+fail for the reasons given above. The other mutations fail with the same
+messages as before the pending mask was added, and their traces were not
+read again.
+
+With the MPR shrink in the same run as every fault, the delivery model grew
+past 3,300,000 states without finishing its exploration inside the time
+limit, which is why the shrink has a configuration of its own.
 
 Findings and choices
 --------------------
+
+The check ``delivery_lost_report`` asks whether a PSN that reached the
+responder can be retransmitted only because the SACK that reported it was
+lost. It is not a mutation: the sed edit turns on an assertion at every
+per-packet expiry with nothing in flight, and the check passes when the
+checker finds a case. The shortest case is a single packet. PSN 12 arrives
+and moves the cumulative ack to 13, its placement write completes and the
+SACK with cumulative ack and placed-through 13 leaves and is dropped. No bit
+is pending, so the responder sends nothing more, and the per-packet timer of
+12 expires before the ACK timer and resends a placed PSN. Under the
+protocol's rules a SACK in rotation goes out only when another trigger sends
+a SACK while no block is pending, so once the arrivals of a burst stop,
+nothing reports a lost tail until the ACK timer's probe. The assertion
+``received psn never reported`` holds in both configurations, so every
+arrival is sent in some SACK before the fabric falls quiet, and the weakness
+lies only in what follows a lost report. ``top_last_report_lost`` drives the
+same case at top level.
+
+The model cannot bound how long the bits of a lost SACK stay unreported
+while traffic keeps flowing, because its timers expire only when the fabric
+is quiet. By the rules above there is no such bound: rotation runs only when
+no block is pending, and steady arrivals keep some block pending, so a block
+that gets no new arrival (a full block above a hole) is reported again only
+when the cumulative ack passes it, a duplicate lands in it, or a SACK finds
+the mask clear. ``top_sack_drop_above_hole`` drives that case at top level.
+
+A duplicate whose block the run no longer holds (below the cumulative ack's
+block, or on a QP that has released its blocks) marks nothing, and its
+immediate SACK reports the lowest pending block or the rotation block as any
+other SACK does.
 
 The models confirm these rules of the delivery protocol chapter, each by a
 mutation that breaks it: the ACK timer stays armed until the placed-through
