@@ -124,7 +124,7 @@ test passes is kept in the known-issues list.
        MPR, and next PSN, cumulative ack and placed-through from the starting
        PSN; both sides assert the edge is within 1,024 PSNs of the cumulative
        ack's block.
-     - ``top_psn_reuse``, ``top_psn_wrap``
+     - ``top_psn_reuse``, ``top_psn_wrap``, ``top_fresh_start_psn``
    * - DR-17
      - Arrivals in the cumulative ack's block behind a hole are not reported,
        so their per-packet timers resend delivered packets, and the bits of a
@@ -143,7 +143,8 @@ test passes is kept in the known-issues list.
      - Mask bits are cleared as their blocks are freed, the mask and the
        coalescing timer are cleared on idle release, QP error and QP reset,
        and the SACK builder reads only the current run.
-     - ``top_idle_sack_quiet``
+     - ``top_idle_sack_quiet``, ``top_pending_mask_reset``,
+       ``mutation_mask_kept_past_cack``
    * - DR-19
      - With 64 paths every new hole asks for an immediate SACK, which takes
        about 16% of the wire at 256 bytes while the busy fraction still reads

@@ -93,6 +93,10 @@ Directed cases
        edge while the new first PSN is lost (DR-16): no success CQE for data
        that never arrived; the same reuse from PSN 0
      - ``top_psn_reuse``, ``top_qp_reuse``
+   * - a QP context never written since reset made ready with a starting
+       PSN in the middle of a block in each direction, the first PSN lost
+       while more than a window is posted (DR-16)
+     - ``top_fresh_start_psn``
    * - a hole in the cumulative ack's block with later arrivals in it
        (DR-17): no PSN that reached the responder is retransmitted, counted
        by PSN at the fabric
@@ -106,6 +110,15 @@ Directed cases
    * - an idle QP after a repaired hole sends no SACK for eight coalescing
        timeouts (DR-18)
      - ``top_idle_sack_quiet``
+   * - a QP error and then a reset while the responder holds arrivals in
+       several blocks above a hole (DR-18): no SACK leaves for the QP, and
+       after reuse from PSN 0 with the same hole no SACK reports a PSN that
+       has not arrived in the new connection
+     - ``top_pending_mask_reset``
+   * - every SACK that reports the last PSNs of a Write lost, with the
+       per-packet timer shorter than the ACK timer: no PSN that reached the
+       responder is retransmitted
+     - ``top_last_report_lost``
    * - a plane failing between commit and the payload read (DR-15): the
        other QPs keep running while it is down, and the retransmits after it
        returns carry their own payload
