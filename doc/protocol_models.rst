@@ -12,7 +12,7 @@ progress. The rules they check are those of the delivery protocol chapter,
 the transmit scheduler and requester reliability tracker chapters, and the
 design chapter's section on credits and ownership.
 
-``make model`` runs two configurations of each model, ten deliberate
+``make model`` runs two configurations of each model, eleven deliberate
 mutations and one check of a property that the protocol does not keep
 through ``model/run.sh``. Each model is
 translated by rumur, compiled with ``cc -O2 -mcx16`` and explored with
@@ -378,6 +378,13 @@ not apply fails the check.
      - a freed block keeps its bit, which one lap later stands for another
        block
      - ``top_idle_sack_quiet``, ``top_pending_mask_reset``
+   * - ``mutation_sack_clears_mask``
+     - a SACK clears the whole pending mask instead of its own block's bit
+     - ``received psn never reported``
+     - with a hole at 12 and arrivals in two blocks, the SACK for the lower
+       block also clears the upper one, whose bits are never sent, and the
+       per-packet timer resends a placed PSN
+     - ``top_hole_in_ack_block``
    * - ``mutation_no_forwarding``
      - the tracker's read takes the row as it was before the previous write
      - an ownership or order property
@@ -464,6 +471,10 @@ error was found, which varies a little from run to run with two threads.
      - fails as expected
      - 2,983
      - under 1 s
+   * - ``mutation_sack_clears_mask``
+     - fails as expected
+     - 277
+     - under 1 s
    * - ``mutation_no_forwarding``
      - fails as expected
      - 37
@@ -486,8 +497,9 @@ error was found, which varies a little from run to run with two threads.
      - 1 s
 
 The whole target took about five minutes. The traces of
-``delivery_lost_report`` and ``mutation_mask_kept_past_cack`` were read and
-fail for the reasons given above. The other mutations fail with the same
+``delivery_lost_report``, ``mutation_mask_kept_past_cack`` and
+``mutation_sack_clears_mask`` were read and fail for the reasons given
+above. ``mutation_sack_clears_mask`` was run alone after the full run. The other mutations fail with the same
 messages as before the pending mask was added, and their traces were not
 read again.
 

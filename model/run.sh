@@ -140,6 +140,9 @@ check mutation_window_fields_by_sequence delivery.m 'requester edge within respo
 check mutation_mask_kept_past_cack delivery.m 'pending mask within the run' \
   's/^    if before(b \* BLOCK, block_start(rsp_cack)) then$/    if false then/' \
   "$no_path" "$no_fault" "$no_trim" "$no_cover"
+check mutation_sack_clears_mask delivery.m 'received psn never reported' \
+  's/^        undefine rsp_pending\[block_of(base)\];$/        undefine rsp_pending;/' \
+  "$no_shrink" "$no_path" "$no_fault" "$no_trim" "$no_cover"
 
 check mutation_no_forwarding tracker.m 'entry owned by one psn|slot names its own entry|psn freed twice|frees an entry it does not own|commit copies out of order' \
   's/^  qp_ram: array \[qp_t\] of qp_state_t;$/&\n  stale: array [qp_t] of qp_state_t;/' \
