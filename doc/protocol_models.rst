@@ -180,19 +180,26 @@ deadlock and livelock that no schedule escapes. The checker's own deadlock
 detection is off in both models, because a finished run has no rule left to
 fire, and the liveness properties take its place.
 
-The model leaves out: paths as such (a second path, a single path failing,
-the choice of a path other than the original for a retransmit, path states
-and the only-GOOD rule), a second path did not fit in the time limit; an MPR
-shrink together with a lost, trimmed or early-expired packet, a dead peer or
-a failed placement write; timer
-expiries while packets are in flight, apart from the one early expiry, so it
-cannot follow a lost report while traffic keeps flowing; the separate
-resource retry limit and its backoff (a resource NACK is handled like a
-trimmed one and counts against the same retry limit); ACK timeout growth;
-access NACKs, WriteIMM records and limits, congestion fields, more than one
-QP, QP reset and ready with a starting PSN (the run is one connection from
-reset); and the requester after its QP has entered error (the run stops
-there, so packets still in flight are not followed to the responder).
+The model leaves out the following.
+
+- Paths as such: a second path, a single path failing, the choice of a path
+  other than the original for a retransmit, path states and the only-GOOD
+  rule. The slots stand for one path with any reordering. A second path was
+  not tried, because one path with the MPR shrink already ran past the time
+  limit.
+- An MPR shrink together with a lost, trimmed or early-expired packet, a
+  dead peer or a failed placement write.
+- Timer expiries while packets are in flight, apart from the one early
+  expiry, so the model cannot follow a lost report while traffic keeps
+  flowing.
+- The separate resource retry limit and its backoff. A resource NACK is
+  handled like a trimmed one and counts against the same retry limit.
+- ACK timeout growth, access NACKs, WriteIMM records and limits, congestion
+  fields and more than one QP.
+- QP reset and ready with a starting PSN. A run is one connection from
+  reset.
+- The requester after its QP has entered error. The run stops there, so
+  packets still in flight are not followed to the responder.
 
 Pipeline model
 --------------
