@@ -16,6 +16,9 @@ const
   FAULT_LIMIT: 1;
   REQUEST_SLOTS: 2;
   REPLY_SLOTS: 2;
+  BLOCKS: 8;
+  RUN_LIMIT: 2;
+  CHECK_LOST_REPORT: false;
 
 type
   psn_t: 0..PSN_SPACE - 1;
@@ -23,6 +26,8 @@ type
   mpr_t: MPR_MIN..MPR_MAX;
   attempt_t: 0..RETRY_LIMIT;
   bit_t: 0..BLOCK - 1;
+  block_t: 0..BLOCKS - 1;
+  run_t: 0..RUN_LIMIT - 1;
   write_index_t: 0..WRITE_DEPTH - 1;
   request_slot_t: scalarset(REQUEST_SLOTS);
   reply_slot_t: scalarset(REPLY_SLOTS);
@@ -77,8 +82,8 @@ var
   rsp_mpr: mpr_t;
   rsp_shrunk: boolean;
   rsp_received: array [psn_t] of boolean;
-  rsp_pending: array [psn_t] of boolean;
-  rsp_rotation: psn_t;
+  rsp_pending: array [block_t] of boolean;
+  rsp_rotate: run_t;
   rsp_writes: array [write_index_t] of write_t;
   rsp_write_count: 0..WRITE_DEPTH;
   rsp_error: boolean;
@@ -94,6 +99,7 @@ var
   placed: array [psn_t] of boolean;
   written: array [psn_t] of boolean;
   completed: array [psn_t] of boolean;
+  reported: array [psn_t] of boolean;
 
 -- serial arithmetic
 
@@ -133,6 +139,33 @@ begin
   return edge;
 end;
 
+function block_of(p: psn_t): block_t;
+begin
+  return p / BLOCK;
+end;
+
+-- The run holds the cumulative ack's block and every block up to the
+-- highest arrival above it.
+function run_length(): 0..RUN_LIMIT;
+var length: 0..RUN_LIMIT;
+begin
+  length := 0;
+  for p: psn_t do
+    if !isundefined(rsp_received[p]) then
+      assert distance(block_start(rsp_cack), p) < RUN_LIMIT * BLOCK "arrival beyond the run";
+      if distance(block_start(rsp_cack), p) / BLOCK + 1 > length then
+        length := distance(block_start(rsp_cack), p) / BLOCK + 1;
+      end;
+    end;
+  end;
+  return length;
+end;
+
+function mask_clear(): boolean;
+begin
+  return forall b: block_t do isundefined(rsp_pending[b]) end;
+end;
+
 function is_last(p: psn_t): boolean;
 begin
   return p % MESSAGE = MESSAGE - 1;
@@ -150,12 +183,13 @@ begin
   return exists slot: reply_slot_t do isundefined(reply_channel[slot].kind) end;
 end;
 
--- Timers expire once nothing is in flight. A per-packet timer may also
+-- Timers expire once nothing is in flight and the mask is clear, because
+-- the coalescing timeout is the shortest. A per-packet timer may also
 -- expire early while its own request is still in the fabric, and that
 -- counts against the fault budget.
 function quiet(): boolean;
 begin
-  return rsp_write_count = 0
+  return rsp_write_count = 0 & mask_clear()
     & forall slot: request_slot_t do isundefined(request_channel[slot].kind) end
     & forall slot: reply_slot_t do isundefined(reply_channel[slot].kind) end;
 end;
@@ -248,10 +282,11 @@ var amount: psn_t;
     attempt: array [psn_t] of attempt_t;
     pending: array [psn_t] of boolean;
     received: array [psn_t] of boolean;
-    pending_block: array [psn_t] of boolean;
     was_placed: array [psn_t] of boolean;
     was_written: array [psn_t] of boolean;
     was_completed: array [psn_t] of boolean;
+    was_reported: array [psn_t] of boolean;
+    blocks: array [block_t] of boolean;
 begin
   amount := distance(req_done, NORMAL_DONE);
   if amount != 0 then
@@ -259,7 +294,8 @@ begin
     attempt := req_attempt;
     pending := req_pending;
     received := rsp_received;
-    pending_block := rsp_pending;
+    was_reported := reported;
+    blocks := rsp_pending;
     was_placed := placed;
     was_written := written;
     was_completed := completed;
@@ -267,7 +303,13 @@ begin
     undefine req_attempt;
     undefine req_pending;
     undefine rsp_received;
+    undefine reported;
     undefine rsp_pending;
+    for b: block_t do
+      if !isundefined(blocks[b]) then
+        rsp_pending[block_of(step(b * BLOCK, amount))] := blocks[b];
+      end;
+    end;
     for p: psn_t do
       q := step(p, amount);
       if !isundefined(sacked[p]) then
@@ -282,8 +324,8 @@ begin
       if !isundefined(received[p]) then
         rsp_received[q] := received[p];
       end;
-      if !isundefined(pending_block[p]) then
-        rsp_pending[q] := pending_block[p];
+      if !isundefined(was_reported[p]) then
+        reported[q] := was_reported[p];
       end;
       placed[q] := was_placed[p];
       written[q] := was_written[p];
@@ -298,7 +340,6 @@ begin
     rotate(rsp_cack, amount);
     rotate(rsp_placed, amount);
     rotate(rsp_edge, amount);
-    rotate(rsp_rotation, amount);
     for index: write_index_t do
       rotate(rsp_writes[index].psn, amount);
       rotate(rsp_writes[index].mark_cack, amount);
@@ -340,7 +381,8 @@ begin
   undefine rsp_shrunk;
   undefine rsp_received;
   undefine rsp_pending;
-  undefine rsp_rotation;
+  undefine rsp_rotate;
+  undefine reported;
   undefine rsp_writes;
   undefine rsp_write_count;
   undefine rsp_error;
@@ -467,14 +509,12 @@ begin
     newest := true;
   end;
 
-  -- bitmask of one block at or above the sack's own cumulative ack block;
-  -- the bits below that cumulative ack add nothing
-  if before(message.base, block_start(message.cack)) | message.base % BLOCK != 0 then
-    error "sack bitmask outside the responder window";
-  end;
+  -- bitmask
+  -- Bits at or above the cumulative ack apply from any sack, stale or
+  -- reordered, because received state only grows.
   for index: bit_t do
-    p := step(message.base, index);
-    if message.mask[index] & !before(p, message.cack) then
+    if message.mask[index] then
+      p := step(message.base, index);
       if !before(p, req_next) then
         error "sack bit for a psn never sent";
       end;
@@ -539,49 +579,38 @@ end;
 
 -- responder
 
--- A sack reports the lowest pending block of the window, else the next
--- block in rotation.
-function report_block(): psn_t;
-var b: psn_t;
+procedure fix_rotation();
 begin
-  b := block_start(rsp_cack);
-  while before(b, rsp_edge) do
-    if !isundefined(rsp_pending[b]) then
-      return b;
-    end;
-    b := step(b, BLOCK);
-  end;
-  if !isundefined(rsp_rotation) then
-    if !before(rsp_rotation, block_start(rsp_cack)) & before(rsp_rotation, rsp_edge) then
-      return rsp_rotation;
-    end;
-  end;
-  return block_start(rsp_cack);
-end;
-
--- blocks the cumulative ack has passed are no longer pending
-procedure clear_passed();
-begin
-  for b: psn_t do
-    if !isundefined(rsp_pending[b]) then
-      if before(b, block_start(rsp_cack)) then
-        undefine rsp_pending[b];
-      end;
-    end;
-  end;
-  if !isundefined(rsp_rotation) then
-    if before(rsp_rotation, block_start(rsp_cack)) then
-      undefine rsp_rotation;
-    end;
+  if run_length() < RUN_LIMIT then
+    undefine rsp_rotate;
+  elsif isundefined(rsp_rotate) then
+    rsp_rotate := 0;
   end;
 end;
 
--- The responder sends a sack on every change. That covers every way of
--- coalescing them, because the fabric can drop the earlier ones. Each sack
--- reports one block, so at most one block is pending between sacks.
+-- The model's pending mask is indexed by absolute block, so a freed block
+-- must lose its bit here or it would be read again one lap later.
+procedure release_blocks();
+begin
+  for b: block_t do
+    if before(b * BLOCK, block_start(rsp_cack)) then
+      undefine rsp_pending[b];
+    end;
+  end;
+
+  -- idle release
+  if forall p: psn_t do isundefined(rsp_received[p]) end then
+    undefine rsp_pending;
+  end;
+  fix_rotation();
+end;
+
+-- A sack reports one block: the lowest pending one at or above the
+-- cumulative ack's block, or else the next block of the run in rotation.
 procedure send_sack();
 var message: reply_t;
     base: psn_t;
+    found: boolean;
     p: psn_t;
 begin
   -- Sequence numbers are stored relative to the responder's own, which
@@ -602,19 +631,30 @@ begin
   message.kind := SACK;
   message.cack := rsp_cack;
   message.placed := rsp_placed;
-  base := report_block();
-  if !isundefined(rsp_pending[base]) then
-    undefine rsp_pending[base];
-  else
-    rsp_rotation := step(base, BLOCK);
-    if !before(rsp_rotation, rsp_edge) then
-      undefine rsp_rotation;
+  found := false;
+  for index: run_t do
+    if !found then
+      base := step(block_start(rsp_cack), index * BLOCK);
+      if !isundefined(rsp_pending[block_of(base)]) then
+        found := true;
+        undefine rsp_pending[block_of(base)];
+      end;
+    end;
+  end;
+  if !found then
+    base := block_start(rsp_cack);
+    if !isundefined(rsp_rotate) then
+      base := step(base, rsp_rotate * BLOCK);
+      rsp_rotate := (rsp_rotate + 1) % RUN_LIMIT;
     end;
   end;
   message.base := base;
   for index: bit_t do
     p := step(base, index);
-    message.mask[index] := before(p, rsp_cack) | !isundefined(rsp_received[p]);
+    message.mask[index] := !isundefined(rsp_received[p]);
+    if !isundefined(rsp_received[p]) then
+      reported[p] := true;
+    end;
   end;
   message.mpr := rsp_mpr;
   message.seq := 0;
@@ -651,8 +691,8 @@ begin
   -- duplicate
   if before(p, rsp_cack) | !isundefined(rsp_received[p]) then
     assert placed[p] "duplicate of a packet never placed";
-    if !before(p, block_start(rsp_cack)) then
-      rsp_pending[block_start(p)] := true;
+    if run_length() > 0 & !before(p, block_start(rsp_cack)) then
+      rsp_pending[block_of(p)] := true;
     end;
     send_sack();
     return;
@@ -668,17 +708,18 @@ begin
   assert !placed[p] "packet placed twice";
   placed[p] := true;
   rsp_received[p] := true;
-  rsp_pending[block_start(p)] := true;
+  reported[p] := false;
+  rsp_pending[block_of(p)] := true;
   rsp_writes[rsp_write_count].psn := p;
   rsp_writes[rsp_write_count].marked := false;
   if p = rsp_cack then
     while !isundefined(rsp_received[rsp_cack]) do
       undefine rsp_received[rsp_cack];
+      undefine reported[rsp_cack];
       rsp_cack := step(rsp_cack, 1);
     end;
     rsp_writes[rsp_write_count].marked := true;
     rsp_writes[rsp_write_count].mark_cack := rsp_cack;
-    clear_passed();
   end;
   if rsp_writes[rsp_write_count].marked then
     rsp_write_count := rsp_write_count + 1;
@@ -689,12 +730,16 @@ begin
     undefine rsp_writes[rsp_write_count];
   end;
 
-  -- mpr grant on an arrival in the top block
+  release_blocks();
+
+  -- A new arrival waits for the coalescing timer, except one that grants
+  -- the larger mpr.
   if rsp_mpr = MPR_MIN & block_start(p) = block_start(step(rsp_edge, -1)) then
     rsp_mpr := MPR_MAX;
+    rsp_edge := edge_of(rsp_edge, rsp_cack, rsp_mpr);
+    send_sack();
   end;
   rsp_edge := edge_of(rsp_edge, rsp_cack, rsp_mpr);
-  send_sack();
 end;
 
 procedure pop_write();
@@ -731,7 +776,8 @@ begin
   rsp_edge := step(NORMAL_DONE, MPR_MAX);
   undefine rsp_received;
   undefine rsp_pending;
-  undefine rsp_rotation;
+  undefine rsp_rotate;
+  undefine reported;
   undefine rsp_writes;
   rsp_write_count := 0;
   rsp_error := false;
@@ -787,14 +833,26 @@ begin
   send_retransmit(p);
 end;
 
--- Only the per-packet timer of the oldest unacknowledged psn is modelled.
-rule "per-packet timeout"
-  !req_error & req_cack != req_next & isundefined(req_pending[req_cack])
-  & request_room() & (quiet() | faults < FAULT_LIMIT & in_fabric(req_cack))
-==>
-begin
-  count_expiry();
-  send_retransmit(req_cack);
+-- Every psn below the next one that is not sacked has its own timer, and
+-- its expiry is a loss wherever the psn lies in the window.
+ruleset p: psn_t do
+  rule "per-packet timeout"
+    !req_error & !isundefined(req_sacked[p]) & !req_sacked[p]
+    & isundefined(req_pending[p])
+    & request_room() & (quiet() | faults < FAULT_LIMIT & in_fabric(p))
+  ==>
+  begin
+    if quiet() & placed[p] & !peer_dead & !rsp_error then
+      if !before(p, rsp_cack) & !reported[p] then
+        error "received psn never reported";
+      end;
+      if CHECK_LOST_REPORT then
+        error "delivered psn retransmitted after its report was lost";
+      end;
+    end;
+    count_expiry();
+    send_retransmit(p);
+  end;
 end;
 
 rule "ack timeout"
@@ -838,8 +896,9 @@ begin
   undefine rsp_writes;
   rsp_write_count := 0;
   undefine rsp_received;
+  undefine reported;
   undefine rsp_pending;
-  undefine rsp_rotation;
+  undefine rsp_rotate;
 end;
 
 rule "mpr shrink on idle"
@@ -849,6 +908,13 @@ rule "mpr shrink on idle"
 begin
   rsp_mpr := MPR_MIN;
   rsp_shrunk := true;
+  send_sack();
+end;
+
+rule "coalescing timer"
+  !req_error & !rsp_error & !mask_clear() & reply_room()
+==>
+begin
   send_sack();
 end;
 
@@ -938,8 +1004,14 @@ invariant "acknowledgment pointers ordered"
     & !before(req_next, req_cack) & !before(rsp_cack, req_cack)
     & !before(rsp_placed, req_placed) & !before(rsp_cack, rsp_placed));
 
+invariant "pending mask within the run"
+  req_error | forall b: block_t do
+    isundefined(rsp_pending[b])
+    | distance(block_start(rsp_cack), b * BLOCK) < RUN_LIMIT * BLOCK
+  end;
+
 liveness "quiescent or qp error"
-  req_error | (req_stop & req_done = req_next);
+  req_error | (req_stop & req_done = req_next & mask_clear());
 
 cover "window crosses the wrap"
   !req_error & req_next < req_cack;
@@ -974,7 +1046,12 @@ cover "sack reports a block above the cumulative ack's block"
   & exists slot: reply_slot_t do
     !isundefined(reply_channel[slot].kind) & reply_channel[slot].kind = SACK
     & reply_channel[slot].base != block_start(reply_channel[slot].cack)
+    & exists index: bit_t do reply_channel[slot].mask[index] end
   end;
+
+cover "loss above the cumulative ack"
+  !req_error
+  & exists p: psn_t do !isundefined(req_pending[p]) & p != req_cack end;
 
 cover "trimmed retransmission"
   !req_error
