@@ -4,7 +4,7 @@ set -u
 
 here=$(cd "$(dirname "$0")" && pwd)
 build=${1:-$here/../build/model}
-limit=${MODEL_TIME_LIMIT:-900}
+limit=${MODEL_TIME_LIMIT:-300}
 threads=${MODEL_THREADS:-2}
 only=${MODEL_ONLY:-}
 failures=0
