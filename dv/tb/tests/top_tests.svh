@@ -594,16 +594,15 @@ task automatic test_dead_peer();
   sw[0].read_qp_state(0, state);
   if (state != QpStateError) fail($sformatf("QP_STATE reads %0d, expected error", state));
   // the flushed event follows the last flushed CQE by a few hundred cycles at most
-  sw[0].read(RegEvtCount, count);
-  for (int waited = 0; count < 2 && waited < 2000; waited += 50) begin
-    u_top.wait_cycles(50);
+  for (int waited = 0; flushed == 0 && waited <= 2000; waited += 50) begin
+    if (waited != 0) u_top.wait_cycles(50);
     sw[0].read(RegEvtCount, count);
-  end
-  for (int index = 0; index < int'(count); index++) begin
-    lug_ref_event entry;
-    sw[0].read_event(entry);
-    if (entry.index == 0 && entry.code == 4'h1) qp_errors++;
-    if (entry.index == 0 && entry.code == 4'h2) flushed++;
+    for (int index = 0; index < int'(count); index++) begin
+      lug_ref_event entry;
+      sw[0].read_event(entry);
+      if (entry.index == 0 && entry.code == 4'h1) qp_errors++;
+      if (entry.index == 0 && entry.code == 4'h2) flushed++;
+    end
   end
   if (qp_errors != 1 || flushed != 1)
     fail($sformatf(
