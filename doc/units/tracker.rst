@@ -222,9 +222,11 @@ as not live.
 An entry can still be freed after that commit and before the fetch unit has
 read the payload. To keep the host buffer valid, the tracker counts per QP the
 retransmits committed and not yet framed. Each ``CmdRtx`` commit copy without
-``no_path`` adds one, and each packet-done event of the framer with ``rtx``
-set takes one away. A copy with ``no_path`` was sent back by the path stage
-and adds nothing. While the count is not zero, a SACK still moves the
+``no_path`` and with a payload adds one, and each packet-done event of the
+framer with ``rtx`` set takes one away. A copy with ``no_path`` was sent back
+by the path stage and adds nothing, and neither does a retransmit without
+payload, which reads no host memory and for which the framer sends no
+packet-done event. While the count is not zero, a SACK still moves the
 placed-through PSN in the QP row, frees entries and restarts the ACK timer,
 but ``placed_evt_o`` waits, so no message completes and no buffer is handed
 back to software. The event that brings the count to zero sends the held

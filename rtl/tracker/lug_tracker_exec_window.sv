@@ -229,7 +229,9 @@ module lug_tracker_exec_window
         end
 
         ActCmdRtx: begin
-          if (rtx_hold_i && !cmd.no_path) begin
+          // a retransmit without payload reads no host memory and the framer reports no
+          // lines for it, so it is not counted
+          if (rtx_hold_i && !cmd.no_path && cmd.len != '0) begin
             out.row_we   = 1'b1;
             row.rtx_busy = row_i.rtx_busy + 1'b1;
           end
@@ -452,7 +454,11 @@ module lug_tracker_exec_window
           row.mpr_max = row_i.mpr_max;
           row.imm_ring_log2 = row_i.imm_ring_log2;
           row.mpr = clamp_mpr(8'(row_i.mpr_max));
-          row.edge_psn = PsnW'(row.mpr) << BlockPsnW;
+          // a new connection starts at its own PSN, with the edge set directly
+          row.next_psn = op_i.psn;
+          row.cum_ack = op_i.psn;
+          row.placed = op_i.psn;
+          row.edge_psn = {op_i.psn[PsnW-1:BlockPsnW], BlockPsnW'(0)} + (PsnW'(row.mpr) << BlockPsnW);
           row.imm_limit = 16'(1) << row_i.imm_ring_log2;
           row.ack_interval = row_i.ack_timeout;
           out.edge_valid = 1'b1;

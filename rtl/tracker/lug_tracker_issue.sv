@@ -164,6 +164,7 @@ module lug_tracker_issue
     qpc_t qpc;
     src_op[SrcQpEvt] = '0;
     src_op[SrcQpEvt].qp = qp_evt_i.qp;
+    src_op[SrcQpEvt].psn = qp_evt_i.tx_psn;
     unique case (qp_evt_i.state)
       QpReady: src_op[SrcQpEvt].kind = ActQpInit;
       QpReset: src_op[SrcQpEvt].kind = ActQpReset;

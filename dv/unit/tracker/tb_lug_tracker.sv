@@ -541,6 +541,7 @@ module tb_lug_tracker;
 
   task automatic qp_ready(int q);
     qp_state_evt_t evt;
+    evt = '0;
     evt.qp = QpW'(q);
     evt.state = QpReady;
     evt.code = ErrNone;

@@ -1163,6 +1163,7 @@ module trk_ind_tb;
   function automatic void close_qp(int slot);
     qp_state_evt_t e;
     tx_cmd_t c;
+    e = '0;
     if (sched_closed[slot]) return;
     sched_closed[slot] = 1;
     e.qp = qp_of[slot];
@@ -2036,6 +2037,7 @@ module trk_ind_tb;
 
   task automatic bring_up(int first_slot, int count, bit written);
     qp_state_evt_t e;
+    e = '0;
     for (int s = first_slot; s < first_slot + count; s++) begin
       if (!written) cfg_write_qpc(s);
     end
@@ -2197,6 +2199,7 @@ module trk_ind_tb;
   // one QP: PSN 5 trimmed on every transmission until the retry limit
   task automatic test_retry();
     qp_state_evt_t e;
+    e = '0;
     fate_of[key(0, 5)] = FateTrim;
     allowed_err[0] |= 1 << int'(ErrRetryExc);
     bring_up(0, num_qps, 0);
