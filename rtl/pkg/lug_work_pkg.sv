@@ -235,6 +235,7 @@ package lug_work_pkg;
     list_ctl_e       op;
     logic [QpW-1:0]  qp;
     logic [MsgW-1:0] msg;
+    logic [PsnW-1:0] psn;
   } list_ctl_t;
 
   // configuration operations of the completion queue engine

@@ -305,7 +305,8 @@ module lug_work_cpl
       p1_op_q <= start_op;
       p1_qp_q <= start_qp;
       p1_msg_q <= start_msg;
-      p1_psn_q <= (start_op == OpPlaced) ? placed_i.placed_psn : hand_i.psn;
+      p1_psn_q <= (start_op == OpPlaced) ? placed_i.placed_psn :
+                  (start_op == OpInit) ? ctl_i.psn : hand_i.psn;
       p1_closed_q <= hand_i.closed;
       p1_flush_q <= hand_i.kind == HandFlush;
     end
@@ -394,8 +395,10 @@ module lug_work_cpl
     if (p1_valid_q) begin
       case (p1_op_q)
         OpInit: begin
-          new_row   = '0;
-          row_write = 1'b1;
+          // a new connection is placed through its starting PSN
+          new_row        = '0;
+          new_row.placed = p1_psn_q;
+          row_write      = 1'b1;
         end
         OpDone: begin
           if (active) begin

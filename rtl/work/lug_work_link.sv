@@ -26,7 +26,10 @@ module lug_work_link
     input  logic                      ctl_valid_i,
     output logic                      ctl_ready_o,
     input  logic                      ctl_go_i,
+    // the starting PSN is for the completion side
+    /* verilator lint_off UNUSEDSIGNAL */
     input  list_ctl_t                 ctl_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                      ctl_done_o,
     output logic      [     MsgW-1:0] ctl_next_o,
     output logic                      start_done_o,

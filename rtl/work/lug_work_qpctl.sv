@@ -276,17 +276,17 @@ module lug_work_qpctl
 
   always_comb begin
     list_valid_o = front_list || job_list;
-    list_o = '{op: ListCtlFree, qp: active_q.qp, msg: msg_q};
+    list_o = '{op: ListCtlFree, qp: active_q.qp, msg: msg_q, psn: '0};
     case (state_q)
-      StFirst: list_o = '{op: ListCtlNext, qp: active_q.qp, msg: last_q};
+      StFirst: list_o = '{op: ListCtlNext, qp: active_q.qp, msg: last_q, psn: '0};
       StOpen:  list_o.op = ListCtlNext;
       StDrop:  list_o.op = ListCtlDrop;
-      StHeld:  list_o = '{op: ListCtlDrop, qp: active_q.qp, msg: held_q};
+      StHeld:  list_o = '{op: ListCtlDrop, qp: active_q.qp, msg: held_q, psn: '0};
       default: begin
       end
     endcase
     if (front_list) begin
-      list_o = '{op: ListCtlInit, qp: qp_evt_i.qp, msg: '0};
+      list_o = '{op: ListCtlInit, qp: qp_evt_i.qp, msg: '0, psn: qp_evt_i.tx_psn};
     end
   end
 
