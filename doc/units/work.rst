@@ -354,7 +354,8 @@ reset start through the link FIFO and frees the messages left in the list. A
 until it has. It waits only for a reset of the same QP, never for the flush of
 another QP. ``QpReady`` writes the QP's SQ
 context (keeping the SQ base and size), list row and counters to their initial
-state.
+state, with the completion side's placed-through PSN set to the event's
+``tx_psn``, the QP's starting PSN.
 
 Scheduler contract
 ------------------
