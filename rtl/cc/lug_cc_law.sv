@@ -56,6 +56,12 @@ module lug_cc_law
   logic [15:0] target1;
   logic [15:0] bp_product1;
 
+  // one carry chain each, with the borrow or carry saturating the result
+  logic [WindowW:0] freed1;
+  logic [WindowW:0] grown1;
+
+  assign freed1 = {1'b0, row1.in_flight} - {1'b0, ops_i[1].ack.acked_bytes};
+  assign grown1 = {1'b0, row1.in_flight} + {1'b0, ops_i[1].bytes};
   assign rtt1 = (ops_i[1].ack.rtt >= TsW'(1 << RttW)) ? '1 : RttW'(ops_i[1].ack.rtt);
   assign target1 = (prof1.target_delay == '0) ? 16'd1 : prof1.target_delay;
   assign bp_product1 = prof1.bp_penalty * ops_i[1].ack.bp_level;
@@ -66,12 +72,10 @@ module lug_cc_law
     s2_prof_q.target_delay <= target1;
     case (ops_i[1].kind)
       CcOpAck: begin
-        s2_in_flight_q <= row1.in_flight - ((ops_i[1].ack.acked_bytes > row1.in_flight) ?
-                                             row1.in_flight : ops_i[1].ack.acked_bytes);
+        s2_in_flight_q <= freed1[WindowW] ? '0 : freed1[WindowW-1:0];
       end
       CcOpCmd: begin
-        s2_in_flight_q <= (row1.in_flight + ops_i[1].bytes < row1.in_flight) ? '1 :
-            row1.in_flight + ops_i[1].bytes;
+        s2_in_flight_q <= grown1[WindowW] ? '1 : grown1[WindowW-1:0];
       end
       default: s2_in_flight_q <= row1.in_flight;
     endcase
