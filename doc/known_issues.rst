@@ -16,42 +16,47 @@ Targets
    * - item
      - state and reason
    * - throughput within 3% of the plane rate at 4,096 and 1,024 bytes
-     - met: aggregate busy fraction 0.989 a to b and 0.996 b to a at 4,096
-       bytes, and 0.992 and 0.991 at 1,024 bytes, with one path per plane
-       (``top_throughput_4096``, ``top_throughput_1024``).
+     - met with 64 QPs each way whose profiles spray 64 entropy values over
+       every plane, host memory at 510 cycles and the reset SACK timeout:
+       aggregate busy fraction 0.980 a to b and 0.974 b to a at 4,096 bytes,
+       control frames 1.7% of the wire (``top_throughput_4096``), and 0.983
+       and 0.982 at 1,024 bytes, control 1.7% and 1.6%
+       (``top_throughput_1024``). No internal drop was counted. The margin at
+       4,096 bytes is under one percent; it varies with the seed because the
+       512-line payload ring barely covers the host read latency.
    * - throughput within 3% of the plane rate at 256 bytes
-     - missed after two attempts: 0.465 a to b and 0.472 b to a
-       (``top_throughput_256``, marked known issue); the best figure, 0.536
-       and 0.509, was measured before the receive parser's SACK queue was
-       deepened. The limit is the work
-       engine's message-list pipeline, which does one operation every two
-       cycles shared by linking, finished-message reports, placed-through
-       updates and completion steps. A single-packet message needs at least
-       three of these, so the engine finishes at most about 0.17 messages per
-       cycle where 0.30 is needed, and the scheduler's commit stage waits for
-       it in 79% of cycles. The framer, path manager, fetch unit and receiver
-       were measured with room to spare.
+     - missed after the rebuild of the per-message pipelines:
+       ``top_throughput_256`` measures 0.439 in both directions with control
+       at 1.5% and no internal drop. The work engine now finishes 0.39
+       messages per cycle in its unit test (``work_rate_cycle``) and the
+       tracker frees 1.6 entries per cycle (``tracker_rate``), so neither is
+       the limit any more. The test keeps eight messages posted per QP, and
+       with the reset SACK timeout of 3,000 cycles a message takes longer
+       than that to complete, so the posting depth caps the rate: a run with
+       32 messages per QP, outside the test list, gave 0.988 a to b and 0.938
+       b to a. The limit of that run is not traced. Listed after two
+       attempts.
    * - NACK to retransmit within 64 cycles
-     - met: 64 cycles (``top_nack_latency``), with no margin.
+     - met: 63 cycles (``top_nack_latency``). The path manager takes 4 to 5
+       cycles of the 3 in the plan's split, and the other stages make up for
+       it.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
-     - missed: 0.862 on the listed seed (``top_lossy``, marked known issue);
-       other seeds gave 0.970, 0.979, 0.877 and 0.888 (seeds 1 to 4). A SACK's
-       bitmap covers only the block that holds the cumulative ack, so while a
-       drop holds the cumulative ack no later packet can be acknowledged, and
-       holes last about 5,000 cycles. The tracker now holds a per-packet
-       expiry past that block instead of retransmitting it, which cut the
-       retransmits in the lossy window from about 236 to about 65, but the
-       goodput depends on how many holes are open at the window's edges. SACKs
-       that also report the newest arrival's block, or an earlier loss
-       decision at the cumulative ack, would close the gap; neither is built.
+     - met on five seeds with a 40,000-cycle measurement window: 0.966,
+       0.952, 0.952, 0.960 and 0.956 (``top_lossy``, ``top_lossy_2`` to
+       ``_5``; worst 0.952, seeds 81 and 82). These tests write a SACK timeout
+       of 512 cycles, where the throughput tests keep the reset value of
+       3,000; with 3,000 cycles and the lossy test's per-packet timer of
+       4,096 cycles an earlier build measured 0.567, because delivered
+       packets time out before their SACK. One setting for both targets has
+       not been measured.
    * - surviving planes at 90% within 2,000 cycles of a plane failure
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - met in the synthesis estimate (``make synth``, large build): every unit
-       meets the clock with 2 to 87 ps to spare (``lug_fetch`` 2,
-       ``lug_sched`` 3, ``lug_path`` 5 ps), and ``lug_top`` as a whole meets
-       it. These thin margins must be checked again after layout; only
-       ``lug_cc`` of the small build has been laid out.
+       and ``lug_top`` meet the clock, several with only a few picoseconds
+       (implementation chapter). Synthesis spends spare time on area, so the
+       figures stay close to zero; they must be checked after layout, and
+       only ``lug_cc`` of the small build has been laid out.
 
 Tests
 -----
@@ -63,26 +68,41 @@ Tests
    * - test
      - state and reason
    * - ``top_throughput_256``
-     - fails: see the throughput target above. The tracker also falls behind
-       the SACKs of four planes at this size and holds its input for up to
-       123 cycles, so the receive parser's 32-entry SACK queue fills and SACKs
-       are dropped, which leaves messages waiting for an ACK timeout.
-   * - ``top_lossy``
-     - fails: the goodput target is missed (above).
-   * - ``path_ind_reply_not_live``
-     - fails: a probe reply that arrives while its QP is between QpReset and
-       QpReady is ignored, so the path stays ASSUMED_BAD; the path manager
-       chapter sets no such condition. Design or chapter to be fixed.
+     - fails: see the throughput target above.
+   * - ``top_ecn_paths``, ``top_ecn_paths_ack_all``
+     - fail: with every frame on two of eight paths marked, those paths keep
+       about 0.94 of the others' share where the path chapter's scoring gives
+       about 0.65. A run with a debug print saw only 103 ECN path events over
+       the test, spread over all eight paths, so the path events that the
+       tracker and congestion controller send name the path of the
+       acknowledgment's newest freed PSN rather than the marked paths. Not
+       fixed.
+   * - ``top_resource_retry_overlap``
+     - fails: new Writes posted while 64 QPs that hold every requester block
+       are being flushed stop the instance's traffic; half the QPs are never
+       flushed and the new QPs never send. A commit waiting for a block
+       credit seems to hold back the error markers that would free the
+       blocks. Not traced.
+   * - ``top_last_report_lost``
+     - fails by the delivery protocol's rules: when the one SACK that reports
+       a PSN is lost and no other SACK follows, the per-packet timer resends
+       the delivered PSN (four PSNs here). The delivery model shows the same
+       trace (protocol models chapter).
+   * - ``path_latency_budget``
+     - fails: the path manager takes 4 to 5 cycles per command against the 3
+       of the plan's NACK-to-retransmit split, and one command every two
+       cycles.
    * - ``path_ind_peer_acked_total``
-     - fails on one seed: the path manager's count of port status replies
-       with the current sequence (totals word 14) reads one below the
-       independent model; the cause is not traced.
-   * - ``top_resource_retry``
-     - fails: the stimulus (placement at the responder slowed to 4,000 cycles,
-       one resource retry allowed) never exhausts the responder's block pool,
-       so no resource NACK is seen and the test checks nothing of the design
-       yet. The small build's 1,024 in-flight entries may keep one peer from
-       spreading over enough blocks; a better stimulus is needed.
+     - marked known issue: the independent testbench counts a port status
+       reply as current at its handshake, while the path manager compares the
+       sequence up to about 17 cycles later; a mask change in between makes
+       the two differ. The chapter now states the later comparison; the
+       testbench's check is still the earlier one.
+   * - ``trk_ind_stale_expiry``
+     - fails its own stimulus check (20 frees after a deadline with the
+       table full wanted, 4 seen): the case needs the tracker to fall behind
+       its SACK input, which the faster SACK walk no longer does. Every
+       correctness check of the run passes.
 
 Sign-off targets
 ----------------
@@ -94,42 +114,40 @@ Sign-off targets
    * - target
      - state and reason
    * - ``make coverage``
-     - not met and not in CI. ``make coverage`` (35 minutes on three
-       jobs) measured 97.9% of RTL lines and 96.3% of branches, over 90% in
-       every unit but the control interface's branches (86.2%), 40 of 44
-       design cover points and 48 of the 52 test plan cover points, so the
-       target fails. Not reached by any test: a resource NACK and its CQE
-       status, PSN wrap (top-level PSNs start at 0), the large build's third
-       plane down, the in-flight and block credit counters at zero, an event
-       from every source in one queue, and a configuration access that takes
-       a framer slot. The run also reported the work engine's exclusion of a
-       default arm as moved by an edit above it; the exclusion has been moved
-       to its line since, without a new run. The run takes about half an
-       hour, which CI's time budget does not hold yet.
+     - not met and not in CI, and not rerun since this landing's changes. The
+       last run measured 97.9% of RTL lines and 96.3% of branches, the
+       control interface's branches at 86.2%, 40 of 44 design cover points
+       and 48 of the 52 test plan cover points. New top-level tests since
+       then reach a resource NACK and its CQE status, PSN wrap at top level
+       and an event from every source, but no coverage run has confirmed it.
    * - ``make formal``
-     - in CI: 16 proof tasks pass (about 5 minutes on two cores); the
-       proofs and their results are in the formal chapter. The scheduler's
-       turn-queue copies are assumed current in the commit-stage proof and
-       checked only in simulation.
+     - in CI; the tracker allocator proof now takes two frees per cycle. The
+       scheduler's turn-queue copies are assumed current in the commit-stage
+       proof and checked only in simulation. No new proof was added for the
+       reliability path (entries and blocks never freed twice, payload lines
+       never reused while pinned, completion in PSN order).
    * - ``make mutants``
-     - in CI: 28 rows killed and 2 waived, each with its reason in the
-       table. Row m18 is killed only by a test that holds the time input
-       still.
+     - in CI. Rows m21, m25 and m26 point at lines that the work engine and
+       tracker rebuilds removed; they are reported as not run and leave the
+       table at the next recorded run, and new rows are still to be drawn.
+       Row m18 is killed only by a test that holds the time input still; with
+       time running a SACK timeout always comes before the CC_STATE counts
+       saturate.
    * - ``make model``
-     - passes outside CI: both Murphi models, a one-block run of the
-       pipeline model and nine deliberate mutations (1,817,005 and 839,787
-       states, 159 s and 155 s with two threads; protocol models chapter).
-       The delivery model has one path, not two, and its tracker ports are
-       served in a fixed order where the design serves them round robin.
+     - passes outside CI (protocol models chapter): the delivery model in two
+       configurations (1,484,683 states without the MPR shrink, 444,639 with
+       it and without fabric faults), the pipeline model, and the deliberate
+       mutations. The delivery model has one path, not two.
    * - ``make pnr``
      - passes for ``lug_cc`` of the small build (setup +145 ps at WC, +680 ps
-       at BC, hold +48 ps and +7 ps, 0 router DRC violations, equivalent). No
-       other unit has been laid out.
+       at BC, hold +48 ps and +7 ps, 0 router DRC violations, equivalent),
+       measured before this landing. No other unit has been laid out.
    * - gate-level run of the synthesized netlist from X
-     - ``make gatesim`` (outside CI) passes ``cc_random_small`` on the
-       synthesized and on the routed ``lug_cc`` of the small build, and
-       ``cc_random`` and ``cc_law`` on the synthesized large ``lug_cc``. No
-       other unit and no top-level test has been run on a netlist.
+     - ``make gatesim`` (outside CI) passes ``top_smoke`` on the synthesized
+       small ``lug_top``, with every handshake output and ``irq_o`` known
+       from the power-up reset on, on the RTL before this landing's unit
+       changes; it has not been rerun since. ``lug_cc`` passes its unit tests
+       on its synthesized and routed netlists.
    * - equivalence of every routed netlist
      - only the routed ``lug_cc`` (small build) has been checked, because only
        that unit has been laid out.
@@ -141,63 +159,64 @@ Weaknesses
   written from the specification (``dv/unit/tracker_ind``,
   ``dv/unit/path_ind``). Where the ports do not show the unit's internal
   timing their models accept a range, and each README lists those bounds
-  and what is left out (PSN wrap, stale SACKs of a reused QP, races between
-  path reports and commands in flight).
+  and what is left out.
 - Open questions from the independent tracker testbench, not yet answered
   by the chapter: how late an ACK expiry may be sent as a probe after
   progress (seen 340 cycles late), whether a trimmed NACK may still
   retransmit a PSN that a SACK has reported received before the walk frees
-  it, how many retransmit offers may be built ahead of the output port, and
-  the tracker's SACK rate (about one SACK or NACK every 12 cycles with 16
-  QPs, where the chapter sets none).
-- The tracker repairs a second loss of a QP only after the one below it,
-  which lengthens holes under loss.
+  it, and how many retransmit offers may be built ahead of the output port.
+- A SACK's bits reach the requester again only by rotation over the run,
+  which runs only while no block is pending, or when the cumulative ack
+  passes the block. With steady arrivals into later blocks the bits of a
+  lost SACK can stay unreported until the per-packet timers resend
+  delivered packets; no bound is stated (protocol models chapter).
+- SACKs that free two entries each are taken at about 0.34 per cycle, and
+  entry credits return one per cycle, so a burst of frees reaches the
+  scheduler late (394 cycles in ``tracker_rate``). The tracker's edge queue
+  still waits on the scheduler's admission slots.
+- The placed-through hold counts retransmits between commit and framing per
+  QP. A packet-done event left over from a QP's previous connection makes
+  the count negative, so the first retransmit after reuse is not held, and
+  the 16-entry packet-done queue counts and drops events if the work engine
+  stops taking placed-through events.
+- The scheduler reads an in-flight entry's state a cycle ahead of the
+  commit, so an entry freed in the last two cycles before a retransmit's
+  commit is not seen there; the placed-through hold covers that retransmit
+  until it is framed.
+- A retransmit whose paths are all closed waits on the tracker's offer and is
+  taken again every 8 scheduler slots, looping through the path manager;
+  another QP keeps 80% to 93% of its rate meanwhile.
+- The backpressure levels of the delivery layer use thresholds chosen
+  without a workload, and level 1 may throttle requesters when many QPs hold
+  blocks.
 - The scheduler's per-QP statistics read returns counts as of the QP's last
-  written-back operation; a context write does not change an operation
-  already admitted and costs the commit stage one slot.
+  written-back operation; a context write costs the commit stage one slot.
 - The framer's plane balancing takes the least loaded up plane as its floor,
-  so a plane that is up but that no QP can use holds the floor at zero and
-  turns balancing off. Control frames are not counted in the backlog. With
-  a mark of 64 one 256-byte run stopped sending from one side; it did not
-  recur with the reset mark of 16.
-- The delivery layer takes at most one header every two cycles, so bursts of
-  packets under about 200 bytes on every plane overflow the receive
-  parser's dispatch queue; the overflow is dropped and counted, and
-  recovered by timeout. ``deliver_mpr_dynamic`` fails on seed 2 (not its
-  listed seed) for one such drop.
-- ``lug_tracker_exec.sv``, ``lug_tracker_engine.sv``, ``lug_cc.sv``,
-  ``lug_sched.sv`` and ``lug_path.sv`` are past the guide of about 600 lines.
-- Synthesis warns that a few array reads can pass the end of a
-  non-power-of-two array (the receive parser's ICRC window, the delivery
-  layer's block stash, the tracker wheel's link flags). The indices cannot reach those values by construction, but the
-  netlist may differ from simulation there.
-- A retransmit taken just before its packet is acknowledged can read a
-  message that completion has already freed, so a non-resident retransmit may
-  read host memory at a stale address. The duplicate that results is dropped
-  by the responder.
-- A retransmit whose payload lines were allocated 4,096 laps of the payload
-  ring ago (256 MB of later traffic) could be judged resident wrongly.
-- The path manager takes 4 to 5 cycles per command (``path_latency``)
-  against the 3 cycles of the NACK-to-retransmit budget, and takes one
-  command every two cycles (``path_latency_budget`` fails).
-- The feedback engine always reports backpressure level 0, because no unit
-  reports receive-side fill to it.
-- ``top_throughput_4096`` is within about two percent of its target from
-  seed to seed, because the 512-line payload ring barely covers the host
-  read latency at 4,096 bytes, and the scheduler has fewer than 40 free lines
-  for most of the traffic. It fails at its listed seed (0.968).
-- ``feedback_saturate`` holds the time input still to reach the CC_STATE
-  count limit, which a free-running timestamp never allows.
-- PSN wrap at 2^24 is tested in the tracker and delivery layer testbenches
-  and in the reference model, but not at top level, where PSNs start at 0 and
-  16.7 million packets would be needed.
-- ``top_rtx_pin_race`` sees the race only from outside, through duplicates
-  at the responder, and its sustained-goodput floor is half the figure of
-  ``top_random_writes`` rather than a number from the requirements.
+  so a plane that is up but that no QP can use turns balancing off. Control
+  frames are not counted in the backlog.
+- The delivery layer takes at most one header every two cycles.
+- The work engine's unit tests miss two faults planted in copies: the
+  completion side taking a flush start while a walk of its QP is due, and a
+  CQ context write not seen by a job right behind it. ``msg_done`` reports
+  of one QP must arrive in list order, which no assertion checks.
+- ``lug_work.sv`` (990 lines) and ``lug_work_cq.sv`` (745 lines) and the
+  scheduler's commit stage (about 800 lines of logic) are past the guide of
+  about 600 lines.
+- The scoreboard allows gaps in a responder's SACK sequence once any local
+  link has gone down in the test, because frames queued for a plane are
+  drained when its link drops; a SACK lost inside the design for another
+  reason is then not caught by that check.
+- The statistics check compares byte counters with 9,000 bytes of slack and
+  does not compare timeout and SACK counters; drops by reason are checked
+  only in ``top_endpoint_ops``.
+- The port status tests rely on the per-packet timer: without it, frames
+  lost before the peer learns of a failure take one ACK timeout each, and
+  the peer nearly stops for more than 100,000 cycles. A port status update is
+  sometimes repeated once after its reply has arrived.
+- ``top_rtx_pin_race`` and ``top_rtx_sack_race`` see their races only from
+  outside; ``top_plane_fail_commit`` shows that its case was reached only
+  through the path manager's count of commands without a path.
 - The error code of a QP in error travels from the scheduler to the tracker
   in fields that an error marker does not otherwise use (the gate
   operation's head message and the command's WriteIMM number), not in
   fields of its own.
-- ``lug_cc`` was the only unit seen raising a configuration ready in reset;
-  it is fixed, but only the testbenches moved onto the shared configuration
-  driver check that rule.

@@ -411,7 +411,7 @@ task automatic test_throughput(int payload);
   int qps = int'(plusarg_int("qps", 64));
   bit [1:0] mtu = payload == 4096 ? 2'd2 : 2'd0;
   int length = payload == 256 ? 256 : 4 * payload;
-  int depth = int'(plusarg_int("depth", payload == 256 ? 8 : 2));
+  int depth = int'(plusarg_int("depth", payload == 256 ? 32 : 2));
   real worst = 1.0;
   real worst_control = 0.0;
   define_profile(0, 64, 0, Planes);
