@@ -243,6 +243,28 @@ def slot_plan(units, total):
     return plan
 
 
+def read_table(path):
+    header, rows, comments = None, [], []
+    if not os.path.isfile(path):
+        return header, rows, comments
+    for line in open(path, encoding="utf-8").read().splitlines():
+        if line.startswith("#"):
+            comments.append(line)
+        elif header is None:
+            header = line.split("\t")
+        elif line.strip():
+            rows.append(dict(zip(header, line.split("\t"))))
+    return header, rows, comments
+
+
+def write_table(path, rows, comments):
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write("".join(line + "\n" for line in comments))
+        handle.write("\t".join(COLUMNS) + "\n")
+        for row in rows:
+            handle.write("\t".join(str(row.get(column, "")) for column in COLUMNS) + "\n")
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -250,13 +272,10 @@ def main():
     parser.add_argument("--rows", type=int, default=ROWS)
     args = parser.parse_args()
 
-    lines = open(args.table, encoding="utf-8").read().splitlines()
-    comments = [line for line in lines if line.startswith("#")]
-    body = [line.split("\t") for line in lines if line.strip() and not line.startswith("#")]
-    if body[0] != COLUMNS:
-        print(f"{args.table}: unexpected columns {body[0]}")
+    header, rows, comments = read_table(args.table)
+    if header != COLUMNS:
+        print(f"{args.table}: unexpected columns {header}")
         return 1
-    rows = [dict(zip(COLUMNS, fields)) for fields in body[1:]]
     used = {(row["file"], row["old"]) for row in rows}
     first_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
 
@@ -302,10 +321,7 @@ def main():
                              text=True).stdout.splitlines()[0]
     comments.append(f"# draw m{first_id:02d}-m{first_id + len(new_rows) - 1:02d}: "
                     f"seed '{args.seed}', {version}, HEAD {head} with its work tree")
-    with open(args.table, "w", encoding="utf-8") as handle:
-        handle.write("".join(line + "\n" for line in comments))
-        for row in [dict(zip(COLUMNS, COLUMNS))] + rows + new_rows:
-            handle.write("\t".join(str(row.get(column, "")) for column in COLUMNS) + "\n")
+    write_table(args.table, rows + new_rows, comments)
     print(f"{len(new_rows)} rows drawn across {', '.join(present)}")
     return 0 if len(new_rows) == args.rows else 1
 
