@@ -63,114 +63,109 @@ pin.
      - worst path from
      - to
    * - ``lug_ctrl``
-     - 41
-     - 3,687
-     - 20,854
-     - 2
-     - ``cfg_rsp_valid_i[1]``
-     - ``u_tbl.stage_q[126]``
+     - 43
+     - 20,015
+     - 39,300
+     - 6
+     - ``u_axil.ar_addr_q[3]``
+     - ``u_qp.psn_take_valid_q``
    * - ``lug_work``
-     - 26
-     - 190,009
-     - 117,312
-     - 162
-     - ``m_axi_rid_i[0]``
-     - ``u_rd.u_flush.mem_q[0][147]``
+     - 42
+     - 204,544
+     - 145,755
+     - 321
+     - ``u_link.p1_qp_q[0]``
+     - ``u_msg.u_free.ram_count_q[12]``
    * - ``lug_sched``
-     - 3
-     - 81,084
-     - 84,297
-     - 24
-     - ``u_msg_rsp.read_ptr_q[1]``
-     - ``u_commit.p_local_q[63]``
+     - 53
+     - 86,624
+     - 113,361
+     - 28
+     - ``u_commit.p_offset_q[0]``
+     - ``u_commit.c_remaining_q[31]``
    * - ``lug_cc``
-     - 38
-     - 54,076
-     - 42,204
+     - 39
+     - 54,069
+     - 42,270
      - 14
-     - ``s3_window_recip_q[1]``
-     - ``s4_interval_product_q[54]``
+     - ``u_law.s2_srtt_q[1]``
+     - ``u_law.s3_pace_product_q[42]``
    * - ``lug_tracker``
-     - 47
-     - 243,040
-     - 143,591
-     - 488
-     - ``u_walk.u_jobs.read_ptr_q``
+     - 63
+     - 257,472
+     - 164,899
+     - 528
+     - ``u_walk.u_jobs.read_ptr_q[0]``
      - ``u_ift.u_free_list.push_ready_q``
    * - ``lug_fetch``
-     - 2
-     - 31,162
-     - 60,946
+     - 10
+     - 30,784
+     - 59,417
      - 8
-     - ``u_issue.u_out_fifo.read_ptr_q``
-     - ``fr_cmd_o[324]``
+     - ``counted_q[3]``
+     - ``stats_q[255]``
    * - ``lug_framer``
-     - 56
-     - 63,774
-     - 161,890
+     - 82
+     - 64,445
+     - 167,438
      - 113
-     - ``plane_up_i[1]``
-     - ``g_plane[1].u_egress.stats_q[127]``
+     - ``plane_up_i[3]``
+     - ``g_plane[3].u_egress.stats_q[191]``
    * - ``lug_path``
-     - 5
-     - 171,944
-     - 193,100
+     - 2
+     - 172,212
+     - 195,406
      - 57
-     - ``s3_q[54]``
-     - ``u_seq.g_flop.rdata_q[1]``
+     - ``u_mid.s3_q[51]``
+     - ``u_stats.g_macro.g_row[0].g_col[0].u_tile.g_2048x39.u_macro/wd_in[24]``
    * - ``lug_feedback``
-     - 87
-     - 76,085
-     - 96,631
+     - 65
+     - 76,150
+     - 96,573
      - 32
-     - ``now_i[24]``
-     - ``u_timeout.push_ready_q``
+     - ``now_i[1]``
+     - ``u_out.u_ctrl.u_ahead.mem_q[1][254]``
    * - ``lug_rx``
-     - 18
-     - 45,886
-     - 178,425
-     - 79
-     - ``rx_tkeep_i[14]``
-     - ``g_plane[0].u_parse.dec_icrc_q[9]``
+     - 3
+     - 46,955
+     - 178,652
+     - 94
+     - ``rx_tdata_i[53]``
+     - ``g_plane[0].u_buf.count_q[6]``
    * - ``lug_deliver``
-     - 62
-     - 146,572
-     - 114,127
-     - 79
-     - ``u_pipe.s3_q[442]``
-     - ``u_pipe.bits_waddr_q[8]``
+     - 3
+     - 153,350
+     - 115,041
+     - 81
+     - ``u_pipe.u_ctx.g_macro.read_row_q``
+     - ``u_pipe.s2_offset_q[63]``
    * - ``lug_top``
-     - 11
-     - 1,103,302
-     - 1,174,213
-     - 1,053
-     - ``u_ctrl.u_regs.now_q[0]``
-     - ``u_path.u_out.u_ctrl.mem_q[4][255]``
+     - 56
+     - 1,163,321
+     - 1,296,203
+     - 1271
+     - ``u_work.u_cpl.u_row.rd_addr_q[1]``
+     - ``u_work.u_link.p1_link_q[229]``
 
-Every unit and ``lug_top`` as a whole meet the clock. The margins of
-``lug_fetch``, ``lug_sched`` and ``lug_path`` are 2, 3 and 5 ps, and that of
-``lug_top`` is 11 ps, so these must be timed again after layout. The table
-was measured in one ``make synth`` run of a clean copy of the repository,
-after the work engine's write-response ready was taken from a skid buffer
-(an earlier run of ``lug_top`` missed the clock by 46 ps on the path from the
-completion queue's read register to ``m_axi_desc_bready_o``), and before the
-design cover points and the later receive-side changes, which the run did
-not include. ``lug_top`` has 1,174,213 cells, 271,249 of them registers; its
-run took 6 minutes on two threads.
+Every unit meets the clock in the synthesis estimate, several by only a few
+picoseconds (``lug_path``, ``lug_rx`` and ``lug_deliver`` by 2 to 3 ps).
+Synthesis spends spare time on area, so these figures stay close to zero
+whatever the logic depth, and the margins must be timed again after layout.
+The unit rows come from one ``make synth`` run of the merged units, except
+``lug_cc``, which was run again alone after the saturation of its bytes in
+flight was moved to one carry chain: that path had missed the clock by 62 ps
+inside ``lug_top`` while ``lug_cc`` alone met it by 15 ps. The ``lug_top`` row
+comes from a run of ``lug_top`` alone on the same commit as ``lug_cc``.
+``lug_top`` has 1,296,203 cells, 291,749 of them registers, and meets the clock by
+56 ps; its run took 8 minutes on two threads. Its RTL instantiates 1,282 macros and its
+netlist holds 1,271.
 
-The RTL of ``lug_top`` instantiates 1,058 macros and its netlist holds 1,053.
-Synthesis removes five tiles of the receive parser's dispatch queue to the
-delivery layer (``u_rx.u_merge.u_dl_fifo``), because they hold only the
-source MAC, GID and QPN and the low extension bytes of the header, which the
-delivery layer never reads. ``make synth`` accepts a missing macro only where
-``syn/unread_macros.txt`` names its memory, and lists each one.
-
-A later ``make synth`` of ``lug_top`` alone, after the receive parser's SACK
-queue to the tracker was deepened to 32 entries in ``lug_fifo_ram``, gave
-+59 ps (worst path inside the tracker, from ``u_walk.u_jobs.read_ptr_q`` to
-``u_ift.u_free_list.push_ready_q``) with 1,170,061 cells and 1,062 of the
-RTL's 1,073 macros. The eleven missing tiles are the five above and six of
-the new queue, which hold only header fields that the tracker never reads.
+``make synth`` accepts a macro that the RTL instantiates and the netlist
+lacks only where ``syn/unread_macros.txt`` names its memory, and lists each
+one. In ``lug_top`` these are tiles of the receive parser's dispatch queues to
+the delivery layer (``u_rx.u_merge.u_dl_fifo``) and to the tracker
+(``u_rx.u_merge.u_trk_fifo``), which hold only header fields that those units
+never read.
 
 Layout
 ------
@@ -228,9 +223,10 @@ crossing, which a unit with one clock does not have.
 Gate-level simulation
 ---------------------
 
-``make gatesim`` runs one unit test on a unit's netlist in place of its RTL,
-with the cell models of the ASAP7 platform and the project's own models of the
-macros. The cells have no delays, and every flop and macro word starts at X
+``make gatesim`` runs one unit or top-level test on a netlist in place of its
+RTL, with the cell models of the ASAP7 platform and the project's own models
+of the macros (``make gatesim GATESIM_UNIT=lug_top GATESIM_BUILD=small
+GATESIM_TEST=top_smoke`` for the top level). The cells have no delays, and every flop and macro word starts at X
 until reset or a write sets it. The test passes by the same rule as in
 ``make test``.
 
@@ -253,11 +249,20 @@ until reset or a write sets it. The test passes by the same rule as in
    * - ``lug_cc``, large build, synthesized
      - ``cc_law``
      - pass
+   * - ``lug_top``, small build, synthesized (689,135 cells), both instances
+     - ``top_smoke``
+     - pass, 162 s
 
 A copy of the small synthesized netlist in which the inverter driving
 ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small`` with
-262 errors, so the run does compare the netlist's outputs. No other unit has
-been simulated at gate level.
+262 errors, so the run does compare the netlist's outputs. The ``lug_top``
+run was made on the RTL before this landing's changes to the scheduler,
+fetch unit, framer, path manager, tracker, work engine and delivery layer,
+and has not been repeated since. Every top-level test checks that each
+handshake output and ``irq_o`` of both instances is known from the power-up
+reset on, so that run also shows the netlist leaving reset with its control
+outputs known; a copy in which ``irq_o`` was driven unknown failed that
+check.
 
 Known issues
 ------------
@@ -267,20 +272,9 @@ Known issues
 
    * - issue
      - reason
-   * - ``lug_top`` misses the clock by 46 ps, from the completion queue's
-       read register in ``lug_work`` to ``m_axi_desc_bready_o``.
-     - ``m_axi_bready_o`` of ``lug_work_cq`` depends through ``late_room``
-       on logic after the completion queue's RAM read, and an output port
-       leaves only half the period for it. A registered ready in
-       ``lug_work`` would remove the path.
-   * - ``lug_fetch``, ``lug_sched`` and ``lug_path`` meet the clock by 2, 3
-       and 5 ps in the synthesis estimate.
+   * - ``lug_path``, ``lug_rx`` and ``lug_deliver`` meet the clock by 2 to
+       3 ps in the synthesis estimate.
      - None of them has been laid out.
-   * - The rows of ``lug_path``, ``lug_framer``, ``lug_fetch``,
-       ``lug_tracker`` and ``lug_sched`` come from files that were being
-       changed.
-     - Their designers were editing them during the run, so the table must
-       be measured again once their changes are committed.
    * - Only ``lug_cc`` has been laid out, and only the small build.
      - The other units have not been through ``make pnr`` yet.
    * - Only ``lug_cc`` has been simulated at gate level.

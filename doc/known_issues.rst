@@ -25,17 +25,16 @@ Targets
        4,096 bytes is under one percent; it varies with the seed because the
        512-line payload ring barely covers the host read latency.
    * - throughput within 3% of the plane rate at 256 bytes
-     - missed after the rebuild of the per-message pipelines:
-       ``top_throughput_256`` measures 0.439 in both directions with control
-       at 1.5% and no internal drop. The work engine now finishes 0.39
-       messages per cycle in its unit test (``work_rate_cycle``) and the
-       tracker frees 1.6 entries per cycle (``tracker_rate``), so neither is
-       the limit any more. The test keeps eight messages posted per QP, and
-       with the reset SACK timeout of 3,000 cycles a message takes longer
-       than that to complete, so the posting depth caps the rate: a run with
-       32 messages per QP, outside the test list, gave 0.988 a to b and 0.938
-       b to a. The limit of that run is not traced. Listed after two
-       attempts.
+     - missed in one direction after the rebuild of the per-message
+       pipelines: ``top_throughput_256`` measures 0.988 a to b and 0.938 b
+       to a, with control frames at 2.5% and no internal drop. The work
+       engine now finishes 0.39 messages per cycle in its unit test
+       (``work_rate_cycle``) and the tracker frees 1.6 entries per cycle
+       (``tracker_rate``), so neither is the limit any more. With the reset
+       SACK timeout of 3,000 cycles a message takes longer than that to
+       complete, so the test posts 32 messages per QP; with 8 it measured
+       0.439, and with 64 it measured 0.927 and 0.930. What holds the b to a
+       direction at 0.938 is not traced. Listed after two attempts.
    * - NACK to retransmit within 64 cycles
      - met: 63 cycles (``top_nack_latency``). The path manager takes 4 to 5
        cycles of the 3 in the plan's split, and the other stages make up for

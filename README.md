@@ -41,23 +41,39 @@ scheduler, payload fetch, header builder and framer, path manager,
 reliability tracker, congestion controller, receive parser, delivery layer,
 and feedback and endpoint engine. Each unit has its own testbench.
 
+Loss recovery: a SACK reports the lowest block with unreported arrivals at or
+above the cumulative ack's block, or rotates over the QP's blocks; the
+requester applies a bitmask at any block of the window, treats an expired
+per-packet timer as a loss anywhere in the window, and repairs every hole of a
+QP on its own. SACKs are coalesced by count, bytes and a timeout, and sent at
+once only on a duplicate, a probe or an MPR change. A retransmit is framed
+from the payload buffer only when the owner tag of its first line (QP and
+PSN) still matches, and one whose in-flight entry was freed is dropped at
+commit. Each QP context holds a starting PSN per direction. The responder
+reports a backpressure level from its fill, which the requester's window
+follows. The work engine and the tracker run each per-message operation at
+one per cycle.
+
 At top level, two instances run back to back through a fabric model with
 per-path delay, drop, trim, ECN marking and plane failure, over AXI memory
 models, against a transaction-level reference model and scoreboard, and every
-dumped frame is checked with scapy's RoCE layer, ICRC included. These
-top-level tests pass: one Write end to end on each build, random Write and
-WriteIMM traffic on several QPs at all three MTUs (both builds) and from a
-random start state, backpressure on every AXI channel, reset in mid-traffic,
-a trimmed retransmission, a placement error, a plane blackhole with failover,
-the NACK-to-retransmit latency, an MPR shrink and an MPR of 1,024, a lost
-last SACK, a dead peer, stalled responder completions, every path of one
-plane denied, retransmits racing late SACKs under sustained traffic, every
-retransmit attempt up to a retry limit of 7, each plane down in turn, an MPR
-grant, a remote access error and each local error with its own CQE status,
-and the plane rate at 4,096- and 1,024-byte payloads. The tracker and the path manager also
-have independent testbenches written from the specification. The throughput
-target at 256 bytes and the lossy-goodput target are not met. Every
-missing or failing item is in [doc/known_issues.rst](doc/known_issues.rst).
+dumped frame is checked with scapy's RoCE layer, ICRC included, and for the
+DSCP codepoint of its class. These top-level tests pass, among others: one
+Write end to end on each build, random Write and WriteIMM traffic at all three
+MTUs (both builds) and from a random start state, backpressure on every AXI
+channel, resets of both instances and of each alone in mid-traffic, a trimmed
+retransmission, placement, access and local errors each with its own CQE
+status, a plane blackhole with failover, each plane down in turn, the
+NACK-to-retransmit latency, MPR shrink, grant and 1,024, resource NACKs with
+their backoff and retry limit, a dead peer, holes above the cumulative ack's
+block and lost SACKs, windows across PSN 2^24 and QPs reused with a new
+starting PSN, ECN, delay and pacing in the congestion law, path blackholes
+and port status races, endpoint operations, the event queue, statistics
+against the scoreboard, two long stress runs, the plane rate at 4,096- and
+1,024-byte payloads, and lossy goodput on five seeds. The tracker and the
+path manager also have independent testbenches written from the
+specification. The throughput target at 256 bytes is not met. Every missing
+or failing item is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
@@ -81,7 +97,7 @@ make coverage  # line, branch and cover-point coverage in Verilator (outside CI)
 make model     # the Murphi models of the delivery protocol and the pipeline (outside CI)
 make synth     # synthesis of every unit and of lug_top at the slow corner (outside CI)
 make pnr       # layout of one unit (outside CI)
-make gatesim   # one unit test on a synthesized netlist, from X (outside CI)
+make gatesim   # one unit or top-level test on a synthesized netlist, from X (outside CI)
 ```
 
 `.ci/run` installs what it needs and runs `make lint`, `make test`,
@@ -94,16 +110,15 @@ Figures below come from the make target named beside each.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| aggregate plane busy, 64 QPs each way, one path per plane, 4,096-byte payloads | 0.97 | 0.989 (a to b), 0.996 (b to a) | `make test` (`top_throughput_4096`) |
-| same, 1,024-byte payloads | 0.97 | 0.992, 0.991 | `make test` (`top_throughput_1024`) |
-| same, 256-byte payloads | 0.97 | 0.465, 0.472 | `make test` (`top_throughput_256`) |
-| NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 64 cycles | `make test` (`top_nack_latency`) |
-| goodput with 1% drop, 5% trim and reordering, against lossless | at least 0.90 | 0.862 (seed 8) | `make test` (`top_lossy`) |
+| aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads | 0.97, control frames at most 3% | 0.980 (a to b), 0.974 (b to a), control 1.7% | `make test` (`top_throughput_4096`) |
+| same, 1,024-byte payloads | 0.97, control at most 3% | 0.983, 0.982, control 1.7% and 1.6% | `make test` (`top_throughput_1024`) |
+| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.988, 0.938, control 2.5% | `make test` (`top_throughput_256`) |
+| NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 63 cycles | `make test` (`top_nack_latency`) |
+| goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless | at least 0.90 | 0.952 to 0.966 on five seeds | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +2 to +87 ps in the eleven units, +11 ps for `lug_top` as a whole | `make synth` |
-| layout of `lug_cc` (small build): setup slack at WC and BC, routing, equivalence | met, clean | +145 ps and +680 ps, 0 DRC, equivalent | `make pnr` |
-| RTL line and branch coverage over every test | 90% each, every plan cover point | 97.9% of lines, 96.3% of branches, 48 of 52 plan cover points | `make coverage` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +2 to +82 ps in the eleven units, +56 ps for `lug_top` as a whole | `make synth` |
+| layout of `lug_cc` (small build, measured before the latest unit changes): setup slack at WC and BC, routing, equivalence | met, clean | +145 ps and +680 ps, 0 DRC, equivalent | `make pnr` |
+| RTL line and branch coverage over every test (measured before the latest unit changes) | 90% each, every plan cover point | 97.9% of lines, 96.3% of branches, 48 of 52 plan cover points | `make coverage` |
 
-The throughput target at 256 bytes, the lossy-goodput target and the
-coverage target are missed; the reasons and every other open item are in the known-issues
-list.
+The throughput target at 256 bytes and the coverage target are missed; the
+reasons and every other open item are in the known-issues list.
