@@ -126,12 +126,12 @@ Sign-off targets
        reliability path (entries and blocks never freed twice, payload lines
        never reused while pinned, completion in PSN order).
    * - ``make mutants``
-     - in CI. Rows m21, m25 and m26 point at lines that the work engine and
-       tracker rebuilds removed; they are reported as not run and leave the
-       table at the next recorded run, and new rows are still to be drawn.
-       Row m18 is killed only by a test that holds the time input still; with
-       time running a SACK timeout always comes before the CC_STATE counts
-       saturate.
+     - in CI: 29 rows killed and one waived (m06, with its reason in the
+       table). Rows m21, m25 and m26 left the table because the rebuilds of
+       the work engine and the tracker removed their lines, and m31 to m33
+       were drawn in their place. Row m18 is killed only by a test that
+       holds the time input still; with time running a SACK timeout always
+       comes before the CC_STATE counts saturate.
    * - ``make model``
      - passes outside CI (protocol models chapter): the delivery model in two
        configurations (1,484,683 states without the MPR shrink, 444,639 with
