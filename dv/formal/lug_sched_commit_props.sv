@@ -167,8 +167,9 @@ module lug_sched_commit_props
     end
     if (row_we_o && row_watched) begin
       if (op_kind_q[row_slot] == OpInit) begin
-        next_psn_q[row_slot] <= '0;
-        edge_q[row_slot] <= init_edge;
+        // a new connection starts at its own PSN, with the edge from that PSN's block
+        next_psn_q[row_slot] <= op_psn_q[row_slot];
+        edge_q[row_slot] <= {op_psn_q[row_slot][PsnW-1:BlockPsnW], BlockPsnW'(0)} + init_edge;
       end else if (op_kind_q[row_slot] == OpEdge) begin
         edge_q[row_slot] <= op_psn_q[row_slot];
       end
