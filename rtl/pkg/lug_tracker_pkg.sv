@@ -507,6 +507,89 @@ package lug_tracker_pkg;
     logic inc_release_drop;
   } exec_out_t;
 
+  // every output of an execution stage at rest, with the fields its operations share
+  function automatic exec_out_t exec_idle(
+      input logic [QpW-1:0] qp, input logic [IftW-1:0] ift, input logic [BlkW-1:0] blk,
+      input logic [BlockPsnW-1:0] offset, input logic [TickW-1:0] pkt_deadline,
+      input logic [TickW-1:0] ack_deadline, input logic [PsnW-1:0] next_psn,
+      input ift_static_t entry, input ift_dyn_t dyn, input acc_t acc);
+    exec_out_t out;
+    out.row_we = 1'b0;
+    out.bits_we = 1'b0;
+    out.dyn_we = 1'b0;
+    out.static_we = 1'b0;
+    out.entry_static = '0;
+    out.slot_we = 1'b0;
+    out.slot_addr = {blk, offset};
+    out.slot = '0;
+    out.live_set = 1'b0;
+    out.ift_free = '0;
+    out.blk_free = 1'b0;
+    out.qp_set = 1'b0;
+    out.qp_clear = 1'b0;
+    out.acc = acc;
+    out.recirc_valid = 1'b0;
+    out.recirc = '0;
+    out.recirc.qp = qp;
+    out.job_valid = 1'b0;
+    out.job = '0;
+    out.fg_load = 1'b0;
+    out.fg_frees = '0;
+    out.fg_release = 1'b0;
+    out.fg_done = 1'b0;
+    out.retire = 1'b0;
+    out.join_queue = 1'b0;
+    out.offer_done = 1'b0;
+    out.found_valid = 1'b0;
+    out.fast_valid = 1'b0;
+    out.retx = make_retx(entry, dyn, ift);
+    out.pkt_arm_valid = 1'b0;
+    out.pkt_arm = '0;
+    out.pkt_arm.node = NodeW'(ift);
+    out.pkt_arm.deadline = pkt_deadline;
+    out.pkt_arm.tag = {dyn.gen, dyn.attempt};
+    out.ack_arm_valid = 1'b0;
+    out.ack_arm = '0;
+    out.ack_arm.node = NodeW'(IftEntries) + NodeW'(qp);
+    out.ack_arm.deadline = ack_deadline;
+    out.edge_valid = 1'b0;
+    out.edge_evt = '0;
+    out.edge_evt.qp = qp;
+    out.release_valid = 1'b0;
+    out.release_req.qp = qp;
+    out.release_req.next_psn = next_psn;
+    out.ctrl_valid = 1'b0;
+    out.ctrl = '0;
+    out.placed_valid = 1'b0;
+    out.placed = '0;
+    out.placed.qp = qp;
+    out.placed.code = ErrNone;
+    out.ack_valid = 1'b0;
+    out.ack = '0;
+    out.ack.qp = qp;
+    out.path_valid = 1'b0;
+    out.path = '0;
+    out.path.qp = qp;
+    out.path.path = dyn.path;
+    out.path.weight = 8'd1;
+    out.err_valid = 1'b0;
+    out.err.qp = qp;
+    out.err.code = ErrNone;
+    out.cfg_rsp_valid = 1'b0;
+    out.cfg_rsp = '0;
+    out.inc_acked = '0;
+    out.inc_drop = '0;
+    out.inc_release_drop = 1'b0;
+    out.inc_rtx = 1'b0;
+    out.inc_timeout = 1'b0;
+    out.inc_nack = '0;
+    out.inc_sack = 1'b0;
+    out.inc_stale_sack = 1'b0;
+    out.inc_error = 1'b0;
+    out.inc_stale_wb = 1'b0;
+    return out;
+  endfunction
+
   // 16-bit serial order of SACK sequence numbers
   function automatic logic seq_newer(input logic [SackSeqW-1:0] old_seq,
                                      input logic [SackSeqW-1:0] new_seq);
