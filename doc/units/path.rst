@@ -23,8 +23,10 @@ cycle.
    * - module
      - contents
    * - ``lug_path``
-     - row, GID and EV RAMs, stage 0 and 4 registers, lists of closed gates
-       and of QPs to probe, per-QP flags, settings, totals
+     - the stages and the peer records, connected
+   * - ``lug_path_front``
+     - stage 0: registered plane inputs, the tick count, the command hold
+       queue, row and GID RAMs, stage 1 registers
    * - ``lug_path_issue``
      - input registers, the held configuration request and header, slot
        arbitration, header decode
@@ -35,8 +37,12 @@ cycle.
      - stage 2: usable and preferred paths, the lowest-scored SKIP paths
    * - ``lug_path_exec``
      - stage 3: the rotating pick and every operation's update of the rows
+   * - ``lug_path_decide``
+     - stage 3: per-QP flags, settings, EV RAM, totals
    * - ``lug_path_cfg``
      - configuration table decode, writes and answers
+   * - ``lug_path_lists``
+     - lists of closed gates and of QPs to probe, the gate walk count
    * - ``lug_path_peer``
      - peer records, local port mask and sequence, port status rounds, plane
        events
@@ -45,6 +51,8 @@ cycle.
        configuration answers
    * - ``lug_path_out``
      - output queues and the three-way command fork
+   * - ``lug_path_tail``
+     - stage 4 registers, the output stage and its queues
    * - ``lug_path_pkg``
      - unit-internal types, table row numbers, reset values
 
@@ -562,11 +570,18 @@ Assertions
    * - module
      - checks
    * - ``lug_path``
+     - outputs known; one answer per request
+   * - ``lug_path_front``
      - row reads only in even and writes only in odd cycles; no read and
-       write of the GID RAM in one cycle; room in the
-       command hold queue, the closed list and the probe queue; a QP listed
-       once; commands only for live QPs; a command without a path leaves the
-       gate closed; outputs known; one answer per request
+       write of the GID RAM in one cycle; room in the command hold queue
+   * - ``lug_path_decide``
+     - flags read in stage 2 still current in stage 3; a QP listed once;
+       commands only for live QPs; a command without a path leaves the gate
+       closed
+   * - ``lug_path_lists``
+     - room in the closed list and the probe queue
+   * - ``lug_path_tail``
+     - the held command belongs to the operation in stage 4
    * - ``lug_path_mid``
      - no read and write of the profile or sequence RAM in one cycle; rows
        forwarded only from an operation in stage 3

@@ -50,27 +50,10 @@ module lug_path_mid
     output logic          [15:0] seq_rdata_o,
 
     // stage 3 operation
-    output logic                                s2_valid_o,
-    output logic          [            QpW-1:0] s2_qp_o,
-    output logic                                s3_valid_o,
-    output path_op_t                            s3_op_o,
-    output path_row_t                           s3_row_o,
-    output path_meta_t                          s3_meta_o,
-    output plane_counts_t                       s3_stats_o,
-    output plane_counts_t                       s3_stats_inc_o,
-    output plane_masks_t                        s3_masks_o,
-    output logic          [PathsPerProfile-1:0] s3_valid_mask_o,
-    output logic          [PathsPerProfile-1:0] s3_usable_mask_o,
-    output logic          [PathsPerProfile-1:0] s3_selectable_o,
-    output logic          [PathsPerProfile-1:0] s3_pick_mask_o,
-    output logic                                s3_recover_o,
-    output prof_set_t                           s3_prof_set_o,
-    output peer_set_t                           s3_set_rdata_o,
-    output logic          [       PeerSetW-1:0] s3_set_o,
-    output logic                                s3_hit_o,
-    output logic          [          PeerW-1:0] s3_hit_peer_o,
-    output logic                                s3_free_found_o,
-    output logic          [       PeerWayW-1:0] s3_free_way_o
+    output logic                     s2_valid_o,
+    output logic           [QpW-1:0] s2_qp_o,
+    output logic                     s3_valid_o,
+    output path_operands_t           s3_o
 );
 
   logic s2_valid_q;
@@ -327,24 +310,24 @@ module lug_path_mid
   assign s2_valid_o       = s2_valid_q;
   assign s2_qp_o          = s2_q.qp;
   assign s3_valid_o       = s3_valid_q;
-  assign s3_op_o          = s3_q;
-  assign s3_row_o         = s3_row_q;
-  assign s3_meta_o        = s3_meta_q;
-  assign s3_stats_o       = s3_stats_q;
-  assign s3_stats_inc_o   = s3_stats_inc_q;
-  assign s3_masks_o       = s3_masks_q;
-  assign s3_valid_mask_o  = s3_valid_mask_q;
-  assign s3_usable_mask_o = s3_usable_mask_q;
-  assign s3_selectable_o  = s3_selectable_q;
-  assign s3_pick_mask_o   = s3_pick_mask_q;
-  assign s3_recover_o     = s3_recover_q;
-  assign s3_prof_set_o    = s3_prof_set_q;
-  assign s3_set_rdata_o   = s3_set_rdata_q;
-  assign s3_set_o         = s3_set_q;
-  assign s3_hit_o         = s3_hit_q;
-  assign s3_hit_peer_o    = s3_hit_peer_q;
-  assign s3_free_found_o  = s3_free_found_q;
-  assign s3_free_way_o    = s3_free_way_q;
+  assign s3_o.op          = s3_q;
+  assign s3_o.row         = s3_row_q;
+  assign s3_o.meta        = s3_meta_q;
+  assign s3_o.stats       = s3_stats_q;
+  assign s3_o.stats_inc   = s3_stats_inc_q;
+  assign s3_o.masks       = s3_masks_q;
+  assign s3_o.valid_mask  = s3_valid_mask_q;
+  assign s3_o.usable_mask = s3_usable_mask_q;
+  assign s3_o.selectable  = s3_selectable_q;
+  assign s3_o.pick_mask   = s3_pick_mask_q;
+  assign s3_o.recover     = s3_recover_q;
+  assign s3_o.prof_set    = s3_prof_set_q;
+  assign s3_o.set_rdata   = s3_set_rdata_q;
+  assign s3_o.peer_set    = s3_set_q;
+  assign s3_o.hit         = s3_hit_q;
+  assign s3_o.hit_peer    = s3_hit_peer_q;
+  assign s3_o.free_found  = s3_free_found_q;
+  assign s3_o.free_way    = s3_free_way_q;
 
   `LUG_ASSERT(profile_no_collision, !(profile_read && profile_we_i))
   `LUG_ASSERT(seq_no_collision, !(seq_read && seq_we_i))

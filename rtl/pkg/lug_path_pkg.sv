@@ -118,6 +118,45 @@ package lug_path_pkg;
     logic                 rows;
   } path_op_t;
 
+  // operands of the decision stage, read and forwarded by stages 1 and 2
+  typedef struct packed {
+    path_op_t                   op;
+    path_row_t                  row;
+    path_meta_t                 meta;
+    plane_counts_t              stats;
+    plane_counts_t              stats_inc;
+    plane_masks_t               masks;
+    logic [PathsPerProfile-1:0] valid_mask;
+    logic [PathsPerProfile-1:0] usable_mask;
+    logic [PathsPerProfile-1:0] selectable;
+    logic [PathsPerProfile-1:0] pick_mask;
+    logic                       recover;
+    prof_set_t                  prof_set;
+    peer_set_t                  set_rdata;
+    logic [PeerSetW-1:0]        peer_set;
+    logic                       hit;
+    logic [PeerW-1:0]           hit_peer;
+    logic                       free_found;
+    logic [PeerWayW-1:0]        free_way;
+  } path_operands_t;
+
+  // decisions of stage 3 that the output stage acts on
+  typedef struct packed {
+    path_op_t             op;
+    logic [PathW-1:0]     pick;
+    logic [PlaneIdxW-1:0] plane;
+    logic                 no_path;
+    logic [PeerW-1:0]     peer;
+    logic                 gate_push;
+    logic                 gate_open;
+    logic                 ctrl_push;
+    logic                 evt_push;
+    evt_t                 evt;
+    logic                 rsp_err;
+    logic [CfgRowW-1:0]   rsp_rdata;
+    logic                 rsp_ev;
+  } path_results_t;
+
   // XOR fold of the GID into a set index
   function automatic logic [PeerSetW-1:0] peer_hash(input logic [127:0] gid);
     logic [PeerSetW-1:0] fold;
