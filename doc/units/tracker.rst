@@ -24,8 +24,11 @@ output.
    * - ``lug_tracker``
      - input registers, retransmit-done queue, wiring
    * - ``lug_tracker_engine``
-     - engine pipeline registers, QP table, forwarding, recirculation queue,
-       statistics
+     - engine pipeline registers, recirculation queue, wiring of the stages
+   * - ``lug_tracker_rows``
+     - QP table, its write log for E2, QP valid bits
+   * - ``lug_tracker_stats``
+     - unit and drop statistics, entry and block credit returns
    * - ``lug_tracker_issue``
      - the engine's E0 stage: source operations, issue checks, arbitration
    * - ``lug_tracker_outq``

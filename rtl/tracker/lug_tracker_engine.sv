@@ -158,7 +158,6 @@ module lug_tracker_engine
   op_t e2_q;
   slot_t e2_slot_q;
   slot_t [1:0] e2_pair_q;
-  qp_row_t e2_row_q;
 
   // queue state
   logic [NumQueues-1:0][2:0] out_count;
@@ -249,21 +248,25 @@ module lug_tracker_engine
   assign ift_alloc_o = issue && e0_op.kind == ActCmdData;
   assign blk_alloc_o = issue && e0_op.kind == ActCmdData && e0_cmd.new_block;
 
-  qp_row_t row_rdata;
+  // QP rows
+  qp_row_t e2_row;
+  logic e2_qp_valid;
+  logic qp_set;
+  logic qp_clear;
 
-  lug_ram_1r1w #(
-      .Depth          (NumQp),
-      .Width          ($bits(qp_row_t)),
-      .RegfileMaxDepth(NumQp)
-  ) u_rows (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (row_we),
-      .waddr_i(e2_q.qp),
-      .wdata_i(row_wdata),
-      .re_i   (issue),
-      .raddr_i(e0_op.qp),
-      .rdata_o(row_rdata)
+  lug_tracker_rows u_rows (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .re_i      (issue),
+      .raddr_i   (e0_op.qp),
+      .e1_valid_i(e1_valid_q),
+      .e2_qp_i   (e2_q.qp),
+      .row_o     (e2_row),
+      .qp_valid_o(e2_qp_valid),
+      .we_i      (row_we),
+      .wdata_i   (row_wdata),
+      .set_i     (qp_set),
+      .clear_i   (qp_clear)
   );
 
   assign bits_re_o = issue && e0_op.blk_valid;
@@ -321,62 +324,16 @@ module lug_tracker_engine
       e2_q      <= e1_op;
       e2_slot_q <= slot_rdata_i;
       e2_pair_q <= slot_pair_rdata_i;
-      e2_row_q  <= row_rdata;
-    end
-  end
-
-  // E2: the QP row takes the writes of the two previous cycles from a log
-  logic [1:0] row_log_valid_q;
-  logic [1:0][QpW-1:0] row_log_qp_q;
-  qp_row_t [1:0] row_log_q;
-  qp_row_t e2_row;
-
-  always_comb begin
-    e2_row = e2_row_q;
-    if (row_log_valid_q[1] && row_log_qp_q[1] == e2_q.qp) begin
-      e2_row = row_log_q[1];
-    end
-    if (row_log_valid_q[0] && row_log_qp_q[0] == e2_q.qp) begin
-      e2_row = row_log_q[0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_log_valid_q <= '0;
-    end else begin
-      row_log_valid_q <= {row_log_valid_q[0], row_we};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    row_log_qp_q <= {row_log_qp_q[0], e2_q.qp};
-    row_log_q    <= {row_log_q[0], row_wdata};
-  end
-
-  // QP valid bits
-  logic [NumQp-1:0] qp_valid_q;
-  logic qp_set;
-  logic qp_clear;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      qp_valid_q <= '0;
-    end else if (qp_set) begin
-      qp_valid_q[e2_q.qp] <= 1'b1;
-    end else if (qp_clear) begin
-      qp_valid_q[e2_q.qp] <= 1'b0;
     end
   end
 
   // accumulator and statistics
   acc_t acc_q;
   acc_t acc_d;
-  unit_stats_t stats_q;
-  drop_stats_t drops_q;
+  unit_stats_t stats;
+  drop_stats_t drops;
   logic [3:0] inc_drop;
   logic inc_release_drop;
-  unit_stats_t stats;
   logic [1:0] inc_acked;
   logic inc_rtx;
   logic inc_timeout;
@@ -386,39 +343,11 @@ module lug_tracker_engine
   logic inc_error;
   logic inc_stale_wb;
 
-  always_comb begin
-    stats = stats_q;
-    stats.blocks_used = blocks_used_i;
-    stats.entries_used = entries_used_i;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q   <= '0;
-      stats_q <= '0;
-      drops_q <= '0;
-    end else begin
-      if (e2_valid_q) begin
-        acc_q <= acc_d;
-      end
-      stats_q.acked <= stats_q.acked + 32'(inc_acked);
-      drops_q.sack_closed <= drops_q.sack_closed + 32'(inc_drop[0]);
-      drops_q.sack_beyond <= drops_q.sack_beyond + 32'(inc_drop[1]);
-      drops_q.nack_lookup <= drops_q.nack_lookup + 32'(inc_drop[2]);
-      drops_q.nack_apply <= drops_q.nack_apply + 32'(inc_drop[3]);
-      drops_q.hdr_other <= drops_q.hdr_other + 32'(hdr_other);
-      drops_q.tags <= drops_q.tags + 32'(tag_drop_i);
-      drops_q.hdr_wait <= drops_q.hdr_wait + 32'(hdr_valid_i && !hdr_take_o);
-      drops_q.releases <= drops_q.releases + 32'(inc_release_drop);
-      stats_q.rtx <= stats_q.rtx + 32'(inc_rtx);
-      stats_q.timeouts <= stats_q.timeouts + 32'(inc_timeout);
-      for (int r = 0; r < 4; r++) begin
-        stats_q.nacks[r] <= stats_q.nacks[r] + 32'(inc_nack[r]);
-      end
-      stats_q.sacks <= stats_q.sacks + 32'(inc_sack);
-      stats_q.stale_sacks <= stats_q.stale_sacks + 32'(inc_stale_sack);
-      stats_q.errors <= stats_q.errors + 32'(inc_error);
-      stats_q.stale_writebacks <= stats_q.stale_writebacks + 32'(inc_stale_wb);
+      acc_q <= '0;
+    end else if (e2_valid_q) begin
+      acc_q <= acc_d;
     end
   end
 
@@ -444,7 +373,7 @@ module lug_tracker_engine
       .rst_ni            (rst_ni),
       .valid_i           (e2_valid_q),
       .op_i              (e2_q),
-      .qp_valid_i        (qp_valid_q[e2_q.qp]),
+      .qp_valid_i        (e2_qp_valid),
       .row_i             (e2_row),
       .bits_i            (bits_rdata_i),
       .slot_i            (e2_slot_q),
@@ -458,7 +387,7 @@ module lug_tracker_engine
       .job_i             (active_job_i),
       .acc_i             (acc_q),
       .stats_i           (stats),
-      .drops_i           (drops_q),
+      .drops_i           (drops),
       .rtx_hold_i        (rtx_hold_i),
       .row_we_o          (row_we),
       .row_o             (row_wdata),
@@ -625,26 +554,38 @@ module lug_tracker_engine
     push_ready[QFast] = 1'b1;
   end
 
-  // Entry credits go back one per cycle, and a second free of the same cycle
-  // waits in a counter. Allocation never needs more than one per cycle.
-  logic [IftW:0] ift_ret_pending_q;
-  logic [IftW:0] ift_ret_pending_d;
+  lug_tracker_stats u_stats (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .inc_acked_i       (inc_acked),
+      .inc_rtx_i         (inc_rtx),
+      .inc_timeout_i     (inc_timeout),
+      .inc_nack_i        (inc_nack),
+      .inc_sack_i        (inc_sack),
+      .inc_stale_sack_i  (inc_stale_sack),
+      .inc_error_i       (inc_error),
+      .inc_stale_wb_i    (inc_stale_wb),
+      .inc_drop_i        (inc_drop),
+      .inc_release_drop_i(inc_release_drop),
+      .hdr_other_i       (hdr_other),
+      .hdr_wait_i        (hdr_valid_i && !hdr_take_o),
+      .tag_drop_i        (tag_drop_i),
+      .blocks_used_i     (blocks_used_i),
+      .entries_used_i    (entries_used_i),
+      .stats_o           (stats),
+      .drops_o           (drops),
+      .ift_free_i        (ift_free),
+      .blk_free_i        (blk_free),
+      .ift_ret_o         (ift_ret_o),
+      .blk_ret_o         (blk_ret_o)
+  );
 
-  assign ift_ret_pending_d = ift_ret_pending_q + (IftW + 1)'(ift_free[0]) +
-      (IftW + 1)'(ift_free[1]) - (IftW + 1)'(ift_ret_pending_q != '0 || ift_free != '0);
-
-  // registered responses and credit returns
+  // registered responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_rsp_valid_o   <= 1'b0;
-      ift_ret_o         <= '0;
-      ift_ret_pending_q <= '0;
-      blk_ret_o         <= '0;
+      cfg_rsp_valid_o <= 1'b0;
     end else begin
-      cfg_rsp_valid_o   <= cfg_rsp_valid;
-      ift_ret_o         <= 2'(ift_ret_pending_q != '0 || ift_free != '0);
-      ift_ret_pending_q <= ift_ret_pending_d;
-      blk_ret_o         <= 2'(blk_free);
+      cfg_rsp_valid_o <= cfg_rsp_valid;
     end
   end
 
@@ -653,8 +594,6 @@ module lug_tracker_engine
       cfg_rsp_o <= cfg_rsp;
     end
   end
-
-  `LUG_ASSERT(credit_backlog_bounded, 32'(ift_ret_pending_q) <= IftEntries)
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
     `LUG_ASSERT(queue_has_room, !push[q] || push_ready[q])

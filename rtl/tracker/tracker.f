@@ -9,5 +9,7 @@ rtl/tracker/lug_tracker_exec_loss.sv
 rtl/tracker/lug_tracker_exec.sv
 rtl/tracker/lug_tracker_issue.sv
 rtl/tracker/lug_tracker_outq.sv
+rtl/tracker/lug_tracker_rows.sv
+rtl/tracker/lug_tracker_stats.sv
 rtl/tracker/lug_tracker_engine.sv
 rtl/tracker/lug_tracker.sv

@@ -342,7 +342,7 @@ module tb_lug_tracker;
     for (genvar c = 0; c < TileCols; c++) begin : g_door_col
       always @(door_write) begin
         if (door_qp / 128 == r) begin
-          dut.u_engine.u_rows.g_macro.g_row[r].g_col[c].u_tile.g_128x64.u_macro.mem[door_qp % 128]
+          dut.u_engine.u_rows.u_ram.g_macro.g_row[r].g_col[c].u_tile.g_128x64.u_macro.mem[door_qp % 128]
               = door_row[c*64+:64];
         end
       end
