@@ -24,11 +24,19 @@ completion index. Each side is a pipeline of its own.
    * - Module
      - Function
    * - ``lug_work``
-     - configuration router, merge of error requests, unit totals
+     - connects the stages, merges error requests, counts unit totals
+   * - ``lug_work_in``
+     - input registers of ``msg_done`` reports and placed-through PSNs, flush
+       ordering behind earlier reports
+   * - ``lug_work_cfg``
+     - configuration router, table reads and writes of every stage
    * - ``lug_work_sq``
      - SQ contexts, doorbells, round robin of QPs with posted WQEs, read requests
    * - ``lug_work_rd``
      - descriptor reads, read tags per AXI ID, WQE assembly and validation
+   * - ``lug_work_list``
+     - link and completion sides, fill stage, message store, and the split of
+       QP control requests between the sides
    * - ``lug_work_link``
      - link side: links, ``msg_done`` reports, has-work gate, halts, flush and reset starts
    * - ``lug_work_cpl``

@@ -5,21 +5,18 @@ module lug_work
   import lug_pkg::*;
   import lug_work_pkg::*;
 (
-    input logic clk_i,
-    input logic rst_ni,
+    input logic               clk_i,
+    input logic               rst_ni,
     // the unit keeps no timestamps and reads only the QPN base of the settings
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [TsW-1:0] now_i,
-    input glb_cfg_t glb_i,
+    input logic     [TsW-1:0] now_i,
+    input glb_cfg_t           glb_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // configuration bus
     input  logic     cfg_req_valid_i,
     output logic     cfg_req_ready_o,
-    // the control interface has already chosen the unit
-    /* verilator lint_off UNUSEDSIGNAL */
     input  cfg_req_t cfg_req_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic     cfg_rsp_valid_o,
     output cfg_rsp_t cfg_rsp_o,
 
@@ -104,9 +101,6 @@ module lug_work
     output logic                   m_axi_rready_o
 );
 
-  localparam int unsigned DoneW = $bits(msg_done_t);
-  localparam int unsigned PlacedW = $bits(placed_evt_t);
-
   logic [NumQp-1:0] live;
 
   // SQ pipeline
@@ -116,11 +110,6 @@ module lug_work
   logic sq_ctl_done;
   logic [SqIdxW-1:0] sq_ctl_remain;
   logic [ChunkW-1:0] sq_ctl_count;
-  logic sq_cfg_valid;
-  logic sq_cfg_ready;
-  logic sq_cfg_done;
-  sq_row_t sq_cfg_row;
-  logic sq_cfg_queued;
   logic [1:0] credit_ret;
   logic [MsgCountW-1:0] credit;
   logic [NumRdIds-1:0] rd_free;
@@ -154,28 +143,21 @@ module lug_work
   logic flush_busy;
   logic walk_busy;
 
-  // list pipelines and message store
+  // inputs and list pipelines
   logic done_valid;
   logic done_ready;
-  logic [DoneW-1:0] done_data;
-  logic placed_valid;
-  logic placed_pop;
-  logic [PlacedW-1:0] placed_data;
+  msg_done_t done;
   placed_evt_t placed;
+  logic flush_req_valid;
+  logic flush_req_ready;
+  logic list_placed_valid;
   logic list_placed_ready;
+  logic dones_ahead;
   logic list_ctl_valid;
   logic list_ctl_ready;
   list_ctl_t list_ctl;
   logic list_ctl_done;
   logic [MsgW-1:0] list_ctl_next;
-  logic link_ctl_ready;
-  logic link_ctl_done;
-  logic [MsgW-1:0] link_ctl_next;
-  logic cpl_ctl_ready;
-  logic cpl_ctl_done;
-  logic [MsgW-1:0] cpl_ctl_next;
-  logic link_ctl_go;
-  logic cpl_ctl_go;
   logic start_done;
   logic start_flushed;
   logic [MsgW-1:0] start_chain_head;
@@ -188,64 +170,12 @@ module lug_work
   logic cpl_start_held_valid;
   logic [MsgW-1:0] cpl_start_held;
   logic [SqIdxW-1:0] cpl_start_cpl_idx;
-  logic link_cfg_valid;
-  logic link_cfg_ready;
-  logic link_cfg_done;
-  // a table read returns a subset of each row
-  /* verilator lint_off UNUSEDSIGNAL */
-  link_row_t link_cfg_row;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic cpl_cfg_valid;
-  logic cpl_cfg_ready;
-  logic cpl_cfg_done;
-  /* verilator lint_off UNUSEDSIGNAL */
-  cpl_row_t cpl_cfg_row;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic hand_valid;
-  logic hand_ready;
-  hand_t hand;
-  logic fill_valid;
-  logic fill_ready;
-  fill_t fill;
-  logic [QpW-1:0] retire_qp;
-  logic retire_blocked;
-  logic sched_wait;
-  logic body_we;
-  logic [MsgW-1:0] body_addr;
-  msg_body_t body_wdata;
-  logic link_req;
-  logic link_we;
-  logic [MsgW-1:0] link_addr;
-  logic [MsgW-1:0] link_wdata;
-  logic [MsgW-1:0] link_rdata;
-  logic tail_we;
-  logic [QpW-1:0] tail_qp;
-  logic tail_epoch;
-  logic [MsgW-1:0] tail_wdata;
-  logic side_we;
-  logic [MsgW-1:0] side_addr;
-  msg_side_t side_wdata;
-  logic free;
-  logic [MsgW-1:0] free_msg;
-  logic alloc;
-  logic alloc_valid;
-  logic [MsgW-1:0] alloc_msg;
-  logic credit_drop;
   logic req_job_valid;
   logic req_job_ready;
   cq_job_t req_job;
 
   // completion engine
   logic fence_done;
-  logic cq_cfg_valid;
-  logic cq_cfg_ready;
-  cq_cfg_e cq_cfg_op;
-  cq_row_t cq_cfg_wrow;
-  cq_map_t cq_cfg_wmap;
-  logic cq_cfg_done;
-  cq_row_t cq_cfg_row;
-  logic cq_cfg_present;
-  cq_map_t cq_cfg_map;
   logic cq_err_valid;
   logic cq_err_ready;
   err_req_t cq_err;
@@ -263,76 +193,64 @@ module lug_work
   logic stats_init_valid;
   logic stats_init_ready;
   logic [QpW-1:0] stats_init_qp;
+  logic [NumTotals-1:0] total_inc;
+  logic [NumTotals-1:0][31:0] totals;
+  logic flushed;
+
+  // configuration router
+  logic [QpW-1:0] cfg_qp;
+  logic [TableIndexW-1:0] cfg_cq_index;
+  logic sq_cfg_valid;
+  logic sq_cfg_ready;
+  logic cfg_sq_write;
+  logic [SqBaseW-1:0] cfg_base;
+  logic [3:0] cfg_log2;
+  logic sq_cfg_done;
+  sq_row_t sq_cfg_row;
+  logic sq_cfg_queued;
+  logic link_cfg_valid;
+  logic link_cfg_ready;
+  logic link_cfg_done;
+  link_row_t link_cfg_row;
+  logic cpl_cfg_valid;
+  logic cpl_cfg_ready;
+  logic cpl_cfg_done;
+  cpl_row_t cpl_cfg_row;
+  logic cq_cfg_valid;
+  logic cq_cfg_ready;
+  cq_cfg_e cq_cfg_op;
+  cq_row_t cq_cfg_wrow;
+  cq_map_t cq_cfg_wmap;
+  logic cq_cfg_done;
+  cq_row_t cq_cfg_row;
+  logic cq_cfg_present;
+  cq_map_t cq_cfg_map;
   logic stats_cfg_valid;
   logic stats_cfg_ready;
   logic stats_cfg_done;
   logic [31:0] stats_fetched;
   logic [31:0] stats_cqes;
   logic [15:0] stats_errors;
-  logic [NumTotals-1:0] total_inc;
-  logic [NumTotals-1:0][31:0] totals;
-  logic flushed;
 
-  // input registers
-  lug_skid #(
-      .Width(DoneW)
-  ) u_done_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (msg_done_valid_i),
-      .in_ready_o (msg_done_ready_o),
-      .in_data_i  (msg_done_i),
-      .out_valid_o(done_valid),
-      .out_ready_i(done_ready),
-      .out_data_o (done_data)
+  lug_work_in u_in (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .msg_done_valid_i(msg_done_valid_i),
+      .msg_done_ready_o(msg_done_ready_o),
+      .msg_done_i(msg_done_i),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o(done),
+      .placed_evt_valid_i(placed_evt_valid_i),
+      .placed_evt_ready_o(placed_evt_ready_o),
+      .placed_evt_i(placed_evt_i),
+      .placed_o(placed),
+      .flush_valid_o(flush_req_valid),
+      .flush_ready_i(flush_req_ready),
+      .list_valid_o(list_placed_valid),
+      .list_ready_i(list_placed_ready),
+      .dones_ahead_o(dones_ahead)
   );
-
-  lug_skid #(
-      .Width(PlacedW)
-  ) u_placed_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (placed_evt_valid_i),
-      .in_ready_o (placed_evt_ready_o),
-      .in_data_i  (placed_evt_i),
-      .out_valid_o(placed_valid),
-      .out_ready_i(placed_pop),
-      .out_data_o (placed_data)
-  );
-
-  assign placed = placed_evt_t'(placed_data);
-
-  // a flush goes to the QP control, every other placed-through PSN to the list
-  logic flush_req_ready;
-
-  assign placed_pop = placed_valid && (placed.flush ? flush_req_ready : list_placed_ready);
-
-  // A flush must not start before the msg_done reports taken ahead of it are
-  // applied, so their messages complete with status OK. The count of reports
-  // in the input skid is taken when a flush is taken, and counted down.
-  logic [1:0] done_held_q;
-  logic [1:0] dones_ahead_q;
-  logic done_in;
-  logic done_out;
-  logic flush_take;
-
-  assign done_in = msg_done_valid_i && msg_done_ready_o;
-  assign done_out = done_valid && done_ready;
-  assign flush_take = placed_pop && placed.flush;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      done_held_q   <= '0;
-      dones_ahead_q <= '0;
-    end else begin
-      done_held_q <= done_held_q + 2'(done_in) - 2'(done_out);
-      if (flush_take) begin
-        dones_ahead_q <= done_held_q + 2'(done_in) - 2'(done_out);
-      end else if (done_out && dones_ahead_q != '0) begin
-        dones_ahead_q <= dones_ahead_q - 1'b1;
-      end
-    end
-  end
 
   lug_work_qpctl u_qpctl (
       .clk_i                 (clk_i),
@@ -340,7 +258,7 @@ module lug_work
       .qp_evt_valid_i        (qp_evt_valid_i),
       .qp_evt_ready_o        (qp_evt_ready_o),
       .qp_evt_i              (qp_evt_i),
-      .flush_valid_i         (placed_valid && placed.flush),
+      .flush_valid_i         (flush_req_valid),
       .flush_ready_o         (flush_req_ready),
       .flush_i               (placed),
       .live_o                (live),
@@ -376,7 +294,7 @@ module lug_work
       .busy_qp_o             (busy_qp),
       .qp_busy_i             (qp_busy),
       .flush_busy_i          (flush_busy),
-      .walk_busy_i           (walk_busy || dones_ahead_q != '0),
+      .walk_busy_i           (walk_busy || dones_ahead),
       .marker_valid_o        (marker_valid),
       .marker_ready_i        (marker_ready),
       .marker_o              (marker),
@@ -384,12 +302,51 @@ module lug_work
       .flushed_o             (flushed)
   );
 
-  // configuration router
-  logic cfg_sq_write;
-  logic [QpW-1:0] cfg_qp;
-  logic [SqBaseW-1:0] cfg_base;
-  logic [3:0] cfg_log2;
-  logic [TableIndexW-1:0] cfg_cq_index;
+  lug_work_cfg u_cfg (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .cfg_req_valid_i(cfg_req_valid_i),
+      .cfg_req_ready_o(cfg_req_ready_o),
+      .cfg_req_i(cfg_req_i),
+      .cfg_rsp_valid_o(cfg_rsp_valid_o),
+      .cfg_rsp_o(cfg_rsp_o),
+      .qp_o(cfg_qp),
+      .cq_index_o(cfg_cq_index),
+      .live_i(live),
+      .sq_valid_o(sq_cfg_valid),
+      .sq_ready_i(sq_cfg_ready),
+      .sq_write_o(cfg_sq_write),
+      .sq_base_o(cfg_base),
+      .sq_log2_o(cfg_log2),
+      .sq_done_i(sq_cfg_done),
+      .sq_row_i(sq_cfg_row),
+      .sq_queued_i(sq_cfg_queued),
+      .link_valid_o(link_cfg_valid),
+      .link_ready_i(link_cfg_ready),
+      .link_done_i(link_cfg_done),
+      .link_row_i(link_cfg_row),
+      .cpl_valid_o(cpl_cfg_valid),
+      .cpl_ready_i(cpl_cfg_ready),
+      .cpl_done_i(cpl_cfg_done),
+      .cpl_row_i(cpl_cfg_row),
+      .cq_valid_o(cq_cfg_valid),
+      .cq_ready_i(cq_cfg_ready),
+      .cq_op_o(cq_cfg_op),
+      .cq_write_row_o(cq_cfg_wrow),
+      .cq_write_map_o(cq_cfg_wmap),
+      .cq_done_i(cq_cfg_done),
+      .cq_row_i(cq_cfg_row),
+      .cq_present_i(cq_cfg_present),
+      .cq_map_i(cq_cfg_map),
+      .stats_valid_o(stats_cfg_valid),
+      .stats_ready_i(stats_cfg_ready),
+      .stats_done_i(stats_cfg_done),
+      .stats_fetched_i(stats_fetched),
+      .stats_cqes_i(stats_cqes),
+      .stats_errors_i(stats_errors),
+      .totals_i(totals),
+      .credit_i(credit)
+  );
 
   lug_work_sq u_sq (
       .clk_i         (clk_i),
@@ -467,165 +424,62 @@ module lug_work
       .flush_busy_o   (flush_busy)
   );
 
-  // Init goes to both sides at once, Next to the link side, Free and Drop to
-  // the completion side
-  always_comb begin
-    link_ctl_go = 1'b0;
-    cpl_ctl_go  = 1'b0;
-    case (list_ctl.op)
-      ListCtlInit: begin
-        link_ctl_go = list_ctl_valid && link_ctl_ready && cpl_ctl_ready;
-        cpl_ctl_go  = link_ctl_go;
-      end
-      ListCtlNext: link_ctl_go = list_ctl_valid && link_ctl_ready;
-      default: cpl_ctl_go = list_ctl_valid && cpl_ctl_ready;
-    endcase
-  end
-
-  assign list_ctl_ready = link_ctl_go || cpl_ctl_go;
-  assign list_ctl_done  = link_ctl_done || cpl_ctl_done;
-  assign list_ctl_next  = link_ctl_done ? link_ctl_next : cpl_ctl_next;
-
-  lug_work_link u_link (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .live_i            (live),
-      .link_valid_i      (link_valid),
-      .link_ready_o      (link_ready),
-      .link_i            (link),
-      .done_valid_i      (done_valid),
-      .done_ready_o      (done_ready),
-      .done_i            (msg_done_t'(done_data)),
-      .ctl_valid_i       (list_ctl_valid),
-      .ctl_ready_o       (link_ctl_ready),
-      .ctl_go_i          (link_ctl_go),
-      .ctl_i             (list_ctl),
-      .ctl_done_o        (link_ctl_done),
-      .ctl_next_o        (link_ctl_next),
-      .start_done_o      (start_done),
-      .start_flushed_o   (start_flushed),
+  lug_work_list u_list (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .live_i(live),
+      .link_valid_i(link_valid),
+      .link_ready_o(link_ready),
+      .link_i(link),
+      .done_valid_i(done_valid),
+      .done_ready_o(done_ready),
+      .done_i(done),
+      .placed_valid_i(list_placed_valid),
+      .placed_ready_o(list_placed_ready),
+      .placed_i(placed),
+      .ctl_valid_i(list_ctl_valid),
+      .ctl_ready_o(list_ctl_ready),
+      .ctl_i(list_ctl),
+      .ctl_done_o(list_ctl_done),
+      .ctl_next_o(list_ctl_next),
+      .start_done_o(start_done),
+      .start_flushed_o(start_flushed),
       .start_chain_head_o(start_chain_head),
       .start_chain_done_o(start_chain_done),
-      .start_open_o      (start_open),
-      .cfg_valid_i       (link_cfg_valid),
-      .cfg_ready_o       (link_cfg_ready),
-      .cfg_qp_i          (cfg_qp),
-      .cfg_done_o        (link_cfg_done),
-      .cfg_row_o         (link_cfg_row),
-      .sched_wait_i      (sched_wait),
-      .body_we_o         (body_we),
-      .body_addr_o       (body_addr),
-      .body_wdata_o      (body_wdata),
-      .link_req_o        (link_req),
-      .link_we_o         (link_we),
-      .link_addr_o       (link_addr),
-      .link_wdata_o      (link_wdata),
-      .link_rdata_i      (link_rdata),
-      .tail_we_o         (tail_we),
-      .tail_qp_o         (tail_qp),
-      .tail_epoch_o      (tail_epoch),
-      .tail_wdata_o      (tail_wdata),
-      .side_we_o         (side_we),
-      .side_addr_o       (side_addr),
-      .side_wdata_o      (side_wdata),
-      .alloc_o           (alloc),
-      .alloc_valid_i     (alloc_valid),
-      .alloc_msg_i       (alloc_msg),
-      .work_evt_valid_o  (work_evt_valid_o),
-      .work_evt_ready_i  (work_evt_ready_i),
-      .work_evt_o        (work_evt_o),
-      .hand_valid_o      (hand_valid),
-      .hand_ready_i      (hand_ready),
-      .hand_o            (hand),
-      .retire_qp_i       (retire_qp),
-      .retire_blocked_o  (retire_blocked),
-      .credit_drop_o     (credit_drop)
-  );
-
-  lug_work_cpl u_cpl (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .live_i            (live),
-      .hand_valid_i      (hand_valid),
-      .hand_ready_o      (hand_ready),
-      .hand_i            (hand),
-      .placed_valid_i    (placed_valid && !placed.flush),
-      .placed_ready_o    (list_placed_ready),
-      .placed_i          (placed),
-      .ctl_valid_i       (list_ctl_valid),
-      .ctl_ready_o       (cpl_ctl_ready),
-      .ctl_go_i          (cpl_ctl_go),
-      .ctl_i             (list_ctl),
-      .ctl_done_o        (cpl_ctl_done),
-      .ctl_next_o        (cpl_ctl_next),
-      .start_done_o      (cpl_start_done),
-      .start_head_o      (cpl_start_head),
-      .start_count_o     (cpl_start_count),
-      .start_last_o      (cpl_start_last),
-      .start_held_valid_o(cpl_start_held_valid),
-      .start_held_o      (cpl_start_held),
-      .start_cpl_idx_o   (cpl_start_cpl_idx),
-      .walk_qp_i         (busy_qp),
-      .walk_busy_o       (walk_busy),
-      .cfg_valid_i       (cpl_cfg_valid),
-      .cfg_ready_o       (cpl_cfg_ready),
-      .cfg_qp_i          (cfg_qp),
-      .cfg_done_o        (cpl_cfg_done),
-      .cfg_row_o         (cpl_cfg_row),
-      .fill_valid_o      (fill_valid),
-      .fill_ready_i      (fill_ready),
-      .fill_o            (fill)
-  );
-
-  lug_work_fill u_fill (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .fill_valid_i    (fill_valid),
-      .fill_ready_o    (fill_ready),
-      .fill_i          (fill),
-      .side_we_i       (side_we),
-      .side_addr_i     (side_addr),
-      .side_wdata_i    (side_wdata),
-      .job_valid_o     (req_job_valid),
-      .job_ready_i     (req_job_ready),
-      .job_o           (req_job),
-      .imm_cpl_valid_o (imm_cpl_valid_o),
-      .imm_cpl_ready_i (imm_cpl_ready_i),
-      .imm_cpl_qp_o    (imm_cpl_qp_o),
-      .retire_qp_o     (retire_qp),
-      .retire_blocked_i(retire_blocked),
-      .free_o          (free),
-      .free_msg_o      (free_msg)
-  );
-
-  assign credit_ret = 2'(credit_drop) + 2'(free);
-
-  lug_work_msg u_msg (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .sched_wait_o   (sched_wait),
-      .body_we_i      (body_we),
-      .body_addr_i    (body_addr),
-      .body_wdata_i   (body_wdata),
-      .link_req_i     (link_req),
-      .link_we_i      (link_we),
-      .link_addr_i    (link_addr),
-      .link_wdata_i   (link_wdata),
-      .link_rdata_o   (link_rdata),
-      .tail_we_i      (tail_we),
-      .tail_qp_i      (tail_qp),
-      .tail_epoch_i   (tail_epoch),
-      .tail_wdata_i   (tail_wdata),
-      .free_i         (free),
-      .free_msg_i     (free_msg),
-      .alloc_i        (alloc),
-      .alloc_valid_o  (alloc_valid),
-      .alloc_msg_o    (alloc_msg),
+      .start_open_o(start_open),
+      .cpl_start_done_o(cpl_start_done),
+      .cpl_start_head_o(cpl_start_head),
+      .cpl_start_count_o(cpl_start_count),
+      .cpl_start_last_o(cpl_start_last),
+      .cpl_start_held_valid_o(cpl_start_held_valid),
+      .cpl_start_held_o(cpl_start_held),
+      .cpl_start_cpl_idx_o(cpl_start_cpl_idx),
+      .walk_qp_i(busy_qp),
+      .walk_busy_o(walk_busy),
+      .cfg_qp_i(cfg_qp),
+      .link_cfg_valid_i(link_cfg_valid),
+      .link_cfg_ready_o(link_cfg_ready),
+      .link_cfg_done_o(link_cfg_done),
+      .link_cfg_row_o(link_cfg_row),
+      .cpl_cfg_valid_i(cpl_cfg_valid),
+      .cpl_cfg_ready_o(cpl_cfg_ready),
+      .cpl_cfg_done_o(cpl_cfg_done),
+      .cpl_cfg_row_o(cpl_cfg_row),
+      .work_evt_valid_o(work_evt_valid_o),
+      .work_evt_ready_i(work_evt_ready_i),
+      .work_evt_o(work_evt_o),
       .msg_req_valid_i(msg_req_valid_i),
       .msg_req_ready_o(msg_req_ready_o),
-      .msg_req_i      (msg_req_i),
+      .msg_req_i(msg_req_i),
       .msg_rsp_valid_o(msg_rsp_valid_o),
-      .msg_rsp_o      (msg_rsp_o)
+      .msg_rsp_o(msg_rsp_o),
+      .imm_cpl_valid_o(imm_cpl_valid_o),
+      .imm_cpl_ready_i(imm_cpl_ready_i),
+      .imm_cpl_qp_o(imm_cpl_qp_o),
+      .job_valid_o(req_job_valid),
+      .job_ready_i(req_job_ready),
+      .job_o(req_job),
+      .credit_ret_o(credit_ret)
   );
 
   lug_work_cq u_cq (
@@ -759,231 +613,7 @@ module lug_work
     total_inc[TotReadErrors] = read_error;
   end
 
-  // configuration requests, one at a time
-  typedef enum logic [2:0] {
-    CfgNone   = 3'd0,
-    CfgQpc    = 3'd1,
-    CfgSqCtx  = 3'd2,
-    CfgCqCtx  = 3'd3,
-    CfgStats  = 3'd4,
-    CfgTotals = 3'd5
-  } cfg_kind_e;
-
-  logic cfg_busy_q;
-  logic cfg_write_q;
-  logic [TableIndexW-1:0] cfg_index_q;
-  logic [CfgRowW-1:0] cfg_wdata_q;
-  cfg_kind_e cfg_kind_q;
-  logic cfg_err_q;
-  logic [4:0] cfg_issue_q;
-  logic [4:0] cfg_wait_q;
-  logic cfg_accept;
-  cfg_kind_e cfg_kind;
-  logic cfg_bad;
-  // the unit keeps the SQ and CQ fields of a QP context
-  /* verilator lint_off UNUSEDSIGNAL */
-  qpc_t cfg_qpc;
-  /* verilator lint_on UNUSEDSIGNAL */
-  qpc_t cfg_qpc_q;
-  logic [CfgRowW-1:0] cfg_rdata_q;
-
-  localparam int unsigned CfgSq = 0;
-  localparam int unsigned CfgList = 1;
-  localparam int unsigned CfgCq = 2;
-  localparam int unsigned CfgStat = 3;
-  localparam int unsigned CfgCpl = 4;
-
-  logic cfg_ready_q;
-
-  // ready is a register so that it is low in reset
-  assign cfg_req_ready_o = cfg_ready_q;
-  assign cfg_accept = cfg_req_valid_i && cfg_req_ready_o;
-  assign cfg_qpc = qpc_t'(cfg_wdata_q[$bits(qpc_t)-1:0]);
-  assign cfg_qp = QpW'(cfg_index_q);
-  assign cfg_sq_write = cfg_write_q;
-  assign cfg_base = cfg_qpc.sq_base[AxiAddrW-1:6];
-  assign cfg_log2 = cfg_qpc.sq_log2;
-  assign cfg_cq_index = cfg_index_q;
-
-  always_comb begin
-    cfg_kind = CfgNone;
-    cfg_bad  = 1'b0;
-    case (cfg_req_i.table_id)
-      TblQpc: begin
-        cfg_kind = CfgQpc;
-        cfg_bad  = 32'(cfg_req_i.index) >= NumQp;
-      end
-      TblSqCtx: begin
-        cfg_kind = CfgSqCtx;
-        cfg_bad  = cfg_req_i.write || 32'(cfg_req_i.index) >= NumQp;
-      end
-      TblCqCtx: begin
-        cfg_kind = CfgCqCtx;
-        cfg_bad  = 32'(cfg_req_i.index) >= NumCq;
-      end
-      TblStats: begin
-        cfg_kind = cfg_req_i.index == StatsTotalRow ? CfgTotals : CfgStats;
-        cfg_bad  = cfg_req_i.write || (cfg_kind == CfgStats && 32'(cfg_req_i.index) >= NumQp);
-      end
-      default: cfg_bad = 1'b1;
-    endcase
-  end
-
-  assign sq_cfg_valid = cfg_issue_q[CfgSq];
-  assign link_cfg_valid = cfg_issue_q[CfgList];
-  assign cpl_cfg_valid = cfg_issue_q[CfgCpl];
-  assign cq_cfg_valid = cfg_issue_q[CfgCq];
-  assign stats_cfg_valid = cfg_issue_q[CfgStat];
-
-  always_comb begin
-    cq_cfg_op = cfg_write_q ? CqCfgWrite : CqCfgRead;
-    if (cfg_kind_q == CfgQpc) begin
-      cq_cfg_op = cfg_write_q ? CqMapWrite : CqMapRead;
-    end
-    cq_cfg_wrow = '0;
-    cq_cfg_wrow.base = cfg_wdata_q[AxiAddrW-1:5];
-    cq_cfg_wrow.log2 = cfg_wdata_q[67:64];
-    cq_cfg_wrow.enable = cfg_wdata_q[72];
-    cq_cfg_wmap = '{
-        req_valid: 32'(cfg_qpc.req_cq) < NumCq,
-        req_cq: CqW'(cfg_qpc.req_cq),
-        resp_valid: 32'(cfg_qpc.resp_cq) < NumCq,
-        resp_cq: CqW'(cfg_qpc.resp_cq)
-    };
-  end
-
-  logic [4:0] cfg_done;
-
-  assign cfg_done = {cpl_cfg_done, stats_cfg_done, cq_cfg_done, link_cfg_done, sq_cfg_done};
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cfg_busy_q <= 1'b0;
-      cfg_ready_q <= 1'b0;
-      cfg_kind_q <= CfgNone;
-      cfg_err_q <= 1'b0;
-      cfg_issue_q <= '0;
-      cfg_wait_q <= '0;
-      cfg_rsp_valid_o <= 1'b0;
-    end else begin
-      cfg_rsp_valid_o <= 1'b0;
-      cfg_ready_q <= !cfg_busy_q && !cfg_accept;
-      cfg_issue_q <= cfg_issue_q &
-          ~{cpl_cfg_ready, stats_cfg_ready, cq_cfg_ready, link_cfg_ready, sq_cfg_ready};
-      cfg_wait_q <= cfg_wait_q & ~cfg_done;
-      if (cfg_accept) begin
-        logic [4:0] targets;
-        targets = '0;
-        if (!cfg_bad) begin
-          case (cfg_kind)
-            CfgQpc:   targets = (1 << CfgSq) | (1 << CfgCq);
-            CfgSqCtx: targets = (1 << CfgSq) | (1 << CfgList) | (1 << CfgCpl);
-            CfgCqCtx: targets = 1 << CfgCq;
-            CfgStats: targets = 1 << CfgStat;
-            default:  targets = '0;
-          endcase
-        end
-        cfg_busy_q  <= 1'b1;
-        cfg_kind_q  <= cfg_kind;
-        cfg_err_q   <= cfg_bad;
-        cfg_issue_q <= targets;
-        cfg_wait_q  <= targets;
-      end else if (cfg_busy_q && cfg_wait_q == '0 && cfg_issue_q == '0) begin
-        cfg_busy_q <= 1'b0;
-        cfg_rsp_valid_o <= 1'b1;
-        if (cfg_kind_q == CfgQpc && cfg_write_q &&
-            !(cq_cfg_wmap.req_valid && cq_cfg_wmap.resp_valid)) begin
-          cfg_err_q <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cfg_accept) begin
-      cfg_write_q <= cfg_req_i.write;
-      cfg_index_q <= TableIndexW'(cfg_req_i.index);
-      cfg_wdata_q <= cfg_req_i.wdata;
-      cfg_rdata_q <= '0;
-      cfg_qpc_q   <= '0;
-    end else begin
-      if (sq_cfg_done) begin
-        if (cfg_kind_q == CfgSqCtx) begin
-          cfg_rdata_q[15:0] <= sq_cfg_row.producer;
-          cfg_rdata_q[31:16] <= sq_cfg_row.fetch;
-          cfg_rdata_q[48] <= sq_cfg_row.stop;
-          cfg_rdata_q[49] <= sq_cfg_queued;
-          cfg_rdata_q[53] <= live[cfg_qp];
-        end else begin
-          cfg_qpc_q.sq_base <= {sq_cfg_row.base, 6'b0};
-          cfg_qpc_q.sq_log2 <= sq_cfg_row.log2;
-        end
-      end
-      if (link_cfg_done) begin
-        cfg_rdata_q[50] <= link_cfg_row.gate;
-        cfg_rdata_q[51] <= link_cfg_row.halt;
-        cfg_rdata_q[52] <= link_cfg_row.flushed;
-        cfg_rdata_q[54] <= link_cfg_row.epoch;
-        cfg_rdata_q[160+:MsgW] <= link_cfg_row.tail;
-      end
-      if (cpl_cfg_done) begin
-        cfg_rdata_q[47:32] <= cpl_cfg_row.cpl_idx;
-        cfg_rdata_q[55] <= cpl_cfg_row.held_valid;
-        cfg_rdata_q[224+:MsgW] <= cpl_cfg_row.held;
-        cfg_rdata_q[96+:MsgCountW] <= cpl_cfg_row.done;
-        cfg_rdata_q[128+:MsgW] <= cpl_cfg_row.head;
-        cfg_rdata_q[192+:PsnW] <= cpl_cfg_row.placed;
-      end
-      // messages in the list: those not yet committed plus those committed
-      // and not completed, answered by the two sides in either order
-      if (link_cfg_done || cpl_cfg_done) begin
-        cfg_rdata_q[64+:MsgCountW] <= cfg_rdata_q[64+:MsgCountW] +
-            (link_cfg_done ? link_cfg_row.open_count : '0) +
-            (cpl_cfg_done ? cpl_cfg_row.done : '0);
-      end
-      if (cq_cfg_done) begin
-        if (cfg_kind_q == CfgQpc) begin
-          cfg_qpc_q.req_cq  <= cq_cfg_map.req_valid ? 16'(cq_cfg_map.req_cq) : 16'hFFFF;
-          cfg_qpc_q.resp_cq <= cq_cfg_map.resp_valid ? 16'(cq_cfg_map.resp_cq) : 16'hFFFF;
-        end else begin
-          cfg_rdata_q[63:0] <= {cq_cfg_row.base, 5'b0};
-          cfg_rdata_q[67:64] <= cq_cfg_row.log2;
-          cfg_rdata_q[72] <= cq_cfg_row.enable;
-          cfg_rdata_q[111:96] <= cq_cfg_row.producer;
-          cfg_rdata_q[127:112] <= cq_cfg_row.consumer;
-          cfg_rdata_q[128] <= cq_cfg_row.phase;
-          cfg_rdata_q[129] <= cq_cfg_row.error;
-          cfg_rdata_q[130] <= cq_cfg_present;
-        end
-      end
-      if (stats_cfg_done) begin
-        cfg_rdata_q[31:0]  <= stats_fetched;
-        cfg_rdata_q[63:32] <= stats_cqes;
-        cfg_rdata_q[79:64] <= stats_errors;
-      end
-      if (cfg_busy_q && cfg_kind_q == CfgTotals) begin
-        for (int index = 0; index < NumTotals; index++) begin
-          cfg_rdata_q[32*index+:32] <= totals[index];
-        end
-        cfg_rdata_q[32*NumTotals+:32] <= 32'(credit);
-      end
-    end
-  end
-
-  always_comb begin
-    cfg_rsp_o.err   = cfg_err_q;
-    cfg_rsp_o.rdata = cfg_rdata_q;
-    if (cfg_kind_q == CfgQpc) begin
-      cfg_rsp_o.rdata = CfgRowW'(cfg_qpc_q);
-    end
-    if (cfg_write_q) begin
-      cfg_rsp_o.rdata = '0;
-    end
-  end
-
-  `LUG_ASSERT(cfg_done_expected, (cfg_done & ~cfg_wait_q) == '0)
   `LUG_ASSERT_HANDSHAKE(err_hold, err_valid_o, err_ready_i, err_o)
-  `LUG_ASSERT(done_skid_count, 32'(done_held_q) <= 2 && dones_ahead_q <= done_held_q)
   `LUG_ASSERT_KNOWN(outputs_known, {cfg_req_ready_o, cfg_rsp_valid_o, err_valid_o, evt_valid_o,
                                     work_evt_valid_o, imm_cpl_valid_o, msg_rsp_valid_o})
 

@@ -6,6 +6,9 @@ rtl/work/lug_work_link.sv
 rtl/work/lug_work_cpl.sv
 rtl/work/lug_work_fill.sv
 rtl/work/lug_work_cq.sv
+rtl/work/lug_work_list.sv
+rtl/work/lug_work_in.sv
+rtl/work/lug_work_cfg.sv
 rtl/work/lug_work_stats.sv
 rtl/work/lug_work_qpctl.sv
 rtl/work/lug_work.sv

@@ -1515,8 +1515,8 @@ module tb_lug_work;
 
   always @(posedge clk) begin
     if (measure) begin
-      if (u_dut.u_link.start) link_ops[u_dut.u_link.start_op]++;
-      if (u_dut.u_cpl.start) cpl_ops[u_dut.u_cpl.start_op]++;
+      if (u_dut.u_list.u_link.start) link_ops[u_dut.u_list.u_link.start_op]++;
+      if (u_dut.u_list.u_cpl.start) cpl_ops[u_dut.u_list.u_cpl.start_op]++;
       if (u_dut.u_sq.start) sq_ops++;
       if (u_dut.u_cq.start) cq_jobs++;
     end
@@ -1553,16 +1553,16 @@ module tb_lug_work;
       prev_placed = 0;
       prev_cqe = 0;
     end else begin
-      automatic bit link = u_dut.u_link.fresh_link;
-      automatic bit link_open = link && !u_dut.u_link.row.gate;
-      automatic int link_qp = int'(u_dut.u_link.p1_qp_q);
-      automatic bit done = u_dut.u_link.p1_valid_q && u_dut.u_link.p1_op_q == 2 &&
-          u_dut.u_link.active;
-      automatic int done_msg = int'(u_dut.u_link.p1_msg_q);
-      automatic bit step = u_dut.u_cpl.step_ok;
-      automatic int cpl_qp = int'(u_dut.u_cpl.p1_qp_q);
-      automatic bit placed_move = u_dut.u_cpl.p1_valid_q && u_dut.u_cpl.p1_op_q == 3 &&
-          u_dut.u_cpl.row_write;
+      automatic bit link = u_dut.u_list.u_link.fresh_link;
+      automatic bit link_open = link && !u_dut.u_list.u_link.row.gate;
+      automatic int link_qp = int'(u_dut.u_list.u_link.p1_qp_q);
+      automatic bit done = u_dut.u_list.u_link.p1_valid_q && u_dut.u_list.u_link.p1_op_q == 2 &&
+          u_dut.u_list.u_link.active;
+      automatic int done_msg = int'(u_dut.u_list.u_link.p1_msg_q);
+      automatic bit step = u_dut.u_list.u_cpl.step_ok;
+      automatic int cpl_qp = int'(u_dut.u_list.u_cpl.p1_qp_q);
+      automatic bit placed_move = u_dut.u_list.u_cpl.p1_valid_q && u_dut.u_list.u_cpl.p1_op_q == 3 &&
+          u_dut.u_list.u_cpl.row_write;
       automatic bit cqe = u_dut.u_cq.c_written;
       automatic int cq = int'(u_dut.u_cq.c_cq_q);
       // a link and a completion of one QP in the same or the next cycle
@@ -1588,9 +1588,9 @@ module tb_lug_work;
       prev_link = link;
       prev_link_open = link_open;
       prev_link_qp = link_qp;
-      prev_old_tail = int'(u_dut.u_link.row.tail);
+      prev_old_tail = int'(u_dut.u_list.u_link.row.tail);
       prev_done = done;
-      prev_closed = u_dut.u_link.closed;
+      prev_closed = u_dut.u_list.u_link.closed;
       prev_done_qp = link_qp;
       prev_step = step;
       prev_step_qp = cpl_qp;
