@@ -204,8 +204,8 @@ Weaknesses
   completion side taking a flush start while a walk of its QP is due, and a
   CQ context write not seen by a job right behind it. ``msg_done`` reports
   of one QP must arrive in list order, which no assertion checks.
-- ``lug_work_cq.sv`` (745 lines) and the scheduler's commit stage (about 800
-  lines of logic) are past the guide of about 600 lines.
+- The scheduler's commit stage (about 800 lines of logic) is past the guide
+  of about 600 lines.
 - The scoreboard allows gaps in a responder's SACK sequence once any local
   link has gone down in the test, because frames queued for a plane are
   drained when its link drops; a SACK lost inside the design for another

@@ -48,7 +48,10 @@ completion index. Each side is a pipeline of its own.
    * - ``lug_work_msg``
      - message body, link and tail RAMs, free list, the scheduler's read port
    * - ``lug_work_cq``
-     - QP to CQ map, CQ contexts, CQE writes, overflow, flushed events
+     - QP to CQ map, CQ contexts, ring state, overflow, error requests
+   * - ``lug_work_cq_write``
+     - CQE address and entry, CQE writes and their responses, flushed and CQ
+       error events
    * - ``lug_work_qpctl``
      - QP state events, flush and reset sequences, the per-QP live bits
    * - ``lug_work_stats``

@@ -5,6 +5,7 @@ rtl/work/lug_work_rmw.sv
 rtl/work/lug_work_link.sv
 rtl/work/lug_work_cpl.sv
 rtl/work/lug_work_fill.sv
+rtl/work/lug_work_cq_write.sv
 rtl/work/lug_work_cq.sv
 rtl/work/lug_work_list.sv
 rtl/work/lug_work_in.sv
