@@ -57,15 +57,19 @@ module lug_work_rmw #(
     end
   end
 
+  // A single bank still has a one-bit bank index, so every read of a per-bank
+  // array checks the index against Banks. The netlist then cannot differ from
+  // simulation for an index with no bank.
+  logic [ BankW-1:0] rd_now_bank;
+  logic [CountW-1:0] rd_now_count;
+
   // admission: a read stops its bank from draining, so a full bank is read
   // only when the operation ahead cannot add to it
+  assign rd_now_bank = bank_of(rd_addr_i);
+  assign rd_now_count = 32'(rd_now_bank) < Banks ? count[rd_now_bank] : '0;
   assign rd_ok_o = !(wr_may_i && bank_of(
       wr_may_addr_i
-  ) == bank_of(
-      rd_addr_i
-  ) && 32'(count[bank_of(
-      rd_addr_i
-  )]) == Slots);
+  ) == rd_now_bank && 32'(rd_now_count) == Slots);
 
   // drain one buffered write per bank that is not read
   logic [Banks-1:0] retire;
@@ -93,21 +97,30 @@ module lug_work_rmw #(
   logic wr_found;
   logic [SlotW-1:0] wr_slot;
 
+  logic [Slots-1:0] wr_valid;
+  logic [Slots-1:0][AddrW-1:0] wr_addrs;
+  logic wr_retire;
+  logic [SlotW-1:0] wr_retire_slot;
+
   assign wr_bank = bank_of(wr_addr_i);
+  assign wr_valid = 32'(wr_bank) < Banks ? valid_q[wr_bank] : '0;
+  assign wr_addrs = 32'(wr_bank) < Banks ? addr_q[wr_bank] : '0;
+  assign wr_retire = 32'(wr_bank) < Banks ? retire[wr_bank] : 1'b0;
+  assign wr_retire_slot = 32'(wr_bank) < Banks ? retire_slot[wr_bank] : '0;
 
   always_comb begin
     wr_match = 1'b0;
     wr_found = 1'b0;
     wr_slot  = '0;
     for (int s = Slots - 1; s >= 0; s--) begin
-      if (valid_q[wr_bank][s] && addr_q[wr_bank][s] == wr_addr_i) begin
+      if (wr_valid[s] && wr_addrs[s] == wr_addr_i) begin
         wr_match = 1'b1;
         wr_slot  = SlotW'(s);
       end
     end
     if (!wr_match) begin
       for (int s = Slots - 1; s >= 0; s--) begin
-        if (!valid_q[wr_bank][s] || (retire[wr_bank] && retire_slot[wr_bank] == SlotW'(s))) begin
+        if (!wr_valid[s] || (wr_retire && wr_retire_slot == SlotW'(s))) begin
           wr_found = 1'b1;
           wr_slot  = SlotW'(s);
         end
@@ -164,12 +177,21 @@ module lug_work_rmw #(
     if (rd_i) rd_addr_q <= rd_addr_i;
   end
 
-  assign rd_bank = bank_of(rd_addr_q);
+  logic [Width-1:0] rd_ram;
+  logic [Slots-1:0] rd_valid;
+  logic [Slots-1:0][AddrW-1:0] rd_addrs;
+  logic [Slots-1:0][Width-1:0] rd_datas;
+
+  assign rd_bank  = bank_of(rd_addr_q);
+  assign rd_ram   = 32'(rd_bank) < Banks ? bank_rdata[rd_bank] : '0;
+  assign rd_valid = 32'(rd_bank) < Banks ? valid_q[rd_bank] : '0;
+  assign rd_addrs = 32'(rd_bank) < Banks ? addr_q[rd_bank] : '0;
+  assign rd_datas = 32'(rd_bank) < Banks ? data_q[rd_bank] : '0;
 
   always_comb begin
-    rdata_o = bank_rdata[rd_bank];
+    rdata_o = rd_ram;
     for (int s = 0; s < Slots; s++) begin
-      if (valid_q[rd_bank][s] && addr_q[rd_bank][s] == rd_addr_q) rdata_o = data_q[rd_bank][s];
+      if (rd_valid[s] && rd_addrs[s] == rd_addr_q) rdata_o = rd_datas[s];
     end
   end
 
