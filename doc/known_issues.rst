@@ -194,19 +194,17 @@ Weaknesses
   so a plane that is up but that no QP can use turns balancing off. Control
   frames are not counted in the backlog.
 - The delivery layer takes at most one header every two cycles.
-- Synthesis lint (``make elab``) still warns that some array reads can pass
-  the end of their array: the work engine's write-back buffers
-  (``lug_work_rmw``, one-entry arrays), and in the small build the receive
-  parser's buffer reads (``lug_rx``) and the tracker wheel's link flags. The
-  indices cannot reach those values by construction, but the netlist may
-  differ from simulation there.
+- Synthesis lint (``make elab``) still warns in the small build that some
+  array reads can pass the end of their array: the receive parser's buffer
+  reads (``lug_rx``) and the tracker wheel's link flags. The indices cannot
+  reach those values by construction, but the netlist may differ from
+  simulation there.
 - The work engine's unit tests miss two faults planted in copies: the
   completion side taking a flush start while a walk of its QP is due, and a
   CQ context write not seen by a job right behind it. ``msg_done`` reports
   of one QP must arrive in list order, which no assertion checks.
-- ``lug_work.sv`` (990 lines) and ``lug_work_cq.sv`` (745 lines) and the
-  scheduler's commit stage (about 800 lines of logic) are past the guide of
-  about 600 lines.
+- The scheduler's commit stage (about 800 lines of logic) is past the guide
+  of about 600 lines.
 - The scoreboard allows gaps in a responder's SACK sequence once any local
   link has gone down in the test, because frames queued for a plane are
   drained when its link drops; a SACK lost inside the design for another

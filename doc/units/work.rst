@@ -24,11 +24,19 @@ completion index. Each side is a pipeline of its own.
    * - Module
      - Function
    * - ``lug_work``
-     - configuration router, merge of error requests, unit totals
+     - connects the stages, merges error requests, counts unit totals
+   * - ``lug_work_in``
+     - input registers of ``msg_done`` reports and placed-through PSNs, flush
+       ordering behind earlier reports
+   * - ``lug_work_cfg``
+     - configuration router, table reads and writes of every stage
    * - ``lug_work_sq``
      - SQ contexts, doorbells, round robin of QPs with posted WQEs, read requests
    * - ``lug_work_rd``
      - descriptor reads, read tags per AXI ID, WQE assembly and validation
+   * - ``lug_work_list``
+     - link and completion sides, fill stage, message store, and the split of
+       QP control requests between the sides
    * - ``lug_work_link``
      - link side: links, ``msg_done`` reports, has-work gate, halts, flush and reset starts
    * - ``lug_work_cpl``
@@ -40,7 +48,10 @@ completion index. Each side is a pipeline of its own.
    * - ``lug_work_msg``
      - message body, link and tail RAMs, free list, the scheduler's read port
    * - ``lug_work_cq``
-     - QP to CQ map, CQ contexts, CQE writes, overflow, flushed events
+     - QP to CQ map, CQ contexts, ring state, overflow, error requests
+   * - ``lug_work_cq_write``
+     - CQE address and entry, CQE writes and their responses, flushed and CQ
+       error events
    * - ``lug_work_qpctl``
      - QP state events, flush and reset sequences, the per-QP live bits
    * - ``lug_work_stats``
