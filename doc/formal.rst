@@ -58,8 +58,10 @@ reordered word.
 
 The tracker and the scheduler are too large for a proof as a whole. Ownership
 of entries and blocks is proved on the allocators (``lug_tracker_ift`` and
-``lug_tracker_pool``), and PSN order, the edge and the credits on the commit
-stage (``lug_sched_commit``). In the commit-stage proof the cursor table is
+``lug_tracker_pool``), and PSN order, the edge and the credits on the prepare
+and commit stages (``lug_sched_back``, which holds ``lug_sched_prep``,
+``lug_sched_half``, ``lug_sched_commit`` and ``lug_sched_credits``). In the
+commit-stage proof the cursor table is
 modelled by the rows the stage writes back and by the context fields (MTU,
 quantum, maximum MPR and WriteIMM ring size) of the configuration lane's
 writes. The admission rule, the edge events and the credit returns are
@@ -140,7 +142,7 @@ bound.
        (``sched_row_in_prepare``, ``sched_row_in_commit``), and the stage
        writes nothing back in a context write's cycle
        (``sched_port_left_to_cfg``)
-     - ``lug_sched_commit``, small and large builds
+     - ``lug_sched_back``, small and large builds
      - smtbmc yices
      - k-induction, depth 12
      - pass
@@ -183,18 +185,18 @@ Assumptions
      - ``lug_rr_arb``
      - ``advance_i`` only with a grant
    * - ``sched_env_row_current``
-     - ``lug_sched_commit``
+     - ``lug_sched_back``
      - an entry carries the row last written back for its QP
    * - ``sched_env_one_op_per_qp``
-     - ``lug_sched_commit``
+     - ``lug_sched_back``
      - no entry of a QP is offered while the QP is in the prepare or commit
        stage
    * - ``sched_env_edge_forward``
-     - ``lug_sched_commit``
+     - ``lug_sched_back``
      - an edge event never moves the edge back and leads the next PSN by at
        most 16 blocks
    * - ``sched_env_*_returned``, ``sched_env_pin_released``
-     - ``lug_sched_commit``
+     - ``lug_sched_back``
      - credits and pins come back only for commands that were sent
    * - ``alloc_env_when_offered``, ``alloc_env_free_owned``
      - ``lug_tracker_ift``, ``lug_tracker_pool``

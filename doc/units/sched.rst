@@ -23,18 +23,33 @@ no row is ever read stale.
    * - module
      - contents
    * - ``lug_sched``
-     - admission, cursor table, read stage, in-flight entry reads, message
-       request and response queues, configuration bus and lane
+     - cursor table, busy QPs, connections of the stages
    * - ``lug_sched_gate``
      - gate store, active ring, pending turns, operations raised by gate
        events
+   * - ``lug_sched_admit``
+     - admission choice (A0, A), path-closed bits and the retransmit hold
+   * - ``lug_sched_read``
+     - read stage, in-flight entry reads, message request and response
+       queues, turn queue
    * - ``lug_sched_tq``
      - turn queue
    * - ``lug_sched_ctrl``
      - control frame arbitration and queue
+   * - ``lug_sched_cfg``
+     - configuration bus and lane
+   * - ``lug_sched_back``
+     - prepare and commit stages with their credits, owner tags, command
+       and done queues
+   * - ``lug_sched_prep``
+     - prepare stage (P)
+   * - ``lug_sched_half``
+     - first half of a commit slot (C1)
    * - ``lug_sched_commit``
-     - prepare stage, commit stage, credits, pins, command and done queues,
-       unit counters
+     - commit stage registers and the second half of a commit slot (C2),
+       in-flight entry rereads
+   * - ``lug_sched_credits``
+     - in-flight, block and line credits, pins and the pin headroom
    * - ``lug_sched_tags``
      - owner tags of the payload lines
    * - ``lug_sched_stats``

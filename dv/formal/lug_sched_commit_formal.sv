@@ -61,7 +61,7 @@ module lug_sched_commit_formal
   end
 
   // outputs are observed by the bound properties
-  lug_sched_commit u_commit (
+  lug_sched_back u_back (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .now_i         (now_i),

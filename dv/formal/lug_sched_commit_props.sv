@@ -1,8 +1,9 @@
 `include "lug_formal.svh"
 
-// Bound into lug_sched_commit. The cursor table is modelled by the rows the
-// stage writes back and the context fields of configuration writes, so a
-// QP's entry must carry the row last written for it.
+// Bound into lug_sched_back, which holds the prepare and commit stages. The
+// cursor table is modelled by the rows the commit stage writes back and the
+// context fields of configuration writes, so a QP's entry must carry the row
+// last written for it.
 // In the solver one free QP is watched; in simulation every QP is.
 module lug_sched_commit_props
   import lug_cfg_pkg::*;
@@ -278,7 +279,7 @@ module lug_sched_commit_props
 
 endmodule
 
-bind lug_sched_commit lug_sched_commit_props u_sched_commit_props (
+bind lug_sched_back lug_sched_commit_props u_sched_commit_props (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .entry_valid_i(entry_valid_i),
@@ -287,12 +288,12 @@ bind lug_sched_commit lug_sched_commit_props u_sched_commit_props (
     .cfg_write_i  (cfg_write_i),
     .cfg_qp_i     (cfg_qp_i),
     .cfg_qpc_i    (cfg_qpc_i),
-    .p_valid_q    (p_valid_q),
-    .c_valid_q    (c_valid_q),
+    .p_valid_q    (p_valid),
+    .c_valid_q    (c_valid),
     .busy_qp_o    (busy_qp_o),
-    .p_entry_q    (p_entry_q),
-    .c_op_q       (c_op_q),
-    .c_row_q      (c_row_q),
+    .p_entry_q    (prep.entry),
+    .c_op_q       (c_op),
+    .c_row_q      (c_row),
     .row_we_o     (row_we_o),
     .row_qp_o     (row_qp_o),
     .row_o        (row_o),
@@ -302,8 +303,8 @@ bind lug_sched_commit lug_sched_commit_props u_sched_commit_props (
     .blk_ret_i    (blk_ret_i),
     .line_ret_i   (line_ret_i),
     .pin_release_i(pin_release_i),
-    .ift_free_q   (ift_free_q),
-    .blk_free_q   (blk_free_q),
-    .line_free_q  (line_free_q),
-    .pin_count_q  (pin_count_q)
+    .ift_free_q   (ift_free),
+    .blk_free_q   (blk_free),
+    .line_free_q  (line_free),
+    .pin_count_q  (pin_count)
 );

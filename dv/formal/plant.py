@@ -30,7 +30,7 @@ BUGS = [
     ("rtl/sched/lug_sched_commit.sv", "            take_ift = 1'b1;\n", "", "sched_commit", "small"),
     ("rtl/sched/lug_sched_commit.sv", "row_next.next_psn = c_row_q.next_psn + 1'b1;",
      "row_next.next_psn = c_row_q.next_psn + 2'd2;", "sched_commit", "small"),
-    ("rtl/sched/lug_sched_commit.sv", "end else if (!h_edge_ok_q) begin",
+    ("rtl/sched/lug_sched_commit.sv", "end else if (!half_i.edge_ok) begin",
      "end else if (1'b0) begin", "sched_commit", "small"),
     ("rtl/tracker/lug_tracker_ift.sv", "if (alloc_i && !list_valid) begin",
      "if (alloc_i) begin", "tracker_alloc", "entries"),

@@ -126,6 +126,50 @@ package lug_sched_pkg;
     logic       stale;
   } sched_entry_t;
 
+  // message fields the commit stage keeps for the whole operation
+  typedef struct packed {
+    logic [31:0]        rkey;
+    logic [MsgLenW-1:0] len;
+    logic               imm;
+    logic [31:0]        imm_data;
+    logic               next_valid;
+    logic [MsgW-1:0]    next;
+  } sched_msg_t;
+
+  // operation in the prepare stage
+  typedef struct packed {
+    sched_entry_t               entry;
+    sched_msg_t                 msg;
+    logic [AxiAddrW-1:0]        local_addr;
+    logic [63:0]                remote_va;
+    logic [MsgLenW-1:0]         len;
+    logic [MsgLenW-1:0]         offset;
+    logic [PsnW-1:0]            span;
+    logic [PktLenW-1:0]         mtu;
+    logic signed [DeficitW-1:0] deficit;
+  } sched_prep_t;
+
+  // first half of a commit slot, registered for the second
+  typedef struct packed {
+    logic                valid;
+    logic [PktLenW-1:0]  len;
+    logic [LineW:0]      lines;
+    logic                first;
+    logic                last;
+    logic [MsgLenW-1:0]  rest;
+    logic                spent;
+    logic [AxiAddrW-1:0] local_addr;
+    logic [63:0]         remote_va;
+    logic                new_block;
+    logic                edge_ok;
+    logic                imm_ok;
+    logic                room_ok;
+    logic                resident;
+    logic [LapW-1:0]     line_lap;
+    logic [PsnW-1:0]     init_edge;
+    logic [PsnW-1:0]     last_psn;
+  } sched_half_t;
+
   // unit counters
   typedef struct packed {
     logic [31:0] data_pkts;

@@ -91,21 +91,6 @@ module lug_sched
     output tx_cmd_t cmd_o
 );
 
-  localparam int unsigned RetxAgeLimit = 8;
-  localparam int unsigned MsgRspDepth = 8;
-
-  typedef enum logic [3:0] {
-    SelNone,
-    SelGateOp,
-    SelCfgAged,
-    SelRetx,
-    SelEdge,
-    SelImm,
-    SelRelease,
-    SelCfg,
-    SelTurn
-  } sel_e;
-
   // slot phase: even cycles admit and read, odd cycles commit and write
   logic odd_q;
 
@@ -179,209 +164,67 @@ module lug_sched
   sched_stats_t stats;
   sched_credits_t credits;
 
-  // admission: the operation of an even cycle is chosen in the odd cycle before it from what the
-  // channels offer then, so every ready comes from a register
-  logic admit_ok;
-  logic admit_room;
-  logic tq_room_next;
-  logic msg_req_room_next;
+  // admission and read stage
   logic [InFlightSlots-1:0] busy_valid;
   logic [InFlightSlots-1:0][QpW-1:0] busy_qp;
-  logic gate_op_ok;
-  logic retx_ok;
-  logic edge_ok;
-  logic imm_ok;
-  logic release_ok;
-  logic turn_ok;
-  logic nondata_valid;
-  logic nondata_valid_q;
-  logic nondata_ok;
-  sel_e sel;
-  sel_e sel_q;
-  logic [QpW-1:0] admit_qp;
-  logic [QpW-1:0] admit_qp_q;
-  sched_op_t admit_op;
+  logic [TurnQueueDepth:0] read_busy_valid;
+  logic [TurnQueueDepth:0][QpW-1:0] read_busy_qp;
+  logic admit_room;
   logic admit;
+  logic admit_turn;
+  sched_op_t admit_op;
+  logic waiting;
+  logic tq_nonturn;
+  logic tq_head_valid;
+  logic tq_pop;
+  sched_entry_t tq_head;
+  logic [MsgLenW-1:0] tq_head_offset;
+  logic msg_rsp_valid;
+  logic msg_rsp_ready;
+  msg_t msg_rsp;
+  logic commit_reread;
+  logic [IftW-1:0] commit_reread_idx;
 
-  function automatic logic is_busy(input logic [QpW-1:0] qp, input logic [InFlightSlots-1:0] valid,
-                                   input logic [InFlightSlots-1:0][QpW-1:0] qps);
-    logic hit;
-    hit = 1'b0;
-    for (int i = 0; i < InFlightSlots; i++) begin
-      hit |= valid[i] && qps[i] == qp;
-    end
-    return hit;
-  endfunction
-
-  // QPs whose path gate is closed, as the path manager last reported
-  logic [NumQp-1:0] path_closed_q;
-  logic retx_held;
-  logic retx_aged;
-  logic [$clog2(RetxAgeLimit+1)-1:0] retx_age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      path_closed_q <= '0;
-    end else begin
-      if (qp_evt_valid_i && qp_evt_ready_o && qp_evt_i.state == QpReset) begin
-        path_closed_q[qp_evt_i.qp] <= 1'b0;
-      end
-      if (path_gate_valid_i && path_gate_ready_o) begin
-        path_closed_q[path_gate_i.qp] <= !path_gate_i.open;
-      end
-    end
-  end
-
-  // The path-closed bit is looked up with the offer's QP of the cycle before, since the offer
-  // arrives late in its cycle. An
-  // offer in its first cycle is taken as having a path unless its QP is the one last held, which
-  // covers the tracker offering the same QP again as soon as it comes back.
-  logic [QpW-1:0] held_qp_q;
-  logic last_valid_q;
-  logic [QpW-1:0] last_qp_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      last_valid_q <= 1'b0;
-      last_qp_q <= '0;
-    end else if (retx_valid_i && retx_held) begin
-      last_valid_q <= 1'b1;
-      last_qp_q <= retx_i.qp;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_qp_q <= '0;
-    end else begin
-      held_qp_q <= retx_i.qp;
-    end
-  end
-
-  // A retransmit of a QP without a path would only come back from the path manager, so it
-  // waits in the tracker's offer while data goes. It is taken after RetxAgeLimit slots anyway,
-  // so the retransmits of other QPs queued behind it still move.
-  assign retx_held = (path_closed_q[held_qp_q] && held_qp_q == retx_i.qp) ||
-      (last_valid_q && path_closed_q[last_qp_q] && last_qp_q == retx_i.qp);
-  assign retx_aged = 32'(retx_age_q) >= RetxAgeLimit;
-
-  // a retransmit taken without a path does not make data yield either
-  logic retx_held_q;
-
-  always_ff @(posedge clk_i) begin
-    retx_held_q <= retx_held;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retx_age_q <= '0;
-    end else if (!retx_valid_i || !retx_held || retx_ready_o) begin
-      retx_age_q <= '0;
-    end else if (odd_q && !retx_aged) begin
-      retx_age_q <= retx_age_q + 1'b1;
-    end
-  end
-
-  // busy_valid holds the QPs still in flight in the next cycle
-  assign gate_op_ok = gate_op_valid && !is_busy(gate_op.qp, busy_valid, busy_qp);
-  assign retx_ok = retx_valid_i && (!retx_held || retx_aged) && !is_busy(
-      retx_i.qp, busy_valid, busy_qp
+  // the operation of an even cycle is chosen in the odd cycle before it from what the channels
+  // offer then, so every ready comes from a register
+  lug_sched_admit u_admit (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .odd_i           (odd_q),
+      .qp_reset_i      (qp_evt_valid_i && qp_evt_ready_o && qp_evt_i.state == QpReset),
+      .qp_reset_qp_i   (qp_evt_i.qp),
+      .path_evt_i      (path_gate_valid_i && path_gate_ready_o),
+      .path_qp_i       (path_gate_i.qp),
+      .path_open_i     (path_gate_i.open),
+      .gate_op_valid_i (gate_op_valid),
+      .gate_op_ready_o (gate_op_ready),
+      .gate_op_i       (gate_op),
+      .retx_valid_i    (retx_valid_i),
+      .retx_ready_o    (retx_ready_o),
+      .retx_i          (retx_i),
+      .edge_evt_valid_i(edge_evt_valid_i),
+      .edge_evt_ready_o(edge_evt_ready_o),
+      .edge_evt_i      (edge_evt_i),
+      .imm_cpl_valid_i (imm_cpl_valid_i),
+      .imm_cpl_ready_o (imm_cpl_ready_o),
+      .imm_cpl_qp_i    (imm_cpl_qp_i),
+      .release_valid_i (release_valid_i),
+      .release_ready_o (release_ready_o),
+      .release_i       (release_i),
+      .turn_valid_i    (turn_valid),
+      .turn_ready_o    (turn_ready),
+      .turn_qp_i       (turn_qp),
+      .cfg_pending_i   (cfg_op_pending),
+      .cfg_aged_i      (cfg_aged),
+      .room_next_i     (admit_room),
+      .busy_valid_i    (busy_valid),
+      .busy_qp_i       (busy_qp),
+      .admit_o         (admit),
+      .admit_turn_o    (admit_turn),
+      .admit_op_o      (admit_op),
+      .cfg_read_o      (cfg_read),
+      .waiting_o       (waiting)
   );
-  assign edge_ok = edge_evt_valid_i && !is_busy(edge_evt_i.qp, busy_valid, busy_qp);
-  assign imm_ok = imm_cpl_valid_i && !is_busy(imm_cpl_qp_i, busy_valid, busy_qp);
-  assign release_ok = release_valid_i && !is_busy(release_i.qp, busy_valid, busy_qp);
-  assign nondata_valid = gate_op_valid || (retx_valid_i && !retx_held) || edge_evt_valid_i ||
-      imm_cpl_valid_i || release_valid_i;
-  // data waits for any other operation that can go now; one held back by a busy QP does not
-  // block turns of other QPs
-  assign nondata_ok = gate_op_ok || retx_ok || edge_ok || imm_ok || release_ok;
-  assign turn_ok = turn_valid && !nondata_ok && !is_busy(turn_qp, busy_valid, busy_qp);
-  assign admit_room = tq_room_next && msg_req_room_next;
-  assign admit_ok = odd_q && admit_room;
-
-  // A configuration request takes the cursor table port of a slot that admission leaves free,
-  // or of any slot once it has waited CfgAgeLimit slots. It never enters the pipeline, so a
-  // commit that waits for credits cannot hold it.
-  always_comb begin
-    sel = SelNone;
-    admit_qp = turn_qp;
-    if (!odd_q) begin
-      sel = SelNone;
-    end else if (cfg_aged) begin
-      sel = SelCfgAged;
-    end else if (!admit_room) begin
-      sel = cfg_op_pending ? SelCfg : SelNone;
-    end else if (gate_op_ok) begin
-      sel = SelGateOp;
-      admit_qp = gate_op.qp;
-    end else if (retx_ok) begin
-      sel = SelRetx;
-      admit_qp = retx_i.qp;
-    end else if (edge_ok) begin
-      sel = SelEdge;
-      admit_qp = edge_evt_i.qp;
-    end else if (imm_ok) begin
-      sel = SelImm;
-      admit_qp = imm_cpl_qp_i;
-    end else if (release_ok) begin
-      sel = SelRelease;
-      admit_qp = release_i.qp;
-    end else if (cfg_op_pending) begin
-      sel = SelCfg;
-    end else if (turn_ok) begin
-      sel = SelTurn;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sel_q <= SelNone;
-      nondata_valid_q <= 1'b0;
-    end else begin
-      sel_q <= sel;
-      nondata_valid_q <= nondata_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    admit_qp_q <= admit_qp;
-  end
-
-  assign admit = !(sel_q inside {SelNone, SelCfg, SelCfgAged});
-  assign cfg_read = sel_q inside {SelCfg, SelCfgAged};
-  assign gate_op_ready = sel_q == SelGateOp;
-  assign retx_ready_o = sel_q == SelRetx;
-  assign edge_evt_ready_o = sel_q == SelEdge;
-  assign imm_cpl_ready_o = sel_q == SelImm;
-  assign release_ready_o = sel_q == SelRelease;
-  assign turn_ready = sel_q == SelTurn;
-
-  always_comb begin
-    admit_op = '0;
-    admit_op.kind = OpTurn;
-    admit_op.qp = admit_qp_q;
-    admit_op.retx = retx_i;
-    admit_op.psn = edge_evt_i.edge_psn;
-    admit_op.imm_limit = edge_evt_i.imm_limit;
-    admit_op.head = gate_op.head;
-    case (sel_q)
-      SelGateOp: begin
-        admit_op.kind = gate_op.kind;
-        admit_op.psn  = gate_op.psn;
-      end
-      SelRetx: begin
-        admit_op.kind = OpRetx;
-        admit_op.no_path = retx_held_q;
-      end
-      SelEdge: admit_op.kind = OpEdge;
-      SelImm:  admit_op.kind = OpImmCpl;
-      SelRelease: begin
-        admit_op.kind = OpRelease;
-        admit_op.psn  = release_i.next_psn;
-      end
-      default: ;
-    endcase
-  end
 
   // cursor table, single port: reads on even cycles, write-backs on odd cycles; the
   // configuration lane reads in an even cycle and writes in the odd cycle after it
@@ -392,7 +235,7 @@ module lug_sched
   logic [NumQp-1:0] row_valid_q;
   logic [QpW-1:0] row_port_qp;
 
-  assign row_port_qp = (cfg_read || cfg_write) ? cfg_qp : (row_we ? row_write_qp : admit_qp_q);
+  assign row_port_qp = (cfg_read || cfg_write) ? cfg_qp : (row_we ? row_write_qp : admit_op.qp);
 
   lug_ram_sp #(
       .Depth(NumQp),
@@ -416,197 +259,46 @@ module lug_sched
     end
   end
 
-  // read stage
-  logic r_valid_q;
-  sched_op_t r_op_q;
-  logic r_stop_q;
-  logic r_row_valid_q;
-  sched_entry_t r_entry;
-  logic [MsgLenW-1:0] r_offset;
-  logic msg_req_push;
-  logic [1:0] msg_req_count;
-  logic msg_req_push_ready;
-  msg_rd_req_t msg_req_push_data;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= admit;
-    end
-  end
-
-  // A poll queued before a has-work close is taken is stale until the head of the next chain
-  // has been admitted, since the message it would read may already be freed.
-  logic work_close_taken;
-  logic [NumQp-1:0] poll_stale_q;
-
-  assign work_close_taken = work_evt_valid_i && work_evt_ready_o && !work_evt_i.open;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      poll_stale_q <= '0;
-    end else begin
-      if (admit && admit_op.kind inside {OpHead, OpReset}) begin
-        poll_stale_q[admit_qp_q] <= 1'b0;
-      end
-      if (work_close_taken) begin
-        poll_stale_q[work_evt_i.qp] <= 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (admit) begin
-      r_op_q <= admit_op;
-      r_stop_q <= (sel_q == SelTurn && turn_stop) || (close_valid && close_qp == admit_qp_q) ||
-          (admit_op.kind == OpPoll && poll_stale_q[admit_qp_q]);
-      r_row_valid_q <= row_valid_q[admit_qp_q];
-    end
-  end
-
-  always_comb begin
-    r_entry.op = r_op_q;
-    r_entry.row = r_row_valid_q ? sched_row_t'(row_rdata) : '0;
-    r_entry.stop = r_stop_q || (close_valid && close_qp == r_op_q.qp);
-    r_entry.stale = 1'b0;
-    // messages of a QP that is not ready may already be freed
-    case (r_op_q.kind)
-      OpRetx: r_entry.need_msg = r_entry.row.state == QpReady;
-      OpTurn, OpPoll:
-      r_entry.need_msg = r_entry.row.state == QpReady && r_entry.row.msg_valid && !r_entry.stop;
-      default: r_entry.need_msg = 1'b0;
-    endcase
-  end
-
-  // the offset the prepare stage starts from, chosen here to keep it off the turn queue output
-  assign r_offset = (r_op_q.kind == OpRetx) ? r_op_q.retx.offset : r_entry.row.offset;
-
-  assign msg_req_push = r_valid_q && r_entry.need_msg;
-  assign msg_req_push_data = '{
-          qp: r_op_q.qp,
-          msg: (r_op_q.kind == OpRetx) ? r_op_q.retx.msg : r_entry.row.msg
-      };
-
-  // the queue's registered ready as it will be in the next cycle
-  assign msg_req_room_next = 32'(msg_req_count) + 32'(msg_req_push) -
-      32'(msg_req_valid_o && msg_req_ready_i) < 2;
-
-  lug_fifo #(
-      .Depth(2),
-      .Width($bits(msg_rd_req_t))
-  ) u_msg_req (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(msg_req_push),
-      .push_ready_o(msg_req_push_ready),
-      .push_data_i (msg_req_push_data),
-      .pop_valid_o (msg_req_valid_o),
-      .pop_ready_i (msg_req_ready_i),
-      .pop_data_o  (msg_req_o),
-      .count_o     (msg_req_count)
+  // read stage and turn queue
+  lug_sched_read #(
+      .IftCheck(IftCheck)
+  ) u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .admit_i        (admit),
+      .admit_op_i     (admit_op),
+      .admit_stop_i   (admit_turn && turn_stop),
+      .row_valid_i    (row_valid_q[admit_op.qp]),
+      .row_rdata_i    (row_rdata),
+      .close_valid_i  (close_valid),
+      .close_qp_i     (close_qp),
+      .work_close_i   (work_evt_valid_i && work_evt_ready_o && !work_evt_i.open),
+      .work_close_qp_i(work_evt_i.qp),
+      .cfg_write_i    (cfg_write),
+      .cfg_qp_i       (cfg_qp),
+      .cfg_qpc_i      (cfg_qpc),
+      .msg_req_valid_o(msg_req_valid_o),
+      .msg_req_ready_i(msg_req_ready_i),
+      .msg_req_o      (msg_req_o),
+      .msg_rsp_valid_i(msg_rsp_valid_i),
+      .msg_rsp_i      (msg_rsp_i),
+      .ift_rd_en_o    (ift_rd_en_o),
+      .ift_rd_idx_o   (ift_rd_idx_o),
+      .ift_rd_i       (ift_rd_i),
+      .reread_i       (commit_reread),
+      .reread_idx_i   (commit_reread_idx),
+      .head_valid_o   (tq_head_valid),
+      .head_ready_i   (tq_pop),
+      .head_o         (tq_head),
+      .head_offset_o  (tq_head_offset),
+      .msg_valid_o    (msg_rsp_valid),
+      .msg_ready_i    (msg_rsp_ready),
+      .msg_o          (msg_rsp),
+      .room_next_o    (admit_room),
+      .nonturn_o      (tq_nonturn),
+      .busy_valid_o   (read_busy_valid),
+      .busy_qp_o      (read_busy_qp)
   );
-
-  // message responses arrive in request order and are never refused
-  logic msg_rsp_push_ready;
-  logic msg_rsp_valid;
-  logic msg_rsp_ready;
-  msg_t msg_rsp;
-  logic [$clog2(MsgRspDepth+1)-1:0] msg_rsp_count;
-
-  lug_fifo #(
-      .Depth(MsgRspDepth),
-      .Width($bits(msg_t))
-  ) u_msg_rsp (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(msg_rsp_valid_i),
-      .push_ready_o(msg_rsp_push_ready),
-      .push_data_i (msg_rsp_i),
-      .pop_valid_o (msg_rsp_valid),
-      .pop_ready_i (msg_rsp_ready),
-      .pop_data_o  (msg_rsp),
-      .count_o     (msg_rsp_count)
-  );
-
-  // turn queue
-  logic tq_room;
-  logic tq_push;
-  logic tq_pop;
-  logic tq_nonturn;
-  logic tq_queued_nonturn;
-  logic tq_head_valid;
-  sched_entry_t tq_head;
-  logic [MsgLenW-1:0] tq_head_offset;
-  logic [TurnQueueDepth-1:0] tq_busy_valid;
-  logic [TurnQueueDepth-1:0][QpW-1:0] tq_busy_qp;
-
-  assign tq_push = r_valid_q;
-
-  // in-flight entry of a retransmit, read as it leaves R and answered while it waits in the queue
-  localparam int unsigned TqW = $clog2(TurnQueueDepth);
-  logic [TqW-1:0] tq_tail;
-  logic check_read;
-  logic check_q;
-  logic [TqW-1:0] check_slot_q;
-  logic [IftGenW-1:0] check_gen_q;
-  logic [PsnW-1:0] check_psn_q;
-  logic check_stale;
-  logic commit_reread;
-  logic [IftW-1:0] commit_reread_idx;
-
-  assign check_read = IftCheck && r_valid_q && r_op_q.kind == OpRetx;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      check_q <= 1'b0;
-    end else begin
-      check_q <= check_read;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (check_read) begin
-      check_slot_q <= tq_tail;
-      check_gen_q  <= r_op_q.retx.gen;
-      check_psn_q  <= r_op_q.retx.psn;
-    end
-  end
-
-  assign check_stale = !(ift_rd_i.live && ift_rd_i.gen == check_gen_q &&
-                         ift_rd_i.psn == check_psn_q);
-  assign ift_rd_en_o = check_read || commit_reread;
-  assign ift_rd_idx_o = check_read ? r_op_q.retx.ift : commit_reread_idx;
-
-  lug_sched_tq u_tq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_i       (tq_push),
-      .push_entry_i (r_entry),
-      .push_offset_i(r_offset),
-      .pop_i        (tq_pop),
-      .close_valid_i(close_valid),
-      .close_qp_i   (close_qp),
-      .mark_valid_i (check_q),
-      .mark_slot_i  (check_slot_q),
-      .mark_stale_i (check_stale),
-      .cfg_write_i  (cfg_write),
-      .cfg_qp_i     (cfg_qp),
-      .cfg_qpc_i    (cfg_qpc),
-      .head_valid_o (tq_head_valid),
-      .head_o       (tq_head),
-      .head_offset_o(tq_head_offset),
-      .room_o       (tq_room),
-      .room_next_o  (tq_room_next),
-      .tail_o       (tq_tail),
-      .nonturn_o    (tq_queued_nonturn),
-      .busy_valid_o (tq_busy_valid),
-      .busy_qp_o    (tq_busy_qp)
-  );
-
-  assign tq_nonturn = (r_valid_q && r_op_q.kind != OpTurn && !r_op_q.no_path) || tq_queued_nonturn;
 
   // commit stage
   logic [1:0] commit_busy_valid;
@@ -614,11 +306,11 @@ module lug_sched
   logic slot_taken;
   logic yield;
 
-  assign yield = nondata_valid_q || tq_nonturn;
+  assign yield = waiting || tq_nonturn;
 
-  lug_sched_commit #(
+  lug_sched_back #(
       .IftCheck(IftCheck)
-  ) u_commit (
+  ) u_back (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .now_i         (now_i),
@@ -668,20 +360,8 @@ module lug_sched
   );
 
   // in-flight QPs: read stage, turn queue, prepare and commit
-  always_comb begin
-    busy_valid = '0;
-    busy_qp = '0;
-    busy_valid[0] = r_valid_q;
-    busy_qp[0] = r_op_q.qp;
-    for (int i = 0; i < TurnQueueDepth; i++) begin
-      busy_valid[1+i] = tq_busy_valid[i];
-      busy_qp[1+i] = tq_busy_qp[i];
-    end
-    busy_valid[TurnQueueDepth+1] = commit_busy_valid[0];
-    busy_qp[TurnQueueDepth+1] = commit_busy_qp[0];
-    busy_valid[TurnQueueDepth+2] = commit_busy_valid[1];
-    busy_qp[TurnQueueDepth+2] = commit_busy_qp[1];
-  end
+  assign busy_valid = {commit_busy_valid, read_busy_valid};
+  assign busy_qp = {commit_busy_qp, read_busy_qp};
 
   // control requests take a whole decision slot ahead of any commit
   lug_sched_ctrl u_ctrl (
@@ -732,36 +412,10 @@ module lug_sched
   assign unused_inputs = ^glb_i;
 
   // checks
-  `LUG_ASSERT(msg_req_count_in_range, 32'(msg_req_count) <= 2)
-  `LUG_ASSERT(msg_rsp_count_in_range, 32'(msg_rsp_count) <= MsgRspDepth)
-  `LUG_ASSERT(msg_rsp_never_refused, !msg_rsp_valid_i || msg_rsp_push_ready)
-  `LUG_ASSERT(msg_req_taken, !msg_req_push || msg_req_push_ready)
-  `LUG_ASSERT(tq_push_taken, !tq_push || tq_room)
   `LUG_ASSERT_ONEHOT0(row_port_shared, {admit, row_we, cfg_read, cfg_write})
-  `LUG_ASSERT(cfg_write_after_lane_read, !cfg_write || !r_valid_q)
-  `LUG_ASSERT(granted_retx_offered, sel_q != SelRetx || retx_valid_i)
-  `LUG_ASSERT(granted_edge_offered, sel_q != SelEdge || edge_evt_valid_i)
-  `LUG_ASSERT(granted_imm_offered, sel_q != SelImm || imm_cpl_valid_i)
-  `LUG_ASSERT(granted_release_offered, sel_q != SelRelease || release_valid_i)
-  `LUG_ASSERT(granted_op_as_chosen,
-              sel_q != SelGateOp || (gate_op_valid && gate_op.qp == admit_qp_q))
-  `LUG_ASSERT(granted_turn_as_chosen, sel_q != SelTurn || (turn_valid && turn_qp == admit_qp_q))
-  `LUG_ASSERT(tq_room_as_predicted, !admit || tq_room)
-  `LUG_ASSERT(msg_req_room_as_predicted, !admit || msg_req_push_ready)
-  `LUG_ASSERT_HANDSHAKE(retx_offer_held, retx_valid_i, retx_ready_o, retx_i)
-  `LUG_ASSERT_HANDSHAKE(edge_offer_held, edge_evt_valid_i, edge_evt_ready_o, edge_evt_i)
-  `LUG_ASSERT_HANDSHAKE(imm_offer_held, imm_cpl_valid_i, imm_cpl_ready_o, imm_cpl_qp_i)
-  `LUG_ASSERT_HANDSHAKE(release_offer_held, release_valid_i, release_ready_o, release_i)
-  `LUG_ASSERT(admit_on_even, !admit || !odd_q)
-  `LUG_ASSERT(one_entry_read, !(check_read && commit_reread))
-  `LUG_ASSERT(one_qp_in_flight, !admit || !is_busy(admit_op.qp, busy_valid, busy_qp))
-  `LUG_ASSERT(cfg_read_on_even, !cfg_read || !odd_q)
+  `LUG_ASSERT(cfg_write_after_lane_read, !cfg_write || !read_busy_valid[0])
   `LUG_ASSERT_HANDSHAKE(cmd_hold, cmd_valid_o, cmd_ready_i, cmd_o)
-  `LUG_ASSERT_HANDSHAKE(msg_req_hold, msg_req_valid_o, msg_req_ready_i, msg_req_o)
   `LUG_ASSERT_HANDSHAKE(msg_done_hold, msg_done_valid_o, msg_done_ready_i, msg_done_o)
   `LUG_ASSERT_KNOWN(cmd_valid_known, cmd_valid_o)
-  `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ok && admit_ok)
-  `LUG_COVER(retx_held_without_path, retx_valid_i && retx_held && !retx_aged && admit_ok)
-  `LUG_COVER(retx_taken_after_age, retx_ready_o && retx_held)
 
 endmodule

@@ -1008,15 +1008,15 @@ module lug_sched_tb;
         );
     end
     // a retransmit committed in this cycle decided on the answers registered before it
-    if (dut.u_commit.emit && dut.u_commit.cmd.kind == CmdRtx) begin
+    if (dut.u_back.emit && dut.u_back.cmd.kind == CmdRtx) begin
       longint key;
-      key = (longint'(dut.u_commit.cmd.qp) << 24) | longint'(dut.u_commit.cmd.psn);
+      key = (longint'(dut.u_back.cmd.qp) << 24) | longint'(dut.u_back.cmd.psn);
       if (!answered.exists(key))
         fail($sformatf("retransmit of qp %0d psn %0d committed before its entry was read",
-                       dut.u_commit.cmd.qp, dut.u_commit.cmd.psn));
+                       dut.u_back.cmd.qp, dut.u_back.cmd.psn));
       else if (answered[key])
         fail($sformatf("retransmit of qp %0d psn %0d committed with a stale in-flight entry",
-                       dut.u_commit.cmd.qp, dut.u_commit.cmd.psn));
+                       dut.u_back.cmd.qp, dut.u_back.cmd.psn));
     end
     // the answer on ift_rd in this cycle belongs to the read of the cycle before
     if (read_pending) begin
@@ -1029,7 +1029,7 @@ module lug_sched_tb;
       int k;
       ift_state_t a;
       retx_t r;
-      r = dut.check_read ? dut.r_op_q.retx : dut.u_commit.c_op_q.retx;
+      r = dut.u_read.check_read ? dut.u_read.r_op_q.retx : dut.u_back.u_commit.c_op_q.retx;
       if (r.ift != ift_rd_idx) fail("entry read of another index than the retransmit's");
       read_pending = 1;
       read_key = (longint'(r.qp) << 24) | longint'(r.psn);
@@ -1937,12 +1937,12 @@ module lug_sched_tb;
     framer_hold = 1;
     retx_outcome(a, q_sent[a][0], sent, resident);
     if (!sent || !resident) fail("retransmit of reported lines not framed from them");
-    if (dut.u_commit.pin_count_q != 1) fail("resident retransmit left no pin");
+    if (dut.u_back.pin_count != 1) fail("resident retransmit left no pin");
     repeat (20) @(posedge clk);
-    if (dut.u_commit.pin_count_q != 1) fail("pin released before the framer read the lines");
+    if (dut.u_back.pin_count != 1) fail("pin released before the framer read the lines");
     framer_hold = 0;
     repeat (60) @(posedge clk);
-    if (dut.u_commit.pin_count_q != 0) fail("pin kept after the framer read the lines");
+    if (dut.u_back.pin_count != 0) fail("pin kept after the framer read the lines");
     $display("tags: matching owner framed from lines and pinned");
 
     // first line allocated again: the tag is cleared and the payload comes from the host
@@ -2011,14 +2011,14 @@ module lug_sched_tb;
       stale_kind = kind;
       retx_outcome(a, q_sent[a][kind-1], sent, resident);
       if (sent) fail($sformatf("stale retransmit (case %0d) was committed", kind));
-      if (line_out != 0 || dut.u_commit.pin_count_q != 0)
+      if (line_out != 0 || dut.u_back.pin_count != 0)
         fail($sformatf("stale retransmit (case %0d) took credits", kind));
     end
     stale_kind = 0;
     stale_ift = -1;
     retx_outcome(a, q_sent[a][1], sent, resident);
     if (!sent) fail("current retransmit dropped");
-    drops = dut.u_commit.u_stats.stats_q.retx_stale;
+    drops = dut.u_back.u_commit.u_stats.stats_q.retx_stale;
     if (drops != 3) fail($sformatf("stale drops counted %0d, expected 3", drops));
     // the same count through the unit status row
     cfg_push(0, TblStats, int'(StatsUnitRow), '0, 0, 4, CfgRowW'(32'd3) << 320);
@@ -2147,7 +2147,7 @@ module lug_sched_tb;
              qps[b], alone, shared, q_retx[a] - retx_base);
     if (shared * 4 < alone * 3) fail("a path-less qp's retransmits held up another qp");
     if (q_retx[a] == retx_base) fail("no retransmit of the path-less qp was offered");
-    if (dut.u_commit.u_stats.stats_q.retx_no_path == 0) fail("no retransmit counted as taken without a path");
+    if (dut.u_back.u_commit.u_stats.stats_q.retx_no_path == 0) fail("no retransmit counted as taken without a path");
     path_gate_q.push_back('{qp: QpW'(qps[a]), gate: GatePath, open: 1'b1});
     q_gate_req[a][2] = 0;
     while (retx_q.size() != 0) @(posedge clk);
