@@ -74,7 +74,9 @@ dirty and rearm flags, and takes the sequence number, which then increments
 (the first SACK after ``QpReady`` carries 0). The first change after a SACK
 sets dirty and, when the QP has no queue entry, queues one due
 ``sack_timeout`` cycles later. A change while an entry is already queued sets
-rearm instead.
+rearm instead. The due time is summed one cycle ahead from the free-running
+time, so an entry queued in the cycle after a write of ``sack_timeout``
+still takes the old value.
 
 Because the timeout is one constant, the queue holds the entries in due
 order, and only its head is examined. When the head is due its operation

@@ -392,6 +392,19 @@ module lug_feedback
   logic upd_rearm;
   logic [NumFbTotals-1:0] upd_count;
 
+  // The timer deadline is summed a cycle ahead from the free-running time,
+  // which keeps the input ports off the adder. After a write of the SACK
+  // timeout the first deadline still uses the old value.
+  logic [TsW-1:0] deadline_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      deadline_q <= '0;
+    end else begin
+      deadline_q <= now_i + TsW'(glb_i.sack_timeout) + TsW'(1);
+    end
+  end
+
   // the slot ahead wrote the row after this one read it
   assign s2_row = (wb_valid_q && wb_qp_q == s2_q.qp) ? wb_row_q : s2_row_q;
 
@@ -402,7 +415,7 @@ module lug_feedback
       .dirty_i         (dirty_q[s2_q.qp]),
       .armed_i         (armed_q[s2_q.qp]),
       .rearm_i         (rearm_q[s2_q.qp]),
-      .now_i           (now_i),
+      .deadline_i      (deadline_q),
       .pkt_thresh_i    (glb_i.sack_pkt_thresh),
       .byte_thresh_kb_i(glb_i.sack_byte_thresh_kb),
       .timeout_i       (glb_i.sack_timeout),

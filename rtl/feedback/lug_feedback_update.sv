@@ -11,7 +11,7 @@ module lug_feedback_update
     input logic              dirty_i,
     input logic              armed_i,
     input logic              rearm_i,
-    input logic    [TsW-1:0] now_i,
+    input logic    [TsW-1:0] deadline_i,
     input logic    [    7:0] pkt_thresh_i,
     input logic    [   15:0] byte_thresh_kb_i,
     input logic    [   15:0] timeout_i,
@@ -71,7 +71,7 @@ module lug_feedback_update
     nack_o = 1'b0;
     change = 1'b0;
     arm_o = 1'b0;
-    deadline_o = now_i + TsW'(timeout_i);
+    deadline_o = deadline_i;
     flags_we_o = 1'b0;
     dirty_o = dirty_i;
     armed_o = armed_i;
