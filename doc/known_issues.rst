@@ -77,11 +77,13 @@ Tests
        acknowledgment's newest freed PSN rather than the marked paths. Not
        fixed.
    * - ``top_resource_retry_overlap``
-     - fails: new Writes posted while 64 QPs that hold every requester block
-       are being flushed stop the instance's traffic; half the QPs are never
-       flushed and the new QPs never send. A commit waiting for a block
-       credit seems to hold back the error markers that would free the
-       blocks. Not traced.
+     - fails, but no longer hangs: every holder is flushed and the new QPs
+       complete. While the 64 flushes are pending the tracker takes about
+       three commands every 1,600 cycles, so the markers and the new QPs'
+       packets leave slowly, and eight retransmits after resource NACKs fall
+       outside the backoff window (676 to 881 and 3,060 to 3,263 cycles
+       against 1,024 to 2,048). The scheduler takes each of those offers
+       within three cycles. Not fixed in the tracker.
    * - ``top_last_report_lost``
      - fails by the delivery protocol's rules: when the one SACK that reports
        a PSN is lost and no other SACK follows, the per-packet timer resends

@@ -176,8 +176,13 @@ that clears the condition releases it.
 A data commit also needs one in-flight credit, a block credit when the PSN
 starts a block (``psn[5:0] == 0``) or the QP's last block was released, and
 line credits for every ``DpBytes``-aligned host line that the payload's
-address range touches (none for a zero-length packet). Without credits the
-commit waits. Lines are allocated in commit order from a ring position whose
+address range touches (none for a zero-length packet). Without credits, or
+without room in the ``msg_done`` queue, the commit waits. A turn that waits
+this way ends at once and goes back to the ring tail when another operation
+is waiting, even before its first packet. That operation can be the error
+marker whose flush returns the blocks the turn waits for, or the work engine
+can hold back ``msg_done`` until such a flush, so a marker never waits behind
+the turn. Lines are allocated in commit order from a ring position whose
 low ``LineW`` bits are the line and whose next ``LapW`` bits are the lap.
 
 The command carries kind ``CmdData``, the PSN, the message's last PSN (its
@@ -596,6 +601,28 @@ with a changed generation, a freed entry and another PSN, checks that none is
 committed and that none takes a credit or pin, checks the count of 3 in the
 unit status row, and checks that a current retransmit is still committed.
 
+The flush test (``+mode=flush``, small build only, since it needs eight QPs
+of 16 blocks) lets eight QPs take every block credit with their first packet
+never acknowledged and every other entry freed, as after a lost PSN with the
+rest of the window SACKed. Three new QPs then post messages and wait for a
+block, one of them in C, and the eight holders are put in error together.
+Every marker must leave within 100 cycles per holder, and the new QPs must
+send once the modelled flush has returned the blocks. With ``+done_full=1``
+the work engine model first stops taking ``msg_done`` until a fourth QP's
+turn waits in C for room in the done queue, and a fifth QP's marker must then
+leave within 400 cycles. Both cases fail on copies of the RTL in which the
+waiting turn does not yield: the first when a turn yields only after it has
+sent a packet (no marker leaves and the new QPs never send), the second with
+the RTL before a turn waiting for the done queue could yield.
+
+The backoff test (``+mode=backoff``) holds ``cmd_ready_i`` low for about
+1,100 cycles, as when the tracker's command input is busy, and offers a
+retransmit while it is held, as the tracker does when a resource NACK's
+backoff has run out. The offer must be taken, the retransmit must not leave
+while the port is held, and it must leave within 12 cycles once the port is
+free (4 cycles on both builds), so the scheduler adds no delay of its own to
+the backoff.
+
 The starting PSN test (``+mode=start``) makes a QP ready at PSN 0xFFFFBA
 with an MPR of four blocks, so its window wraps through zero to an edge of
 0x80, and checks every PSN and that the QP stops at that edge after 198
@@ -614,7 +641,7 @@ of 1,190 and 1,118 of 1,316 packets, and seeds 2 and 3 on the small build
 556 of 661 and 529 of 664. With the hold removed, the same seeds give 177 to
 187 packets.
 
-What was run on the present RTL: the 18 tests of ``dv/unit/sched/tests.txt``
+What was run on the present RTL: the 22 tests of ``dv/unit/sched/tests.txt``
 in the simulator, all passing, and lint with Verilator ``-Wall`` and slang on
 both builds (``make lint``), clean. At top level ``top_smoke``,
 ``top_smoke_large``, ``top_random_writes``, ``top_random_writes_large``,

@@ -115,6 +115,7 @@ module lug_sched_commit
   logic                      data_ok;
   logic                      slot_ok;
   logic                      queues_ok;
+  logic                      commit_ok;
   logic                      lines_ok;
   logic                      step;
   logic                      yield_eff;
@@ -217,7 +218,10 @@ module lug_sched_commit
 
   // second half, on odd cycles
   assign slot_ok   = !slot_taken_i && emit_ready_i;
-  assign queues_ok = push_ready_i && fb_ready_i && done_ready_i;
+  assign queues_ok = push_ready_i && fb_ready_i;
+  // A turn whose commit waits for a credit or for room in the done queue yields to waiting work,
+  // because that work may be the error marker whose flush returns the credit or drains the queue.
+  assign commit_ok = slot_ok && data_ok && done_ready_i;
   assign lines_ok  = line_free_i >= half_i.lines && half_i.room_ok;
   assign data_ok   = ift_free_i != '0 && (blk_free_i != '0 || !half_i.new_block) && lines_ok;
   assign first_psn = half_i.first ? c_row_q.next_psn : c_row_q.msg_first_psn;
@@ -290,10 +294,10 @@ module lug_sched_commit
             finish = 1'b1;
             fb_push = 1'b1;
             fb.hold = 1'b1;
-          end else if (yield_eff && (c_sent_q != '0 || !(slot_ok && data_ok))) begin
+          end else if (yield_eff && (c_sent_q != '0 || !commit_ok)) begin
             finish = 1'b1;
             push   = 1'b1;
-          end else if (slot_ok && data_ok) begin
+          end else if (commit_ok) begin
             emit = 1'b1;
             step = 1'b1;
             take_ift = 1'b1;

@@ -383,6 +383,8 @@ module lug_sched_tb;
   int decoy_msg = -1;
   int retired_reads = 0;
   int done_delay = 0;
+  bit done_hold = 0;
+  bit cmd_hold = 0;
   int done_waited = 0;
   bit framer_hold = 0;
   int cfg_max_wait = 0;
@@ -928,7 +930,7 @@ module lug_sched_tb;
     i = qidx(int'(d.qp));
     h = int'(d.msg);
     if (i < 0 || !msgs[h].alloc || msgs[h].qp != int'(d.qp)) begin
-      fail("message done for a message the qp does not own");
+      fail($sformatf("message done for msg %0d, which qp %0d does not own", h, d.qp));
       return;
     end
     if (msgs[h].reported) fail("message reported done twice");
@@ -1415,9 +1417,9 @@ module lug_sched_tb;
       msg_rsp_valid <= 1;
       msg_rsp <= rsp_q.pop_front().data;
     end
-    cmd_ready <= $urandom_range(0, 99) >= bp_pct;
+    cmd_ready <= !cmd_hold && $urandom_range(0, 99) >= bp_pct;
     msg_req_ready <= $urandom_range(0, 99) >= bp_pct;
-    msg_done_ready <= done_waited >= done_delay && $urandom_range(0, 99) >= bp_pct;
+    msg_done_ready <= !done_hold && done_waited >= done_delay && $urandom_range(0, 99) >= bp_pct;
     ctrl_ready <= $urandom_range(0, 99) >= bp_pct;
   endtask
 
@@ -2171,6 +2173,160 @@ module lug_sched_tb;
     end
   end
 
+  // A retransmit after a resource NACK is offered by the tracker once its backoff has run out.
+  // Here the command port is held, as when the tracker's command input is busy, while the offer
+  // arrives; the scheduler must take it, keep it until the port frees and send it then, with no
+  // delay of its own.
+  task automatic backoff_phase();
+    int a;
+    int h;
+    int spins;
+    int held_at;
+    int freed_at;
+    a = 2;
+    directed_setup();
+    post_sized(a, 3000, 0, h);
+    wait_pkts(a, 3, "before the held command port");
+    post_sized(a + 1, 20000, 0, h);
+    wait_pkts(a + 1, 2, "before the held command port");
+    cmd_hold = 1;
+    held_at = cycle;
+    repeat (100) @(posedge clk);
+    rtx_seen.delete();
+    offer_retx(a, q_sent[a][0]);
+    spins = 0;
+    while (retx_q.size() != 0 && spins < 100) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (retx_q.size() != 0) fail("retransmit offer not taken while the command port was held");
+    repeat (1000) @(posedge clk);
+    if (rtx_seen.size() != 0) fail("retransmit sent while the command port was held");
+    cmd_hold = 0;
+    freed_at = cycle;
+    spins = 0;
+    while (rtx_seen.size() == 0 && spins < 200) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (rtx_seen.size() == 0) fail("retransmit not sent once the command port was free");
+    else if (spins > 12)
+      fail($sformatf("retransmit sent %0d cycles after the command port was free", spins));
+    $display("backoff: port held %0d cycles, offer taken, retransmit out %0d cycles after it freed",
+             freed_at - held_at, spins);
+    settle();
+    release_on = 1;
+    ack_pct = 100;
+    drain();
+    check_quiet();
+  endtask
+
+  // Every block credit is held by QPs whose first packet is never acknowledged, as after a lost
+  // PSN with the rest of the window SACKed. New QPs then wait for a block, and the holders are put
+  // in error at once. Their markers must go out although a turn waits for a block in C, since
+  // only the flush that follows a marker returns the blocks. With +done_full=1 the work engine
+  // first stops taking message reports, so that a turn waits in C for room in the done queue,
+  // and another QP's marker must still go out.
+  task automatic flush_phase();
+    int holders;
+    int fresh;
+    int reporter;
+    int victim;
+    bit done_full;
+    int h;
+    int spins;
+    int asked;
+    int out;
+    done_full = 0;
+    if ($value$plusargs("done_full=%d", done_full));
+    directed_setup();
+    holders = int'(NumBlocks) / 16;
+    fresh = 3;
+    reporter = holders + fresh;
+    victim = reporter + 1;
+    if (victim >= NumTestQps) begin
+      fail("the flush case needs the small build's block count");
+      return;
+    end
+    if (done_full) begin
+      done_hold = 1;
+      for (int k = 0; k < 12; k++) post_sized(reporter, 100, 0, h);
+      spins = 0;
+      out = -1;
+      while (spins < 4000 && out != q_pkts[reporter]) begin
+        out = q_pkts[reporter];
+        repeat (200) @(posedge clk);
+        spins += 200;
+      end
+      if (!dut.u_back.u_commit.c_valid_q || dut.u_back.u_commit.c_op_q.qp != qps[reporter])
+        fail("no turn waits for room in the done queue");
+      asked = cycle;
+      qp_evt_q.push_back('{qp: QpW'(qps[victim]), state: QpError, code: ErrNone, tx_psn: '0,
+                           rx_psn: '0});
+      spins = 0;
+      while (q_err_markers[victim] == 0 && spins < 400) begin
+        @(posedge clk);
+        spins++;
+      end
+      if (q_err_markers[victim] == 0)
+        fail("an error marker waits behind a turn that waits for room in the done queue");
+      $display("flush: marker out %0d cycles after the error, with the done queue full",
+               cycle - asked);
+      done_hold = 0;
+      wait_pkts(reporter, 12, "once message reports are taken again");
+    end
+    // longer than the window, so no holder finishes its message
+    for (int i = 0; i < holders; i++) post_sized(i, 2048 * 1024, 0, h);
+    spins = 0;
+    while (blk_out < int'(NumBlocks) && spins < 80000) begin
+      @(posedge clk);
+      spins++;
+      // SACKs free every entry but the first, and the blocks stay held
+      if (spins % 16 == 0) begin
+        for (int i = 0; i < holders; i++) begin
+          while (q_sent[i].size() > 1) begin
+            ift_release(q_sent[i][$].ift);
+            void'(q_sent[i].pop_back());
+            ift_ret_q++;
+            ift_out--;
+          end
+        end
+      end
+    end
+    if (blk_out != int'(NumBlocks))
+      fail($sformatf("holders took %0d of %0d blocks", blk_out, NumBlocks));
+    for (int i = holders; i < holders + fresh; i++) post_sized(i, 3000, 0, h);
+    repeat (200) @(posedge clk);
+    for (int i = holders; i < holders + fresh; i++) begin
+      if (q_pkts[i] != 0) fail($sformatf("qp %0d sent without a block credit", qps[i]));
+    end
+    if (!dut.u_back.u_commit.c_valid_q || dut.u_back.u_commit.c_op_q.kind != OpTurn)
+      fail("no turn waits for a block in the commit stage");
+    // every holder in error at once
+    asked = cycle;
+    for (int i = 0; i < holders; i++)
+      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone, tx_psn: '0,
+                           rx_psn: '0});
+    spins = 0;
+    out = 0;
+    while (out < holders && spins < 100 * holders) begin
+      @(posedge clk);
+      spins++;
+      out = 0;
+      for (int i = 0; i < holders; i++) out += q_err_markers[i];
+    end
+    if (out != holders)
+      fail($sformatf("%0d of %0d error markers out %0d cycles after the errors", out, holders,
+                     spins));
+    $display("flush: %0d markers out within %0d cycles of the errors, blocks held %0d", out,
+             cycle - asked, blk_out);
+    for (int i = holders; i < holders + fresh; i++) wait_pkts(i, 3, "after the holders' flush");
+    release_on = 1;
+    ack_pct = 100;
+    drain();
+    check_quiet();
+  endtask
+
   initial begin
     int seed;
     if ($value$plusargs("mode=%s", mode));
@@ -2189,6 +2345,8 @@ module lug_sched_tb;
     else if (mode == "stale") stale_phase();
     else if (mode == "start") start_phase();
     else if (mode == "nopath") nopath_phase();
+    else if (mode == "flush") flush_phase();
+    else if (mode == "backoff") backoff_phase();
     else random_phase();
     $display(
         "commands %0d: data %0d, retransmits %0d (resident %0d), releases %0d of %0d asked, edge reached %0d, posts racing a last packet %0d",
