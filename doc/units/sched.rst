@@ -608,9 +608,9 @@ rest of the window SACKed. Three new QPs then post messages and wait for a
 block, one of them in C, and the eight holders are put in error together.
 Every marker must leave within 100 cycles per holder, and the new QPs must
 send once the modelled flush has returned the blocks. With ``+done_full=1``
-the work engine model first stops taking ``msg_done`` until a fourth QP's
-turn waits in C for room in the done queue, and a fifth QP's marker must then
-leave within 400 cycles. Both cases fail on copies of the RTL in which the
+the case starts with one more QP whose turn waits in C for room in the done
+queue, because the work engine model takes no ``msg_done``, and another QP's
+marker must then leave within 400 cycles. Both cases fail on copies of the RTL in which the
 waiting turn does not yield: the first when a turn yields only after it has
 sent a packet (no marker leaves and the new QPs never send), the second with
 the RTL before a turn waiting for the done queue could yield.
@@ -642,12 +642,16 @@ of 1,190 and 1,118 of 1,316 packets, and seeds 2 and 3 on the small build
 187 packets.
 
 What was run on the present RTL: the 22 tests of ``dv/unit/sched/tests.txt``
-in the simulator, all passing, and lint with Verilator ``-Wall`` and slang on
-both builds (``make lint``), clean. At top level ``top_smoke``,
-``top_smoke_large``, ``top_random_writes``, ``top_random_writes_large``,
-``top_trimmed_retransmit`` and ``top_rtx_pin_race`` pass. ``top_nack_latency`` gives 579 cycles
-against 64 while ``lug_top`` ties the owner report input low, and is listed
-as a known issue until the framer reports owners.
+in the simulator, all passing, lint with Verilator ``-Wall`` and slang on
+both builds (``make lint``), clean, and synthesis lint (``make elab``), with
+no warning from the scheduler. The commit-stage proof (``sched_commit``,
+bound to ``lug_sched_back``) passes on both builds, and its properties pass
+in simulation (``formal_sva_sched``, ``formal_sva_sched_cfg``). At top level
+``top_smoke``, ``top_smoke_large``, ``top_random_writes``,
+``top_random_writes_large``, ``top_trimmed_retransmit``,
+``top_nack_latency`` (63 cycles), ``top_resource_retry`` and
+``top_resource_retry_error_all`` pass. ``top_resource_retry_overlap`` still
+fails on its backoff checks, for the reason given in the known-issues list.
 
 Deliberate faults, each planted in a copy of the repository at an earlier
 revision of these changes: with the stale
@@ -660,15 +664,15 @@ removed, the no-path test fails as given above.
 Deliberate test bugs, each planted in a copy of the repository and never in
 the RTL itself: the mutant table's row that ignores a close arriving while a
 turn is in C is caught by the close test (data committed after the close).
-Its rows on the gate store forwarding and the last-packet flag are caught by
-the random test. In the configuration lane, dropping the write into the C
+Its row on the gate store forwarding is caught by the random test. Its row
+on the last-packet flag left the table when the first half of the commit slot
+moved to ``lug_sched_half``. In the configuration lane, dropping the write into the C
 copy, the P copy or the turn queue copies is each caught by the configuration
 stall test on every seed tried (1 to 3, both builds).
 
 The large build was synthesized (``make synth SYNTH_TOPS=lug_sched``), as
-listed under known limits. What was not run: formal proofs (the commit
-stage's formal wrapper was given the new ports but not run), coverage
-measurement, layout, and synthesis of the small build.
+listed under known limits. What was not run: coverage measurement, layout,
+and synthesis of the small build.
 
 Known limits
 ------------
@@ -699,15 +703,16 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* The large build meets 425 MHz in the synthesis estimate with 41 ps of
+* The large build meets 425 MHz in the synthesis estimate with 62 ps of
   slack (``make synth SYNTH_TOPS=lug_sched``), short of the 100 ps aimed
-  for, with 28 macros and an area of 86,552 um2. The worst path runs from the
-  commit decision through the move from P to C, the turn queue pop and its
-  room for the next slot into the admission choice (41 ps), and the next is
-  the control queue's output to ``ctrl_o`` against the output budget
-  (43 ps). The estimate of paths that these changes did not touch varied by
-  tens of picoseconds between runs. The RTL before the owner tags, the entry
-  check and the path hold gave 81,084 um2.
+  for, with 28 macros, 113,360 cells and an area of 86,623 um2. The worst
+  path runs from the commit stage's operation kind through the second-half
+  decision into the bytes done of the message (``c_done_q``). The split
+  along the pipeline stages alone gave 112 ps, with the worst path from the
+  first half into the cursor table's write data; letting a turn that waits
+  for room in the done queue yield put the done queue's ready into the
+  commit decision. The estimate of paths that a change did not touch has
+  varied by tens of picoseconds between runs.
 * ``lug_top`` ties the owner report input low and builds the scheduler with
   ``IftCheck`` clear until the framer and the tracker have those ports. No
   line is then resident at top level, every retransmit reads the host, and
