@@ -110,9 +110,9 @@ module lug_sched_admit
   end
 
   // The path-closed bit is looked up with the offer's QP of the cycle before, since the offer
-  // arrives late in its cycle. An
-  // offer in its first cycle is taken as having a path unless its QP is the one last held, which
-  // covers the tracker offering the same QP again as soon as it comes back.
+  // arrives late in its cycle. An offer in its first cycle is taken as having a path unless its
+  // QP is the one last held, which covers the tracker offering the same QP again as soon as it
+  // comes back.
   logic [QpW-1:0] held_qp_q;
   logic last_valid_q;
   logic [QpW-1:0] last_qp_q;
