@@ -713,6 +713,17 @@ Known limits
   for room in the done queue yield put the done queue's ready into the
   commit decision. The estimate of paths that a change did not touch has
   varied by tens of picoseconds between runs.
+* A poll leaves the two-entry feedback queue only while the four-entry gate
+  operation queue has room, and admission takes that queue's head only when
+  its QP is not in flight. An operation in C that must push feedback while
+  the feedback queue is full behind such a poll, with the operation queue
+  full behind an operation of the same QP, would wait for ever. This follows
+  from the structure and has not been reached by any test; it needs the
+  operation queue full, as after many QP events at once, and a QP whose list
+  ran empty in that window.
+* A retransmit in C that waits for line credits or pin headroom does not
+  yield. Those credits come back as the framer reads earlier packets, which
+  needs nothing from later operations.
 * ``lug_top`` ties the owner report input low and builds the scheduler with
   ``IftCheck`` clear until the framer and the tracker have those ports. No
   line is then resident at top level, every retransmit reads the host, and
