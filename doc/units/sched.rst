@@ -176,8 +176,13 @@ that clears the condition releases it.
 A data commit also needs one in-flight credit, a block credit when the PSN
 starts a block (``psn[5:0] == 0``) or the QP's last block was released, and
 line credits for every ``DpBytes``-aligned host line that the payload's
-address range touches (none for a zero-length packet). Without credits the
-commit waits. Lines are allocated in commit order from a ring position whose
+address range touches (none for a zero-length packet). Without credits, or
+without room in the ``msg_done`` queue, the commit waits. A turn that waits
+this way ends at once and goes back to the ring tail when another operation
+is waiting, even before its first packet. That operation can be the error
+marker whose flush returns the blocks the turn waits for, or the work engine
+can hold back ``msg_done`` until such a flush, so a marker never waits behind
+the turn. Lines are allocated in commit order from a ring position whose
 low ``LineW`` bits are the line and whose next ``LapW`` bits are the lap.
 
 The command carries kind ``CmdData``, the PSN, the message's last PSN (its
@@ -596,6 +601,28 @@ with a changed generation, a freed entry and another PSN, checks that none is
 committed and that none takes a credit or pin, checks the count of 3 in the
 unit status row, and checks that a current retransmit is still committed.
 
+The flush test (``+mode=flush``, small build only, since it needs eight QPs
+of 16 blocks) lets eight QPs take every block credit with their first packet
+never acknowledged and every other entry freed, as after a lost PSN with the
+rest of the window SACKed. Three new QPs then post messages and wait for a
+block, one of them in C, and the eight holders are put in error together.
+Every marker must leave within 100 cycles per holder, and the new QPs must
+send once the modelled flush has returned the blocks. With ``+done_full=1``
+the case starts with one more QP whose turn waits in C for room in the done
+queue, because the work engine model takes no ``msg_done``, and another QP's
+marker must then leave within 400 cycles. Both cases fail on copies of the RTL in which the
+waiting turn does not yield: the first when a turn yields only after it has
+sent a packet (no marker leaves and the new QPs never send), the second with
+the RTL before a turn waiting for the done queue could yield.
+
+The backoff test (``+mode=backoff``) holds ``cmd_ready_i`` low for about
+1,100 cycles, as when the tracker's command input is busy, and offers a
+retransmit while it is held, as the tracker does when a resource NACK's
+backoff has run out. The offer must be taken, the retransmit must not leave
+while the port is held, and it must leave within 12 cycles once the port is
+free (4 cycles on both builds), so the scheduler adds no delay of its own to
+the backoff.
+
 The starting PSN test (``+mode=start``) makes a QP ready at PSN 0xFFFFBA
 with an MPR of four blocks, so its window wraps through zero to an edge of
 0x80, and checks every PSN and that the QP stops at that edge after 198
@@ -614,13 +641,17 @@ of 1,190 and 1,118 of 1,316 packets, and seeds 2 and 3 on the small build
 556 of 661 and 529 of 664. With the hold removed, the same seeds give 177 to
 187 packets.
 
-What was run on the present RTL: the 18 tests of ``dv/unit/sched/tests.txt``
-in the simulator, all passing, and lint with Verilator ``-Wall`` and slang on
-both builds (``make lint``), clean. At top level ``top_smoke``,
-``top_smoke_large``, ``top_random_writes``, ``top_random_writes_large``,
-``top_trimmed_retransmit`` and ``top_rtx_pin_race`` pass. ``top_nack_latency`` gives 579 cycles
-against 64 while ``lug_top`` ties the owner report input low, and is listed
-as a known issue until the framer reports owners.
+What was run on the present RTL: the 22 tests of ``dv/unit/sched/tests.txt``
+in the simulator, all passing, lint with Verilator ``-Wall`` and slang on
+both builds (``make lint``), clean, and synthesis lint (``make elab``), with
+no warning from the scheduler. The commit-stage proof (``sched_commit``,
+bound to ``lug_sched_back``) passes on both builds, and its properties pass
+in simulation (``formal_sva_sched``, ``formal_sva_sched_cfg``). At top level
+``top_smoke``, ``top_smoke_large``, ``top_random_writes``,
+``top_random_writes_large``, ``top_trimmed_retransmit``,
+``top_nack_latency`` (63 cycles), ``top_resource_retry`` and
+``top_resource_retry_error_all`` pass. ``top_resource_retry_overlap`` still
+fails on its backoff checks, for the reason given in the known-issues list.
 
 Deliberate faults, each planted in a copy of the repository at an earlier
 revision of these changes: with the stale
@@ -633,15 +664,15 @@ removed, the no-path test fails as given above.
 Deliberate test bugs, each planted in a copy of the repository and never in
 the RTL itself: the mutant table's row that ignores a close arriving while a
 turn is in C is caught by the close test (data committed after the close).
-Its rows on the gate store forwarding and the last-packet flag are caught by
-the random test. In the configuration lane, dropping the write into the C
+Its row on the gate store forwarding is caught by the random test. Its row
+on the last-packet flag left the table when the first half of the commit slot
+moved to ``lug_sched_half``. In the configuration lane, dropping the write into the C
 copy, the P copy or the turn queue copies is each caught by the configuration
 stall test on every seed tried (1 to 3, both builds).
 
 The large build was synthesized (``make synth SYNTH_TOPS=lug_sched``), as
-listed under known limits. What was not run: formal proofs (the commit
-stage's formal wrapper was given the new ports but not run), coverage
-measurement, layout, and synthesis of the small build.
+listed under known limits. What was not run: coverage measurement, layout,
+and synthesis of the small build.
 
 Known limits
 ------------
@@ -672,15 +703,27 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* The large build meets 425 MHz in the synthesis estimate with 41 ps of
+* The large build meets 425 MHz in the synthesis estimate with 62 ps of
   slack (``make synth SYNTH_TOPS=lug_sched``), short of the 100 ps aimed
-  for, with 28 macros and an area of 86,552 um2. The worst path runs from the
-  commit decision through the move from P to C, the turn queue pop and its
-  room for the next slot into the admission choice (41 ps), and the next is
-  the control queue's output to ``ctrl_o`` against the output budget
-  (43 ps). The estimate of paths that these changes did not touch varied by
-  tens of picoseconds between runs. The RTL before the owner tags, the entry
-  check and the path hold gave 81,084 um2.
+  for, with 28 macros, 113,360 cells and an area of 86,623 um2. The worst
+  path runs from the commit stage's operation kind through the second-half
+  decision into the bytes done of the message (``c_done_q``). The split
+  along the pipeline stages alone gave 112 ps, with the worst path from the
+  first half into the cursor table's write data; letting a turn that waits
+  for room in the done queue yield put the done queue's ready into the
+  commit decision. The estimate of paths that a change did not touch has
+  varied by tens of picoseconds between runs.
+* A poll leaves the two-entry feedback queue only while the four-entry gate
+  operation queue has room, and admission takes that queue's head only when
+  its QP is not in flight. An operation in C that must push feedback while
+  the feedback queue is full behind such a poll, with the operation queue
+  full behind an operation of the same QP, would wait for ever. This follows
+  from the structure and has not been reached by any test; it needs the
+  operation queue full, as after many QP events at once, and a QP whose list
+  ran empty in that window.
+* A retransmit in C that waits for line credits or pin headroom does not
+  yield. Those credits come back as the framer reads earlier packets, which
+  needs nothing from later operations.
 * ``lug_top`` ties the owner report input low and builds the scheduler with
   ``IftCheck`` clear until the framer and the tracker have those ports. No
   line is then resident at top level, every retransmit reads the host, and
