@@ -235,9 +235,25 @@ but ``placed_evt_o`` waits, so no message completes and no buffer is handed
 back to software. The event that brings the count to zero sends the held
 placed-through PSN. A packet-done event can reach the engine before its own
 commit copy, so the count is signed and holds only while above zero. QP ready
-clears it. Packet-done events without ``rtx`` are ignored, and those with
-``rtx`` wait in a 16-entry queue that the engine serves ahead of every other
-source but recirculated operations.
+keeps the count, because retransmits of the QP's previous connection can
+still be framed after it, and their events must bring the count back to zero
+rather than below. The new connection's placed-through moves wait for them
+too. A row that has not been written since reset reads as zeros, so the first
+connection of a QP starts at zero.
+
+Packet-done events without ``rtx`` are ignored, and those with ``rtx`` wait in
+a 16-entry queue that the engine serves ahead of every other source but
+recirculated operations. The engine takes an event only while the
+placed-through output has room, so the queue is kept from overflowing by a
+credit at the command input. The input counts every retransmit copy it takes
+that will bring a packet-done event and releases the count when the engine
+takes an event, and it takes no command while the count is above 14. The path
+manager offers the next command only when every consumer has taken the last
+one, so the framer can finish at most one counted retransmit that the tracker
+has not taken, and the queue never holds more than 16 events. A work engine
+that stops taking placed-through events therefore stalls the command path
+through the tracker instead of losing events, and the taking of
+placed-through events must not wait on the command path.
 
 .. list-table:: Retransmit safety ports
    :header-rows: 1
@@ -489,8 +505,9 @@ RAMs
 The QP rows, entry dynamic fields and timer nodes are read and written in
 the same cycle, so they use register-file tiles (the wrapper's register-file
 limit is raised to their depth). Live bits (one per entry), node linked bits
-(one per node) and QP valid bits sit in flops, because they are read before
-anything has written the RAM behind them after reset.
+(one per node), QP valid bits and the bits that mark a QP row written since
+reset sit in flops, because they are read before anything has written the RAM
+behind them after reset.
 
 Configuration tables
 --------------------
@@ -609,6 +626,7 @@ the last word counts the cycles it waited.
      - headers with no QP or an opcode other than SACK and NACK
    * - 191:160
      - packet-done events of retransmits lost because their queue was full
+       (never, by the command input's credit)
    * - 223:192
      - cycles a header waited at the input
    * - 255:224
@@ -717,12 +735,21 @@ including those of the read's cycle. Outputs see random backpressure.
        held back; a SACK that completes the transfer must not move the
        placed-through PSN for 300 cycles, and the move must follow the event;
        a retransmit sent back without a path must hold nothing
+   * - ``tracker_rtx_reuse``
+     - a retransmit's packet-done event is held while its QP is closed,
+       reset and made ready again, then let go; a retransmit of the new
+       connection must then still hold a SACK's placed-through move until its
+       own event
+   * - ``tracker_placed_stall``
+     - 30% trims with the placed-through output held for 6,000 cycles; the
+       command input must be held by the packet-done credit and no event may
+       be lost
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 26 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 28 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
@@ -763,13 +790,10 @@ Known limits
 - Entry credits are returned one per cycle, so after a burst of frees the
   scheduler's count lags the free list (by 394 cycles at the end of
   ``tracker_rate``).
-- A packet-done event left over from a QP's previous life makes the count of
-  unfinished retransmits negative after QP ready, and the next retransmit of
-  the QP is then not held.
-- The packet-done queue holds 16 events, and the engine takes them only while
-  the placed-through output queue has room, so a work engine that stops
-  taking placed-through events for long enough loses events (counted in the
-  drop row) and can leave a QP's placed-through moves held.
+- The count of unfinished retransmits assumes that every counted
+  retransmit copy is followed by exactly one packet-done event. A copy whose
+  event never comes holds the QP's placed-through moves, across reuse too,
+  and keeps one credit of the command input.
 - A QP reset without an error marker (a QP made ready again while it still
   holds entries) leaks its entries and blocks.
 - A retransmit offered before an error marker reaches the tracker is still

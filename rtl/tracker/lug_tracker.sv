@@ -91,13 +91,45 @@ module lug_tracker
   logic cfg_take;
   cfg_req_t cfg;
 
+  // Packet-done credit. A retransmit copy that will bring a packet-done event
+  // is counted when the port takes it and released when the engine takes the
+  // event. The path manager offers the next command only after every consumer
+  // took the last one, so the framer can finish at most one counted retransmit
+  // ahead of the port, and the queue never holds more than the count plus one.
+  localparam int unsigned TagDepth = 16;
+  localparam int unsigned TagCountW = $clog2(TagDepth) + 2;
+
+  localparam logic signed [TagCountW-1:0] TagCreditMax = TagCountW'(TagDepth - 2);
+  localparam logic signed [TagCountW-1:0] TagCreditLow = -TagCountW'(1);
+  localparam logic signed [TagCountW-1:0] TagCreditHigh = TagCountW'(TagDepth - 1);
+
+  logic signed [TagCountW-1:0] tag_credit_q;
+  logic cmd_room;
+  logic cmd_skid_ready;
+  logic cmd_counted;
+  logic tag_done;
+
+  assign cmd_room = !RtxHold || tag_credit_q <= TagCreditMax;
+  assign cmd_ready_o = cmd_skid_ready && cmd_room;
+  assign cmd_counted = RtxHold && cmd_valid_i && cmd_ready_o && cmd_i.kind == CmdRtx &&
+      !cmd_i.no_path && cmd_i.len != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_credit_q <= '0;
+    end else begin
+      tag_credit_q <= tag_credit_q + $signed(TagCountW'(cmd_counted)) -
+          $signed(TagCountW'(tag_done));
+    end
+  end
+
   lug_skid #(
       .Width($bits(tx_cmd_t))
   ) u_cmd_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (cmd_valid_i),
-      .in_ready_o (cmd_ready_o),
+      .in_valid_i (cmd_valid_i && cmd_room),
+      .in_ready_o (cmd_skid_ready),
       .in_data_i  (cmd_i),
       .out_valid_o(cmd_valid),
       .out_ready_i(cmd_take),
@@ -366,8 +398,10 @@ module lug_tracker
   assign tag_push = RtxHold && tag_valid_i && tag_i.rtx;
   assign tag_drop = tag_push && !tag_push_ready;
 
+  assign tag_done = tag_valid && tag_take;
+
   lug_fifo #(
-      .Depth(16),
+      .Depth(TagDepth),
       .Width(QpW)
   ) u_tags (
       .clk_i       (clk_i),
@@ -525,5 +559,6 @@ module lug_tracker
   `LUG_ASSERT_HANDSHAKE(err_hold, err_valid_o, err_ready_i, err_o)
   `LUG_ASSERT(credits_one_per_cycle, ift_ret_o <= 2'd1 && blk_ret_o <= 2'd1)
   `LUG_ASSERT(tag_never_dropped, !tag_drop)
+  `LUG_ASSERT(tag_credit_bounded, tag_credit_q >= TagCreditLow && tag_credit_q <= TagCreditHigh)
 
 endmodule

@@ -382,6 +382,8 @@ module lug_tracker_exec_window
           row.rnr_limit = row_i.rnr_limit;
           row.mpr_max = row_i.mpr_max;
           row.imm_ring_log2 = row_i.imm_ring_log2;
+          // retransmits of the previous connection still finish against the count
+          row.rtx_busy = row_i.rtx_busy;
           row.mpr = clamp_mpr(8'(row_i.mpr_max));
           // a new connection starts at its own PSN, with the edge set directly
           row.next_psn = op_i.psn;

@@ -26,6 +26,11 @@ module lug_tracker_rows
   qp_row_t rdata;
   qp_row_t e2_row_q;
 
+  // A row never written since reset reads as zeros, so a count carried over a
+  // QP's reuse starts from zero on its first use.
+  logic [NumQp-1:0] known_q;
+  logic e1_known_q;
+
   lug_ram_1r1w #(
       .Depth          (NumQp),
       .Width          ($bits(qp_row_t)),
@@ -42,8 +47,11 @@ module lug_tracker_rows
   );
 
   always_ff @(posedge clk_i) begin
+    if (re_i) begin
+      e1_known_q <= known_q[raddr_i];
+    end
     if (e1_valid_i) begin
-      e2_row_q <= rdata;
+      e2_row_q <= e1_known_q ? rdata : '0;
     end
   end
 
@@ -65,8 +73,12 @@ module lug_tracker_rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       log_valid_q <= '0;
+      known_q <= '0;
     end else begin
       log_valid_q <= {log_valid_q[0], we_i};
+      if (we_i) begin
+        known_q[e2_qp_i] <= 1'b1;
+      end
     end
   end
 

@@ -55,6 +55,9 @@ module tb_lug_tracker;
   int check_bound;
   int rd_check;
   int sack_step;
+  int placed_stall_at;
+  int placed_stall_len;
+  int credit_full_cycles;
   bit hold_tags = 1'b0;
   bit responder_off = 1'b0;
   lug_tb_rng rng;
@@ -269,43 +272,46 @@ module tb_lug_tracker;
   int nacks_qp[MaxQps][4];
   int nacks_unit[4];
 
+  // the scheduler's and responder's view of one QP
+  task automatic model_reset_qp(int q);
+    s_next[q] = 0;
+    s_edge[q] = 0;
+    s_left[q] = 0;
+    s_holds[q] = 0;
+    s_closed[q] = 0;
+    s_ready[q] = 0;
+    s_code[q] = ErrNone;
+    s_flushes[q] = 0;
+    s_placed[q] = 0;
+    s_bytes[q] = 0;
+    s_acked[q] = 0;
+    s_commits[q] = 0;
+    r_rx[q].delete();
+    r_rx_at[q].delete();
+    r_trimmed[q].delete();
+    s_sent_at[q].delete();
+    r_cum[q] = 0;
+    r_placed[q] = 0;
+    r_seq[q] = 0;
+    r_mpr[q] = mpr_max;
+    r_dirty[q] = 0;
+    r_unreported[q] = 0;
+    r_first_change[q] = 0;
+    r_last_sack[q] = 0;
+    r_saved[q].delete();
+    r_unrep[q].delete();
+    r_rot[q] = 0;
+    r_high[q] = 0;
+    reported_at[q].delete();
+    s_len[q].delete();
+    bound_from[q] = -1;
+    s_imm[q] = 0;
+    taken_cum[q] = 0;
+  endtask
+
   // model resets with the DUT
   task automatic model_reset();
-    for (int q = 0; q < MaxQps; q++) begin
-      s_next[q] = 0;
-      s_edge[q] = 0;
-      s_left[q] = 0;
-      s_holds[q] = 0;
-      s_closed[q] = 0;
-      s_ready[q] = 0;
-      s_code[q] = ErrNone;
-      s_flushes[q] = 0;
-      s_placed[q] = 0;
-      s_bytes[q] = 0;
-      s_acked[q] = 0;
-      s_commits[q] = 0;
-      r_rx[q].delete();
-      r_rx_at[q].delete();
-      r_trimmed[q].delete();
-      s_sent_at[q].delete();
-      r_cum[q] = 0;
-      r_placed[q] = 0;
-      r_seq[q] = 0;
-      r_mpr[q] = mpr_max;
-      r_dirty[q] = 0;
-      r_unreported[q] = 0;
-      r_first_change[q] = 0;
-      r_last_sack[q] = 0;
-      r_saved[q].delete();
-      r_unrep[q].delete();
-      r_rot[q] = 0;
-      r_high[q] = 0;
-      reported_at[q].delete();
-      s_len[q].delete();
-      bound_from[q] = -1;
-      s_imm[q] = 0;
-      taken_cum[q] = 0;
-    end
+    for (int q = 0; q < MaxQps; q++) model_reset_qp(q);
     nacks_qp   = '{default: 0};
     nacks_unit = '{default: 0};
     offered_a = 1'b0;
@@ -557,6 +563,21 @@ module tb_lug_tracker;
     nacks_qp[q] = '{default: 0};
   endtask
 
+  task automatic qp_reset(int q);
+    qp_state_evt_t evt;
+    evt = '0;
+    evt.qp = QpW'(q);
+    evt.state = QpReset;
+    evt.code = ErrNone;
+    @(posedge clk);
+    qp_evt <= evt;
+    qp_evt_valid <= 1'b1;
+    do @(negedge clk); while (!qp_evt_ready);
+    @(posedge clk);
+    qp_evt_valid <= 1'b0;
+    s_ready[q] = 1'b0;
+  endtask
+
   // commands from the scheduler model
   function automatic tx_cmd_t new_data(int q);
     tx_cmd_t c;
@@ -766,6 +787,7 @@ module tb_lug_tracker;
       fail($sformatf("qp %0d placed-through sent with %0d retransmits unfinished",
                      dut.u_engine.e2_q.qp, rtx_open[int'(dut.u_engine.e2_q.qp)]));
     end
+    if (!dut.cmd_room) credit_full_cycles++;
     ift_credit += int'(ift_ret);
     blk_credit += int'(blk_ret);
     if (ift_credit > IftEntries) fail("in-flight credits above the table size");
@@ -1023,7 +1045,8 @@ module tb_lug_tracker;
     edge_ready <= !rng.chance(bp_ppm);
     release_ready <= !rng.chance(bp_ppm);
     ctrl_ready <= !rng.chance(bp_ppm);
-    placed_ready <= !rng.chance(bp_ppm);
+    placed_ready <= !rng.chance(bp_ppm) &&
+        !(cycle >= placed_stall_at && cycle < placed_stall_at + placed_stall_len);
     ack_ready <= !rng.chance(bp_ppm);
     path_ready <= !rng.chance(bp_ppm);
     err_ready <= !rng.chance(bp_ppm);
@@ -1172,6 +1195,8 @@ module tb_lug_tracker;
     mpr_max = plusarg_int("mpr_max", 4);
     shrink_at = plusarg_int("shrink_at", 0);
     reset_at = plusarg_int("reset_at", 0);
+    placed_stall_at = plusarg_int("placed_stall_at", 0);
+    placed_stall_len = plusarg_int("placed_stall_len", 0);
     dead_qp = plusarg_int("dead_qp", -1);
     lose_final = plusarg_int("lose_final", 0);
     run_limit = plusarg_int("run_limit", 150_000);
@@ -1448,6 +1473,66 @@ module tb_lug_tracker;
       r_cum[0] = 20;
       r_placed[0] = 20;
       run_traffic(run_limit);
+    end else if (test_name == "rtx_reuse") begin
+      // a packet-done event of a QP's previous connection must not release the next one's hold
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 10;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      hold_tags = 1'b1;
+      traffic_on = 1'b1;
+      while (s_next[0] != 10 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_nack(0, 3, NackTrimmed, 0));
+      while (rtx_open[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+
+      // close and reuse the QP while that retransmit is unfinished
+      begin
+        tx_cmd_t c;
+        c = '0;
+        c.kind = CmdErr;
+        c.qp = '0;
+        c.imm_msn = ImmMsnW'(ErrRemAccess);
+        s_closed[0] = 1'b1;
+        s_code[0] = ErrRemAccess;
+        cmd_q.push_back(c);
+      end
+      while (s_flushes[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      qp_reset(0);
+      model_reset_qp(0);
+      cfg_write_qp(0);
+      qp_ready(0);
+      s_left[0] = 0;
+      repeat (20) @(posedge clk);
+      hold_tags = 1'b0;
+      while (tag_q.size() != 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (rtx_open[0] != 0) fail("the previous connection's retransmit is still open");
+
+      // the new connection's retransmit must hold its placed-through move
+      hold_tags = 1'b1;
+      s_left[0] = 10;
+      while (s_next[0] != 10 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_nack(0, 3, NackTrimmed, 0));
+      while (rtx_open[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 10, 10, 0, 64'h3FF, 1, mpr_max, 64));
+      repeat (300) @(posedge clk);
+      if (s_placed[0] != 0) fail("placed-through moved while the new retransmit was unfinished");
+      if (ift_credit != IftEntries) fail("entries not freed by the held SACK");
+      hold_tags = 1'b0;
+      repeat (100) @(posedge clk);
+      if (s_placed[0] != 10) fail("placed-through not sent after the retransmit finished");
+      dead_qp = -1;
+      r_cum[0] = 10;
+      r_placed[0] = 10;
+      run_traffic(run_limit);
     end else if (test_name == "nack_reasons") begin
       // one NACK of each reason at rest, with a different count per reason
       run_traffic(run_limit);
@@ -1492,6 +1577,10 @@ module tb_lug_tracker;
       fail($sformatf("dead peer on qp %0d did not reach the retry limit", dead_qp));
     end
     if (lose_final && probes == 0) fail("no reliability probe with the final SACK lost");
+    if (placed_stall_len > 0) begin
+      $display("command port held by the packet-done credit for %0d cycles", credit_full_cycles);
+      if (credit_full_cycles == 0) fail("the placed-through stall never used up the credit");
+    end
     if (rd_check) begin
       $display("read port: %0d reads checked, %0d met an event of their own cycle", rd_checks,
                rd_same_cycle);
