@@ -214,6 +214,36 @@ package lug_tracker_pkg;
     logic [3:0]           imm_ring_log2;
   } cfg_data_t;
 
+  // every typed view of an operation's data; each kind reads its own
+  typedef struct packed {
+    cmd_data_t  cmd;
+    nack_data_t nack;
+    walk_data_t walk;
+    free_data_t free;
+    cfg_data_t  cfg;
+    seth_t      seth;
+    cc_state_t  cc;
+  } op_view_t;
+
+  // a commit copy fills only the low bits of the data
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cmd_data_t op_cmd(input logic [OpDataW-1:0] data);
+    return cmd_data_t'(data[$bits(cmd_data_t)-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic op_view_t op_view(input logic [OpDataW-1:0] data);
+    op_view_t view;
+    view.cmd  = op_cmd(data);
+    view.nack = nack_data_t'(data[$bits(nack_data_t)-1:0]);
+    view.walk = walk_data_t'(data[$bits(walk_data_t)-1:0]);
+    view.free = free_data_t'(data[$bits(free_data_t)-1:0]);
+    view.cfg  = cfg_data_t'(data[$bits(cfg_data_t)-1:0]);
+    view.seth = seth_t'(data[OpDataW-1-:$bits(seth_t)]);
+    view.cc   = cc_state_t'(data[OpDataW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+    return view;
+  endfunction
+
   // SACK job handed to the block walk
   typedef struct packed {
     job_kind_e                         kind;

@@ -192,7 +192,7 @@ module lug_tracker_engine
   cmd_data_t e0_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign e0_cmd = cmd_data_t'(e0_op.data[$bits(cmd_data_t)-1:0]);
+  assign e0_cmd = op_cmd(e0_op.data);
 
   lug_tracker_issue u_issue (
       .clk_i            (clk_i),

@@ -104,22 +104,10 @@ module lug_tracker_exec
 
   // views of the operation data
   /* verilator lint_off UNUSEDSIGNAL */
-  cmd_data_t cmd;
-  nack_data_t nack;
-  walk_data_t walk;
-  free_data_t free;
-  cfg_data_t cfg;
-  seth_t seth;
-  cc_state_t cc;
-
-  assign cmd  = cmd_data_t'(op_i.data[$bits(cmd_data_t)-1:0]);
-  assign nack = nack_data_t'(op_i.data[$bits(nack_data_t)-1:0]);
-  assign walk = walk_data_t'(op_i.data[$bits(walk_data_t)-1:0]);
-  assign free = free_data_t'(op_i.data[$bits(free_data_t)-1:0]);
-  assign cfg  = cfg_data_t'(op_i.data[$bits(cfg_data_t)-1:0]);
-  assign seth = seth_t'(op_i.data[ExtHdrW-1-:$bits(seth_t)]);
-  assign cc   = cc_state_t'(op_i.data[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+  op_view_t view;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign view = op_view(op_i.data);
 
   // terms shared by the operations
   logic [WinSlotW-1:0] slot;
@@ -152,7 +140,7 @@ module lug_tracker_exec
       .live_i            (live_i[0]),
       .tick_i            (tick_i),
       .glb_i             (glb_i),
-      .sack_cum_ack_i    (seth.cum_ack),
+      .sack_cum_ack_i    (view.seth.cum_ack),
       .slot_o            (slot),
       .offset_o          (offset),
       .start_o           (start),
@@ -325,12 +313,12 @@ module lug_tracker_exec
   `LUG_ASSERT(commit_in_order,
               !(valid_i && op_i.kind == ActCmdData && qp_valid_i) || op_i.psn == row_i.next_psn)
   `LUG_ASSERT(commit_has_block,
-              !(valid_i && op_i.kind == ActCmdData && !cmd.new_block) || row_i.blk_valid[slot])
+              !(valid_i && op_i.kind == ActCmdData && !view.cmd.new_block) || row_i.blk_valid[slot])
   `LUG_ASSERT(
       release_when_idle,
       !(valid_i && op_i.kind == ActCmdRelease && qp_valid_i && !row_i.closed) || row_i.cum_ack == row_i.next_psn)
   `LUG_ASSERT(free_of_live_entry,
-              !(valid_i && op_i.kind == ActFree) || (free.has_entry & ~live_i) == '0)
+              !(valid_i && op_i.kind == ActFree) || (view.free.has_entry & ~live_i) == '0)
   `LUG_ASSERT(one_retransmit_source, !(found_valid_o && fast_valid_o))
 
 endmodule

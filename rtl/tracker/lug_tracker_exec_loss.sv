@@ -33,22 +33,10 @@ module lug_tracker_exec_loss
 
   // views of the operation data
   /* verilator lint_off UNUSEDSIGNAL */
-  cmd_data_t cmd;
-  nack_data_t nack;
-  walk_data_t walk;
-  free_data_t free;
-  cfg_data_t cfg;
-  seth_t seth;
-  cc_state_t cc;
-
-  assign cmd  = cmd_data_t'(op_i.data[$bits(cmd_data_t)-1:0]);
-  assign nack = nack_data_t'(op_i.data[$bits(nack_data_t)-1:0]);
-  assign walk = walk_data_t'(op_i.data[$bits(walk_data_t)-1:0]);
-  assign free = free_data_t'(op_i.data[$bits(free_data_t)-1:0]);
-  assign cfg  = cfg_data_t'(op_i.data[$bits(cfg_data_t)-1:0]);
-  assign seth = seth_t'(op_i.data[ExtHdrW-1-:$bits(seth_t)]);
-  assign cc   = cc_state_t'(op_i.data[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+  op_view_t view;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign view = op_view(op_i.data);
 
   exec_out_t out;
 
@@ -76,25 +64,35 @@ module lug_tracker_exec_loss
     raise_code = ErrNone;
     remaining = '0;
 
-    out = exec_idle(op_i.qp, op_i.ift, op_i.blk, terms_i.offset, terms_i.pkt_deadline,
-                    terms_i.ack_deadline, row_i.next_psn, static_i, dyn_i, acc_i);
+    out = exec_idle(
+      op_i.qp,
+      op_i.ift,
+      op_i.blk,
+      terms_i.offset,
+      terms_i.pkt_deadline,
+      terms_i.ack_deadline,
+      row_i.next_psn,
+      static_i,
+      dyn_i,
+      acc_i
+    );
 
     if (valid_i) begin
       unique case (op_i.kind)
         ActNackLookup: begin
           out.row_we = 1'b1;
-          unique case (nack.reason)
+          unique case (view.nack.reason)
             NackTrimmed: row.st_nack[0] = row_i.st_nack[0] + 1'b1;
             NackResource: row.st_nack[1] = row_i.st_nack[1] + 1'b1;
             NackAccess: row.st_nack[2] = row_i.st_nack[2] + 1'b1;
             NackRemoteErr: row.st_nack[3] = row_i.st_nack[3] + 1'b1;
             default: ;
           endcase
-          if (nack.reason >= NackTrimmed && nack.reason <= NackRemoteErr) begin
-            out.inc_nack[nack.reason-1] = 1'b1;
+          if (view.nack.reason >= NackTrimmed && view.nack.reason <= NackRemoteErr) begin
+            out.inc_nack[view.nack.reason-1] = 1'b1;
           end
           if (terms_i.active && psn_lt(op_i.psn, row_i.next_psn)) begin
-            if (nack.reason == NackRemoteErr) begin
+            if (view.nack.reason == NackRemoteErr) begin
               raise = 1'b1;
               raise_code = ErrRemOp;
             end else if (psn_le(row_i.cum_ack, op_i.psn) && row_i.blk_valid[terms_i.slot]) begin
@@ -114,10 +112,10 @@ module lug_tracker_exec_loss
 
         ActNackApply: begin
           out.inc_drop[3] = !(terms_i.active && !row_i.err_raised && terms_i.entry_ok && terms_i.in_window &&
-                            !bits_i.sacked[terms_i.offset] && dyn_i.attempt == nack.attempt);
+                            !bits_i.sacked[terms_i.offset] && dyn_i.attempt == view.nack.attempt);
           if (terms_i.active && !row_i.err_raised && terms_i.entry_ok && terms_i.in_window &&
-              !bits_i.sacked[terms_i.offset] && dyn_i.attempt == nack.attempt) begin
-            unique case (nack.reason)
+              !bits_i.sacked[terms_i.offset] && dyn_i.attempt == view.nack.attempt) begin
+            unique case (view.nack.reason)
               NackAccess: begin
                 raise = 1'b1;
                 raise_code = ErrRemAccess;

@@ -34,22 +34,10 @@ module lug_tracker_exec_window
 
   // views of the operation data
   /* verilator lint_off UNUSEDSIGNAL */
-  cmd_data_t cmd;
-  nack_data_t nack;
-  walk_data_t walk;
-  free_data_t free;
-  cfg_data_t cfg;
-  seth_t seth;
-  cc_state_t cc;
-
-  assign cmd  = cmd_data_t'(op_i.data[$bits(cmd_data_t)-1:0]);
-  assign nack = nack_data_t'(op_i.data[$bits(nack_data_t)-1:0]);
-  assign walk = walk_data_t'(op_i.data[$bits(walk_data_t)-1:0]);
-  assign free = free_data_t'(op_i.data[$bits(free_data_t)-1:0]);
-  assign cfg  = cfg_data_t'(op_i.data[$bits(cfg_data_t)-1:0]);
-  assign seth = seth_t'(op_i.data[ExtHdrW-1-:$bits(seth_t)]);
-  assign cc   = cc_state_t'(op_i.data[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+  op_view_t view;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign view = op_view(op_i.data);
 
   exec_out_t out;
 
@@ -84,8 +72,18 @@ module lug_tracker_exec_window
     freed = '0;
     freed_bytes = '0;
 
-    out = exec_idle(op_i.qp, op_i.ift, op_i.blk, terms_i.offset, terms_i.pkt_deadline,
-                    terms_i.ack_deadline, row_i.next_psn, static_i, dyn_i, acc_i);
+    out = exec_idle(
+      op_i.qp,
+      op_i.ift,
+      op_i.blk,
+      terms_i.offset,
+      terms_i.pkt_deadline,
+      terms_i.ack_deadline,
+      row_i.next_psn,
+      static_i,
+      dyn_i,
+      acc_i
+    );
 
     if (valid_i) begin
       unique case (op_i.kind)
@@ -93,52 +91,52 @@ module lug_tracker_exec_window
           out.row_we = 1'b1;
           row.next_psn = op_i.psn + 1'b1;
           row.release_sent = 1'b0;
-          if (cmd.new_block) begin
+          if (view.cmd.new_block) begin
             row.blk_map[terms_i.slot] = op_i.blk;
             row.blk_valid[terms_i.slot] = 1'b1;
             data_blk = op_i.blk;
             out.bits_we = 1'b1;
             bits = '0;
           end
-          if (!cmd.no_path) begin
-            row.last_plane = cmd.plane;
-            row.last_ev = cmd.ev;
+          if (!view.cmd.no_path) begin
+            row.last_plane = view.cmd.plane;
+            row.last_ev = view.cmd.ev;
           end
 
           out.dyn_we = 1'b1;
           // an entry never used since reset starts at generation 0
           dyn.gen = op_i.sub[0] ? '0 : dyn_i.gen + 1'b1;
-          dyn.attempt = cmd.attempt;
+          dyn.attempt = view.cmd.attempt;
           dyn.losses = '0;
-          dyn.path = cmd.path;
+          dyn.path = view.cmd.path;
           // a packet never sent takes the last sent one's plane for probes
-          dyn.plane = cmd.no_path ? row_i.last_plane : cmd.plane;
-          dyn.ev = cmd.no_path ? row_i.last_ev : cmd.ev;
-          dyn.ts = cmd.ts;
-          dyn.line = cmd.line;
+          dyn.plane = view.cmd.no_path ? row_i.last_plane : view.cmd.plane;
+          dyn.ev = view.cmd.no_path ? row_i.last_ev : view.cmd.ev;
+          dyn.ts = view.cmd.ts;
+          dyn.line = view.cmd.line;
           // a packet that found no path never filled its lines, so its
           // position is recorded one lap back to fail the residency check
-          dyn.lap = cmd.no_path ? cmd.lap - 1'b1 : cmd.lap;
+          dyn.lap = view.cmd.no_path ? view.cmd.lap - 1'b1 : view.cmd.lap;
           out.live_set = 1'b1;
           out.static_we = 1'b1;
           out.entry_static.qp = op_i.qp;
           out.entry_static.blk = data_blk;
           out.entry_static.psn = op_i.psn;
-          out.entry_static.last_psn = cmd.last_psn;
-          out.entry_static.first = cmd.first;
-          out.entry_static.last = cmd.last;
-          out.entry_static.msg = cmd.msg;
-          out.entry_static.offset = cmd.offset;
-          out.entry_static.len = cmd.len;
-          out.entry_static.imm_msn = cmd.imm_msn;
+          out.entry_static.last_psn = view.cmd.last_psn;
+          out.entry_static.first = view.cmd.first;
+          out.entry_static.last = view.cmd.last;
+          out.entry_static.msg = view.cmd.msg;
+          out.entry_static.offset = view.cmd.offset;
+          out.entry_static.len = view.cmd.len;
+          out.entry_static.imm_msn = view.cmd.imm_msn;
           out.slot_we = 1'b1;
           out.slot_addr = {data_blk, terms_i.offset};
           out.slot.ift = op_i.ift;
-          out.slot.len = cmd.len;
+          out.slot.len = view.cmd.len;
 
           // timers
-          out.pkt_arm.tag = {dyn.gen, cmd.attempt};
-          out.pkt_arm_valid = row_i.pkt_timer_en && !cmd.no_path;
+          out.pkt_arm.tag = {dyn.gen, view.cmd.attempt};
+          out.pkt_arm_valid = row_i.pkt_timer_en && !view.cmd.no_path;
           if (!row_i.ack_armed) begin
             row.ack_armed = 1'b1;
             row.ack_gen = row_i.ack_gen + 1'b1;
@@ -148,7 +146,7 @@ module lug_tracker_exec_window
           end
 
           // a command with no path goes back as pending
-          if (cmd.no_path) begin
+          if (view.cmd.no_path) begin
             out.recirc_valid = 1'b1;
             out.recirc.kind = ActPend;
             out.recirc.psn = op_i.psn;
@@ -160,16 +158,16 @@ module lug_tracker_exec_window
         ActCmdRtx: begin
           // a retransmit without payload reads no host memory and the framer reports no
           // lines for it, so it is not counted
-          if (rtx_hold_i && !cmd.no_path && cmd.len != '0) begin
+          if (rtx_hold_i && !view.cmd.no_path && view.cmd.len != '0) begin
             out.row_we   = 1'b1;
             row.rtx_busy = row_i.rtx_busy + 1'b1;
           end
-          if (live_i[0] && dyn_i.gen == cmd.gen) begin
-            if (cmd.no_path) begin
+          if (live_i[0] && dyn_i.gen == view.cmd.gen) begin
+            if (view.cmd.no_path) begin
               // a retransmit that found no path gives its attempt back
-              if (dyn_i.attempt == cmd.attempt) begin
+              if (dyn_i.attempt == view.cmd.attempt) begin
                 out.dyn_we  = 1'b1;
-                dyn.attempt = cmd.attempt - 1'b1;
+                dyn.attempt = view.cmd.attempt - 1'b1;
               end
               if (row_i.blk_valid[terms_i.slot]) begin
                 out.recirc_valid = 1'b1;
@@ -180,18 +178,18 @@ module lug_tracker_exec_window
               end
             end else begin
               out.dyn_we = 1'b1;
-              dyn.attempt = cmd.attempt;
-              dyn.path = cmd.path;
-              dyn.plane = cmd.plane;
-              dyn.ev = cmd.ev;
-              dyn.ts = cmd.ts;
-              dyn.line = cmd.line;
-              dyn.lap = cmd.lap;
-              out.pkt_arm.tag = {dyn_i.gen, cmd.attempt};
+              dyn.attempt = view.cmd.attempt;
+              dyn.path = view.cmd.path;
+              dyn.plane = view.cmd.plane;
+              dyn.ev = view.cmd.ev;
+              dyn.ts = view.cmd.ts;
+              dyn.line = view.cmd.line;
+              dyn.lap = view.cmd.lap;
+              out.pkt_arm.tag = {dyn_i.gen, view.cmd.attempt};
               out.pkt_arm_valid = row_i.pkt_timer_en;
               out.row_we = 1'b1;
-              row.last_plane = cmd.plane;
-              row.last_ev = cmd.ev;
+              row.last_plane = view.cmd.plane;
+              row.last_ev = view.cmd.ev;
               row.st_rtx = row_i.st_rtx + 1'b1;
               out.inc_rtx = 1'b1;
             end
@@ -222,25 +220,25 @@ module lug_tracker_exec_window
             out.job.kind = JobErr;
             out.job.new_cum = row_i.next_psn;
             out.job.code = row_i.err_raised ? row_i.err_code :
-                err_code_e'(cmd.imm_msn[$bits(err_code_e)-1:0]);
+                err_code_e'(view.cmd.imm_msn[$bits(err_code_e)-1:0]);
           end
         end
 
         ActSack: begin
           out.inc_sack = 1'b1;
-          if (!terms_i.active || psn_lt(row_i.next_psn, seth.cum_ack)) begin
+          if (!terms_i.active || psn_lt(row_i.next_psn, view.seth.cum_ack)) begin
             out.inc_stale_sack = 1'b1;
             out.inc_drop[0] = !terms_i.active;
             out.inc_drop[1] = terms_i.active;
           end else begin
             out.row_we = 1'b1;
-            newest = !row_i.seq_valid || seq_newer(row_i.sack_seq, seth.sack_seq);
+            newest = !row_i.seq_valid || seq_newer(row_i.sack_seq, view.seth.sack_seq);
             if (newest) begin
               row.seq_valid = 1'b1;
-              row.sack_seq = seth.sack_seq;
-              row.bp_level = cc.bp_level;
-              new_mpr = clamp_mpr(seth.mpr_blocks);
-              new_imm = seth.imm_limit;
+              row.sack_seq = view.seth.sack_seq;
+              row.bp_level = view.cc.bp_level;
+              new_mpr = clamp_mpr(view.seth.mpr_blocks);
+              new_imm = view.seth.imm_limit;
             end else begin
               out.inc_stale_sack = 1'b1;
             end
@@ -251,10 +249,10 @@ module lug_tracker_exec_window
             row.edge_psn = new_edge;
             row.blk_valid = row_i.blk_valid & ~terms_i.pass_mask;
             row.pend_sum = row_i.pend_sum & ~terms_i.pass_mask;
-            placed_move = psn_lt(row_i.placed, seth.placed_psn) &&
-                psn_le(seth.placed_psn, row_i.next_psn);
+            placed_move = psn_lt(row_i.placed, view.seth.placed_psn) &&
+                psn_le(view.seth.placed_psn, row_i.next_psn);
             if (placed_move) begin
-              row.placed = seth.placed_psn;
+              row.placed = view.seth.placed_psn;
             end
             out.edge_valid = new_edge != row_i.edge_psn || new_imm != row_i.imm_limit;
             out.edge_evt.edge_psn = new_edge;
@@ -262,7 +260,7 @@ module lug_tracker_exec_window
             // While a retransmit of the QP may still read host memory, its
             // placed-through moves wait, so no completion frees that buffer.
             out.placed_valid = placed_move && !rtx_holding(row_i.rtx_busy);
-            out.placed.placed_psn = seth.placed_psn;
+            out.placed.placed_psn = view.seth.placed_psn;
             if (placed_move) begin
               row.placed_held = rtx_holding(row_i.rtx_busy);
             end
@@ -283,32 +281,32 @@ module lug_tracker_exec_window
             out.job_valid = 1'b1;
             out.job.kind = JobSack;
             out.job.new_cum = terms_i.sack_cum;
-            out.job.base = seth.bitmap_base;
-            out.job.mask = seth.bitmap;
+            out.job.base = view.seth.bitmap_base;
+            out.job.mask = view.seth.bitmap;
             out.job.newest = newest;
-            out.job.rtt = now_i - cc.ts - cc.service_time;
-            out.job.ecn_count = cc.ecn_count;
-            out.job.pkt_count = cc.pkt_count;
-            out.job.bp_level = newest ? cc.bp_level : row_i.bp_level;
+            out.job.rtt = now_i - view.cc.ts - view.cc.service_time;
+            out.job.ecn_count = view.cc.ecn_count;
+            out.job.pkt_count = view.cc.pkt_count;
+            out.job.bp_level = newest ? view.cc.bp_level : row_i.bp_level;
           end
         end
 
         ActWalkBlk: begin
           out.fg_load = 1'b1;
-          out.fg_release = walk.release_blk;
-          out.fg_done = walk.done;
+          out.fg_release = view.walk.release_blk;
+          out.fg_done = view.walk.done;
           if (op_i.blk_valid) begin
-            frees = (walk.cum_mask | walk.sack_mask) & ~bits_i.sacked;
+            frees = (view.walk.cum_mask | view.walk.sack_mask) & ~bits_i.sacked;
             out.fg_frees = frees;
-            if (walk.sack_mask != '0 && !walk.release_blk) begin
+            if (view.walk.sack_mask != '0 && !view.walk.release_blk) begin
               out.bits_we = 1'b1;
-              bits.sacked = bits_i.sacked | walk.sack_mask;
+              bits.sacked = bits_i.sacked | view.walk.sack_mask;
             end
           end
         end
 
         ActFree: begin
-          freed = free.has_entry & live_i;
+          freed = view.free.has_entry & live_i;
           out.ift_free = freed;
           if (freed != '0) begin
             out.row_we = 1'b1;
@@ -321,12 +319,12 @@ module lug_tracker_exec_window
               (freed[1] ? 32'(pair_i[1].len) : '0);
           out.acc.bytes = freed_bytes;
           // the entry read is the higher PSN's of the pair
-          if (free.has_entry[1] ? freed[1] : freed[0]) begin
+          if (view.free.has_entry[1] ? freed[1] : freed[0]) begin
             out.acc.path_valid = 1'b1;
             out.acc.path = dyn_i.path;
           end
-          out.blk_free = free.release_blk;
-          if (free.done) begin
+          out.blk_free = view.free.release_blk;
+          if (view.free.done) begin
             out.retire = 1'b1;
             unique case (job_i.kind)
               JobSack: begin
@@ -403,16 +401,16 @@ module lug_tracker_exec_window
 
         ActCfg: begin
           out.cfg_rsp_valid = 1'b1;
-          if (cfg.table_id == TblQpc && 32'(cfg.index) < NumQp) begin
-            if (cfg.write) begin
+          if (view.cfg.table_id == TblQpc && 32'(view.cfg.index) < NumQp) begin
+            if (view.cfg.write) begin
               out.row_we = 1'b1;
-              row.pkt_timer_en = cfg.pkt_timer_en;
-              row.pkt_timeout = cfg.pkt_timeout;
-              row.ack_timeout = cfg.ack_timeout;
-              row.retry_limit = cfg.retry_limit;
-              row.rnr_limit = cfg.rnr_limit;
-              row.mpr_max = cfg.mpr_max;
-              row.imm_ring_log2 = cfg.imm_ring_log2;
+              row.pkt_timer_en = view.cfg.pkt_timer_en;
+              row.pkt_timeout = view.cfg.pkt_timeout;
+              row.ack_timeout = view.cfg.ack_timeout;
+              row.retry_limit = view.cfg.retry_limit;
+              row.rnr_limit = view.cfg.rnr_limit;
+              row.mpr_max = view.cfg.mpr_max;
+              row.imm_ring_log2 = view.cfg.imm_ring_log2;
             end else begin
               qpc_t qpc;
               qpc = '0;
@@ -425,13 +423,13 @@ module lug_tracker_exec_window
               qpc.imm_ring_log2 = row_i.imm_ring_log2;
               out.cfg_rsp.rdata = CfgRowW'(qpc);
             end
-          end else if (cfg.table_id == TblStats && !cfg.write && 32'(cfg.index) < NumQp) begin
+          end else if (view.cfg.table_id == TblStats && !view.cfg.write && 32'(view.cfg.index) < NumQp) begin
             out.cfg_rsp.rdata = CfgRowW'({
               row_i.st_nack, row_i.st_timeouts, row_i.st_rtx, row_i.st_acked
             });
-          end else if (cfg.table_id == TblStats && !cfg.write && cfg.index == StatsUnitRow) begin
+          end else if (view.cfg.table_id == TblStats && !view.cfg.write && view.cfg.index == StatsUnitRow) begin
             out.cfg_rsp.rdata = CfgRowW'(stats_i);
-          end else if (cfg.table_id == TblStats && !cfg.write && cfg.index == StatsDropRow) begin
+          end else if (view.cfg.table_id == TblStats && !view.cfg.write && view.cfg.index == StatsDropRow) begin
             out.cfg_rsp.rdata = CfgRowW'(drops_i);
           end else begin
             out.cfg_rsp.err = 1'b1;

@@ -237,7 +237,7 @@ module lug_tracker_issue
       if (reads_static(src_op[s].kind) && e1_valid_i && e1_kind_i == ActCmdData) begin
         ok = 1'b0;
       end
-      cmd = cmd_data_t'(src_op[s].data[$bits(cmd_data_t)-1:0]);
+      cmd = op_cmd(src_op[s].data);
       if (src_op[s].kind == ActCmdData &&
           (!ift_alloc_valid_i || (cmd.new_block && !blk_alloc_valid_i))) begin
         ok = 1'b0;

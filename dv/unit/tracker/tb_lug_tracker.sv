@@ -775,7 +775,7 @@ module tb_lug_tracker;
     end
     // retransmits counted by the engine and not yet finished by the framer
     if (dut.u_engine.e2_valid_q && dut.u_engine.e2_q.kind == ActCmdRtx &&
-        !dut.u_engine.u_exec.cmd.no_path) begin
+        !dut.u_engine.u_exec.view.cmd.no_path) begin
       rtx_open[int'(dut.u_engine.e2_q.qp)]++;
     end
     if (tag_valid) begin
