@@ -178,11 +178,20 @@ module lug_tracker_wheel
   assign node_q = (log_valid_q && log_node_q == w1_node_q) ? log_data_q : node_rdata;
 
   // Linked bits sit in flops, because an arm of a node never used since
-  // reset reads them before anything has written the node.
-  logic [NumNodes-1:0] linked_q;
+  // reset reads them before anything has written the node. The packet
+  // timers' bits and the ACK timers' bits are kept apart, so each is indexed
+  // over a power-of-two range although the node count is not one.
+  logic [IftEntries-1:0] linked_pkt_q;
+  logic [NumQp-1:0] linked_ack_q;
+  logic node_is_ack;
+  logic [IftW-1:0] node_ift;
+  logic [QpW-1:0] node_qp;
   logic node_linked;
 
-  assign node_linked = linked_q[w1_node_q];
+  assign node_is_ack = 32'(w1_node_q) >= IftEntries;
+  assign node_ift = w1_node_q[IftW-1:0];
+  assign node_qp = QpW'(w1_node_q - NodeW'(IftEntries));
+  assign node_linked = node_is_ack ? linked_ack_q[node_qp] : linked_pkt_q[node_ift];
 
   // W1: update the node, link it or fire it
   logic live;
@@ -247,11 +256,14 @@ module lug_tracker_wheel
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      linked_q <= '0;
-    end else if (link) begin
-      linked_q[w1_node_q] <= 1'b1;
-    end else if (unlink) begin
-      linked_q[w1_node_q] <= 1'b0;
+      linked_pkt_q <= '0;
+      linked_ack_q <= '0;
+    end else if (link || unlink) begin
+      if (node_is_ack) begin
+        linked_ack_q[node_qp] <= link;
+      end else begin
+        linked_pkt_q[node_ift] <= link;
+      end
     end
   end
 
