@@ -48,8 +48,8 @@ output.
    * - ``lug_tracker_pool``
      - block free list, block bits, PSN slots
    * - ``lug_tracker_ift``
-     - entry free list, live bits, dynamic and static entry fields, the
-       scheduler's read port
+     - entry free list, live bits, dynamic and static entry fields, the copy
+       of the entry paths, the scheduler's read port
    * - ``lug_tracker_walk``
      - SACK, error and release jobs, block sequencer, block queue, free
        generator
@@ -97,9 +97,16 @@ walk's block queue, so the walk runs ahead of them and starts the next job
 before the last one's frees are done. The free generator takes the PSNs of a
 block two at a time, an even and an odd one, which sit in different slot
 banks and are read together. The last free of the job sends ``ack_evt_o``
-with the bytes of the freed entries, the path of the highest freed PSN and,
-for the newest SACK, RTT (now minus reflected timestamp minus service time),
-ECN and packet counts and the backpressure level. If the QP is then idle (cumulative ack equal to
+with the bytes of the freed entries, their paths (``paths``, one bit per
+path) and, for the newest SACK, RTT (now minus reflected timestamp minus
+service time), ECN and packet counts and the backpressure level. The ECN echo
+counts marks over the packets the responder received since its previous SACK
+without naming them, so the congestion controller reports the SACK's ECN
+fraction on every path in ``paths``. Each path is the entry's own, so a
+retransmitted packet counts on the path of its latest transmission. A pair
+free reads the dynamic fields of its odd entry only, and the even entry's path
+comes from a copy of the path field with its own read port. If the QP is then
+idle (cumulative ack equal to
 next PSN) and still holds its last block, the same operation sends
 ``release_o``. The release queue holds one request per QP and frees never wait
 for it, because the scheduler takes releases only in admission slots that can
@@ -394,7 +401,7 @@ entry never stall.
      - E0
      - E2
      - forward the writes of the two previous cycles by block
-   * - entry dynamic fields
+   * - entry dynamic fields, entry path copy
      - E1
      - E2
      - forward the write of the previous cycle by entry
@@ -476,6 +483,11 @@ RAMs
      - 1,024 x 81
      - about 2 read and 1 write
      - one-read-one-write register files
+   * - entry paths (copy)
+     - 4,096 x 6
+     - 1,024 x 6
+     - 1 write with the dynamic fields, 1 read per pair free of two entries
+     - one-read-one-write register files
    * - entry static fields
      - 4,096 x 145
      - 1,024 x 137
@@ -502,9 +514,9 @@ RAMs
      - 1 write per commit, 1 read per scheduler request
      - one-read-one-write register files
 
-The QP rows, entry dynamic fields and timer nodes are read and written in
-the same cycle, so they use register-file tiles (the wrapper's register-file
-limit is raised to their depth). Live bits (one per entry), node linked bits
+The QP rows, entry dynamic fields, the entry path copy and timer nodes are
+read and written in the same cycle, so they use register-file tiles (the
+wrapper's register-file limit is raised to their depth). Live bits (one per entry), node linked bits
 (one per node), QP valid bits and the bits that mark a QP row written since
 reset sit in flops, because they are read before anything has written the RAM
 behind them after reset.
@@ -740,6 +752,12 @@ including those of the read's cycle. Outputs see random backpressure.
        reset and made ready again, then let go; a retransmit of the new
        connection must then still hold a SACK's placed-through move until its
        own event
+   * - ``tracker_ecn_paths``
+     - 16 PSNs of one QP on distinct paths; a SACK that frees whole pairs, an
+       odd PSN alone and an even PSN alone, then a retransmit on a new path
+       and a SACK that frees the rest; each acknowledgment must name exactly
+       the paths of the entries it freed, the retransmitted one on its new
+       path, with the SACK's ECN count
    * - ``tracker_placed_stall``
      - 30% trims with the placed-through output held for 6,000 cycles; the
        command input must be held by the packet-done credit and no event may
@@ -749,7 +767,7 @@ including those of the read's cycle. Outputs see random backpressure.
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 28 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 29 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no

@@ -81,6 +81,13 @@ package lug_cc_pkg;
     logic [15:0]        cfg_init_window_kb;
   } cc_op_t;
 
+  // ECN report of one acknowledgment, sent as one path event per path
+  typedef struct packed {
+    logic [QpW-1:0]             qp;
+    logic [PathsPerProfile-1:0] paths;
+    logic [7:0]                 weight;
+  } ecn_report_t;
+
   // operand normalized to a seven-bit mantissa for the reciprocal table
   typedef struct packed {
     logic [ExpW-1:0]        exponent;

@@ -737,15 +737,15 @@ package lug_pkg;
 
   // tracker to congestion controller, once per SACK or freed entry batch
   typedef struct packed {
-    logic [QpW-1:0]   qp;
-    logic [31:0]      acked_bytes;
-    logic             rtt_valid;
-    logic [TsW-1:0]   rtt;
-    logic [15:0]      ecn_count;
-    logic [15:0]      pkt_count;
-    logic [7:0]       bp_level;
-    logic             path_valid;
-    logic [PathW-1:0] path;
+    logic [QpW-1:0]             qp;
+    logic [31:0]                acked_bytes;
+    logic                       rtt_valid;
+    logic [TsW-1:0]             rtt;
+    logic [15:0]                ecn_count;
+    logic [15:0]                pkt_count;
+    logic [7:0]                 bp_level;
+    // paths of the entries the acknowledgment freed
+    logic [PathsPerProfile-1:0] paths;
   } ack_evt_t;
 
   typedef enum logic [1:0] {

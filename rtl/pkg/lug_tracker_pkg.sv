@@ -277,11 +277,10 @@ package lug_tracker_pkg;
     logic                 backoff;
   } expiry_t;
 
-  // bytes and newest path of the SACK being walked
+  // bytes and paths of the entries the SACK being walked has freed
   typedef struct packed {
-    logic [31:0]      bytes;
-    logic             path_valid;
-    logic [PathW-1:0] path;
+    logic [31:0]                bytes;
+    logic [PathsPerProfile-1:0] paths;
   } acc_t;
 
   // unit totals

@@ -239,6 +239,9 @@ module lug_tracker
   logic ift_re;
   logic static_re;
   logic [IftW-1:0] ift_raddr;
+  logic path_re;
+  logic [IftW-1:0] path_raddr;
+  logic [PathW-1:0] low_path;
   ift_dyn_t dyn_rdata;
   ift_static_t static_rdata;
   logic dyn_we;
@@ -279,7 +282,10 @@ module lug_tracker
       .dyn_wdata_i   (dyn_wdata),
       .static_we_i   (static_we),
       .static_waddr_i(static_waddr),
-      .static_wdata_i(static_wdata)
+      .static_wdata_i(static_wdata),
+      .path_re_i     (path_re),
+      .path_raddr_i  (path_raddr),
+      .path_rdata_o  (low_path)
   );
 
   // timer wheel
@@ -512,6 +518,9 @@ module lug_tracker
       .ift_re_o         (ift_re),
       .static_re_o      (static_re),
       .ift_raddr_o      (ift_raddr),
+      .path_re_o        (path_re),
+      .path_raddr_o     (path_raddr),
+      .low_path_i       (low_path),
       .dyn_rdata_i      (dyn_rdata),
       .static_rdata_i   (static_rdata),
       .dyn_we_o         (dyn_we),

@@ -100,28 +100,31 @@ module lug_tracker_engine
     output slot_t                     slot_wdata_o,
 
     // in-flight table
-    input  logic                             ift_alloc_valid_i,
-    input  logic        [IftW-1:0]           ift_alloc_i,
-    input  logic                             ift_alloc_fresh_i,
-    output logic                             ift_alloc_o,
-    output logic        [     1:0]           ift_free_o,
-    output logic        [     1:0][IftW-1:0] ift_free_ift_o,
-    input  logic        [    15:0]           entries_used_i,
-    output logic                             live_set_o,
-    output logic        [IftW-1:0]           live_set_ift_o,
-    output logic        [     1:0][IftW-1:0] live_ift_o,
-    input  logic        [     1:0]           live_i,
-    output logic                             ift_re_o,
-    output logic                             static_re_o,
-    output logic        [IftW-1:0]           ift_raddr_o,
-    input  ift_dyn_t                         dyn_rdata_i,
-    input  ift_static_t                      static_rdata_i,
-    output logic                             dyn_we_o,
-    output logic        [IftW-1:0]           dyn_waddr_o,
-    output ift_dyn_t                         dyn_wdata_o,
-    output logic                             static_we_o,
-    output logic        [IftW-1:0]           static_waddr_o,
-    output ift_static_t                      static_wdata_o,
+    input  logic                              ift_alloc_valid_i,
+    input  logic        [ IftW-1:0]           ift_alloc_i,
+    input  logic                              ift_alloc_fresh_i,
+    output logic                              ift_alloc_o,
+    output logic        [      1:0]           ift_free_o,
+    output logic        [      1:0][IftW-1:0] ift_free_ift_o,
+    input  logic        [     15:0]           entries_used_i,
+    output logic                              live_set_o,
+    output logic        [ IftW-1:0]           live_set_ift_o,
+    output logic        [      1:0][IftW-1:0] live_ift_o,
+    input  logic        [      1:0]           live_i,
+    output logic                              ift_re_o,
+    output logic                              static_re_o,
+    output logic        [ IftW-1:0]           ift_raddr_o,
+    output logic                              path_re_o,
+    output logic        [ IftW-1:0]           path_raddr_o,
+    input  logic        [PathW-1:0]           low_path_i,
+    input  ift_dyn_t                          dyn_rdata_i,
+    input  ift_static_t                       static_rdata_i,
+    output logic                              dyn_we_o,
+    output logic        [ IftW-1:0]           dyn_waddr_o,
+    output ift_dyn_t                          dyn_wdata_o,
+    output logic                              static_we_o,
+    output logic        [ IftW-1:0]           static_waddr_o,
+    output ift_static_t                       static_wdata_o,
 
     // unit outputs
     output logic               edge_valid_o,
@@ -319,6 +322,10 @@ module lug_tracker_engine
   assign static_re_o = e1_valid_q && reads_static(e1_q.kind);
   assign ift_raddr_o = e1_op.ift;
 
+  // the copy is needed only when both entries of the pair are freed
+  assign path_re_o = e1_valid_q && reads_pair(e1_q.kind) && e1_q.data[1:0] == 2'b11;
+  assign path_raddr_o = slot_pair_rdata_i[0].ift;
+
   always_ff @(posedge clk_i) begin
     if (e1_valid_q) begin
       e2_q      <= e1_op;
@@ -379,6 +386,7 @@ module lug_tracker_engine
       .slot_i            (e2_slot_q),
       .pair_i            (e2_pair_q),
       .dyn_i             (dyn_rdata_i),
+      .low_path_i        (low_path_i),
       .static_i          (static_rdata_i),
       .live_i            (live_i),
       .tick_i            (tick_i),

@@ -15,6 +15,7 @@ module lug_tracker_exec_window
     input slot_t slot_i,
     input slot_t [1:0] pair_i,
     input ift_dyn_t dyn_i,
+    input logic [PathW-1:0] low_path_i,
     input ift_static_t static_i,
     input logic [1:0] live_i,
     input logic [TickW-1:0] tick_i,
@@ -318,10 +319,12 @@ module lug_tracker_exec_window
           freed_bytes = acc_i.bytes + (freed[0] ? 32'(pair_i[0].len) : '0) +
               (freed[1] ? 32'(pair_i[1].len) : '0);
           out.acc.bytes = freed_bytes;
-          // the entry read is the higher PSN's of the pair
-          if (view.free.has_entry[1] ? freed[1] : freed[0]) begin
-            out.acc.path_valid = 1'b1;
-            out.acc.path = dyn_i.path;
+          // the entry read is the higher PSN's of the pair, and the copy holds the lower one's path
+          if (freed[1]) begin
+            out.acc.paths[dyn_i.path] = 1'b1;
+          end
+          if (freed[0]) begin
+            out.acc.paths[view.free.has_entry[1]?low_path_i : dyn_i.path] = 1'b1;
           end
           out.blk_free = view.free.release_blk;
           if (view.free.done) begin
@@ -334,8 +337,7 @@ module lug_tracker_exec_window
                 out.ack.ecn_count = job_i.newest ? job_i.ecn_count : '0;
                 out.ack.pkt_count = job_i.newest ? job_i.pkt_count : '0;
                 out.ack.bp_level = job_i.bp_level;
-                out.ack.path_valid = out.acc.path_valid;
-                out.ack.path = out.acc.path;
+                out.ack.paths = out.acc.paths;
                 out.ack_valid = job_i.newest || freed_bytes != '0;
                 if (terms_i.active && row_i.cum_ack == row_i.next_psn && row_i.blk_valid != '0 &&
                     !row_i.release_sent) begin

@@ -267,9 +267,14 @@ module lug_cc_tb;
     q_srtt[i] = srtt;
     q_min[i] = mn;
     window_gate(i);
-    if (a.path_valid && a.ecn_count != 0) begin
-      expect_path.push_back('{qp: QpW'(qps[i]), path: a.path, kind: PathEvtEcn,
-                            weight: (fe > 255) ? 8'd255 : 8'(fe)});
+    // one event per path of the acknowledgment, lowest path first
+    if (a.ecn_count != 0) begin
+      for (int p = 0; p < PathsPerProfile; p++) begin
+        if (a.paths[p]) begin
+          expect_path.push_back('{qp: QpW'(qps[i]), path: PathW'(p), kind: PathEvtEcn,
+                                weight: (fe > 255) ? 8'd255 : 8'(fe)});
+        end
+      end
     end
   endtask
 
@@ -402,8 +407,8 @@ module lug_cc_tb;
       path_events++;
       if (expect_path.size() == 0) fail("unexpected path event");
       else if (expect_path.pop_front() != path)
-        fail($sformatf("path event qp %0d weight %0d differs from the model", path.qp, path.weight
-             ));
+        fail($sformatf("path event qp %0d path %0d weight %0d differs from the model", path.qp,
+                       path.path, path.weight));
     end
     u_cfg.step();
 
@@ -451,8 +456,10 @@ module lug_cc_tb;
     a.ecn_count = ($urandom_range(0, 2) == 0 && a.pkt_count != 0) ?
         16'($urandom_range(0, a.pkt_count)) : '0;
     a.bp_level = ($urandom_range(0, 5) == 0) ? 8'($urandom_range(1, 10)) : '0;
-    a.path_valid = $urandom_range(0, 1);
-    a.path = PathW'($urandom());
+    a.paths = '0;
+    if ($urandom_range(0, 3) != 0) begin
+      repeat ($urandom_range(1, 5)) a.paths[$urandom_range(0, PathsPerProfile - 1)] = 1'b1;
+    end
     return a;
   endfunction
 

@@ -189,6 +189,9 @@ module tb_lug_tracker;
   longint s_bytes[MaxQps];
   longint s_acked[MaxQps];
   int s_commits[MaxQps];
+  int s_path[MaxQps][int];
+  int fixed_paths;
+  ack_evt_t ack_log[$];
   int ift_credit;
   int blk_credit;
   tx_cmd_t cmd_q[$];
@@ -304,6 +307,7 @@ module tb_lug_tracker;
     r_high[q] = 0;
     reported_at[q].delete();
     s_len[q].delete();
+    s_path[q].delete();
     bound_from[q] = -1;
     s_imm[q] = 0;
     taken_cum[q] = 0;
@@ -473,6 +477,38 @@ module tb_lug_tracker;
     return h;
   endfunction
 
+  function automatic rx_hdr_t with_ecn(rx_hdr_t h, int ecn, int pkts);
+    cc_state_t cc;
+    cc = cc_state_t'(h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+    cc.ecn_count = 16'(ecn);
+    cc.pkt_count = 16'(pkts);
+    h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)] = cc;
+    return h;
+  endfunction
+
+  // the acknowledgments since the log was cleared must name exactly the paths of the given PSNs
+  task automatic check_ack_paths(int q, int psns[$], int ecn);
+    logic [PathsPerProfile-1:0] want;
+    logic [PathsPerProfile-1:0] seen;
+    longint bytes;
+    want = '0;
+    seen = '0;
+    bytes = 0;
+    foreach (psns[i]) want[s_path[q][psns[i]]] = 1'b1;
+    foreach (psns[i]) bytes += longint'(s_len[q][psns[i]]);
+    if (ack_log.size() != 1) fail($sformatf("%0d acknowledgments for one SACK", ack_log.size()));
+    foreach (ack_log[i]) begin
+      if (int'(ack_log[i].qp) != q) fail($sformatf("acknowledgment for qp %0d", ack_log[i].qp));
+      seen |= ack_log[i].paths;
+      bytes -= longint'(ack_log[i].acked_bytes);
+      if (int'(ack_log[i].ecn_count) != ecn) fail("acknowledgment lost the SACK's ECN count");
+    end
+    $display("acknowledged paths %h, expected %h", seen, want);
+    if (seen != want) fail($sformatf("acknowledged paths %h, expected %h", seen, want));
+    if (bytes != 0) fail($sformatf("acknowledged bytes differ by %0d", bytes));
+    ack_log.delete();
+  endtask
+
   task automatic send_ack(rx_hdr_t h, int extra);
     ack_q.push_back(h);
     ack_due.push_back(cycle + longint'(rng.between(delay_min, delay_max + extra)));
@@ -595,7 +631,7 @@ module tb_lug_tracker;
     c.line = LineW'(rng.below(1 << LineW));
     c.ts = now;
     c.no_path = rng.chance(nopath_ppm);
-    c.path = PathW'(rng.below(64));
+    c.path = fixed_paths ? PathW'(s_next[q] * 3) : PathW'(rng.below(64));
     c.ev = EvW'(rng.below(65536));
     c.plane = PlaneIdxW'(rng.below(NumPlanes));
     return c;
@@ -874,6 +910,12 @@ module tb_lug_tracker;
 
     if (ack_valid && ack_ready) begin
       s_acked[int'(ack.qp)] += longint'(ack.acked_bytes);
+      ack_log.push_back(ack);
+    end
+
+    // path of each entry's latest transmission
+    if (cmd_valid && cmd_ready && (cmd.kind == CmdData || cmd.kind == CmdRtx && !cmd.no_path)) begin
+      s_path[int'(cmd.qp)][int'(cmd.psn)] = int'(cmd.path);
     end
 
     if (path_valid && path_ready) begin
@@ -1195,6 +1237,7 @@ module tb_lug_tracker;
     mpr_max = plusarg_int("mpr_max", 4);
     shrink_at = plusarg_int("shrink_at", 0);
     reset_at = plusarg_int("reset_at", 0);
+    fixed_paths = 0;
     placed_stall_at = plusarg_int("placed_stall_at", 0);
     placed_stall_len = plusarg_int("placed_stall_len", 0);
     dead_qp = plusarg_int("dead_qp", -1);
@@ -1532,6 +1575,39 @@ module tb_lug_tracker;
       dead_qp = -1;
       r_cum[0] = 10;
       r_placed[0] = 10;
+      run_traffic(run_limit);
+    end else if (test_name == "ecn_paths") begin
+      // every acknowledgment names the paths of exactly the entries its SACK freed
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      fixed_paths = 1;
+      s_left[0] = 16;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 16 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      ack_log.delete();
+
+      // whole pairs below the cumulative ack, an odd PSN alone and an even PSN alone
+      inject_q.push_back(with_ecn(make_sack_at(0, 4, 0, 0, 64'h120F, 1, mpr_max, 64), 3, 6));
+      repeat (100) @(posedge clk);
+      check_ack_paths(0, '{0, 1, 2, 3, 9, 12}, 3);
+
+      // a retransmit moves its entry to another path
+      inject_q.push_back(make_nack(0, 5, NackTrimmed, 0));
+      while (s_path[0][5] == 15) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(with_ecn(make_sack_at(0, 16, 16, 0, 64'hFFFF, 2, mpr_max, 64), 1, 10));
+      repeat (100) @(posedge clk);
+      check_ack_paths(0, '{4, 5, 6, 7, 8, 10, 11, 13, 14, 15}, 1);
+      if (s_path[0][5] != 16) fail("the retransmit of psn 5 did not move to path 16");
+      fixed_paths = 0;
+      dead_qp = -1;
+      r_cum[0] = 16;
+      r_placed[0] = 16;
       run_traffic(run_limit);
     end else if (test_name == "nack_reasons") begin
       // one NACK of each reason at rest, with a different count per reason
