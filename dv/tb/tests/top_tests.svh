@@ -1294,9 +1294,12 @@ endfunction
 // to at least half of it. With the default profile a marked path gains 4 per
 // mark and loses 1 per rotation, so it turns SKIP after three or four
 // rotations plus a round trip and sits out four, about 0.65 of the share.
+// With +sack_every=N the responder sends a SACK every N data packets instead
+// of every 16.
 task automatic test_ecn_paths();
   int qps = 4;
   int window = int'(plusarg_int("window", 12_000));
+  int sack_every = int'(plusarg_int("sack_every", 0));
   lug_tb_path_cfg mark = new();
   longint base[int];
   longint counts[int];
@@ -1307,6 +1310,7 @@ task automatic test_ecn_paths();
   quick_setup();
   start();
   for (int qp = 0; qp < qps; qp++) setup_pair(qp, 2'd0, 0);
+  if (sack_every != 0) sw[1].write(RegGlbSack, {16'd64, 8'h0, 8'(sack_every)});
   keep_busy(qps, 0, 16 * 1024, 5000, 4);
   path_counts(0, 0, base, counts);
 
