@@ -780,11 +780,14 @@ also passed by hand from two random initial states of the unit
 (``--two-state=random:N`` on ``lug_tracker``) before those changes; that run
 is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
 for both builds, apart from unused parameters of the shared packages.
-Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``)
-meets the 2,350 ps clock with 46 ps of slack, on a path 39 cells deep from the
-walk's job queue to the block free list. The unit has 164,758 cells (33,861
-registers), 257,418 um2 and 528 macros. The small build was not synthesized,
-and formal proofs have not been run on the unit.
+Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``),
+last run before the entry path copy, the packet-done credit and the row
+written bits were added, met the 2,350 ps clock with 46 ps of slack, on a
+path 39 cells deep from the walk's job queue to the block free list. The unit
+had 164,758 cells (33,861 registers), 257,418 um2 and 528 macros. The small
+build was not synthesized. The allocator proof (``make formal``, tasks
+``tracker_alloc_entries`` and ``tracker_alloc_blocks``) covers the entry and
+block free lists and passes; no other proof covers the unit.
 
 Known limits
 ------------
