@@ -48,8 +48,8 @@ output.
    * - ``lug_tracker_pool``
      - block free list, block bits, PSN slots
    * - ``lug_tracker_ift``
-     - entry free list, live bits, dynamic and static entry fields, the
-       scheduler's read port
+     - entry free list, live bits, dynamic and static entry fields, the copy
+       of the entry paths, the scheduler's read port
    * - ``lug_tracker_walk``
      - SACK, error and release jobs, block sequencer, block queue, free
        generator
@@ -97,9 +97,16 @@ walk's block queue, so the walk runs ahead of them and starts the next job
 before the last one's frees are done. The free generator takes the PSNs of a
 block two at a time, an even and an odd one, which sit in different slot
 banks and are read together. The last free of the job sends ``ack_evt_o``
-with the bytes of the freed entries, the path of the highest freed PSN and,
-for the newest SACK, RTT (now minus reflected timestamp minus service time),
-ECN and packet counts and the backpressure level. If the QP is then idle (cumulative ack equal to
+with the bytes of the freed entries, their paths (``paths``, one bit per
+path) and, for the newest SACK, RTT (now minus reflected timestamp minus
+service time), ECN and packet counts and the backpressure level. The ECN echo
+counts marks over the packets the responder received since its previous SACK
+without naming them, so the congestion controller reports the SACK's ECN
+fraction on every path in ``paths``. Each path is the entry's own, so a
+retransmitted packet counts on the path of its latest transmission. A pair
+free reads the dynamic fields of its odd entry only, and the even entry's path
+comes from a copy of the path field with its own read port. If the QP is then
+idle (cumulative ack equal to
 next PSN) and still holds its last block, the same operation sends
 ``release_o``. The release queue holds one request per QP and frees never wait
 for it, because the scheduler takes releases only in admission slots that can
@@ -235,9 +242,25 @@ but ``placed_evt_o`` waits, so no message completes and no buffer is handed
 back to software. The event that brings the count to zero sends the held
 placed-through PSN. A packet-done event can reach the engine before its own
 commit copy, so the count is signed and holds only while above zero. QP ready
-clears it. Packet-done events without ``rtx`` are ignored, and those with
-``rtx`` wait in a 16-entry queue that the engine serves ahead of every other
-source but recirculated operations.
+keeps the count, because retransmits of the QP's previous connection can
+still be framed after it, and their events must bring the count back to zero
+rather than below. The new connection's placed-through moves wait for them
+too. A row that has not been written since reset reads as zeros, so the first
+connection of a QP starts at zero.
+
+Packet-done events without ``rtx`` are ignored, and those with ``rtx`` wait in
+a 16-entry queue that the engine serves ahead of every other source but
+recirculated operations. The engine takes an event only while the
+placed-through output has room, so the queue is kept from overflowing by a
+credit at the command input. The input counts every retransmit copy it takes
+that will bring a packet-done event and releases the count when the engine
+takes an event, and it takes no command while the count is above 14. The path
+manager offers the next command only when every consumer has taken the last
+one, so the framer can finish at most one counted retransmit that the tracker
+has not taken, and the queue never holds more than 16 events. A work engine
+that stops taking placed-through events therefore stalls the command path
+through the tracker instead of losing events, and the taking of
+placed-through events must not wait on the command path.
 
 .. list-table:: Retransmit safety ports
    :header-rows: 1
@@ -378,7 +401,7 @@ entry never stall.
      - E0
      - E2
      - forward the writes of the two previous cycles by block
-   * - entry dynamic fields
+   * - entry dynamic fields, entry path copy
      - E1
      - E2
      - forward the write of the previous cycle by entry
@@ -460,6 +483,11 @@ RAMs
      - 1,024 x 81
      - about 2 read and 1 write
      - one-read-one-write register files
+   * - entry paths (copy)
+     - 4,096 x 6
+     - 1,024 x 6
+     - 1 write with the dynamic fields, 1 read per pair free of two entries
+     - one-read-one-write register files
    * - entry static fields
      - 4,096 x 145
      - 1,024 x 137
@@ -486,11 +514,12 @@ RAMs
      - 1 write per commit, 1 read per scheduler request
      - one-read-one-write register files
 
-The QP rows, entry dynamic fields and timer nodes are read and written in
-the same cycle, so they use register-file tiles (the wrapper's register-file
-limit is raised to their depth). Live bits (one per entry), node linked bits
-(one per node) and QP valid bits sit in flops, because they are read before
-anything has written the RAM behind them after reset.
+The QP rows, entry dynamic fields, the entry path copy and timer nodes are
+read and written in the same cycle, so they use register-file tiles (the
+wrapper's register-file limit is raised to their depth). Live bits (one per entry), node linked bits
+(one per node), QP valid bits and the bits that mark a QP row written since
+reset sit in flops, because they are read before anything has written the RAM
+behind them after reset.
 
 Configuration tables
 --------------------
@@ -609,6 +638,7 @@ the last word counts the cycles it waited.
      - headers with no QP or an opcode other than SACK and NACK
    * - 191:160
      - packet-done events of retransmits lost because their queue was full
+       (never, by the command input's credit)
    * - 223:192
      - cycles a header waited at the input
    * - 255:224
@@ -717,12 +747,27 @@ including those of the read's cycle. Outputs see random backpressure.
        held back; a SACK that completes the transfer must not move the
        placed-through PSN for 300 cycles, and the move must follow the event;
        a retransmit sent back without a path must hold nothing
+   * - ``tracker_rtx_reuse``
+     - a retransmit's packet-done event is held while its QP is closed,
+       reset and made ready again, then let go; a retransmit of the new
+       connection must then still hold a SACK's placed-through move until its
+       own event
+   * - ``tracker_ecn_paths``
+     - 16 PSNs of one QP on distinct paths; a SACK that frees whole pairs, an
+       odd PSN alone and an even PSN alone, then a retransmit on a new path
+       and a SACK that frees the rest; each acknowledgment must name exactly
+       the paths of the entries it freed, the retransmitted one on its new
+       path, with the SACK's ECN count
+   * - ``tracker_placed_stall``
+     - 30% trims with the placed-through output held for 6,000 cycles; the
+       command input must be held by the packet-done credit and no event may
+       be lost
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 26 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 29 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
@@ -735,11 +780,14 @@ also passed by hand from two random initial states of the unit
 (``--two-state=random:N`` on ``lug_tracker``) before those changes; that run
 is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
 for both builds, apart from unused parameters of the shared packages.
-Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``)
-meets the 2,350 ps clock with 46 ps of slack, on a path 39 cells deep from the
-walk's job queue to the block free list. The unit has 164,758 cells (33,861
-registers), 257,418 um2 and 528 macros. The small build was not synthesized,
-and formal proofs have not been run on the unit.
+Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``),
+last run before the entry path copy, the packet-done credit and the row
+written bits were added, met the 2,350 ps clock with 46 ps of slack, on a
+path 39 cells deep from the walk's job queue to the block free list. The unit
+had 164,758 cells (33,861 registers), 257,418 um2 and 528 macros. The small
+build was not synthesized. The allocator proof (``make formal``, tasks
+``tracker_alloc_entries`` and ``tracker_alloc_blocks``) covers the entry and
+block free lists and passes; no other proof covers the unit.
 
 Known limits
 ------------
@@ -763,13 +811,10 @@ Known limits
 - Entry credits are returned one per cycle, so after a burst of frees the
   scheduler's count lags the free list (by 394 cycles at the end of
   ``tracker_rate``).
-- A packet-done event left over from a QP's previous life makes the count of
-  unfinished retransmits negative after QP ready, and the next retransmit of
-  the QP is then not held.
-- The packet-done queue holds 16 events, and the engine takes them only while
-  the placed-through output queue has room, so a work engine that stops
-  taking placed-through events for long enough loses events (counted in the
-  drop row) and can leave a QP's placed-through moves held.
+- The count of unfinished retransmits assumes that every counted
+  retransmit copy is followed by exactly one packet-done event. A copy whose
+  event never comes holds the QP's placed-through moves, across reuse too,
+  and keeps one credit of the command input.
 - A QP reset without an error marker (a QP made ready again while it still
   holds entries) leaks its entries and blocks.
 - A retransmit offered before an error marker reaches the tracker is still
