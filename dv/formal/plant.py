@@ -2,13 +2,14 @@
 """Apply deliberate test bugs to copies of the RTL and check that a proof fails.
 
 Each bug is one line changed in a copy of rtl/ under the output folder; the
-repository is never touched. A bug counts as caught when its task ends in FAIL,
-or in UNKNOWN where the induction step fails but the bug lies deeper than the
-base case reaches.
+repository is never touched. A bug counts as caught only when its task ends in
+FAIL, which the solver reports with a counterexample trace. An undecided proof
+(UNKNOWN), an error or a time-out is not a catch.
 """
 
 import argparse
 import os
+import re
 import shutil
 import sys
 
@@ -36,6 +37,20 @@ BUGS = [
      "if (alloc_i) begin", "tracker_alloc", "entries"),
     ("rtl/tracker/lug_tracker_pool.sv", "used_q <= used_q + 16'(alloc_i) - 16'(free_i);",
      "used_q <= used_q + 16'(alloc_i);", "tracker_alloc", "blocks"),
+    ("rtl/deliver/lug_deliver_pool.sv", "if (refill && !list_valid) begin",
+     "if (refill) begin", "deliver_pool", ""),
+    ("rtl/deliver/lug_deliver_pool.sv",
+     "assign drain_rest = drain_q.mask & ~(WinSlots'(1) << drain_idx);",
+     "assign drain_rest = drain_q.mask;", "deliver_pool", ""),
+    ("rtl/sched/lug_sched_tags.sv", "assign read_tag  = fwd_q ? fwd_tag_q : rdata;",
+     "assign read_tag  = rdata;", "sched_tags", ""),
+    ("rtl/sched/lug_sched_tags.sv",
+     "valid_q <= (valid_q | set_mask) & ~(alloc_valid_i ? clear_mask : '0);",
+     "valid_q <= valid_q | set_mask;", "sched_tags", ""),
+    ("rtl/work/lug_work_rmw.sv", "if (!(rd_i && bank_of(rd_addr_i) == BankW'(b))) begin",
+     "if (1'b1) begin", "work_rmw", "banks4"),
+    ("rtl/work/lug_work_rmw.sv", "if (valid_q[wr_bank][s] && addr_q[wr_bank][s] == wr_addr_i) begin",
+     "if (1'b0) begin", "work_rmw", "banks1"),
 ]
 
 
@@ -43,6 +58,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/formal/plant")
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--filter", default="", help="regular expression on sby names")
     args = parser.parse_args()
 
     out_dir = os.path.abspath(args.out)
@@ -50,8 +66,11 @@ def main():
     run.write_proof_package(out_dir)
     env = run.tool_environment(out_dir)
 
-    caught = 0
+    caught, tried = 0, 0
     for number, (path, text, replacement, name, task) in enumerate(BUGS, 1):
+        if args.filter and not re.search(args.filter, name):
+            continue
+        tried += 1
         root = os.path.join(out_dir, f"bug{number}")
         shutil.rmtree(root, ignore_errors=True)
         shutil.copytree("rtl", os.path.join(root, "rtl"))
@@ -66,11 +85,11 @@ def main():
             handle.write(source.replace(text, replacement))
         sby_file = os.path.join(run.FORMAL_DIR, f"{name}.sby")
         status = run.run_task(sby_file, task, root, args.timeout, env, cwd=root)[3]
-        caught += status in ("FAIL", "UNKNOWN")
+        caught += status == "FAIL"
         print(f"bug {number}: {path} {name} {task}: {status}")
         sys.stdout.flush()
-    print(f"{caught} of {len(BUGS)} caught")
-    return 0 if caught == len(BUGS) else 1
+    print(f"{caught} of {tried} caught")
+    return 0 if caught == tried else 1
 
 
 if __name__ == "__main__":

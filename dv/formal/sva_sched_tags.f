@@ -1,0 +1,4 @@
+-f dv/unit/sched/sched_tb_small.f
++incdir+dv/formal
+dv/formal/lug_sched_tags_props.sv
+dv/formal/lug_sched_tags_bind.sv

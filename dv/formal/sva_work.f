@@ -1,0 +1,4 @@
+-f dv/unit/work/tb_lug_work_small.f
++incdir+dv/formal
+dv/formal/lug_work_rmw_props.sv
+dv/formal/lug_work_rmw_bind.sv
