@@ -51,6 +51,13 @@ BUGS = [
      "if (1'b1) begin", "work_rmw", "banks4"),
     ("rtl/work/lug_work_rmw.sv", "if (valid_q[wr_bank][s] && addr_q[wr_bank][s] == wr_addr_i) begin",
      "if (1'b0) begin", "work_rmw", "banks1"),
+    ("rtl/sched/lug_sched_commit.sv",
+     "assign pin_room[i] = (PinW + 1)'(i) >= pin_count_q || headroom >= PosW'(h_lines);",
+     "assign pin_room[i] = 1'b1;", "sched_pin", ""),
+    ("rtl/work/lug_work_cpl.sv", "if (active && psn_lt(row.placed, p1_psn_q)) begin",
+     "if (active) begin", "work_cpl", ""),
+    ("rtl/work/lug_work_cpl.sv", "                fill_push_data.msg = row.head;",
+     "                fill_push_data.msg = row.held;", "work_cpl", ""),
 ]
 
 

@@ -22,12 +22,14 @@ CFG_PKG = "rtl/pkg/lug_cfg_pkg.sv"
 # must fill before it reaches reuse. Only the LUG_BUILD_SMALL branch changes.
 PROOF_SIZES = {"NumQp": 32, "NumBlocks": 4, "IftEntries": 4}
 
-# variants of the proof build for single proofs: folder, small-build sizes,
-# sizes shared by both builds
+# Variants for single proofs: folder, whether the proof build's sizes apply,
+# small-build sizes, sizes shared by both builds.
 VARIANTS = [
-    ("pkg", {}, {}),
-    ("pkg_window", {"NumBlocks": 2}, {"MaxMprBlocks": 4}),
-    ("pkg_ring", {"PbufBytes": 512, "NumQp": 2}, {"PsnW": 4, "LapW": 3}),
+    ("pkg", True, {}, {}),
+    ("pkg_window", True, {"NumBlocks": 2}, {"MaxMprBlocks": 4}),
+    ("pkg_ring", True, {"PbufBytes": 512, "NumQp": 2}, {"PsnW": 4, "LapW": 3}),
+    ("pkg_lines", False, {"PbufBytes": 512}, {}),
+    ("pkg_chain", True, {"NumQp": 4, "MsgEntries": 8}, {"PsnW": 6}),
 ]
 
 
@@ -36,9 +38,10 @@ def write_proof_package(out_dir):
         text = handle.read()
     start = text.index("`ifdef LUG_BUILD_SMALL")
     end = text.index("`else", start)
-    for folder, small_sizes, shared_sizes in VARIANTS:
+    for folder, proof_build, small_sizes, shared_sizes in VARIANTS:
         branch = text[start:end]
-        for name, value in {**PROOF_SIZES, **small_sizes}.items():
+        sizes = {**PROOF_SIZES, **small_sizes} if proof_build else small_sizes
+        for name, value in sizes.items():
             branch = set_size(branch, name, value)
         variant = text[:start] + branch + text[end:]
         for name, value in shared_sizes.items():

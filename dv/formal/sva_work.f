@@ -2,3 +2,5 @@
 +incdir+dv/formal
 dv/formal/lug_work_rmw_props.sv
 dv/formal/lug_work_rmw_bind.sv
+dv/formal/lug_work_cpl_props.sv
+dv/formal/lug_work_cpl_bind.sv

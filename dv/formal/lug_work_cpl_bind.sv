@@ -1,0 +1,23 @@
+bind lug_work_cpl lug_work_cpl_props u_cpl_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .live_i        (live_i),
+    .hand_valid_i  (hand_valid_i),
+    .hand_ready_o  (hand_ready_o),
+    .hand_i        (hand_i),
+    .placed_valid_i(placed_valid_i),
+    .placed_ready_o(placed_ready_o),
+    .placed_i      (placed_i),
+    .ctl_valid_i   (ctl_valid_i),
+    .ctl_ready_o   (ctl_ready_o),
+    .ctl_go_i      (ctl_go_i),
+    .ctl_i         (ctl_i),
+    .cfg_valid_i   (cfg_valid_i),
+    .cfg_ready_o   (cfg_ready_o),
+    .cfg_qp_i      (cfg_qp_i),
+    .cfg_done_o    (cfg_done_o),
+    .cfg_row_o     (cfg_row_o),
+    .fill_valid_o  (fill_valid_o),
+    .fill_ready_i  (fill_ready_i),
+    .fill_o        (fill_o)
+);
