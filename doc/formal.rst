@@ -4,8 +4,10 @@ Formal proofs
 The formal proofs cover the rules that random simulation reaches least often:
 word order through the FIFOs, fairness of the round-robin arbiter, PSN order,
 the edge and credit accounting of the scheduler's commit stage, exclusive
-ownership of the tracker's in-flight entries and blocks, and the QP state
-machine of the control interface. They run under SymbiYosys with the
+ownership of the tracker's in-flight entries and blocks, the QP state
+machine of the control interface, and on the reliability path the delivery
+layer's block pool, the owner tags and pins of the payload ring, the work
+engine's row buffers and its completion order. They run under SymbiYosys with the
 SystemVerilog frontend built into Yosys, and ``make formal`` runs them all.
 
 Each property lives in a property module that is bound into the unit it
@@ -45,8 +47,21 @@ Sizes
      - QP state machine (unbounded), tracker allocators
      - the proof must fill a table before it reaches reuse
    * - unit parameters
-     - FIFO, RAM FIFO, arbiter
+     - FIFO, RAM FIFO, arbiter, work engine row buffer
      - the units are parameterized
+   * - proof build, two blocks, four-block window
+     - delivery block pool
+     - four blocks did not finish within a few minutes
+   * - proof build, eight-line ring, two QPs, 4-bit PSNs, 3-bit laps
+     - scheduler owner tags
+     - tag data only meets an equality, so narrow tags only make aliasing
+       more likely
+   * - small build, eight-line ring
+     - scheduler pins
+     - the base case must wrap the ring within its depth
+   * - proof build, four QPs, eight messages, 6-bit PSNs
+     - work engine completion order
+     - the bound must reach several completions
 
 The proof build is the small build with ``NumQp`` 32, ``NumBlocks`` 4 and
 ``IftEntries`` 4. ``dv/formal/run.py`` writes it into the output folder from
@@ -55,6 +70,14 @@ values, and stops if it does not find each of them once. A FIFO never looks
 at its data, so the RAM FIFO is proved with one-bit words. The word the
 solver tracks can be any push, which is enough to find a lost, duplicated or
 reordered word.
+
+The other sizes are written by ``dv/formal/run.py`` in the same way, each
+into a folder of its own (``pkg_window``, ``pkg_ring``, ``pkg_chain`` on the
+proof build, ``pkg_lines`` on the small build), and each ``.sby`` file maps
+the configuration package to the one it needs. Besides the small-build
+values, the window folder sets ``MaxMprBlocks`` to 4, the ring folder sets
+``PsnW`` to 4 and ``LapW`` to 3, and the chain folder sets ``PsnW`` to 6,
+which only the proofs that use them read.
 
 The tracker and the scheduler are too large for a proof as a whole. Ownership
 of entries and blocks is proved on the allocators (``lug_tracker_ift`` and
@@ -74,6 +97,52 @@ stage must leave the table port to the context write in its cycle
 and reach it as entries, whose row is assumed current
 (``sched_env_row_current``). That rule is checked as an assertion in the
 scheduler's unit test with the properties bound.
+
+Reliability path
+----------------
+
+The delivery layer's bitmap blocks are owned by ``lug_deliver_pool``. The
+property module counts a block as held from the cycle it leaves the stash
+(``take_i``) until its release has drained back into the free list, and as
+released once a release names it. No stashed block is held, stashed blocks
+are distinct, the drain pushes only released blocks, ``used_o`` equals the
+held blocks, and held, stashed, listed and never-used blocks add up to
+``NumBlocks``. While a free block is missing from the stash, the stash must
+grow or give a block within four cycles, so a leaked block fails the proof.
+The requester's blocks are proved on ``lug_tracker_pool`` and its block
+credits by ``sched_blk_conserved`` in the commit-stage proof.
+
+A payload line is protected by two rules. The owner tag of a line
+(``lug_sched_tags``) must match a retransmit's QP and PSN exactly when the
+last framer report carrying the lap of the line's latest allocation names
+that packet (``tags_match_exact``), and the lap given to the commit stage is
+that of the latest allocation (``tags_lap_current``). The model keeps the lap
+of each allocation from the ring position, which the environment advances by
+the lines of each allocation, and a report may name only the current or the
+previous allocation of its line. The pin rule is proved on the commit stage
+(``lug_sched_commit``) with the commit-stage harness and its properties: a
+pinned position lies within the last ring of the allocation position when it
+is taken (``sched_pin_resident``), and allocation never runs more than one
+ring ahead of a held pin (``sched_pin_not_overrun``). Two helper assertions
+were written for an induction (lines and pins are taken only in odd cycles,
+and the tag look-up holds the line of the retransmit in the commit stage),
+but the induction step did not finish, so the proof is bounded at 12 cycles.
+
+The work engine keeps its per-QP completion rows, the chain of committed
+messages, the send queue contexts and the counters in ``lug_work_rmw``,
+which buffers write-backs in front of a single-port RAM. A read of a row
+must return the last data written to it, wherever that write is
+(``rmw_read_current``). It is proved with four banks of two slots over 16
+rows and with one bank of four slots over 4 rows, the shape of the message
+chain. In simulation the comparison uses ``===``, because rows carry fields
+that are never written.
+
+Completion order is proved on ``lug_work_cpl`` at its ports. For the
+watched QP the model counts message reports (``hand_i`` of kind
+``HandDone``) and completion items leaving the fill queue, and follows the
+k-th report for a k chosen by the solver. It also keeps the highest
+placed-through PSN reported since the QP's init and compares it with the
+row returned by a configuration read.
 
 Results
 -------
@@ -153,12 +222,57 @@ bound.
      - unbounded
      - pass
 
-``make formal`` ran the 16 tasks in 4 minutes 43 seconds with two tasks at a
-time, on an 8-core machine that other jobs were also loading, and used 6
-minutes 58 seconds of processor time, so two cores with nothing else running
-need about 4 minutes. The tracker allocators, the RAM FIFO at depth 6 and the
-QP state machine at the small build are the slowest tasks, at one to two and
-a half minutes each, and the abc ``pdr`` times vary with the load.
+   * - No stashed block is held and stashed blocks are distinct
+       (``pool_stash_free``, ``pool_stash_distinct``), the drain returns
+       only released blocks (``pool_free_released``), ``used_o`` counts the
+       held blocks, held, stashed, listed and never-used blocks add up to
+       ``NumBlocks`` (``pool_conserved``), and a missing free block reaches
+       the stash within four cycles (``pool_nothing_lost``)
+     - ``lug_deliver_pool``, two blocks, four-block window
+     - abc pdr
+     - unbounded
+     - pass
+   * - A retransmit's tag matches exactly when its packet still owns the
+       line (``tags_match_exact``), with the lap of the latest allocation
+       (``tags_lap_current``)
+     - ``lug_sched_tags``, eight lines
+     - abc pdr
+     - unbounded
+     - pass
+   * - A pin is taken within the last ring of the allocation position
+       (``sched_pin_resident``) and allocation stays within one ring of
+       every held pin (``sched_pin_not_overrun``), with the commit-stage
+       properties of the small build
+     - ``lug_sched_commit``, small build, eight lines
+     - smtbmc yices
+     - bounded, depth 12
+     - pass
+   * - A read returns the row as last written (``rmw_read_current``)
+     - ``lug_work_rmw``, four banks of two slots over 16 rows, and one
+       bank of four slots over 4 rows, 3-bit and 2-bit rows
+     - abc pdr
+     - unbounded
+     - pass
+   * - Completions of the watched QP leave in the order of its reports
+       (``cpl_cqe_in_order``), none without a report
+       (``cpl_no_extra_cqe``), each only after the placed-through PSN has
+       passed the message (``cpl_cqe_after_placed``), and a row read returns
+       the highest placed-through PSN reported since the init
+       (``cpl_placed_read_back``), so it never moves back
+     - ``lug_work_cpl``, proof build with four QPs, eight messages and
+       6-bit PSNs
+     - abc bmc3
+     - bounded, depth 9
+     - pass
+
+``make formal`` ran the 22 tasks in 10 minutes 5 seconds with two tasks at
+a time, on an 8-core machine that other jobs were also loading, and the
+tasks' own times add up to 19 minutes 55 seconds. The commit-stage proofs at
+both builds and the QP state machine at the small build are the slowest
+tasks, at three to three and a half minutes each. Of the reliability-path
+tasks the pin rule takes 100 seconds, the completion order 83, the delivery
+pool 38, the row buffers 25 and 15, and the owner tags 4. The abc ``pdr``
+times vary with the load.
 
 The commit-stage proof also carries helper assertions that make the
 induction close: the QP's operation is in the prepare or the commit stage at
@@ -199,6 +313,26 @@ Assumptions
    * - ``alloc_env_when_offered``, ``alloc_env_free_owned``
      - ``lug_tracker_ift``, ``lug_tracker_pool``
      - an index is taken only when offered and freed only by its holder
+   * - ``pool_env_take_stashed``, ``pool_env_release_*``
+     - ``lug_deliver_pool``
+     - blocks are taken only from the stash, and a release has room, names
+       at least one block, and names only distinct held blocks not yet
+       released
+   * - ``tags_env_pos_in_order``, ``tags_env_alloc_fits``,
+       ``tags_env_report_allocated``
+     - ``lug_sched_tags``
+     - the ring position moves only by the lines of an allocation, of at
+       most one ring, and a report carries the lap of the current or the
+       previous allocation of its line
+   * - ``rmw_env_*``
+     - ``lug_work_rmw``
+     - a read only when admitted, rows in range, and a write only to the
+       row announced in the same cycle
+   * - ``cpl_env_*``
+     - ``lug_work_cpl``
+     - one QP only, initialized once and then live, no flush, reset, free
+       or drop, no message number used twice, and PSNs that rise from
+       report to report within a quarter of the PSN space (solver only)
 
 Simulation
 ----------
@@ -216,12 +350,27 @@ are not in the test list. The five tests also build and pass in Verilator (``--b
 --assert``), run by hand on the same seeds. Verilator ``-Wall`` reports only
 unused bits of the wide structures the property modules take.
 
+Three further tests bind the reliability-path properties:
+``formal_sva_deliver`` into the receive and delivery testbench under pool
+pressure (24 QPs, spraying, drops and reordering), ``formal_sva_sched_lines``
+(owner tags and pins) into the scheduler's owner tag test, and
+``formal_sva_work`` (row buffers and completion order) into the work engine
+testbench. In simulation every row, line and QP is checked, the completion
+order against a queue per QP from its init to its next flush, and the
+``cpl_env_*`` restrictions do not apply. All three pass. Copies with the
+pool's drain bug, the tags' missing clear and the completion message bug
+fail in these tests on the property modules' assertions. The copy with the
+tags' missing write forward passes the owner tag test, so that case rests on
+the proof alone.
+
 Deliberate test bugs
 --------------------
 
 These are deliberate test bugs, one line each, applied by
 ``dv/formal/plant.py`` to a copy of the RTL in the output folder, never to
-the RTL itself. A bug counts as caught when its proof fails.
+the RTL itself. A bug counts as caught only when its proof fails with a
+counterexample. An undecided proof, an error or a time-out is not a catch,
+and ``plant.py`` then exits with an error.
 
 .. list-table::
    :header-rows: 1
@@ -272,6 +421,42 @@ the RTL itself. A bug counts as caught when its proof fails.
      - used count never decremented
      - ``tracker_alloc`` blocks
      - fail, ``alloc_used_counts``
+   * - ``lug_deliver_pool``
+     - fresh counter also advances on a free-list pop
+     - ``deliver_pool``
+     - fail, ``pool_conserved``
+   * - ``lug_deliver_pool``
+     - drain never clears the pushed block from its mask
+     - ``deliver_pool``
+     - fail, ``pool_free_released``
+   * - ``lug_sched_tags``
+     - no forward of a tag written in the read cycle
+     - ``sched_tags``
+     - fail, ``tags_match_exact``
+   * - ``lug_sched_tags``
+     - allocation does not clear the valid bits
+     - ``sched_tags``
+     - fail, ``tags_match_exact``
+   * - ``lug_sched_commit``
+     - pin headroom check removed
+     - ``sched_pin``
+     - fail, ``sched_pin_not_overrun`` at step 7
+   * - ``lug_work_rmw``
+     - buffered write retires in a cycle its bank is read
+     - ``work_rmw`` four banks
+     - fail, ``rmw_read_current``
+   * - ``lug_work_rmw``
+     - write-back never finds its row already buffered
+     - ``work_rmw`` one bank
+     - fail, ``rmw_read_current``
+   * - ``lug_work_cpl``
+     - placed-through PSN taken without the order check
+     - ``work_cpl``
+     - fail, ``cpl_placed_read_back`` at step 5
+   * - ``lug_work_cpl``
+     - completion of the only message names the held message
+     - ``work_cpl``
+     - fail, ``cpl_cqe_in_order`` at step 5
 
 The bound assertions also failed in the simulator on copies with the RAM
 FIFO bypass bug (common FIFO testbench), the missing in-flight credit and the
@@ -297,6 +482,20 @@ that involves a memory with fewer words than its address range.
 
 Known limits
 ------------
+
+- The delivery pool is proved at two blocks only. At four blocks the solver
+  had not finished after ten minutes with the full window of 16 blocks, nor
+  after three and a half minutes with a window of 4, and both runs were
+  stopped.
+- The pin rule is proved for 12 cycles from reset only. With the
+  commit-stage properties and two helpers the induction step had not
+  finished after five minutes, when it was stopped.
+- Completion order is proved for 9 cycles from reset, on one QP, without
+  flushes, frees or reused message numbers. A report that must wait behind
+  a walk of the message chain lies deeper than the bound, and only
+  simulation checks it.
+- The tracker's entry credit returns (``lug_tracker_engine``) are not
+  proved.
 
 - The tracker's PSN slots, live bits and credit returns are not proved. The
   commit-stage proof assumes that credits come back only for sent commands,

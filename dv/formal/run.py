@@ -104,12 +104,14 @@ RUNNING = set()
 
 
 def stop_running(signum, _frame):
+    # the pool threads would go on starting queued tasks, so leave at once
     for pid in list(RUNNING):
         try:
             os.killpg(pid, signal.SIGKILL)
         except ProcessLookupError:
             pass
-    sys.exit(128 + signum)
+    sys.stdout.flush()
+    os._exit(128 + signum)
 
 
 def run_task(sby_file, task, out_dir, timeout, env, cwd=None):
