@@ -6,7 +6,6 @@ module lug_deliver_pool_props #(
     parameter  int unsigned Blocks = 8,
     parameter  int unsigned Slots  = 4,
     localparam int unsigned BlkW   = (Blocks > 1) ? $clog2(Blocks) : 1,
-    localparam int unsigned SlotW  = $clog2(Slots),
     localparam int unsigned StashW = $clog2(Slots + 1),
     localparam int unsigned UsedW  = BlkW + 1
 ) (
