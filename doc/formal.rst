@@ -51,7 +51,11 @@ Sizes
      - the units are parameterized
    * - proof build, two blocks, four-block window
      - delivery block pool
-     - four blocks did not finish within a few minutes
+     - a release of several blocks with every block in play
+   * - proof build, two-block window
+     - delivery block pool
+     - four blocks with a 16- or 4-block window did not finish within a
+       few minutes
    * - proof build, eight-line ring, two QPs, 4-bit PSNs, 3-bit laps
      - scheduler owner tags
      - tag data only meets an equality, so narrow tags only make aliasing
@@ -75,7 +79,8 @@ The other sizes are written by ``dv/formal/run.py`` in the same way, each
 into a folder of its own (``pkg_window``, ``pkg_ring``, ``pkg_chain`` on the
 proof build, ``pkg_lines`` on the small build), and each ``.sby`` file maps
 the configuration package to the one it needs. Besides the small-build
-values, the window folder sets ``MaxMprBlocks`` to 4, the ring folder sets
+values, the window folder sets ``MaxMprBlocks`` to 4, the pairs folder
+(``pkg_pairs``) sets it to 2, the ring folder sets
 ``PsnW`` to 4 and ``LapW`` to 3, and the chain folder sets ``PsnW`` to 6,
 which only the proofs that use them read.
 
@@ -228,7 +233,8 @@ bound.
        held blocks, held, stashed, listed and never-used blocks add up to
        ``NumBlocks`` (``pool_conserved``), and a missing free block reaches
        the stash within four cycles (``pool_nothing_lost``)
-     - ``lug_deliver_pool``, two blocks, four-block window
+     - ``lug_deliver_pool``, two blocks with a four-block window, and four
+       blocks with a two-block window
      - abc pdr
      - unbounded
      - pass
@@ -423,11 +429,11 @@ and ``plant.py`` then exits with an error.
      - fail, ``alloc_used_counts``
    * - ``lug_deliver_pool``
      - fresh counter also advances on a free-list pop
-     - ``deliver_pool``
+     - ``deliver_pool`` two blocks
      - fail, ``pool_conserved``
    * - ``lug_deliver_pool``
      - drain never clears the pushed block from its mask
-     - ``deliver_pool``
+     - ``deliver_pool`` two blocks
      - fail, ``pool_free_released``
    * - ``lug_sched_tags``
      - no forward of a tag written in the read cycle
@@ -483,10 +489,10 @@ that involves a memory with fewer words than its address range.
 Known limits
 ------------
 
-- The delivery pool is proved at two blocks only. At four blocks the solver
-  had not finished after ten minutes with the full window of 16 blocks, nor
-  after three and a half minutes with a window of 4, and both runs were
-  stopped.
+- The delivery pool is proved at four blocks with a window of two, and with
+  a window of four at two blocks only. At four blocks the solver had not
+  finished after ten minutes with the full window of 16 blocks, nor after
+  three and a half minutes with a window of 4, and both runs were stopped.
 - The pin rule is proved for 12 cycles from reset only. With the
   commit-stage properties and two helpers the induction step had not
   finished after five minutes, when it was stopped.

@@ -1,3 +1,7 @@
+[tasks]
+blocks2
+blocks4
+
 [options]
 mode prove
 
@@ -15,7 +19,10 @@ techmap t:$shiftx
 setundef -anyseq
 
 [files]
-# the proof build with two blocks and a four-block window comes from dv/formal/run.py, which sets LUG_FORMAL_OUT
+# the proof build with two blocks and a four-block window, or with four
+# blocks and a two-block window, comes from dv/formal/run.py, which sets
+# LUG_FORMAL_OUT
 rtl rtl
 dv/formal dv/formal
-rtl/pkg/lug_cfg_pkg.sv ${LUG_FORMAL_OUT}/pkg_window/lug_cfg_pkg.sv
+blocks2: rtl/pkg/lug_cfg_pkg.sv ${LUG_FORMAL_OUT}/pkg_window/lug_cfg_pkg.sv
+blocks4: rtl/pkg/lug_cfg_pkg.sv ${LUG_FORMAL_OUT}/pkg_pairs/lug_cfg_pkg.sv

@@ -27,6 +27,7 @@ PROOF_SIZES = {"NumQp": 32, "NumBlocks": 4, "IftEntries": 4}
 VARIANTS = [
     ("pkg", True, {}, {}),
     ("pkg_window", True, {"NumBlocks": 2}, {"MaxMprBlocks": 4}),
+    ("pkg_pairs", True, {}, {"MaxMprBlocks": 2}),
     ("pkg_ring", True, {"PbufBytes": 512, "NumQp": 2}, {"PsnW": 4, "LapW": 3}),
     ("pkg_lines", False, {"PbufBytes": 512}, {}),
     ("pkg_chain", True, {"NumQp": 4, "MsgEntries": 8}, {"PsnW": 6}),
