@@ -26,8 +26,8 @@ module lug_sched_pin_props
 
   localparam logic [PosW-1:0] Span = PosW'(PbufLines);
 
-  // helpers for the induction: commits fall in odd cycles, and the owner tag
-  // look-up holds the line of the retransmit in the commit stage
+  // Kept for an induction, which does not finish yet: commits fall in odd
+  // cycles, and the owner tag look-up holds the retransmit's line.
   `LUG_PROP_ASSERT(sched_pin_odd_commit, !(take_lines || take_pin) || odd_i)
   `LUG_PROP_ASSERT(sched_pin_look_line,
                    !(c_valid_q && c_op_q.kind == OpRetx) || look_line_q == c_op_q.retx.line)
