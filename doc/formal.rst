@@ -271,14 +271,16 @@ bound.
      - bounded, depth 9
      - pass
 
-``make formal`` ran the 22 tasks in 10 minutes 5 seconds with two tasks at
-a time, on an 8-core machine that other jobs were also loading, and the
-tasks' own times add up to 19 minutes 55 seconds. The commit-stage proofs at
-both builds and the QP state machine at the small build are the slowest
-tasks, at three to three and a half minutes each. Of the reliability-path
-tasks the pin rule takes 100 seconds, the completion order 83, the delivery
-pool 38, the row buffers 25 and 15, and the owner tags 4. The abc ``pdr``
-times vary with the load.
+``make formal`` ran the 23 tasks in 12 minutes 43 seconds with two tasks at
+a time, on an 8-core machine that other jobs were loading to a load average
+of about 45, and the tasks' own times add up to 24 minutes 59 seconds. The
+delivery pool at four blocks is the slowest task, at 368 seconds against
+167 and 316 seconds in two runs by hand, so it is the one closest to the
+600-second limit. The commit-stage proofs at both builds and the QP state
+machine at the small build follow at two and a half to three and a half
+minutes each. The pin rule takes 97 seconds, the completion order 94, the
+delivery pool at two blocks 36, the row buffers 27 and 20, and the owner
+tags 6. The abc ``pdr`` times vary with the load.
 
 The commit-stage proof also carries helper assertions that make the
 induction close: the QP's operation is in the prepare or the commit stage at
