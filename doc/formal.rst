@@ -226,7 +226,6 @@ bound.
      - abc pdr
      - unbounded
      - pass
-
    * - No stashed block is held and stashed blocks are distinct
        (``pool_stash_free``, ``pool_stash_distinct``), the drain returns
        only released blocks (``pool_free_released``), ``used_o`` counts the
