@@ -300,7 +300,12 @@ Flush
 ~~~~~
 
 A flush request (``placed_evt`` with ``flush`` set, sent by the tracker when
-the error marker reaches it) runs in the QP control, one QP at a time:
+the error marker reaches it) is taken at once into a flush queue of one entry
+per QP, so flushes never hold the placed-through PSNs of other QPs or the
+tracker's output queue behind them. A flush takes about one descriptor read
+round trip, so a burst of flushes would otherwise stop the tracker for that
+long per QP. The QP control takes the requests in order and runs each, one QP
+at a time:
 
 1. It waits until every ``msg_done`` taken before the flush request has been
    applied and no completion walk of the QP is queued or in flight, so every
@@ -361,8 +366,10 @@ Reset
 ``QpReset`` clears the QP's live bit at once, so later doorbells are dropped.
 The reset then waits until no read tag of the QP is outstanding, passes a
 reset start through the link FIFO and frees the messages left in the list. A
-``QpReady`` for a QP whose reset has not finished is held (its ready stays low)
-until it has. It waits only for a reset of the same QP, never for the flush of
+``QpReady`` for a QP whose reset has not finished, or whose flush request is
+still in the flush queue, is held (its ready stays low) until it has left. A
+``QpReset`` is held the same way while its QP's flush request is queued, so
+the flush runs first. Both wait only for their own QP, never for the flush of
 another QP. ``QpReady`` writes the QP's SQ
 context (keeping the SQ base and size), list row and counters to their initial
 state, with the completion side's placed-through PSN set to the event's
@@ -745,7 +752,10 @@ messages in batches (``+placed_ppm``) and also fail when fewer than
 are seen. The rate tests offer every input
 each cycle on 48 or 64 QPs, with responder records at 0.15 per cycle, and fail
 when fewer than ``+perf_target_ppm`` requester completions per million cycles
-are written in the second half of the run.
+are written in the second half of the run. The flush burst tests
+(``+flush_burst``) put 40 of 48 QPs in error in one cycle with a descriptor
+read latency of 510 cycles, and fail when a placed-through PSN or flush request
+waits ``+placed_wait_max`` (200) cycles for ready.
 
 The following was run on this design, with the results given.
 
@@ -755,12 +765,13 @@ The following was run on this design, with the results given.
 
    * - Run
      - Result
-   * - the 32 tests of ``dv/unit/work/tests.txt`` in the simulator, both
+   * - the 34 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
-       16 QPs, malformed WQE, WQE read error, CQ overflow, CQE write error,
-       reset in mid-traffic, mixed errors, the hold window, the hazard tests,
-       the rate tests, a random initial state)
-     - 32 passed
+       16 QPs, a burst of 40 flushes, malformed WQE, WQE read error, CQ
+       overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
+       window, the hazard tests, the rate tests, a random initial state)
+     - 34 passed; the longest wait of ``placed_evt`` in the flush burst
+       tests is 16 cycles
    * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
      - 2,836 link and completion pairs, 164 placed-through moves next to a
        link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``
@@ -771,7 +782,7 @@ The following was run on this design, with the results given.
    * - seeds 11 to 16 of four further scenarios: batched placement with
        flushes, back-to-back traffic with flushes, malformed WQEs and read
        errors, flush under load (small build), and reset in back-to-back
-       traffic
+       traffic, run before the flush queue was added
      - 24 passed
    * - Verilator ``-Wall`` and slang ``-Werror`` of ``lug_top``, both builds
      - clean

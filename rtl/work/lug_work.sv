@@ -150,6 +150,8 @@ module lug_work
   placed_evt_t placed;
   logic flush_req_valid;
   logic flush_req_ready;
+  placed_evt_t flush_req;
+  logic flush_queued;
   logic list_placed_valid;
   logic list_placed_ready;
   logic dones_ahead;
@@ -245,10 +247,13 @@ module lug_work
       .placed_evt_ready_o(placed_evt_ready_o),
       .placed_evt_i(placed_evt_i),
       .placed_o(placed),
-      .flush_valid_o(flush_req_valid),
-      .flush_ready_i(flush_req_ready),
       .list_valid_o(list_placed_valid),
       .list_ready_i(list_placed_ready),
+      .flush_valid_o(flush_req_valid),
+      .flush_ready_i(flush_req_ready),
+      .flush_o(flush_req),
+      .query_qp_i(qp_evt_i.qp),
+      .flush_queued_o(flush_queued),
       .dones_ahead_o(dones_ahead)
   );
 
@@ -260,7 +265,8 @@ module lug_work
       .qp_evt_i              (qp_evt_i),
       .flush_valid_i         (flush_req_valid),
       .flush_ready_o         (flush_req_ready),
-      .flush_i               (placed),
+      .flush_i               (flush_req),
+      .flush_queued_i        (flush_queued),
       .live_o                (live),
       .sq_valid_o            (sq_ctl_valid),
       .sq_ready_i            (sq_ctl_ready),

@@ -21,10 +21,15 @@ module lug_work_in
     output logic        placed_evt_ready_o,
     input  placed_evt_t placed_evt_i,
     output placed_evt_t placed_o,
-    output logic        flush_valid_o,
-    input  logic        flush_ready_i,
     output logic        list_valid_o,
     input  logic        list_ready_i,
+
+    // flush requests in arrival order, and whether a QP has one queued
+    output logic                  flush_valid_o,
+    input  logic                  flush_ready_i,
+    output placed_evt_t           flush_o,
+    input  logic        [QpW-1:0] query_qp_i,
+    output logic                  flush_queued_o,
 
     // reports taken ahead of the last flush and not yet applied
     output logic dones_ahead_o
@@ -68,10 +73,71 @@ module lug_work_in
 
   assign placed_o = placed_evt_t'(placed_data);
 
-  // a flush goes to the QP control, every other placed-through PSN to the list
-  assign flush_valid_o = placed_valid && placed_o.flush;
+  // a flush goes to the flush queue, every other placed-through PSN to the list
+  logic flush_push;
+  logic flush_push_ready;
+
+  assign flush_push   = placed_valid && placed_o.flush;
   assign list_valid_o = placed_valid && !placed_o.flush;
-  assign placed_pop = placed_valid && (placed_o.flush ? flush_ready_i : list_ready_i);
+  assign placed_pop   = placed_valid && (placed_o.flush ? flush_push_ready : list_ready_i);
+
+  // The QP control takes one flush per descriptor read round trip. Flush
+  // requests wait here instead, one entry per QP, so they never hold the
+  // placed-through PSNs of live QPs, and the tracker's output behind them.
+  typedef struct packed {
+    logic [QpW-1:0] qp;
+    err_code_e      code;
+  } flush_t;
+
+  localparam int unsigned FlushW = $bits(flush_t);
+
+  logic [FlushW-1:0] flush_data;
+  flush_t flush_head;
+  // the queue cannot fill, so its count is read only by an assertion
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [$clog2(NumQp + 1)-1:0] flush_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumQp-1:0] queued_q;
+
+  lug_fifo_ram #(
+      .Depth(NumQp),
+      .Width(FlushW)
+  ) u_flush (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(flush_push),
+      .push_ready_o(flush_push_ready),
+      .push_data_i (flush_t'{qp: placed_o.qp, code: placed_o.code}),
+      .pop_valid_o (flush_valid_o),
+      .pop_ready_i (flush_ready_i),
+      .pop_data_o  (flush_data),
+      .count_o     (flush_count)
+  );
+
+  assign flush_head = flush_t'(flush_data);
+
+  always_comb begin
+    flush_o = '0;
+    flush_o.qp = flush_head.qp;
+    flush_o.flush = 1'b1;
+    flush_o.code = flush_head.code;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+    end else begin
+      if (flush_valid_o && flush_ready_i) begin
+        queued_q[flush_head.qp] <= 1'b0;
+      end
+      if (flush_push && flush_push_ready) begin
+        queued_q[placed_o.qp] <= 1'b1;
+      end
+    end
+  end
+
+  assign flush_queued_o = queued_q[query_qp_i];
 
   // A flush must not start before the msg_done reports taken ahead of it are
   // applied, so their messages complete with status OK. The count of reports
@@ -104,5 +170,8 @@ module lug_work_in
 
   `LUG_ASSERT(done_skid_count, 32'(done_held_q) <= 2 && dones_ahead_q <= done_held_q)
   `LUG_ASSERT_HANDSHAKE(done_hold, done_valid_o, done_ready_i, done_o)
+  `LUG_ASSERT_HANDSHAKE(flush_hold, flush_valid_o, flush_ready_i, flush_o)
+  `LUG_ASSERT(one_flush_per_qp, !(flush_push && queued_q[placed_o.qp]))
+  `LUG_ASSERT(flush_has_room, !flush_push || flush_push_ready)
 
 endmodule

@@ -21,6 +21,8 @@ module lug_work_qpctl
     /* verilator lint_off UNUSEDSIGNAL */
     input  placed_evt_t               flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    // a flush request of the event's QP still waits in the flush queue
+    input  logic                      flush_queued_i,
     output logic          [NumQp-1:0] live_o,
 
     // SQ pipeline
@@ -122,7 +124,7 @@ module lug_work_qpctl
   logic ready_blocked;
 
   always_comb begin
-    ready_blocked = state_q != StIdle && active_q.qp == qp_evt_i.qp;
+    ready_blocked = flush_queued_i || (state_q != StIdle && active_q.qp == qp_evt_i.qp);
     for (int index = 0; index < JobDepth; index++) begin
       logic [JobPtrW-1:0] age;
       age = JobPtrW'(index) - job_rd_q;
@@ -155,7 +157,8 @@ module lug_work_qpctl
   assign front_sq = (evt_ready || evt_error) && !sq_done_q;
   assign front_list = evt_ready && !list_done_q;
   assign front_stats = evt_ready && !stats_done_q;
-  assign job_push_evt = evt_reset && 32'(job_count_q) < JobDepth;
+  // a reset waits for its QP's queued flush, so the flush still runs first
+  assign job_push_evt = evt_reset && !flush_queued_i && 32'(job_count_q) < JobDepth;
 
   always_comb begin
     front_all = 1'b0;

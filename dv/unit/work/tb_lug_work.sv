@@ -34,6 +34,10 @@ module tb_lug_work;
   bit hold_test = plusarg_int("hold", 0) != 0;
   // the flush request follows the QP's last msg_done at once
   bit tight_flush = plusarg_int("tight_flush", 0) != 0;
+  // QPs put in error in one cycle, a quarter into the traffic
+  int flush_burst = int'(plusarg_int("flush_burst", 0));
+  // longest a placed-through PSN or flush request may wait for ready, 0 for no limit
+  int placed_wait_max = int'(plusarg_int("placed_wait_max", 0));
   int ready_ppm = int'(plusarg_int("ready_ppm", 700_000));
   int evt_ready_ppm = int'(plusarg_int("evt_ready_ppm", race_test ? 250_000 : 700_000));
   int eager_ppm = int'(plusarg_int("eager_ppm", 300_000));
@@ -649,6 +653,23 @@ module tb_lug_work;
       end else begin
         msg_done_valid <= 1'b0;
       end
+    end
+  end
+
+  int placed_wait;
+  int placed_wait_longest;
+  int burst_left;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      placed_wait = 0;
+    end else if (placed_valid && !placed_ready) begin
+      placed_wait++;
+      if (placed_wait > placed_wait_longest) placed_wait_longest = placed_wait;
+      if (placed_wait_max > 0 && placed_wait == placed_wait_max)
+        fail($sformatf("placed_evt waited %0d cycles for ready", placed_wait));
+    end else begin
+      placed_wait = 0;
     end
   end
 
@@ -1331,6 +1352,11 @@ module tb_lug_work;
             end
           end
           QpReadyState: begin
+            if (burst_left > 0 && traffic_on && !draining) begin
+              burst_left--;
+              errors_injected++;
+              raise_error(s, ErrRetryExc);
+            end
             if (s == 0 && traffic_on && !draining && write_errors > 0 && rng.chance(300)) begin
               automatic int c = int'(rng.below(NumTbCqs));
               write_errors--;
@@ -1618,7 +1644,14 @@ module tb_lug_work;
     int start_count;
     traffic_on = 1;
     draining   = 0;
-    wait_cycles(int'(cycles / 2));
+    if (flush_burst > 0) begin
+      wait_cycles(int'(cycles / 4));
+      burst_left = flush_burst;
+      wait_cycles(int'(cycles / 2 - cycles / 4));
+      if (burst_left != 0) fail($sformatf("%0d QPs of the flush burst were not ready", burst_left));
+    end else begin
+      wait_cycles(int'(cycles / 2));
+    end
     start_count = tot_cqe_req;
     measure = perf_test;
     wait_cycles(int'(cycles - cycles / 2));
@@ -1758,6 +1791,7 @@ module tb_lug_work;
         fail("the overflowed CQ is not full");
     end
     if (errors_injected != 0) $display("%0d QP errors injected", errors_injected);
+    $display("longest wait of placed_evt for ready: %0d cycles", placed_wait_longest);
     check_hazards();
     final_checks();
     $display("%s", u_mem.report());
