@@ -301,11 +301,11 @@ Flush
 
 A flush request (``placed_evt`` with ``flush`` set, sent by the tracker when
 the error marker reaches it) is taken at once into a flush queue of one entry
-per QP, so flushes never hold the placed-through PSNs of other QPs or the
-tracker's output queue behind them. A flush takes about one descriptor read
-round trip, so a burst of flushes would otherwise stop the tracker for that
-long per QP. The QP control takes the requests in order and runs each, one QP
-at a time:
+per QP, which cannot fill (see Reset). Flushes therefore never hold the
+placed-through PSNs of other QPs or the tracker's output queue behind them. A
+flush takes about one descriptor read round trip, so a burst of flushes would
+otherwise stop the tracker for that long per QP. The QP control takes the
+requests in order and runs each, one QP at a time:
 
 1. It waits until every ``msg_done`` taken before the flush request has been
    applied and no completion walk of the QP is queued or in flight, so every
@@ -366,11 +366,10 @@ Reset
 ``QpReset`` clears the QP's live bit at once, so later doorbells are dropped.
 The reset then waits until no read tag of the QP is outstanding, passes a
 reset start through the link FIFO and frees the messages left in the list. A
-``QpReady`` for a QP whose reset has not finished, or whose flush request is
-still in the flush queue, is held (its ready stays low) until it has left. A
-``QpReset`` is held the same way while its QP's flush request is queued, so
-the flush runs first. Both wait only for their own QP, never for the flush of
-another QP. ``QpReady`` writes the QP's SQ
+``QpReady`` for a QP whose reset has not finished is held (its ready stays low)
+until it has. ``QpReady`` and ``QpReset`` of any QP are also held while the
+flush queue holds a request, so a reset never overtakes its QP's flush and a
+QP never has two requests queued. ``QpReady`` writes the QP's SQ
 context (keeping the SQ base and size), list row and counters to their initial
 state, with the completion side's placed-through PSN set to the event's
 ``tx_psn``, the QP's starting PSN.
@@ -771,7 +770,7 @@ The following was run on this design, with the results given.
        overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
        window, the hazard tests, the rate tests, a random initial state)
      - 34 passed; the longest wait of ``placed_evt`` in the flush burst
-       tests is 16 cycles
+       tests is 9 and 15 cycles
    * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
      - 2,836 link and completion pairs, 164 placed-through moves next to a
        link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``

@@ -252,7 +252,6 @@ module lug_work
       .flush_valid_o(flush_req_valid),
       .flush_ready_i(flush_req_ready),
       .flush_o(flush_req),
-      .query_qp_i(qp_evt_i.qp),
       .flush_queued_o(flush_queued),
       .dones_ahead_o(dones_ahead)
   );

@@ -24,12 +24,11 @@ module lug_work_in
     output logic        list_valid_o,
     input  logic        list_ready_i,
 
-    // flush requests in arrival order, and whether a QP has one queued
-    output logic                  flush_valid_o,
-    input  logic                  flush_ready_i,
-    output placed_evt_t           flush_o,
-    input  logic        [QpW-1:0] query_qp_i,
-    output logic                  flush_queued_o,
+    // flush requests in arrival order
+    output logic        flush_valid_o,
+    input  logic        flush_ready_i,
+    output placed_evt_t flush_o,
+    output logic        flush_queued_o,
 
     // reports taken ahead of the last flush and not yet applied
     output logic dones_ahead_o
@@ -82,8 +81,10 @@ module lug_work_in
   assign placed_pop   = placed_valid && (placed_o.flush ? flush_push_ready : list_ready_i);
 
   // The QP control takes one flush per descriptor read round trip. Flush
-  // requests wait here instead, one entry per QP, so they never hold the
-  // placed-through PSNs of live QPs, and the tracker's output behind them.
+  // requests wait here instead, so they never hold the placed-through PSNs of
+  // live QPs, and the tracker's output behind them. A QP has at most one flush
+  // request until it is reset and made ready, and both wait for this queue to
+  // drain, so one entry per QP never fills.
   typedef struct packed {
     logic [QpW-1:0] qp;
     err_code_e      code;
@@ -93,11 +94,7 @@ module lug_work_in
 
   logic [FlushW-1:0] flush_data;
   flush_t flush_head;
-  // the queue cannot fill, so its count is read only by an assertion
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(NumQp + 1)-1:0] flush_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [NumQp-1:0] queued_q;
 
   lug_fifo_ram #(
       .Depth(NumQp),
@@ -124,20 +121,7 @@ module lug_work_in
     flush_o.code = flush_head.code;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      queued_q <= '0;
-    end else begin
-      if (flush_valid_o && flush_ready_i) begin
-        queued_q[flush_head.qp] <= 1'b0;
-      end
-      if (flush_push && flush_push_ready) begin
-        queued_q[placed_o.qp] <= 1'b1;
-      end
-    end
-  end
-
-  assign flush_queued_o = queued_q[query_qp_i];
+  assign flush_queued_o = flush_count != '0;
 
   // A flush must not start before the msg_done reports taken ahead of it are
   // applied, so their messages complete with status OK. The count of reports
@@ -171,7 +155,6 @@ module lug_work_in
   `LUG_ASSERT(done_skid_count, 32'(done_held_q) <= 2 && dones_ahead_q <= done_held_q)
   `LUG_ASSERT_HANDSHAKE(done_hold, done_valid_o, done_ready_i, done_o)
   `LUG_ASSERT_HANDSHAKE(flush_hold, flush_valid_o, flush_ready_i, flush_o)
-  `LUG_ASSERT(one_flush_per_qp, !(flush_push && queued_q[placed_o.qp]))
   `LUG_ASSERT(flush_has_room, !flush_push || flush_push_ready)
 
 endmodule

@@ -21,7 +21,7 @@ module lug_work_qpctl
     /* verilator lint_off UNUSEDSIGNAL */
     input  placed_evt_t               flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    // a flush request of the event's QP still waits in the flush queue
+    // a flush request still waits in the flush queue
     input  logic                      flush_queued_i,
     output logic          [NumQp-1:0] live_o,
 
@@ -157,7 +157,7 @@ module lug_work_qpctl
   assign front_sq = (evt_ready || evt_error) && !sq_done_q;
   assign front_list = evt_ready && !list_done_q;
   assign front_stats = evt_ready && !stats_done_q;
-  // a reset waits for its QP's queued flush, so the flush still runs first
+  // a reset waits for the queued flushes, so it never overtakes its QP's flush
   assign job_push_evt = evt_reset && !flush_queued_i && 32'(job_count_q) < JobDepth;
 
   always_comb begin
