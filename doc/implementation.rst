@@ -70,12 +70,12 @@ pin.
      - ``u_axil.ar_addr_q[3]``
      - ``u_qp.psn_take_valid_q``
    * - ``lug_work``
-     - 42
-     - 204,544
-     - 145,755
-     - 321
-     - ``u_link.p1_qp_q[0]``
-     - ``u_msg.u_free.ram_count_q[12]``
+     - 71
+     - 211,500
+     - 149,834
+     - 323
+     - ``u_qpctl.state_q[4]``
+     - ``m_axi_rready_o``
    * - ``lug_sched``
      - 53
      - 86,624

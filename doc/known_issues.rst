@@ -77,11 +77,17 @@ Tests
        acknowledgment's newest freed PSN rather than the marked paths. Not
        fixed.
    * - ``top_resource_retry_overlap``
-     - fails: new Writes posted while 64 QPs that hold every requester block
-       are being flushed stop the instance's traffic; half the QPs are never
-       flushed and the new QPs never send. A commit waiting for a block
-       credit seems to hold back the error markers that would free the
-       blocks. Not traced.
+     - fails: the work engine runs one flush at a time, and each takes one
+       descriptor read round trip (534 cycles in the harness), so the 64
+       holders' flushes take about 34,000 cycles and the error CQEs of the
+       four new QPs that reach the resource retry limit wait behind them. The
+       test stops waiting for those four after 20 backoffs and frees the
+       peer's blocks, and by then the other four new QPs have passed their
+       limit of 60 resource NACKs. Two retransmits also come 529 and 758
+       cycles after their resource NACK, short of the backoff of 1,024, which
+       is not traced. Flushes run behind one another as before, but their
+       requests now wait in the work engine, so they no longer hold the
+       tracker. Overlapping the flushes of several QPs is not done.
    * - ``top_last_report_lost``
      - fails by the delivery protocol's rules: when the one SACK that reports
        a PSN is lost and no other SACK follows, the per-packet timer resends
