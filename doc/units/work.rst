@@ -301,7 +301,8 @@ Flush
 
 A flush request (``placed_evt`` with ``flush`` set, sent by the tracker when
 the error marker reaches it) is taken at once into a flush queue of one entry
-per QP, which cannot fill (see Reset). Flushes therefore never hold the
+per QP, which cannot fill (see Reset). A flush request is taken in the cycle
+it reaches the head of the input register, so flushes never hold the
 placed-through PSNs of other QPs or the tracker's output queue behind them. A
 flush takes about one descriptor read round trip, so a burst of flushes would
 otherwise stop the tracker for that long per QP. The QP control takes the
@@ -752,9 +753,10 @@ are seen. The rate tests offer every input
 each cycle on 48 or 64 QPs, with responder records at 0.15 per cycle, and fail
 when fewer than ``+perf_target_ppm`` requester completions per million cycles
 are written in the second half of the run. The flush burst tests
-(``+flush_burst``) put 40 of 48 QPs in error in one cycle with a descriptor
-read latency of 510 cycles, and fail when a placed-through PSN or flush request
-waits ``+placed_wait_max`` (200) cycles for ready.
+(``+flush_burst``) put 64 of 64 QPs (56 of 64 in the small build) in error in
+one cycle with a descriptor read latency of 510 cycles, and fail when a
+placed-through PSN or flush request waits ``+placed_wait_max`` (64) cycles for
+ready. The design before the flush queue fails both.
 
 The following was run on this design, with the results given.
 
@@ -766,11 +768,11 @@ The following was run on this design, with the results given.
      - Result
    * - the 34 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
-       16 QPs, a burst of 40 flushes, malformed WQE, WQE read error, CQ
+       16 QPs, a burst of 64 flushes, malformed WQE, WQE read error, CQ
        overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
        window, the hazard tests, the rate tests, a random initial state)
      - 34 passed; the longest wait of ``placed_evt`` in the flush burst
-       tests is 9 and 15 cycles
+       tests is 12 and 10 cycles
    * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
      - 2,836 link and completion pairs, 164 placed-through moves next to a
        link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``
