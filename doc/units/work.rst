@@ -24,12 +24,15 @@ completion index. Each side is a pipeline of its own.
    * - Module
      - Function
    * - ``lug_work``
-     - connects the stages, merges error requests, counts unit totals
+     - connects the stages, counts unit totals
    * - ``lug_work_in``
      - input registers of ``msg_done`` reports and placed-through PSNs, flush
        ordering behind earlier reports
    * - ``lug_work_cfg``
-     - configuration router, table reads and writes of every stage
+     - configuration router, table reads and writes of every stage, and the
+       statistics behind them
+   * - ``lug_work_err``
+     - merge of the error requests of the read and completion engines
    * - ``lug_work_sq``
      - SQ contexts, doorbells, round robin of QPs with posted WQEs, read requests
    * - ``lug_work_rd``

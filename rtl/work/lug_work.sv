@@ -196,7 +196,6 @@ module lug_work
   logic stats_init_ready;
   logic [QpW-1:0] stats_init_qp;
   logic [NumTotals-1:0] total_inc;
-  logic [NumTotals-1:0][31:0] totals;
   logic flushed;
 
   // configuration router
@@ -227,12 +226,6 @@ module lug_work
   cq_row_t cq_cfg_row;
   logic cq_cfg_present;
   cq_map_t cq_cfg_map;
-  logic stats_cfg_valid;
-  logic stats_cfg_ready;
-  logic stats_cfg_done;
-  logic [31:0] stats_fetched;
-  logic [31:0] stats_cqes;
-  logic [15:0] stats_errors;
 
   lug_work_in u_in (
       .clk_i(clk_i),
@@ -343,13 +336,16 @@ module lug_work
       .cq_row_i(cq_cfg_row),
       .cq_present_i(cq_cfg_present),
       .cq_map_i(cq_cfg_map),
-      .stats_valid_o(stats_cfg_valid),
-      .stats_ready_i(stats_cfg_ready),
-      .stats_done_i(stats_cfg_done),
-      .stats_fetched_i(stats_fetched),
-      .stats_cqes_i(stats_cqes),
-      .stats_errors_i(stats_errors),
-      .totals_i(totals),
+      .fetch_valid_i(fetch_stat_valid),
+      .fetch_ready_o(fetch_stat_ready),
+      .fetch_qp_i(fetch_stat_qp),
+      .cpl_stat_valid_i(cpl_stat_valid),
+      .cpl_stat_i(cpl_stat),
+      .cpl_room_o(stat_room),
+      .init_valid_i(stats_init_valid),
+      .init_ready_o(stats_init_ready),
+      .init_qp_i(stats_init_qp),
+      .total_inc_i(total_inc),
       .credit_i(credit)
   );
 
@@ -549,57 +545,19 @@ module lug_work
       .write_error_o  (write_error)
   );
 
-  lug_work_stats u_stats (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .fetch_valid_i(fetch_stat_valid),
-      .fetch_ready_o(fetch_stat_ready),
-      .fetch_qp_i   (fetch_stat_qp),
-      .cpl_valid_i  (cpl_stat_valid),
-      .cpl_i        (cpl_stat),
-      .cpl_room_o   (stat_room),
-      .init_valid_i (stats_init_valid),
-      .init_ready_o (stats_init_ready),
-      .init_qp_i    (stats_init_qp),
-      .cfg_valid_i  (stats_cfg_valid),
-      .cfg_ready_o  (stats_cfg_ready),
-      .cfg_qp_i     (cfg_qp),
-      .cfg_done_o   (stats_cfg_done),
-      .cfg_fetched_o(stats_fetched),
-      .cfg_cqes_o   (stats_cqes),
-      .cfg_errors_o (stats_errors),
-      .total_inc_i  (total_inc),
-      .totals_o     (totals)
+  lug_work_err u_err (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .rd_valid_i(rd_err_valid),
+      .rd_ready_o(rd_err_ready),
+      .rd_i(rd_err),
+      .cq_valid_i(cq_err_valid),
+      .cq_ready_o(cq_err_ready),
+      .cq_i(cq_err),
+      .err_valid_o(err_valid_o),
+      .err_ready_i(err_ready_i),
+      .err_o(err_o)
   );
-
-  // error requests from the read engine and the completion engine; the
-  // choice holds until the request is taken
-  logic err_hold_q;
-  logic err_owner_q;
-  logic err_prefer_q;
-  logic err_pick;
-  logic err_owner;
-
-  assign err_pick = rd_err_valid && (!cq_err_valid || !err_prefer_q) ? 1'b0 : 1'b1;
-  assign err_owner = err_hold_q ? err_owner_q : err_pick;
-  assign err_valid_o = err_owner ? cq_err_valid : rd_err_valid;
-  assign err_o = err_owner ? cq_err : rd_err;
-  assign rd_err_ready = err_ready_i && !err_owner;
-  assign cq_err_ready = err_ready_i && err_owner;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_hold_q   <= 1'b0;
-      err_owner_q  <= 1'b0;
-      err_prefer_q <= 1'b0;
-    end else begin
-      err_hold_q  <= err_valid_o && !err_ready_i;
-      err_owner_q <= err_owner;
-      if (err_valid_o && err_ready_i) begin
-        err_prefer_q <= !err_owner;
-      end
-    end
-  end
 
   // unit totals
   always_comb begin
@@ -618,7 +576,6 @@ module lug_work
     total_inc[TotReadErrors] = read_error;
   end
 
-  `LUG_ASSERT_HANDSHAKE(err_hold, err_valid_o, err_ready_i, err_o)
   `LUG_ASSERT_KNOWN(outputs_known, {cfg_req_ready_o, cfg_rsp_valid_o, err_valid_o, evt_valid_o,
                                     work_evt_valid_o, imm_cpl_valid_o, msg_rsp_valid_o})
 

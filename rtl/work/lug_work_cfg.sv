@@ -60,15 +60,50 @@ module lug_work_cfg
     input  cq_map_t cq_map_i,
 
     // statistics
-    output logic                       stats_valid_o,
-    input  logic                       stats_ready_i,
-    input  logic                       stats_done_i,
-    input  logic [         31:0]       stats_fetched_i,
-    input  logic [         31:0]       stats_cqes_i,
-    input  logic [         15:0]       stats_errors_i,
-    input  logic [NumTotals-1:0][31:0] totals_i,
-    input  logic [MsgCountW-1:0]       credit_i
+    input  logic                      fetch_valid_i,
+    output logic                      fetch_ready_o,
+    input  logic      [      QpW-1:0] fetch_qp_i,
+    input  logic                      cpl_stat_valid_i,
+    input  stat_cpl_t                 cpl_stat_i,
+    output logic                      cpl_room_o,
+    input  logic                      init_valid_i,
+    output logic                      init_ready_o,
+    input  logic      [      QpW-1:0] init_qp_i,
+    input  logic      [NumTotals-1:0] total_inc_i,
+    input  logic      [MsgCountW-1:0] credit_i
 );
+
+  // per-QP counters and unit totals, read through the router
+  logic stats_valid;
+  logic stats_ready;
+  logic stats_done;
+  logic [31:0] stats_fetched;
+  logic [31:0] stats_cqes;
+  logic [15:0] stats_errors;
+  logic [NumTotals-1:0][31:0] totals;
+
+  lug_work_stats u_stats (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fetch_valid_i(fetch_valid_i),
+      .fetch_ready_o(fetch_ready_o),
+      .fetch_qp_i   (fetch_qp_i),
+      .cpl_valid_i  (cpl_stat_valid_i),
+      .cpl_i        (cpl_stat_i),
+      .cpl_room_o   (cpl_room_o),
+      .init_valid_i (init_valid_i),
+      .init_ready_o (init_ready_o),
+      .init_qp_i    (init_qp_i),
+      .cfg_valid_i  (stats_valid),
+      .cfg_ready_o  (stats_ready),
+      .cfg_qp_i     (qp_o),
+      .cfg_done_o   (stats_done),
+      .cfg_fetched_o(stats_fetched),
+      .cfg_cqes_o   (stats_cqes),
+      .cfg_errors_o (stats_errors),
+      .total_inc_i  (total_inc_i),
+      .totals_o     (totals)
+  );
 
   // configuration requests, one at a time
   typedef enum logic [2:0] {
@@ -142,11 +177,11 @@ module lug_work_cfg
     endcase
   end
 
-  assign sq_valid_o = cfg_issue_q[CfgSq];
+  assign sq_valid_o   = cfg_issue_q[CfgSq];
   assign link_valid_o = cfg_issue_q[CfgList];
-  assign cpl_valid_o = cfg_issue_q[CfgCpl];
-  assign cq_valid_o = cfg_issue_q[CfgCq];
-  assign stats_valid_o = cfg_issue_q[CfgStat];
+  assign cpl_valid_o  = cfg_issue_q[CfgCpl];
+  assign cq_valid_o   = cfg_issue_q[CfgCq];
+  assign stats_valid  = cfg_issue_q[CfgStat];
 
   always_comb begin
     cq_op_o = cfg_write_q ? CqCfgWrite : CqCfgRead;
@@ -167,7 +202,7 @@ module lug_work_cfg
 
   logic [4:0] cfg_done;
 
-  assign cfg_done = {cpl_done_i, stats_done_i, cq_done_i, link_done_i, sq_done_i};
+  assign cfg_done = {cpl_done_i, stats_done, cq_done_i, link_done_i, sq_done_i};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -182,7 +217,7 @@ module lug_work_cfg
       cfg_rsp_valid_o <= 1'b0;
       cfg_ready_q <= !cfg_busy_q && !cfg_accept;
       cfg_issue_q <= cfg_issue_q &
-          ~{cpl_ready_i, stats_ready_i, cq_ready_i, link_ready_i, sq_ready_i};
+          ~{cpl_ready_i, stats_ready, cq_ready_i, link_ready_i, sq_ready_i};
       cfg_wait_q <= cfg_wait_q & ~cfg_done;
       if (cfg_accept) begin
         logic [4:0] targets;
@@ -269,14 +304,14 @@ module lug_work_cfg
           cfg_rdata_q[130] <= cq_present_i;
         end
       end
-      if (stats_done_i) begin
-        cfg_rdata_q[31:0]  <= stats_fetched_i;
-        cfg_rdata_q[63:32] <= stats_cqes_i;
-        cfg_rdata_q[79:64] <= stats_errors_i;
+      if (stats_done) begin
+        cfg_rdata_q[31:0]  <= stats_fetched;
+        cfg_rdata_q[63:32] <= stats_cqes;
+        cfg_rdata_q[79:64] <= stats_errors;
       end
       if (cfg_busy_q && cfg_kind_q == CfgTotals) begin
         for (int index = 0; index < NumTotals; index++) begin
-          cfg_rdata_q[32*index+:32] <= totals_i[index];
+          cfg_rdata_q[32*index+:32] <= totals[index];
         end
         cfg_rdata_q[32*NumTotals+:32] <= 32'(credit_i);
       end

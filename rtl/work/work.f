@@ -10,6 +10,7 @@ rtl/work/lug_work_cq.sv
 rtl/work/lug_work_list.sv
 rtl/work/lug_work_in.sv
 rtl/work/lug_work_cfg.sv
+rtl/work/lug_work_err.sv
 rtl/work/lug_work_stats.sv
 rtl/work/lug_work_qpctl.sv
 rtl/work/lug_work.sv
