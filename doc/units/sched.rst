@@ -196,7 +196,11 @@ link. If that link was empty when read, the QP's row is marked waiting for a
 link and the QP is held; a poll operation reads the finished message again
 while the has-work gate stays open, and the next link found or a new head from
 the work engine releases the QP. An empty link therefore never closes the
-has-work gate, which only the work engine moves.
+has-work gate, which only the work engine moves. When the gate operation
+queue is full as the poll request reaches the gate stage, the QP is not held
+but goes back to the ring, and its next turn reads the link instead. The
+feedback queue therefore never waits for the operation queue, whose head can
+itself wait for an operation that needs the feedback queue to finish.
 
 Retransmits and pinned lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -623,6 +627,18 @@ while the port is held, and it must leave within 12 cycles once the port is
 free (4 cycles on both builds), so the scheduler adds no delay of its own to
 the backoff.
 
+The poll storm test (``+mode=pollstorm``) lets twelve QPs each send a
+one-packet message while the work engine model takes no ``msg_done``, so
+four of them poll their finished message and the others wait in the turn
+queue and C for room in the done queue, and then puts all twelve in error at
+once. Every marker must leave within 4,000 cycles (54 to 99 cycles seen). A
+``msg_done`` report that leaves after its QP's marker is accepted by the
+model without checks, since the modelled flush has freed the message.
+On the RTL before polls could go back to the ring, seed 3 stopped with the
+feedback queue full behind a poll, the operation queue full behind the
+error of a QP whose turn sat in the turn queue, and a turn in C waiting for
+feedback room, and no marker left.
+
 The starting PSN test (``+mode=start``) makes a QP ready at PSN 0xFFFFBA
 with an MPR of four blocks, so its window wraps through zero to an edge of
 0x80, and checks every PSN and that the QP stops at that edge after 198
@@ -641,10 +657,11 @@ of 1,190 and 1,118 of 1,316 packets, and seeds 2 and 3 on the small build
 556 of 661 and 529 of 664. With the hold removed, the same seeds give 177 to
 187 packets.
 
-What was run on the present RTL: the 22 tests of ``dv/unit/sched/tests.txt``
-in the simulator, all passing, lint with Verilator ``-Wall`` and slang on
-both builds (``make lint``), clean, and synthesis lint (``make elab``), with
-no warning from the scheduler. The commit-stage proof (``sched_commit``,
+What was run on the present RTL: the 24 tests of ``dv/unit/sched/tests.txt``
+in the simulator, all passing, ``sched_random`` and ``sched_close`` on
+seeds 4 to 9 of both builds, passing, lint with Verilator ``-Wall`` and
+slang on both builds (``make lint``), clean, and synthesis lint (``make
+elab``), with no warning from the scheduler. The commit-stage proof (``sched_commit``,
 bound to ``lug_sched_back``) passes on both builds, and its properties pass
 in simulation (``formal_sva_sched``, ``formal_sva_sched_cfg``). At top level
 ``top_smoke``, ``top_smoke_large``, ``top_random_writes``,
@@ -703,24 +720,15 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* The large build meets 425 MHz in the synthesis estimate with 62 ps of
+* The large build meets 425 MHz in the synthesis estimate with 86 ps of
   slack (``make synth SYNTH_TOPS=lug_sched``), short of the 100 ps aimed
-  for, with 28 macros, 113,360 cells and an area of 86,623 um2. The worst
-  path runs from the commit stage's operation kind through the second-half
-  decision into the bytes done of the message (``c_done_q``). The split
-  along the pipeline stages alone gave 112 ps, with the worst path from the
-  first half into the cursor table's write data; letting a turn that waits
-  for room in the done queue yield put the done queue's ready into the
-  commit decision. The estimate of paths that a change did not touch has
-  varied by tens of picoseconds between runs.
-* A poll leaves the two-entry feedback queue only while the four-entry gate
-  operation queue has room, and admission takes that queue's head only when
-  its QP is not in flight. An operation in C that must push feedback while
-  the feedback queue is full behind such a poll, with the operation queue
-  full behind an operation of the same QP, would wait for ever. This follows
-  from the structure and has not been reached by any test; it needs the
-  operation queue full, as after many QP events at once, and a QP whose list
-  ran empty in that window.
+  for, with 28 macros, 112,776 cells and an area of 86,598 um2. The worst
+  path runs from the configuration lane's write through the commit decision
+  into the in-flight credit count. Runs on the RTL of the split alone and
+  with only the yield of waiting turns gave 112 ps and 62 ps, the latter
+  with the worst path from the operation kind in C into the message's bytes
+  done, so the estimate of the decision paths varies by tens of picoseconds
+  between small changes.
 * A retransmit in C that waits for line credits or pin headroom does not
   yield. Those credits come back as the framer reads earlier packets, which
   needs nothing from later operations.

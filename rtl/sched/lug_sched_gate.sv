@@ -72,6 +72,7 @@ module lug_sched_gate
   logic           [                  2:0] s1_bit_q;
   logic                                   s1_hold_q;
   logic                                   s1_turn_end_q;
+  logic                                   s1_poll_room_q;
   sched_fb_e                              s1_fb_q;
   logic           [             MsgW-1:0] s1_head_q;
   logic           [             PsnW-1:0] s1_psn_q;
@@ -174,7 +175,7 @@ module lug_sched_gate
   assign turn_count = 2'(turn_valid_q[0]) + 2'(turn_valid_q[1]);
   assign turn_room = 32'(turn_count) + 32'(s1_valid_q && s1_src_q == SrcPop) < TurnSlots;
   assign pop_ok = ring_pop_valid && turn_room;
-  assign fb_ok = fb_valid && (fb.kind != FbPoll || op_room);
+  assign fb_ok = fb_valid;
 
   always_comb begin
     src = SrcNone;
@@ -197,7 +198,7 @@ module lug_sched_gate
       32'(s1_valid_q && s1_src_q == SrcPop) + 32'(src == SrcPop) < TurnSlots;
   assign pop_first_d = (src == SrcPop) ? 1'b0 : (src != SrcNone || pop_first_q);
   assign pop_next = pop_first_d && turn_room_next && 32'(ring_count) > 32'(src == SrcPop);
-  assign fb_next = fb_valid && src != SrcFb && (fb.kind != FbPoll || op_room_next);
+  assign fb_next = fb_valid && src != SrcFb;
 
   // a channel taken in this cycle is not granted again for the next
   always_comb begin
@@ -263,6 +264,7 @@ module lug_sched_gate
     s1_fb_q <= fb.kind;
     s1_hold_q <= fb.hold;
     s1_turn_end_q <= fb.turn_end;
+    s1_poll_room_q <= op_room;
     case (src)
       SrcWork: begin
         s1_open_q <= work_evt_i.open;
@@ -352,11 +354,16 @@ module lug_sched_gate
             bits_new[GbHold] = s1_hold_q;
           end else if (s1_fb_q == FbUnhold) begin
             bits_new[GbHold] = 1'b0;
-          end else begin
+          end else if (s1_poll_room_q) begin
             // the next link is read again while the work engine keeps the gate open
             bits_new[GbHold] = 1'b1;
             op_push_valid = bits_old[GbWork];
             op_push.kind = OpPoll;
+          end else begin
+            // With the operation queue full the QP goes back to the ring, and its next turn reads
+            // the link. Waiting for room could stop the queue for ever, since the queue's head
+            // may be waiting for an operation that needs this feedback queue to finish.
+            bits_new[GbHold] = 1'b0;
           end
         end
         SrcQp: begin
@@ -539,5 +546,7 @@ module lug_sched_gate
   `LUG_ASSERT(push_count_in_range, 32'(push_count) <= PushQueueDepth)
   `LUG_ASSERT(path_channel_carries_path, !path_gate_valid_i || path_gate_i.gate == GatePath)
   `LUG_COVER(gate_closes_in_flight, close_valid_o)
+  `LUG_COVER(poll_through_ring,
+             s1_valid_q && s1_src_q == SrcFb && s1_fb_q == FbPoll && !s1_poll_room_q)
 
 endmodule

@@ -929,6 +929,8 @@ module lug_sched_tb;
     int h;
     i = qidx(int'(d.qp));
     h = int'(d.msg);
+    // a report queued before the QP's marker arrives after its flush freed the message
+    if (i >= 0 && q_state[i] == 3) return;
     if (i < 0 || !msgs[h].alloc || msgs[h].qp != int'(d.qp)) begin
       fail($sformatf("message done for msg %0d, which qp %0d does not own", h, d.qp));
       return;
@@ -2173,6 +2175,42 @@ module lug_sched_tb;
     end
   end
 
+  // Many QPs poll their finished message while the work engine holds back their reports, so
+  // polls fill the feedback and gate operation queues, and then every one of them is put in
+  // error. Each marker must still go out.
+  task automatic pollstorm_phase();
+    int h;
+    int spins;
+    int out;
+    int asked;
+    int count;
+    count = 12;
+    directed_setup();
+    done_hold = 1;
+    for (int i = 0; i < count; i++) post_sized(i, 100, 0, h);
+    // the first four reports fill the done queue, so the other QPs wait with their packet
+    repeat (400 + $urandom_range(0, 300)) @(posedge clk);
+    asked = cycle;
+    for (int i = 0; i < count; i++)
+      qp_evt_q.push_back('{qp: QpW'(qps[i]), state: QpError, code: ErrNone, tx_psn: '0,
+                           rx_psn: '0});
+    spins = 0;
+    out = 0;
+    while (out < count && spins < 4000) begin
+      @(posedge clk);
+      spins++;
+      out = 0;
+      for (int i = 0; i < count; i++) out += q_err_markers[i];
+    end
+    if (out != count)
+      fail($sformatf("%0d of %0d error markers out %0d cycles after the errors", out, count, spins));
+    $display("pollstorm: %0d markers out within %0d cycles of the errors", out, cycle - asked);
+    done_hold = 0;
+    release_on = 1;
+    ack_pct = 100;
+    drain();
+  endtask
+
   // A retransmit after a resource NACK is offered by the tracker once its backoff has run out.
   // Here the command port is held, as when the tracker's command input is busy, while the offer
   // arrives; the scheduler must take it, keep it until the port frees and send it then, with no
@@ -2347,6 +2385,7 @@ module lug_sched_tb;
     else if (mode == "nopath") nopath_phase();
     else if (mode == "flush") flush_phase();
     else if (mode == "backoff") backoff_phase();
+    else if (mode == "pollstorm") pollstorm_phase();
     else random_phase();
     $display(
         "commands %0d: data %0d, retransmits %0d (resident %0d), releases %0d of %0d asked, edge reached %0d, posts racing a last packet %0d",
