@@ -196,10 +196,9 @@ Weaknesses
 - The delivery layer takes at most one header every two cycles.
 - Synthesis lint (``make elab``) still warns that some array reads can pass
   the end of their array: the work engine's write-back buffers
-  (``lug_work_rmw``, one-entry arrays), and in the small build the receive
-  parser's buffer reads (``lug_rx``) and the tracker wheel's link flags. The
-  indices cannot reach those values by construction, but the netlist may
-  differ from simulation there.
+  (``lug_work_rmw``, one-entry arrays), and in the small build the tracker
+  wheel's link flags. The indices cannot reach those values by construction,
+  but the netlist may differ from simulation there.
 - The work engine's unit tests miss two faults planted in copies: the
   completion side taking a flush start while a walk of its QP is due, and a
   CQ context write not seen by a job right behind it. ``msg_done`` reports

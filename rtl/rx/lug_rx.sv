@@ -152,14 +152,14 @@ module lug_rx
   end
 
   // read data, registered after the plane select
-  logic [PlaneIdxW-1:0] rd_plane_q;
+  logic [PlaneSelW-1:0] rd_plane_q;
   logic [DpW-1:0] rd_data_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_plane_q <= '0;
     end else if (rxb_rd_valid_i) begin
-      rd_plane_q <= rxb_rd_plane_i;
+      rd_plane_q <= PlaneSelW'(rxb_rd_plane_i);
     end
   end
 
@@ -207,7 +207,7 @@ module lug_rx
   // statistics, saturating
   logic [NumPlanes-1:0][RxNumCounters-1:0][31:0] count_q;
   logic cfg_load;
-  logic [PlaneIdxW-1:0] cfg_plane;
+  logic [PlaneSelW-1:0] cfg_plane;
 
   function automatic logic [31:0] sat_add(input logic [31:0] value, input logic [31:0] step);
     logic [32:0] sum;
@@ -226,7 +226,7 @@ module lug_rx
         inc[StatDropQp] = drop_qp[p];
         inc[StatDropFull] = drop_full[p];
         for (int unsigned c = 0; c < RxNumCounters; c++) begin
-          if (cfg_load && cfg_plane == PlaneIdxW'(p)) begin
+          if (cfg_load && cfg_plane == PlaneSelW'(p)) begin
             count_q[p][c] <= cfg_req_i.wdata[32*c+:32];
           end else if (c == 32'(StatBytes)) begin
             count_q[p][c] <= sat_add(count_q[p][c], inc[StatFrames] ? 32'(parse_evt[p].bytes) : '0);
@@ -248,7 +248,7 @@ module lug_rx
 
   assign cfg_req_ready_o = !rsp_valid_q && tready_q;
   assign cfg_take = cfg_req_valid_i && cfg_req_ready_o;
-  assign cfg_plane = PlaneIdxW'(cfg_req_i.index);
+  assign cfg_plane = PlaneSelW'(cfg_req_i.index);
   assign stats_row = cfg_req_i.table_id == TblStats && 32'(cfg_req_i.index) < NumPlanes;
   assign qpc_row = cfg_req_i.table_id == TblQpc && 32'(cfg_req_i.index) < NumQp;
   assign cfg_load = cfg_take && stats_row && cfg_req_i.write;
