@@ -147,8 +147,7 @@ Merge and dispatch
 ------------------
 
 A round-robin arbiter takes one header queue head per cycle. In the next cycle
-the QP index is the destination QPN minus ``glb_i.qpn_base``, which the merge
-stage registers, so a new base applies one cycle after it changes. A header of a
+the QP index is the destination QPN minus ``glb_i.qpn_base``. A header of a
 QP-addressed kind goes on only when the index is below ``NumQp``, the QP is
 ready (a flop per QP, set by ``QpReady`` and cleared by ``QpError`` and
 ``QpReset``) and the QPN is not 0x000002; ``qp_valid`` is then set. Endpoint

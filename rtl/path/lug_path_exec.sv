@@ -13,7 +13,6 @@ module lug_path_exec
     input logic     probe_listed_i,
 
     input path_row_t                           row_i,
-    input path_entry_t                         entry_i,
     input path_meta_t                          meta_i,
     input plane_counts_t                       stats_i,
     input plane_counts_t                       stats_inc_i,
@@ -22,7 +21,6 @@ module lug_path_exec
     input logic          [PathsPerProfile-1:0] usable_i,
     input logic          [PathsPerProfile-1:0] selectable_i,
     input logic          [PathsPerProfile-1:0] pick_mask_i,
-    input logic          [PathsPerProfile-1:0] ptr_keep_i,
     input logic                                recover_i,
     input prof_set_t                           set_i,
 
@@ -76,20 +74,23 @@ module lug_path_exec
     output logic [NumTotals-1:0] count_o
 );
 
+  localparam int unsigned PlaneSelW = (NumPlanes > 1) ? $clog2(NumPlanes) : 1;
+
   // rotating pick from the QP's pointer
+  logic [PathW-1:0] ptr;
   logic [PathsPerProfile-1:0] upper_mask;
   logic upper_found;
   logic [PathW-1:0] upper_idx;
   logic any_found;
   logic [PathW-1:0] any_idx;
   logic [PathW-1:0] pick;
-  logic [PathW-1:0] pick_next;
   logic [PathsPerProfile-1:0] upper_first;
   logic [PathsPerProfile-1:0] any_first;
   logic [PathsPerProfile-1:0] pick_bit;
   logic wrap;
 
-  assign upper_mask = pick_mask_i & ptr_keep_i;
+  assign ptr = (op_i.kind == PopProbe) ? meta_i.probe_ptr : meta_i.ptr;
+  assign upper_mask = pick_mask_i & ~((PathsPerProfile'(1) << ptr) - 1'b1);
 
   lug_lowest_set #(
       .Width(PathsPerProfile)
@@ -108,35 +109,19 @@ module lug_path_exec
   );
 
   assign pick = upper_found ? upper_idx : any_idx;
-  assign pick_next = upper_found ? upper_idx + 1'b1 : any_idx + 1'b1;
   assign pick_o = pick;
 
   // The row update, the plane and the rotation end use the pick one-hot, so
   // they need not wait for its index to be encoded and decoded again.
-  assign upper_first = lowest_onehot(upper_mask);
-  assign any_first = lowest_onehot(pick_mask_i);
+  assign upper_first = upper_mask & (~upper_mask + 1'b1);
+  assign any_first = pick_mask_i & (~pick_mask_i + 1'b1);
   assign pick_bit = upper_found ? upper_first : any_first;
-  // the pick is the last path or lies below the pointer
-  assign wrap = upper_mask[PathsPerProfile-2:0] == '0;
-
-  // The plane is the highest one that holds the pick, 0 if none does. Both
-  // pick candidates are tested before the choice between them, and the
-  // counter update takes the plane one-hot.
-  logic [NumPlanes-1:0] plane_hit;
-  logic [NumPlanes-1:0] plane_sel;
-
-  always_comb begin
-    for (int unsigned k = 0; k < NumPlanes; k++) begin
-      plane_hit[k] = upper_found ? (masks_i[k] & upper_first) != '0 :
-          (masks_i[k] & any_first) != '0;
-    end
-  end
+  assign wrap = !upper_found || pick_bit[PathsPerProfile-1];
 
   always_comb begin
     plane_o = '0;
     for (int unsigned k = 0; k < NumPlanes; k++) begin
-      plane_sel[k] = (k == 0 || plane_hit[k]) && (plane_hit >> (k + 1)) == '0;
-      if (plane_hit[k]) begin
+      if ((masks_i[k] & pick_bit) != '0) begin
         plane_o = PlaneIdxW'(k);
       end
     end
@@ -193,7 +178,7 @@ module lug_path_exec
   logic [PathsPerProfile-1:0] selectable_after;
   logic peer_newer;
 
-  assign entry = entry_i;
+  assign entry = row_i[op_i.path];
   assign path_bit = PathsPerProfile'(1) << op_i.path;
   assign score_sum = {1'b0, entry.score} + (ScoreW + 1)'(op_i.weight[7:6]) + 1'b1;
   assign score_new = score_sum[ScoreW] ? ScoreMax : score_sum[ScoreW-1:0];
@@ -289,12 +274,8 @@ module lug_path_exec
               end
               count_o[TotSkipRecover] = 1'b1;
             end
-            meta_o.ptr = pick_next;
-            for (int unsigned k = 0; k < NumPlanes; k++) begin
-              if (plane_sel[k]) begin
-                stats_o[k] = stats_inc_i[k];
-              end
-            end
+            meta_o.ptr = pick + 1'b1;
+            stats_o[plane_o[PlaneSelW-1:0]] = stats_inc_i[plane_o[PlaneSelW-1:0]];
             // a path again after the gate closed: commands in flight reopen it
             if (meta_i.closed) begin
               meta_o.closed = 1'b0;
@@ -345,7 +326,7 @@ module lug_path_exec
             probe_push_o = 1'b1;
             if (any_found) begin
               meta_we_o = 1'b1;
-              meta_o.probe_ptr = pick_next;
+              meta_o.probe_ptr = pick + 1'b1;
               ev_read_o = 1'b1;
               ctrl_push_o = 1'b1;
               count_o[TotProbeSent] = 1'b1;

@@ -103,15 +103,11 @@ module lug_path_mid
   assign s1_usable = local_mask_i & peer_mask_i;
   assign hash_set  = set_init_i ? hash_rdata_i : '0;
 
-  // A set never written reads as empty. Its flag is applied after the
-  // compares, to keep its lookup off the GID compare.
   always_comb begin
     for (int unsigned w = 0; w < PeerWays; w++) begin
-      check_peer_o[w] = hash_rdata_i[w].peer;
-      way_hit[w] = set_init_i && hash_rdata_i[w].valid && check_live_i[w] &&
-          hash_rdata_i[w].gid == src_gid_i;
-      way_free[w] = !set_init_i || !hash_rdata_i[w].valid || !check_live_i[w] ||
-          hash_rdata_i[w].peer == cfg_peer_i;
+      check_peer_o[w] = hash_set[w].peer;
+      way_hit[w] = hash_set[w].valid && check_live_i[w] && hash_set[w].gid == src_gid_i;
+      way_free[w] = !hash_set[w].valid || !check_live_i[w] || hash_set[w].peer == cfg_peer_i;
     end
   end
 
@@ -161,7 +157,7 @@ module lug_path_mid
       s2_set_rdata_q    <= hash_set;
       s2_set_q          <= s1_set_i;
       s2_hit_q          <= hit_found;
-      s2_hit_peer_q     <= set_init_i ? hash_rdata_i[hit_way].peer : '0;
+      s2_hit_peer_q     <= hash_set[hit_way].peer;
       s2_free_found_q   <= free_found;
       s2_free_way_q     <= free_way;
     end
@@ -169,18 +165,14 @@ module lug_path_mid
 
   // stage 2: forwarding and candidates
 
-  localparam int unsigned RowCopies = 8;
-  localparam int unsigned CopyPaths = PathsPerProfile / RowCopies;
-
-  logic fwd_same;
-  logic [RowCopies-1:0] fwd_row_q;
-  logic fwd_meta_q;
-  logic fwd_stats_q;
+  logic wb_row_q;
+  logic wb_meta_q;
+  logic wb_stats_q;
+  logic [QpW-1:0] wb_qp_q;
   path_row_t wb_row_data_q;
   path_meta_t wb_meta_data_q;
   plane_counts_t wb_stats_data_q;
   path_row_t s2_row;
-  path_entry_t s2_entry;
   plane_masks_t s2_masks;
   path_meta_t s2_meta;
   plane_counts_t s2_stats;
@@ -191,20 +183,12 @@ module lug_path_mid
   logic [PathsPerProfile-1:0] s2_selectable;
   logic [PathsPerProfile-1:0] s2_pick_mask;
   logic s2_recover;
-  logic [PathsPerProfile-1:0] s2_ptr_keep;
   logic [PeerW-1:0] s3_hit_peer_q;
 
   // the operation one slot ahead wrote its rows after this one read them
-  always_comb begin
-    for (int unsigned p = 0; p < PathsPerProfile; p++) begin
-      s2_row[p] = fwd_row_q[p/CopyPaths] ? wb_row_data_q[p] : s2_row_q[p];
-    end
-  end
-
-  assign s2_meta  = fwd_meta_q ? wb_meta_data_q : s2_meta_q;
-  assign s2_stats = fwd_stats_q ? wb_stats_data_q : s2_stats_q;
-  // the reported path's entry, for the updates in stage 3
-  assign s2_entry = fwd_row_q[0] ? wb_row_data_q[s2_q.path] : s2_row_q[s2_q.path];
+  assign s2_row   = (wb_row_q && wb_qp_q == s2_q.qp) ? wb_row_data_q : s2_row_q;
+  assign s2_meta  = (wb_meta_q && wb_qp_q == s2_q.qp) ? wb_meta_data_q : s2_meta_q;
+  assign s2_stats = (wb_stats_q && wb_qp_q == s2_q.qp) ? wb_stats_data_q : s2_stats_q;
   assign s2_room  = s2_usable_q & ~egress_high_i;
   assign s2_masks = s2_profile_init_q ? profile_rdata : '0;
 
@@ -229,15 +213,6 @@ module lug_path_mid
       .recover_o    (s2_recover)
   );
 
-  // paths at and above the rotation pointer, for the pick in stage 3, from
-  // the read and the forwarded meta row alike ahead of the forwarding select
-  logic [PathW-1:0] read_ptr;
-  logic [PathW-1:0] wb_ptr;
-
-  assign read_ptr = (s2_q.kind == PopProbe) ? s2_meta_q.probe_ptr : s2_meta_q.ptr;
-  assign wb_ptr = (s2_q.kind == PopProbe) ? wb_meta_data_q.probe_ptr : wb_meta_data_q.ptr;
-  assign s2_ptr_keep = fwd_meta_q ? paths_from(wb_ptr) : paths_from(read_ptr);
-
   assign seq_read = s2_valid_q && (s2_q.kind == PopPsRx || (s2_q.kind == PopCfg && cfg_peer_read_i));
   // the address follows the early read request, because the write decision
   // comes late in stage 3 and the two never meet
@@ -257,7 +232,6 @@ module lug_path_mid
   );
 
   path_row_t s3_row_q;
-  path_entry_t s3_entry_q;
   path_meta_t s3_meta_q;
   plane_counts_t s3_stats_q;
   plane_counts_t s3_stats_inc_q;
@@ -266,7 +240,6 @@ module lug_path_mid
   logic [PathsPerProfile-1:0] s3_usable_mask_q;
   logic [PathsPerProfile-1:0] s3_selectable_q;
   logic [PathsPerProfile-1:0] s3_pick_mask_q;
-  logic [PathsPerProfile-1:0] s3_ptr_keep_q;
   logic s3_recover_q;
   prof_set_t s3_prof_set_q;
   peer_set_t s3_set_rdata_q;
@@ -286,7 +259,6 @@ module lug_path_mid
     if (s2_valid_q) begin
       s3_q             <= s2_q;
       s3_row_q         <= s2_row;
-      s3_entry_q       <= s2_entry;
       s3_meta_q        <= s2_meta;
       s3_stats_q       <= s2_stats;
       s3_stats_inc_q   <= s2_stats_inc;
@@ -295,7 +267,6 @@ module lug_path_mid
       s3_usable_mask_q <= s2_usable_mask;
       s3_selectable_q  <= s2_selectable;
       s3_pick_mask_q   <= s2_pick_mask;
-      s3_ptr_keep_q    <= s2_ptr_keep;
       s3_recover_q     <= s2_recover;
       s3_prof_set_q    <= prof_set_i[s2_meta.profile];
       s3_set_rdata_q   <= s2_set_rdata_q;
@@ -309,25 +280,22 @@ module lug_path_mid
 
 
   // forwarding to the next slot
-  // The QPs are compared while the writer is in stage 3 and the reader in
-  // stage 1, so that the wide selects in stage 2 start from registers, the
-  // row's in several copies. A reader that did not move on to stage 2 is not
-  // valid there, so its stale compare is never used.
-  assign fwd_same = s3_q.qp == s1_i.qp;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_row_q   <= '0;
-      fwd_meta_q  <= 1'b0;
-      fwd_stats_q <= 1'b0;
+      wb_row_q   <= 1'b0;
+      wb_meta_q  <= 1'b0;
+      wb_stats_q <= 1'b0;
     end else begin
-      fwd_row_q   <= {RowCopies{row_we_i && fwd_same}};
-      fwd_meta_q  <= meta_we_i && fwd_same;
-      fwd_stats_q <= stats_we_i && fwd_same;
+      wb_row_q   <= row_we_i;
+      wb_meta_q  <= meta_we_i;
+      wb_stats_q <= stats_we_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
+    if (row_we_i || meta_we_i || stats_we_i) begin
+      wb_qp_q <= s3_q.qp;
+    end
     if (row_we_i) begin
       wb_row_data_q <= row_wdata_i;
     end
@@ -344,7 +312,6 @@ module lug_path_mid
   assign s3_valid_o       = s3_valid_q;
   assign s3_o.op          = s3_q;
   assign s3_o.row         = s3_row_q;
-  assign s3_o.entry       = s3_entry_q;
   assign s3_o.meta        = s3_meta_q;
   assign s3_o.stats       = s3_stats_q;
   assign s3_o.stats_inc   = s3_stats_inc_q;
@@ -353,7 +320,6 @@ module lug_path_mid
   assign s3_o.usable_mask = s3_usable_mask_q;
   assign s3_o.selectable  = s3_selectable_q;
   assign s3_o.pick_mask   = s3_pick_mask_q;
-  assign s3_o.ptr_keep    = s3_ptr_keep_q;
   assign s3_o.recover     = s3_recover_q;
   assign s3_o.prof_set    = s3_prof_set_q;
   assign s3_o.set_rdata   = s3_set_rdata_q;

@@ -64,6 +64,7 @@ module lug_path_out
   logic bypass;
   logic passed;
   logic offer_valid;
+  tx_cmd_t offer;
 
   lug_fifo #(
       .Depth(CmdDepth),
@@ -81,51 +82,19 @@ module lug_path_out
       .count_o     (cmd_count_o)
   );
 
-  // Registered copies of the queue's fill state select the offer, one for
-  // each slice of each consumer's command, so that the wide output muxes
-  // start from flops with few loads.
-  localparam int unsigned CmdW = $bits(tx_cmd_t);
-  localparam int unsigned SliceW = 32;
-  localparam int unsigned Slices = (CmdW + SliceW - 1) / SliceW;
-
-  logic head_valid_q;
-  logic [2:0][Slices-1:0] head_select_q;
-  logic head_next;
-  logic [2:0][CmdW-1:0] offer;
-
-  assign head_next = 32'(cmd_count_o) + 32'(cmd_push_i && !passed && cmd_push_ready) -
-      32'(head_pop) != 0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_valid_q  <= 1'b0;
-      head_select_q <= '0;
-    end else begin
-      head_valid_q  <= head_next;
-      head_select_q <= {(3 * Slices) {head_next}};
-    end
-  end
-
   // A command pushed into an empty queue is offered in the same cycle and
   // stored only if some consumer has not taken it, so an idle fork adds no
   // cycle. The stored copy keeps the taken bits.
-  assign bypass = cmd_push_i && !head_valid_q;
-  assign offer_valid = head_valid_q || cmd_push_i;
+  assign bypass = cmd_push_i && !head_valid;
+  assign offer_valid = head_valid || cmd_push_i;
+  assign offer = head_valid ? head : cmd_i;
 
   assign fetch_cmd_valid_o = offer_valid && !taken_q[0];
   assign trk_cmd_valid_o = offer_valid && !taken_q[1];
   assign cc_cmd_valid_o = offer_valid && !taken_q[2];
-  always_comb begin
-    for (int unsigned c = 0; c < 3; c++) begin
-      for (int unsigned b = 0; b < CmdW; b++) begin
-        offer[c][b] = head_select_q[c][b/SliceW] ? head[b] : cmd_i[b];
-      end
-    end
-  end
-
-  assign fetch_cmd_o = tx_cmd_t'(offer[0]);
-  assign trk_cmd_o = tx_cmd_t'(offer[1]);
-  assign cc_cmd_o = tx_cmd_t'(offer[2]);
+  assign fetch_cmd_o = offer;
+  assign trk_cmd_o = offer;
+  assign cc_cmd_o = offer;
 
   assign take = {
     cc_cmd_valid_o && cc_cmd_ready_i,
@@ -133,7 +102,7 @@ module lug_path_out
     fetch_cmd_valid_o && fetch_cmd_ready_i
   };
   assign done = taken_q | take;
-  assign head_pop = head_valid_q && done == 3'b111;
+  assign head_pop = head_valid && done == 3'b111;
   assign passed = bypass && done == 3'b111;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,8 +200,6 @@ module lug_path_out
   );
 
   `LUG_ASSERT(cmd_room, !cmd_push_i || cmd_push_ready)
-  `LUG_ASSERT(head_valid_copy,
-              head_valid_q == head_valid && head_select_q == {(3 * Slices) {head_valid}})
   `LUG_ASSERT(gate_room, !gate_push_i || gate_push_ready)
   `LUG_ASSERT(ctrl_room, !ctrl_push_i || ctrl_push_ready)
   `LUG_ASSERT(evt_code_set, !evt_push || evt_push_data.code != evt_code_e'(0))

@@ -122,7 +122,6 @@ package lug_path_pkg;
   typedef struct packed {
     path_op_t                   op;
     path_row_t                  row;
-    path_entry_t                entry;
     path_meta_t                 meta;
     plane_counts_t              stats;
     plane_counts_t              stats_inc;
@@ -131,7 +130,6 @@ package lug_path_pkg;
     logic [PathsPerProfile-1:0] usable_mask;
     logic [PathsPerProfile-1:0] selectable;
     logic [PathsPerProfile-1:0] pick_mask;
-    logic [PathsPerProfile-1:0] ptr_keep;
     logic                       recover;
     prof_set_t                  prof_set;
     peer_set_t                  set_rdata;
@@ -178,26 +176,6 @@ package lug_path_pkg;
 
   function automatic logic [TickW-1:0] tick_sat(input logic [TickW-1:0] value);
     return (value == '0) ? TickW'(1) : value;
-  endfunction
-
-  // lowest set bit, one-hot, from a prefix OR of logarithmic depth
-  function automatic logic [PathsPerProfile-1:0] lowest_onehot(
-      input logic [PathsPerProfile-1:0] paths);
-    logic [PathsPerProfile-1:0] seen;
-    seen = paths;
-    for (int unsigned s = 1; s < PathsPerProfile; s *= 2) begin
-      seen |= seen << s;
-    end
-    return paths & ~(seen << 1);
-  endfunction
-
-  // paths at and above a pointer
-  function automatic logic [PathsPerProfile-1:0] paths_from(input logic [PathW-1:0] ptr);
-    logic [PathsPerProfile-1:0] keep;
-    for (int unsigned p = 0; p < PathsPerProfile; p++) begin
-      keep[p] = PathW'(p) >= ptr;
-    end
-    return keep;
   endfunction
 
 endpackage

@@ -82,8 +82,7 @@ module lug_rx
 
   for (genvar p = 0; p < NumPlanes; p++) begin : g_plane
     logic alloc;
-    logic [1:0][RxLineCountW-1:0] alloc_lines;
-    logic alloc_tsh;
+    logic [RxLineCountW-1:0] alloc_lines;
     logic alloc_ok;
     logic [RxBufLineW-1:0] alloc_line;
     logic [LedgerW-1:0] alloc_slot;
@@ -109,7 +108,6 @@ module lug_rx
         .tvalid_i     (rx_tvalid_i[p] && tready_q),
         .alloc_o      (alloc),
         .alloc_lines_o(alloc_lines),
-        .alloc_tsh_o  (alloc_tsh),
         .alloc_ok_i   (alloc_ok),
         .alloc_line_i (alloc_line),
         .alloc_slot_i (alloc_slot),
@@ -131,7 +129,6 @@ module lug_rx
         .rst_ni       (rst_ni),
         .alloc_i      (alloc),
         .alloc_lines_i(alloc_lines),
-        .alloc_tsh_i  (alloc_tsh),
         .alloc_ok_o   (alloc_ok),
         .alloc_line_o (alloc_line),
         .alloc_slot_o (alloc_slot),
@@ -233,8 +230,8 @@ module lug_rx
             count_q[p][c] <= cfg_req_i.wdata[32*c+:32];
           end else if (c == 32'(StatBytes)) begin
             count_q[p][c] <= sat_add(count_q[p][c], inc[StatFrames] ? 32'(parse_evt[p].bytes) : '0);
-          end else if (inc[c] && count_q[p][c] != '1) begin
-            count_q[p][c] <= count_q[p][c] + 32'd1;
+          end else begin
+            count_q[p][c] <= sat_add(count_q[p][c], 32'(inc[c]));
           end
         end
       end

@@ -9,13 +9,11 @@ module lug_rx_buf
     input logic rst_ni,
 
     // line allocation by the parser
-    // line counts without and with a TSH, which the late flag selects
-    input  logic                                    alloc_i,
-    input  logic [           1:0][RxLineCountW-1:0] alloc_lines_i,
-    input  logic                                    alloc_tsh_i,
-    output logic                                    alloc_ok_o,
-    output logic [RxBufLineW-1:0]                   alloc_line_o,
-    output logic [   LedgerW-1:0]                   alloc_slot_o,
+    input  logic                    alloc_i,
+    input  logic [RxLineCountW-1:0] alloc_lines_i,
+    output logic                    alloc_ok_o,
+    output logic [  RxBufLineW-1:0] alloc_line_o,
+    output logic [     LedgerW-1:0] alloc_slot_o,
 
     // payload lines from the parser
     input logic                  wr_valid_i,
@@ -56,17 +54,8 @@ module lug_rx_buf
   logic retire;
   logic retire_dl;
   logic [RxLineCountW-1:0] head_lines;
-  logic [RxLineCountW-1:0] alloc_lines;
-  logic [1:0] alloc_fits;
 
-  always_comb begin
-    for (int unsigned t = 0; t < 2; t++) begin
-      alloc_fits[t] = 32'(used_q) + 32'(alloc_lines_i[t]) <= RxBufLines;
-    end
-  end
-
-  assign alloc_lines = alloc_lines_i[alloc_tsh_i];
-  assign alloc_ok_o = alloc_fits[alloc_tsh_i] && 32'(count_q) < LedgerDepth;
+  assign alloc_ok_o = 32'(used_q) + 32'(alloc_lines_i) <= RxBufLines && 32'(count_q) < LedgerDepth;
   assign alloc_line_o = write_ptr_q;
   assign alloc_slot_o = tail_q;
   assign alloc = alloc_i && alloc_ok_o;
@@ -91,7 +80,7 @@ module lug_rx_buf
     end else begin
       if (alloc) begin
         tail_q         <= tail_q + 1'b1;
-        write_ptr_q    <= write_ptr_q + RxBufLineW'(alloc_lines);
+        write_ptr_q    <= write_ptr_q + RxBufLineW'(alloc_lines_i);
         fate_q[tail_q] <= FatePending;
       end
       if (rel_a_valid_i) begin
@@ -107,14 +96,14 @@ module lug_rx_buf
         head_q <= head_q + 1'b1;
       end
       count_q  <= count_q + (LedgerW + 1)'(alloc) - (LedgerW + 1)'(retire);
-      used_q   <= used_q + (alloc ? alloc_lines : '0) - (retire ? head_lines : '0);
+      used_q   <= used_q + (alloc ? alloc_lines_i : '0) - (retire ? head_lines : '0);
       credit_q <= credit_q + (free_valid_i ? free_lines_i : '0) - (retire_dl ? head_lines : '0);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (alloc) begin
-      lines_q[tail_q] <= alloc_lines;
+      lines_q[tail_q] <= alloc_lines_i;
     end
   end
 
@@ -171,7 +160,7 @@ module lug_rx_buf
                                     fate_valid_i, free_valid_i, rd_valid_i})
   `LUG_ASSERT(used_in_range, 32'(used_q) <= RxBufLines)
   `LUG_ASSERT(credit_in_range, 32'(credit_q) <= RxBufLines)
-  `LUG_ASSERT(alloc_nonzero, !alloc_i || alloc_lines != '0)
+  `LUG_ASSERT(alloc_nonzero, !alloc_i || alloc_lines_i != '0)
   `LUG_ASSERT(rel_a_pending, !rel_a_valid_i || fate_q[rel_a_slot_i] == FatePending)
   `LUG_ASSERT(rel_b_pending, !rel_b_valid_i || fate_q[rel_b_slot_i] == FatePending)
   `LUG_ASSERT(fate_pending, !fate_valid_i || fate_q[fate_slot_i] == FatePending)

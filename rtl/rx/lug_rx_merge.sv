@@ -104,26 +104,13 @@ module lug_rx_merge
     end
   end
 
-  // The QP index is worked out for every plane's head as the header enters
-  // M1, ahead of the late grant, so that the readiness lookup starts from a
-  // flop. A new QPN base applies one cycle after it changes.
-  logic [NumPlanes-1:0][QpnW-1:0] in_index;
-  logic [QpnW-1:0] m1_index_q;
-
-  always_comb begin
-    for (int unsigned p = 0; p < NumPlanes; p++) begin
-      in_index[p] = in_i[p].dest_qp - glb_i.qpn_base;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (grant_valid) begin
-      m1_q       <= in_i[grant_idx];
-      m1_index_q <= in_index[grant_idx];
+      m1_q <= in_i[grant_idx];
     end
   end
 
-  assign m1_index = m1_index_q;
+  assign m1_index = m1_q.dest_qp - glb_i.qpn_base;
 
   logic qp_ok;
   logic in_range;

@@ -23,19 +23,18 @@ module lug_rx_parse
     input logic                  tvalid_i,
 
     // receive buffer
-    output logic                                    alloc_o,
-    output logic [           1:0][RxLineCountW-1:0] alloc_lines_o,
-    output logic                                    alloc_tsh_o,
-    input  logic                                    alloc_ok_i,
-    input  logic [RxBufLineW-1:0]                   alloc_line_i,
-    input  logic [   LedgerW-1:0]                   alloc_slot_i,
-    output logic                                    wr_valid_o,
-    output logic [RxBufLineW-1:0]                   wr_line_o,
-    output logic [    PlaneW-1:0]                   wr_data_o,
-    output logic                                    rel_a_valid_o,
-    output logic [   LedgerW-1:0]                   rel_a_slot_o,
-    output logic                                    rel_b_valid_o,
-    output logic [   LedgerW-1:0]                   rel_b_slot_o,
+    output logic                    alloc_o,
+    output logic [RxLineCountW-1:0] alloc_lines_o,
+    input  logic                    alloc_ok_i,
+    input  logic [  RxBufLineW-1:0] alloc_line_i,
+    input  logic [     LedgerW-1:0] alloc_slot_i,
+    output logic                    wr_valid_o,
+    output logic [  RxBufLineW-1:0] wr_line_o,
+    output logic [      PlaneW-1:0] wr_data_o,
+    output logic                    rel_a_valid_o,
+    output logic [     LedgerW-1:0] rel_a_slot_o,
+    output logic                    rel_b_valid_o,
+    output logic [     LedgerW-1:0] rel_b_slot_o,
 
     // checked headers to the merge stage
     output logic      out_valid_o,
@@ -137,12 +136,9 @@ module lug_rx_parse
   logic [15:0] early_udp_dst;
   logic [7:0] early_opcode;
   logic early_tsh;
-  logic early_frame;
-  logic [1:0][5:0] early_ext;
-  logic [1:0][15:0] early_min;
-  logic [1:0][15:0] early_len;
-  logic [1:0] early_want;
-  logic [1:0][RxLineCountW-1:0] early_lines;
+  logic [5:0] early_ext;
+  logic [15:0] early_min;
+  logic [15:0] early_len;
   logic want_lines;
   logic at_alloc;
 
@@ -154,30 +150,18 @@ module lug_rx_parse
   assign early_udp_dst = {beat_byte(hdr_q[1], 24), beat_byte(hdr_q[1], 25)};
   assign early_opcode = beat_byte(hdr_q[1], 30);
   assign early_tsh = beat_byte(data_m, 6) [5];
-  assign early_frame = early_ethertype == EthTypeIpv6 && early_version == 4'd6 &&
-      early_next == IpNextUdp && early_udp_dst == UdpPortRoce && rx_is_data(
-      early_opcode
-  );
-
-  // The TSH flag comes with the beat of the allocation, so the length is
-  // worked out from the held beats for both of its values and the flag only
-  // selects one.
-  always_comb begin
-    for (int unsigned t = 0; t < 2; t++) begin
-      early_ext[t] = rx_ext_bytes(early_opcode, t == 1);
-      early_min[t] = 16'(UdpBytes + BthBytes + IcrcBytes) + 16'(early_ext[t]);
-      early_len[t] = early_plen - early_min[t];
-      early_want[t] = early_plen >= early_min[t] && early_len[t] != '0 &&
-          32'(early_len[t]) <= MaxMtu;
-      early_lines[t] = RxLineCountW'((32'(early_len[t]) + BeatBytes - 1) / BeatBytes);
-    end
-  end
+  assign early_ext = rx_ext_bytes(early_opcode, early_tsh);
+  assign early_min = 16'(UdpBytes + BthBytes + IcrcBytes) + 16'(early_ext);
+  assign early_len = early_plen - early_min;
 
   assign at_alloc = tvalid_i && in_frame_q && beat_q == BeatW'(2) && !tlast_i;
-  assign want_lines = early_frame && early_dscp != glb_i.dscp_trim && early_want[early_tsh];
+  assign want_lines = early_ethertype == EthTypeIpv6 && early_version == 4'd6 &&
+      early_next == IpNextUdp && early_udp_dst == UdpPortRoce && rx_is_data(
+      early_opcode
+  ) && early_dscp != glb_i.dscp_trim && early_plen >= early_min && early_len != '0 &&
+      32'(early_len) <= MaxMtu;
   assign alloc_o = at_alloc && want_lines;
-  assign alloc_lines_o = early_lines;
-  assign alloc_tsh_o = early_tsh;
+  assign alloc_lines_o = RxLineCountW'((32'(early_len) + BeatBytes - 1) / BeatBytes);
 
   logic has_lines_q;
   logic no_buf_q;
@@ -204,8 +188,8 @@ module lug_rx_parse
     if (at_alloc) begin
       line_q  <= alloc_line_i;
       slot_q  <= alloc_slot_i;
-      lines_q <= early_lines[early_tsh];
-      shift_q <= 2'((early_ext[early_tsh] - 6'(MethBytes + RethBytes)) >> 2);
+      lines_q <= alloc_lines_o;
+      shift_q <= 2'((early_ext - 6'(MethBytes + RethBytes)) >> 2);
     end
   end
 
@@ -320,24 +304,23 @@ module lug_rx_parse
   logic [FrameLenW-1:0] dec_len_q;
   logic dec_mac_err_q;
   logic dec_fed_q;
-  logic [8*(BeatBytes+IcrcBytes)-1:0] dec_tail_q;
-  logic [5:0] dec_bytes_q;
+  logic [31:0] dec_icrc_q;
   logic dec_has_lines_q;
   logic dec_no_buf_q;
   logic [RxBufLineW-1:0] dec_line_q;
   logic [LedgerW-1:0] dec_slot_q;
   logic [TsW-1:0] dec_ts_q;
-  logic [31:0] dec_icrc;
+  logic [2*PlaneW-1:0] icrc_window;
+  logic [31:0] icrc_at_end;
 
-  // The ICRC ends at the last kept byte, and only 0 to BeatBytes can occur.
-  // The bytes it can lie in are held with the byte count and the field is
-  // picked in the decision cycle, to keep the count of kept bytes off the
-  // path from the port.
+  assign icrc_window = {data_m, prev_q};
+
+  // the ICRC ends at the last kept byte; only 0 to BeatBytes can occur
   always_comb begin
-    dec_icrc = '0;
+    icrc_at_end = '0;
     for (int unsigned b = 0; b <= BeatBytes; b++) begin
-      if (32'(dec_bytes_q) == b) begin
-        dec_icrc = dec_tail_q[8*b+:32];
+      if (32'(beat_bytes) == b) begin
+        icrc_at_end = icrc_window[8*(BeatBytes-IcrcBytes+b)+:32];
       end
     end
   end
@@ -355,8 +338,7 @@ module lug_rx_parse
       dec_len_q       <= FrameLenW'(beat_idx) * FrameLenW'(BeatBytes) + FrameLenW'(beat_bytes);
       dec_mac_err_q   <= tuser_i;
       dec_fed_q       <= beat_idx != '0;
-      dec_tail_q      <= {data_m, prev_q[PlaneW-1:8*(BeatBytes-IcrcBytes)]};
-      dec_bytes_q     <= beat_bytes;
+      dec_icrc_q      <= icrc_at_end;
       dec_has_lines_q <= has_lines_q;
       dec_no_buf_q    <= no_buf_q;
       dec_line_q      <= line_q;
@@ -518,7 +500,7 @@ module lug_rx_parse
     entry.has_lines = dec_has_lines_q && !take_trimmed;
     entry.slot = dec_slot_q;
     entry.check_icrc = !take_trimmed;
-    entry.icrc = dec_icrc;
+    entry.icrc = dec_icrc_q;
   end
 
   // result tags, one per frame fed to the ICRC engine, in frame order
