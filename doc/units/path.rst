@@ -703,6 +703,7 @@ Known limits
   cycles, which is ample for probe replies and port status traffic but not a
   general header path.
 - ``make synth`` of the large build (``SYNTH_TOPS=lug_path``) meets the
-  clock by 28 ps, short of a 100 ps margin. The worst paths run from the
-  stage 3 operation through the rotating pick and the row update into the
-  path RAM's write data, and through the stage 2 candidates.
+  clock by 29 ps, because synthesis spends spare time on area, so the figure
+  says little about logic depth. Run with a copy of the constraints whose
+  period is 1,700 ps, the same estimate met that clock too (1 ps). The unit
+  has not been laid out.

@@ -309,7 +309,10 @@ builds with Verilator (``--binary --timing --assert``) in both builds, and
 every test passed there by hand on the seed of its line. Runs by hand from a random initial state of
 ``lug_rx`` (``--two-state=random:7``) passed and are not in the test list.
 Verilator ``-Wall`` and slang are clean on ``lug_rx`` in both builds.
-Synthesis and timing have not been run.
+``make synth`` of the large build (``SYNTH_TOPS=lug_rx``) meets the clock by
+3 ps, because synthesis spends spare time on area. Run with a copy of the
+constraints whose period is 1,700 ps, the same estimate met that clock too
+(15 ps). The unit has not been laid out.
 
 Known limits
 ------------
