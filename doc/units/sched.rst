@@ -667,7 +667,10 @@ in simulation (``formal_sva_sched``, ``formal_sva_sched_cfg``). At top level
 ``top_smoke``, ``top_smoke_large``, ``top_random_writes``,
 ``top_random_writes_large``, ``top_trimmed_retransmit``,
 ``top_nack_latency`` (63 cycles), ``top_resource_retry`` and
-``top_resource_retry_error_all`` pass. ``top_resource_retry_overlap`` still
+``top_resource_retry_error_all`` pass, and so do ``top_backpressure``,
+``top_reset_midtraffic``, ``top_random_init``, ``top_rtx_pin_race``,
+``top_mass_error``, ``top_mass_error_64``, ``top_imm_stall`` and
+``top_cq_overflow``. ``top_resource_retry_overlap`` still
 fails on its backoff checks, for the reason given in the known-issues list.
 
 Deliberate faults, each planted in a copy of the repository at an earlier
