@@ -77,13 +77,17 @@ Tests
        acknowledgment's newest freed PSN rather than the marked paths. Not
        fixed.
    * - ``top_resource_retry_overlap``
-     - fails, but no longer hangs: every holder is flushed and the new QPs
-       complete. While the 64 flushes are pending the tracker takes about
-       three commands every 1,600 cycles, so the markers and the new QPs'
-       packets leave slowly, and eight retransmits after resource NACKs fall
-       outside the backoff window (676 to 881 and 3,060 to 3,263 cycles
-       against 1,024 to 2,048). The scheduler takes each of those offers
-       within three cycles. Not fixed in the tracker.
+     - fails: the work engine runs one flush at a time, and each takes one
+       descriptor read round trip (534 cycles in the harness), so the 64
+       holders' flushes take about 34,000 cycles and the error CQEs of the
+       four new QPs that reach the resource retry limit wait behind them. The
+       test stops waiting for those four after 20 backoffs and frees the
+       peer's blocks, and by then the other four new QPs have passed their
+       limit of 60 resource NACKs. Two retransmits also come 529 and 758
+       cycles after their resource NACK, short of the backoff of 1,024, which
+       is not traced. Flushes run behind one another as before, but their
+       requests now wait in the work engine, so they no longer hold the
+       tracker. Overlapping the flushes of several QPs is not done.
    * - ``top_last_report_lost``
      - fails by the delivery protocol's rules: when the one SACK that reports
        a PSN is lost and no other SACK follows, the per-packet timer resends
@@ -196,19 +200,17 @@ Weaknesses
   so a plane that is up but that no QP can use turns balancing off. Control
   frames are not counted in the backlog.
 - The delivery layer takes at most one header every two cycles.
-- Synthesis lint (``make elab``) still warns that some array reads can pass
-  the end of their array: the work engine's write-back buffers
-  (``lug_work_rmw``, one-entry arrays), and in the small build the receive
-  parser's buffer reads (``lug_rx``) and the tracker wheel's link flags. The
-  indices cannot reach those values by construction, but the netlist may
-  differ from simulation there.
+- Synthesis lint (``make elab``) still warns in the small build that some
+  array reads can pass the end of their array: the receive parser's buffer
+  reads (``lug_rx``) and the tracker wheel's link flags. The indices cannot
+  reach those values by construction, but the netlist may differ from
+  simulation there.
 - The work engine's unit tests miss two faults planted in copies: the
   completion side taking a flush start while a walk of its QP is due, and a
   CQ context write not seen by a job right behind it. ``msg_done`` reports
   of one QP must arrive in list order, which no assertion checks.
-- ``lug_work.sv`` (990 lines) and ``lug_work_cq.sv`` (745 lines) and the
-  scheduler's commit stage (about 800 lines of logic) are past the guide of
-  about 600 lines.
+- The scheduler's commit stage (about 800 lines of logic) is past the guide
+  of about 600 lines.
 - The scoreboard allows gaps in a responder's SACK sequence once any local
   link has gone down in the test, because frames queued for a plane are
   drained when its link drops; a SACK lost inside the design for another

@@ -24,11 +24,22 @@ completion index. Each side is a pipeline of its own.
    * - Module
      - Function
    * - ``lug_work``
-     - configuration router, merge of error requests, unit totals
+     - connects the stages, counts unit totals
+   * - ``lug_work_in``
+     - input registers of ``msg_done`` reports and placed-through PSNs, flush
+       ordering behind earlier reports
+   * - ``lug_work_cfg``
+     - configuration router, table reads and writes of every stage, and the
+       statistics behind them
+   * - ``lug_work_err``
+     - merge of the error requests of the read and completion engines
    * - ``lug_work_sq``
      - SQ contexts, doorbells, round robin of QPs with posted WQEs, read requests
    * - ``lug_work_rd``
      - descriptor reads, read tags per AXI ID, WQE assembly and validation
+   * - ``lug_work_list``
+     - link and completion sides, fill stage, message store, and the split of
+       QP control requests between the sides
    * - ``lug_work_link``
      - link side: links, ``msg_done`` reports, has-work gate, halts, flush and reset starts
    * - ``lug_work_cpl``
@@ -40,7 +51,10 @@ completion index. Each side is a pipeline of its own.
    * - ``lug_work_msg``
      - message body, link and tail RAMs, free list, the scheduler's read port
    * - ``lug_work_cq``
-     - QP to CQ map, CQ contexts, CQE writes, overflow, flushed events
+     - QP to CQ map, CQ contexts, ring state, overflow, error requests
+   * - ``lug_work_cq_write``
+     - CQE address and entry, CQE writes and their responses, flushed and CQ
+       error events
    * - ``lug_work_qpctl``
      - QP state events, flush and reset sequences, the per-QP live bits
    * - ``lug_work_stats``
@@ -289,7 +303,13 @@ Flush
 ~~~~~
 
 A flush request (``placed_evt`` with ``flush`` set, sent by the tracker when
-the error marker reaches it) runs in the QP control, one QP at a time:
+the error marker reaches it) is taken at once into a flush queue of one entry
+per QP, which cannot fill (see Reset). A flush request is taken in the cycle
+it reaches the head of the input register, so flushes never hold the
+placed-through PSNs of other QPs or the tracker's output queue behind them. A
+flush takes about one descriptor read round trip, so a burst of flushes would
+otherwise stop the tracker for that long per QP. The QP control takes the
+requests in order and runs each, one QP at a time:
 
 1. It waits until every ``msg_done`` taken before the flush request has been
    applied and no completion walk of the QP is queued or in flight, so every
@@ -351,8 +371,9 @@ Reset
 The reset then waits until no read tag of the QP is outstanding, passes a
 reset start through the link FIFO and frees the messages left in the list. A
 ``QpReady`` for a QP whose reset has not finished is held (its ready stays low)
-until it has. It waits only for a reset of the same QP, never for the flush of
-another QP. ``QpReady`` writes the QP's SQ
+until it has. ``QpReady`` and ``QpReset`` of any QP are also held while the
+flush queue holds a request, so a reset never overtakes its QP's flush and a
+QP never has two requests queued. ``QpReady`` writes the QP's SQ
 context (keeping the SQ base and size), list row and counters to their initial
 state, with the completion side's placed-through PSN set to the event's
 ``tx_psn``, the QP's starting PSN.
@@ -734,7 +755,11 @@ messages in batches (``+placed_ppm``) and also fail when fewer than
 are seen. The rate tests offer every input
 each cycle on 48 or 64 QPs, with responder records at 0.15 per cycle, and fail
 when fewer than ``+perf_target_ppm`` requester completions per million cycles
-are written in the second half of the run.
+are written in the second half of the run. The flush burst tests
+(``+flush_burst``) put 64 of 64 QPs (56 of 64 in the small build) in error in
+one cycle with a descriptor read latency of 510 cycles, and fail when a
+placed-through PSN or flush request waits ``+placed_wait_max`` (64) cycles for
+ready. The design before the flush queue fails both.
 
 The following was run on this design, with the results given.
 
@@ -744,12 +769,13 @@ The following was run on this design, with the results given.
 
    * - Run
      - Result
-   * - the 32 tests of ``dv/unit/work/tests.txt`` in the simulator, both
+   * - the 34 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
-       16 QPs, malformed WQE, WQE read error, CQ overflow, CQE write error,
-       reset in mid-traffic, mixed errors, the hold window, the hazard tests,
-       the rate tests, a random initial state)
-     - 32 passed
+       16 QPs, a burst of 64 flushes, malformed WQE, WQE read error, CQ
+       overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
+       window, the hazard tests, the rate tests, a random initial state)
+     - 34 passed; the longest wait of ``placed_evt`` in the flush burst
+       tests is 12 and 10 cycles
    * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
      - 2,836 link and completion pairs, 164 placed-through moves next to a
        link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``
@@ -760,7 +786,7 @@ The following was run on this design, with the results given.
    * - seeds 11 to 16 of four further scenarios: batched placement with
        flushes, back-to-back traffic with flushes, malformed WQEs and read
        errors, flush under load (small build), and reset in back-to-back
-       traffic
+       traffic, run before the flush queue was added
      - 24 passed
    * - Verilator ``-Wall`` and slang ``-Werror`` of ``lug_top``, both builds
      - clean

@@ -100,28 +100,31 @@ module lug_tracker_engine
     output slot_t                     slot_wdata_o,
 
     // in-flight table
-    input  logic                             ift_alloc_valid_i,
-    input  logic        [IftW-1:0]           ift_alloc_i,
-    input  logic                             ift_alloc_fresh_i,
-    output logic                             ift_alloc_o,
-    output logic        [     1:0]           ift_free_o,
-    output logic        [     1:0][IftW-1:0] ift_free_ift_o,
-    input  logic        [    15:0]           entries_used_i,
-    output logic                             live_set_o,
-    output logic        [IftW-1:0]           live_set_ift_o,
-    output logic        [     1:0][IftW-1:0] live_ift_o,
-    input  logic        [     1:0]           live_i,
-    output logic                             ift_re_o,
-    output logic                             static_re_o,
-    output logic        [IftW-1:0]           ift_raddr_o,
-    input  ift_dyn_t                         dyn_rdata_i,
-    input  ift_static_t                      static_rdata_i,
-    output logic                             dyn_we_o,
-    output logic        [IftW-1:0]           dyn_waddr_o,
-    output ift_dyn_t                         dyn_wdata_o,
-    output logic                             static_we_o,
-    output logic        [IftW-1:0]           static_waddr_o,
-    output ift_static_t                      static_wdata_o,
+    input  logic                              ift_alloc_valid_i,
+    input  logic        [ IftW-1:0]           ift_alloc_i,
+    input  logic                              ift_alloc_fresh_i,
+    output logic                              ift_alloc_o,
+    output logic        [      1:0]           ift_free_o,
+    output logic        [      1:0][IftW-1:0] ift_free_ift_o,
+    input  logic        [     15:0]           entries_used_i,
+    output logic                              live_set_o,
+    output logic        [ IftW-1:0]           live_set_ift_o,
+    output logic        [      1:0][IftW-1:0] live_ift_o,
+    input  logic        [      1:0]           live_i,
+    output logic                              ift_re_o,
+    output logic                              static_re_o,
+    output logic        [ IftW-1:0]           ift_raddr_o,
+    output logic                              path_re_o,
+    output logic        [ IftW-1:0]           path_raddr_o,
+    input  logic        [PathW-1:0]           low_path_i,
+    input  ift_dyn_t                          dyn_rdata_i,
+    input  ift_static_t                       static_rdata_i,
+    output logic                              dyn_we_o,
+    output logic        [ IftW-1:0]           dyn_waddr_o,
+    output ift_dyn_t                          dyn_wdata_o,
+    output logic                              static_we_o,
+    output logic        [ IftW-1:0]           static_waddr_o,
+    output ift_static_t                       static_wdata_o,
 
     // unit outputs
     output logic               edge_valid_o,
@@ -158,7 +161,6 @@ module lug_tracker_engine
   op_t e2_q;
   slot_t e2_slot_q;
   slot_t [1:0] e2_pair_q;
-  qp_row_t e2_row_q;
 
   // queue state
   logic [NumQueues-1:0][2:0] out_count;
@@ -193,7 +195,7 @@ module lug_tracker_engine
   cmd_data_t e0_cmd;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign e0_cmd = cmd_data_t'(e0_op.data[$bits(cmd_data_t)-1:0]);
+  assign e0_cmd = op_cmd(e0_op.data);
 
   lug_tracker_issue u_issue (
       .clk_i            (clk_i),
@@ -249,21 +251,25 @@ module lug_tracker_engine
   assign ift_alloc_o = issue && e0_op.kind == ActCmdData;
   assign blk_alloc_o = issue && e0_op.kind == ActCmdData && e0_cmd.new_block;
 
-  qp_row_t row_rdata;
+  // QP rows
+  qp_row_t e2_row;
+  logic e2_qp_valid;
+  logic qp_set;
+  logic qp_clear;
 
-  lug_ram_1r1w #(
-      .Depth          (NumQp),
-      .Width          ($bits(qp_row_t)),
-      .RegfileMaxDepth(NumQp)
-  ) u_rows (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (row_we),
-      .waddr_i(e2_q.qp),
-      .wdata_i(row_wdata),
-      .re_i   (issue),
-      .raddr_i(e0_op.qp),
-      .rdata_o(row_rdata)
+  lug_tracker_rows u_rows (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .re_i      (issue),
+      .raddr_i   (e0_op.qp),
+      .e1_valid_i(e1_valid_q),
+      .e2_qp_i   (e2_q.qp),
+      .row_o     (e2_row),
+      .qp_valid_o(e2_qp_valid),
+      .we_i      (row_we),
+      .wdata_i   (row_wdata),
+      .set_i     (qp_set),
+      .clear_i   (qp_clear)
   );
 
   assign bits_re_o = issue && e0_op.blk_valid;
@@ -316,67 +322,25 @@ module lug_tracker_engine
   assign static_re_o = e1_valid_q && reads_static(e1_q.kind);
   assign ift_raddr_o = e1_op.ift;
 
+  // the copy is needed only when both entries of the pair are freed
+  assign path_re_o = e1_valid_q && reads_pair(e1_q.kind) && e1_q.data[1:0] == 2'b11;
+  assign path_raddr_o = slot_pair_rdata_i[0].ift;
+
   always_ff @(posedge clk_i) begin
     if (e1_valid_q) begin
       e2_q      <= e1_op;
       e2_slot_q <= slot_rdata_i;
       e2_pair_q <= slot_pair_rdata_i;
-      e2_row_q  <= row_rdata;
-    end
-  end
-
-  // E2: the QP row takes the writes of the two previous cycles from a log
-  logic [1:0] row_log_valid_q;
-  logic [1:0][QpW-1:0] row_log_qp_q;
-  qp_row_t [1:0] row_log_q;
-  qp_row_t e2_row;
-
-  always_comb begin
-    e2_row = e2_row_q;
-    if (row_log_valid_q[1] && row_log_qp_q[1] == e2_q.qp) begin
-      e2_row = row_log_q[1];
-    end
-    if (row_log_valid_q[0] && row_log_qp_q[0] == e2_q.qp) begin
-      e2_row = row_log_q[0];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_log_valid_q <= '0;
-    end else begin
-      row_log_valid_q <= {row_log_valid_q[0], row_we};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    row_log_qp_q <= {row_log_qp_q[0], e2_q.qp};
-    row_log_q    <= {row_log_q[0], row_wdata};
-  end
-
-  // QP valid bits
-  logic [NumQp-1:0] qp_valid_q;
-  logic qp_set;
-  logic qp_clear;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      qp_valid_q <= '0;
-    end else if (qp_set) begin
-      qp_valid_q[e2_q.qp] <= 1'b1;
-    end else if (qp_clear) begin
-      qp_valid_q[e2_q.qp] <= 1'b0;
     end
   end
 
   // accumulator and statistics
   acc_t acc_q;
   acc_t acc_d;
-  unit_stats_t stats_q;
-  drop_stats_t drops_q;
+  unit_stats_t stats;
+  drop_stats_t drops;
   logic [3:0] inc_drop;
   logic inc_release_drop;
-  unit_stats_t stats;
   logic [1:0] inc_acked;
   logic inc_rtx;
   logic inc_timeout;
@@ -386,39 +350,11 @@ module lug_tracker_engine
   logic inc_error;
   logic inc_stale_wb;
 
-  always_comb begin
-    stats = stats_q;
-    stats.blocks_used = blocks_used_i;
-    stats.entries_used = entries_used_i;
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      acc_q   <= '0;
-      stats_q <= '0;
-      drops_q <= '0;
-    end else begin
-      if (e2_valid_q) begin
-        acc_q <= acc_d;
-      end
-      stats_q.acked <= stats_q.acked + 32'(inc_acked);
-      drops_q.sack_closed <= drops_q.sack_closed + 32'(inc_drop[0]);
-      drops_q.sack_beyond <= drops_q.sack_beyond + 32'(inc_drop[1]);
-      drops_q.nack_lookup <= drops_q.nack_lookup + 32'(inc_drop[2]);
-      drops_q.nack_apply <= drops_q.nack_apply + 32'(inc_drop[3]);
-      drops_q.hdr_other <= drops_q.hdr_other + 32'(hdr_other);
-      drops_q.tags <= drops_q.tags + 32'(tag_drop_i);
-      drops_q.hdr_wait <= drops_q.hdr_wait + 32'(hdr_valid_i && !hdr_take_o);
-      drops_q.releases <= drops_q.releases + 32'(inc_release_drop);
-      stats_q.rtx <= stats_q.rtx + 32'(inc_rtx);
-      stats_q.timeouts <= stats_q.timeouts + 32'(inc_timeout);
-      for (int r = 0; r < 4; r++) begin
-        stats_q.nacks[r] <= stats_q.nacks[r] + 32'(inc_nack[r]);
-      end
-      stats_q.sacks <= stats_q.sacks + 32'(inc_sack);
-      stats_q.stale_sacks <= stats_q.stale_sacks + 32'(inc_stale_sack);
-      stats_q.errors <= stats_q.errors + 32'(inc_error);
-      stats_q.stale_writebacks <= stats_q.stale_writebacks + 32'(inc_stale_wb);
+      acc_q <= '0;
+    end else if (e2_valid_q) begin
+      acc_q <= acc_d;
     end
   end
 
@@ -444,12 +380,13 @@ module lug_tracker_engine
       .rst_ni            (rst_ni),
       .valid_i           (e2_valid_q),
       .op_i              (e2_q),
-      .qp_valid_i        (qp_valid_q[e2_q.qp]),
+      .qp_valid_i        (e2_qp_valid),
       .row_i             (e2_row),
       .bits_i            (bits_rdata_i),
       .slot_i            (e2_slot_q),
       .pair_i            (e2_pair_q),
       .dyn_i             (dyn_rdata_i),
+      .low_path_i        (low_path_i),
       .static_i          (static_rdata_i),
       .live_i            (live_i),
       .tick_i            (tick_i),
@@ -458,7 +395,7 @@ module lug_tracker_engine
       .job_i             (active_job_i),
       .acc_i             (acc_q),
       .stats_i           (stats),
-      .drops_i           (drops_q),
+      .drops_i           (drops),
       .rtx_hold_i        (rtx_hold_i),
       .row_we_o          (row_we),
       .row_o             (row_wdata),
@@ -625,26 +562,38 @@ module lug_tracker_engine
     push_ready[QFast] = 1'b1;
   end
 
-  // Entry credits go back one per cycle, and a second free of the same cycle
-  // waits in a counter. Allocation never needs more than one per cycle.
-  logic [IftW:0] ift_ret_pending_q;
-  logic [IftW:0] ift_ret_pending_d;
+  lug_tracker_stats u_stats (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .inc_acked_i       (inc_acked),
+      .inc_rtx_i         (inc_rtx),
+      .inc_timeout_i     (inc_timeout),
+      .inc_nack_i        (inc_nack),
+      .inc_sack_i        (inc_sack),
+      .inc_stale_sack_i  (inc_stale_sack),
+      .inc_error_i       (inc_error),
+      .inc_stale_wb_i    (inc_stale_wb),
+      .inc_drop_i        (inc_drop),
+      .inc_release_drop_i(inc_release_drop),
+      .hdr_other_i       (hdr_other),
+      .hdr_wait_i        (hdr_valid_i && !hdr_take_o),
+      .tag_drop_i        (tag_drop_i),
+      .blocks_used_i     (blocks_used_i),
+      .entries_used_i    (entries_used_i),
+      .stats_o           (stats),
+      .drops_o           (drops),
+      .ift_free_i        (ift_free),
+      .blk_free_i        (blk_free),
+      .ift_ret_o         (ift_ret_o),
+      .blk_ret_o         (blk_ret_o)
+  );
 
-  assign ift_ret_pending_d = ift_ret_pending_q + (IftW + 1)'(ift_free[0]) +
-      (IftW + 1)'(ift_free[1]) - (IftW + 1)'(ift_ret_pending_q != '0 || ift_free != '0);
-
-  // registered responses and credit returns
+  // registered responses
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cfg_rsp_valid_o   <= 1'b0;
-      ift_ret_o         <= '0;
-      ift_ret_pending_q <= '0;
-      blk_ret_o         <= '0;
+      cfg_rsp_valid_o <= 1'b0;
     end else begin
-      cfg_rsp_valid_o   <= cfg_rsp_valid;
-      ift_ret_o         <= 2'(ift_ret_pending_q != '0 || ift_free != '0);
-      ift_ret_pending_q <= ift_ret_pending_d;
-      blk_ret_o         <= 2'(blk_free);
+      cfg_rsp_valid_o <= cfg_rsp_valid;
     end
   end
 
@@ -653,8 +602,6 @@ module lug_tracker_engine
       cfg_rsp_o <= cfg_rsp;
     end
   end
-
-  `LUG_ASSERT(credit_backlog_bounded, 32'(ift_ret_pending_q) <= IftEntries)
 
   for (genvar q = 0; q < NumQueues; q++) begin : g_room
     `LUG_ASSERT(queue_has_room, !push[q] || push_ready[q])

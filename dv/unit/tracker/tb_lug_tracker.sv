@@ -55,6 +55,9 @@ module tb_lug_tracker;
   int check_bound;
   int rd_check;
   int sack_step;
+  int placed_stall_at;
+  int placed_stall_len;
+  int credit_full_cycles;
   bit hold_tags = 1'b0;
   bit responder_off = 1'b0;
   lug_tb_rng rng;
@@ -186,6 +189,9 @@ module tb_lug_tracker;
   longint s_bytes[MaxQps];
   longint s_acked[MaxQps];
   int s_commits[MaxQps];
+  int s_path[MaxQps][int];
+  int fixed_paths;
+  ack_evt_t ack_log[$];
   int ift_credit;
   int blk_credit;
   tx_cmd_t cmd_q[$];
@@ -269,43 +275,47 @@ module tb_lug_tracker;
   int nacks_qp[MaxQps][4];
   int nacks_unit[4];
 
+  // the scheduler's and responder's view of one QP
+  task automatic model_reset_qp(int q);
+    s_next[q] = 0;
+    s_edge[q] = 0;
+    s_left[q] = 0;
+    s_holds[q] = 0;
+    s_closed[q] = 0;
+    s_ready[q] = 0;
+    s_code[q] = ErrNone;
+    s_flushes[q] = 0;
+    s_placed[q] = 0;
+    s_bytes[q] = 0;
+    s_acked[q] = 0;
+    s_commits[q] = 0;
+    r_rx[q].delete();
+    r_rx_at[q].delete();
+    r_trimmed[q].delete();
+    s_sent_at[q].delete();
+    r_cum[q] = 0;
+    r_placed[q] = 0;
+    r_seq[q] = 0;
+    r_mpr[q] = mpr_max;
+    r_dirty[q] = 0;
+    r_unreported[q] = 0;
+    r_first_change[q] = 0;
+    r_last_sack[q] = 0;
+    r_saved[q].delete();
+    r_unrep[q].delete();
+    r_rot[q] = 0;
+    r_high[q] = 0;
+    reported_at[q].delete();
+    s_len[q].delete();
+    s_path[q].delete();
+    bound_from[q] = -1;
+    s_imm[q] = 0;
+    taken_cum[q] = 0;
+  endtask
+
   // model resets with the DUT
   task automatic model_reset();
-    for (int q = 0; q < MaxQps; q++) begin
-      s_next[q] = 0;
-      s_edge[q] = 0;
-      s_left[q] = 0;
-      s_holds[q] = 0;
-      s_closed[q] = 0;
-      s_ready[q] = 0;
-      s_code[q] = ErrNone;
-      s_flushes[q] = 0;
-      s_placed[q] = 0;
-      s_bytes[q] = 0;
-      s_acked[q] = 0;
-      s_commits[q] = 0;
-      r_rx[q].delete();
-      r_rx_at[q].delete();
-      r_trimmed[q].delete();
-      s_sent_at[q].delete();
-      r_cum[q] = 0;
-      r_placed[q] = 0;
-      r_seq[q] = 0;
-      r_mpr[q] = mpr_max;
-      r_dirty[q] = 0;
-      r_unreported[q] = 0;
-      r_first_change[q] = 0;
-      r_last_sack[q] = 0;
-      r_saved[q].delete();
-      r_unrep[q].delete();
-      r_rot[q] = 0;
-      r_high[q] = 0;
-      reported_at[q].delete();
-      s_len[q].delete();
-      bound_from[q] = -1;
-      s_imm[q] = 0;
-      taken_cum[q] = 0;
-    end
+    for (int q = 0; q < MaxQps; q++) model_reset_qp(q);
     nacks_qp   = '{default: 0};
     nacks_unit = '{default: 0};
     offered_a = 1'b0;
@@ -342,7 +352,7 @@ module tb_lug_tracker;
     for (genvar c = 0; c < TileCols; c++) begin : g_door_col
       always @(door_write) begin
         if (door_qp / 128 == r) begin
-          dut.u_engine.u_rows.g_macro.g_row[r].g_col[c].u_tile.g_128x64.u_macro.mem[door_qp % 128]
+          dut.u_engine.u_rows.u_ram.g_macro.g_row[r].g_col[c].u_tile.g_128x64.u_macro.mem[door_qp % 128]
               = door_row[c*64+:64];
         end
       end
@@ -467,6 +477,38 @@ module tb_lug_tracker;
     return h;
   endfunction
 
+  function automatic rx_hdr_t with_ecn(rx_hdr_t h, int ecn, int pkts);
+    cc_state_t cc;
+    cc = cc_state_t'(h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+    cc.ecn_count = 16'(ecn);
+    cc.pkt_count = 16'(pkts);
+    h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)] = cc;
+    return h;
+  endfunction
+
+  // the acknowledgments since the log was cleared must name exactly the paths of the given PSNs
+  task automatic check_ack_paths(int q, int psns[$], int ecn);
+    logic [PathsPerProfile-1:0] want;
+    logic [PathsPerProfile-1:0] seen;
+    longint bytes;
+    want = '0;
+    seen = '0;
+    bytes = 0;
+    foreach (psns[i]) want[s_path[q][psns[i]]] = 1'b1;
+    foreach (psns[i]) bytes += longint'(s_len[q][psns[i]]);
+    if (ack_log.size() != 1) fail($sformatf("%0d acknowledgments for one SACK", ack_log.size()));
+    foreach (ack_log[i]) begin
+      if (int'(ack_log[i].qp) != q) fail($sformatf("acknowledgment for qp %0d", ack_log[i].qp));
+      seen |= ack_log[i].paths;
+      bytes -= longint'(ack_log[i].acked_bytes);
+      if (int'(ack_log[i].ecn_count) != ecn) fail("acknowledgment lost the SACK's ECN count");
+    end
+    $display("acknowledged paths %h, expected %h", seen, want);
+    if (seen != want) fail($sformatf("acknowledged paths %h, expected %h", seen, want));
+    if (bytes != 0) fail($sformatf("acknowledged bytes differ by %0d", bytes));
+    ack_log.delete();
+  endtask
+
   task automatic send_ack(rx_hdr_t h, int extra);
     ack_q.push_back(h);
     ack_due.push_back(cycle + longint'(rng.between(delay_min, delay_max + extra)));
@@ -557,6 +599,21 @@ module tb_lug_tracker;
     nacks_qp[q] = '{default: 0};
   endtask
 
+  task automatic qp_reset(int q);
+    qp_state_evt_t evt;
+    evt = '0;
+    evt.qp = QpW'(q);
+    evt.state = QpReset;
+    evt.code = ErrNone;
+    @(posedge clk);
+    qp_evt <= evt;
+    qp_evt_valid <= 1'b1;
+    do @(negedge clk); while (!qp_evt_ready);
+    @(posedge clk);
+    qp_evt_valid <= 1'b0;
+    s_ready[q] = 1'b0;
+  endtask
+
   // commands from the scheduler model
   function automatic tx_cmd_t new_data(int q);
     tx_cmd_t c;
@@ -574,7 +631,7 @@ module tb_lug_tracker;
     c.line = LineW'(rng.below(1 << LineW));
     c.ts = now;
     c.no_path = rng.chance(nopath_ppm);
-    c.path = PathW'(rng.below(64));
+    c.path = fixed_paths ? PathW'(s_next[q] * 3) : PathW'(rng.below(64));
     c.ev = EvW'(rng.below(65536));
     c.plane = PlaneIdxW'(rng.below(NumPlanes));
     return c;
@@ -754,7 +811,7 @@ module tb_lug_tracker;
     end
     // retransmits counted by the engine and not yet finished by the framer
     if (dut.u_engine.e2_valid_q && dut.u_engine.e2_q.kind == ActCmdRtx &&
-        !dut.u_engine.u_exec.cmd.no_path) begin
+        !dut.u_engine.u_exec.view.cmd.no_path) begin
       rtx_open[int'(dut.u_engine.e2_q.qp)]++;
     end
     if (tag_valid) begin
@@ -766,6 +823,7 @@ module tb_lug_tracker;
       fail($sformatf("qp %0d placed-through sent with %0d retransmits unfinished",
                      dut.u_engine.e2_q.qp, rtx_open[int'(dut.u_engine.e2_q.qp)]));
     end
+    if (!dut.cmd_room) credit_full_cycles++;
     ift_credit += int'(ift_ret);
     blk_credit += int'(blk_ret);
     if (ift_credit > IftEntries) fail("in-flight credits above the table size");
@@ -852,6 +910,12 @@ module tb_lug_tracker;
 
     if (ack_valid && ack_ready) begin
       s_acked[int'(ack.qp)] += longint'(ack.acked_bytes);
+      ack_log.push_back(ack);
+    end
+
+    // path of each entry's latest transmission
+    if (cmd_valid && cmd_ready && (cmd.kind == CmdData || cmd.kind == CmdRtx && !cmd.no_path)) begin
+      s_path[int'(cmd.qp)][int'(cmd.psn)] = int'(cmd.path);
     end
 
     if (path_valid && path_ready) begin
@@ -1023,7 +1087,8 @@ module tb_lug_tracker;
     edge_ready <= !rng.chance(bp_ppm);
     release_ready <= !rng.chance(bp_ppm);
     ctrl_ready <= !rng.chance(bp_ppm);
-    placed_ready <= !rng.chance(bp_ppm);
+    placed_ready <= !rng.chance(bp_ppm) &&
+        !(cycle >= placed_stall_at && cycle < placed_stall_at + placed_stall_len);
     ack_ready <= !rng.chance(bp_ppm);
     path_ready <= !rng.chance(bp_ppm);
     err_ready <= !rng.chance(bp_ppm);
@@ -1172,6 +1237,9 @@ module tb_lug_tracker;
     mpr_max = plusarg_int("mpr_max", 4);
     shrink_at = plusarg_int("shrink_at", 0);
     reset_at = plusarg_int("reset_at", 0);
+    fixed_paths = 0;
+    placed_stall_at = plusarg_int("placed_stall_at", 0);
+    placed_stall_len = plusarg_int("placed_stall_len", 0);
     dead_qp = plusarg_int("dead_qp", -1);
     lose_final = plusarg_int("lose_final", 0);
     run_limit = plusarg_int("run_limit", 150_000);
@@ -1448,6 +1516,99 @@ module tb_lug_tracker;
       r_cum[0] = 20;
       r_placed[0] = 20;
       run_traffic(run_limit);
+    end else if (test_name == "rtx_reuse") begin
+      // a packet-done event of a QP's previous connection must not release the next one's hold
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      s_left[0] = 10;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      hold_tags = 1'b1;
+      traffic_on = 1'b1;
+      while (s_next[0] != 10 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_nack(0, 3, NackTrimmed, 0));
+      while (rtx_open[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+
+      // close and reuse the QP while that retransmit is unfinished
+      begin
+        tx_cmd_t c;
+        c = '0;
+        c.kind = CmdErr;
+        c.qp = '0;
+        c.imm_msn = ImmMsnW'(ErrRemAccess);
+        s_closed[0] = 1'b1;
+        s_code[0] = ErrRemAccess;
+        cmd_q.push_back(c);
+      end
+      while (s_flushes[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      qp_reset(0);
+      model_reset_qp(0);
+      cfg_write_qp(0);
+      qp_ready(0);
+      s_left[0] = 0;
+      repeat (20) @(posedge clk);
+      hold_tags = 1'b0;
+      while (tag_q.size() != 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      if (rtx_open[0] != 0) fail("the previous connection's retransmit is still open");
+
+      // the new connection's retransmit must hold its placed-through move
+      hold_tags = 1'b1;
+      s_left[0] = 10;
+      while (s_next[0] != 10 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(make_nack(0, 3, NackTrimmed, 0));
+      while (rtx_open[0] == 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 10, 10, 0, 64'h3FF, 1, mpr_max, 64));
+      repeat (300) @(posedge clk);
+      if (s_placed[0] != 0) fail("placed-through moved while the new retransmit was unfinished");
+      if (ift_credit != IftEntries) fail("entries not freed by the held SACK");
+      hold_tags = 1'b0;
+      repeat (100) @(posedge clk);
+      if (s_placed[0] != 10) fail("placed-through not sent after the retransmit finished");
+      dead_qp = -1;
+      r_cum[0] = 10;
+      r_placed[0] = 10;
+      run_traffic(run_limit);
+    end else if (test_name == "ecn_paths") begin
+      // every acknowledgment names the paths of exactly the entries its SACK freed
+      bp_ppm = 0;
+      drop_ppm = 0;
+      trim_ppm = 0;
+      nopath_ppm = 0;
+      fixed_paths = 1;
+      s_left[0] = 16;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      dead_qp = 0;
+      traffic_on = 1'b1;
+      while (s_next[0] != 16 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      ack_log.delete();
+
+      // whole pairs below the cumulative ack, an odd PSN alone and an even PSN alone
+      inject_q.push_back(with_ecn(make_sack_at(0, 4, 0, 0, 64'h120F, 1, mpr_max, 64), 3, 6));
+      repeat (100) @(posedge clk);
+      check_ack_paths(0, '{0, 1, 2, 3, 9, 12}, 3);
+
+      // a retransmit moves its entry to another path
+      inject_q.push_back(make_nack(0, 5, NackTrimmed, 0));
+      while (s_path[0][5] == 15) @(posedge clk);
+      repeat (30) @(posedge clk);
+      inject_q.push_back(with_ecn(make_sack_at(0, 16, 16, 0, 64'hFFFF, 2, mpr_max, 64), 1, 10));
+      repeat (100) @(posedge clk);
+      check_ack_paths(0, '{4, 5, 6, 7, 8, 10, 11, 13, 14, 15}, 1);
+      if (s_path[0][5] != 16) fail("the retransmit of psn 5 did not move to path 16");
+      fixed_paths = 0;
+      dead_qp = -1;
+      r_cum[0] = 16;
+      r_placed[0] = 16;
+      run_traffic(run_limit);
     end else if (test_name == "nack_reasons") begin
       // one NACK of each reason at rest, with a different count per reason
       run_traffic(run_limit);
@@ -1492,6 +1653,10 @@ module tb_lug_tracker;
       fail($sformatf("dead peer on qp %0d did not reach the retry limit", dead_qp));
     end
     if (lose_final && probes == 0) fail("no reliability probe with the final SACK lost");
+    if (placed_stall_len > 0) begin
+      $display("command port held by the packet-done credit for %0d cycles", credit_full_cycles);
+      if (credit_full_cycles == 0) fail("the placed-through stall never used up the credit");
+    end
     if (rd_check) begin
       $display("read port: %0d reads checked, %0d met an event of their own cycle", rd_checks,
                rd_same_cycle);
