@@ -126,8 +126,9 @@ that packet (``tags_match_exact``), and the lap given to the commit stage is
 that of the latest allocation (``tags_lap_current``). The model keeps the lap
 of each allocation from the ring position, which the environment advances by
 the lines of each allocation, and a report may name only the current or the
-previous allocation of its line. The pin rule is proved on the commit stage
-(``lug_sched_commit``) with the commit-stage harness and its properties: a
+previous allocation of its line. The pin rule is proved on the prepare and
+commit stages (``lug_sched_back``, whose ``lug_sched_credits`` holds the
+pins) with the commit-stage harness and its properties: a
 pinned position lies within the last ring of the allocation position when it
 is taken (``sched_pin_resident``), and allocation never runs more than one
 ring ahead of a held pin (``sched_pin_not_overrun``). Two helper assertions
@@ -250,7 +251,7 @@ bound.
        (``sched_pin_resident``) and allocation stays within one ring of
        every held pin (``sched_pin_not_overrun``), with the commit-stage
        properties of the small build
-     - ``lug_sched_commit``, small build, eight lines
+     - ``lug_sched_back``, small build, eight lines
      - smtbmc yices
      - bounded, depth 12
      - pass
@@ -419,9 +420,7 @@ and ``plant.py`` then exits with an error.
    * - ``lug_sched_commit``
      - edge check removed
      - ``sched_commit`` small
-     - not proved: the induction step fails on ``sched_data_below_edge``;
-       the base case cannot reach the edge, which is at least 64 PSNs
-       away, within 12 cycles
+     - fail, ``sched_data_below_edge`` in the base case at step 10
    * - ``lug_tracker_ift``
      - fresh counter also advances on a free-list pop
      - ``tracker_alloc`` entries
@@ -446,7 +445,7 @@ and ``plant.py`` then exits with an error.
      - allocation does not clear the valid bits
      - ``sched_tags``
      - fail, ``tags_match_exact``
-   * - ``lug_sched_commit``
+   * - ``lug_sched_credits``
      - pin headroom check removed
      - ``sched_pin``
      - fail, ``sched_pin_not_overrun`` at step 7

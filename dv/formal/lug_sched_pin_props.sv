@@ -1,6 +1,6 @@
 `include "lug_formal.svh"
 
-// Bound into the scheduler's commit stage. A resident retransmit pins the
+// Bound into the scheduler's prepare and commit stages. A resident retransmit pins the
 // ring position of its first line, so allocation must stay within one ring
 // of every held pin until the framer releases it.
 module lug_sched_pin_props
@@ -47,18 +47,18 @@ module lug_sched_pin_props
 
 endmodule
 
-bind lug_sched_commit lug_sched_pin_props u_pin_props (
+bind lug_sched_back lug_sched_pin_props u_pin_props (
     .clk_i      (clk_i),
     .rst_ni     (rst_ni),
-    .alloc_pos_q(alloc_pos_q),
-    .pin_pos_q  (pin_pos_q),
-    .pin_head_q (pin_head_q),
-    .pin_count_q(pin_count_q),
+    .alloc_pos_q(alloc_pos),
+    .pin_pos_q  (u_credits.pin_pos_q),
+    .pin_head_q (u_credits.pin_head_q),
+    .pin_count_q(pin_count),
     .take_pin   (take_pin),
     .take_lines (take_lines),
-    .retx_pos   (retx_pos),
+    .retx_pos   (pin_pos),
     .odd_i      (odd_i),
-    .c_valid_q  (c_valid_q),
-    .c_op_q     (c_op_q),
+    .c_valid_q  (c_valid),
+    .c_op_q     (c_op),
     .look_line_q(u_tags.look_line_q)
 );

@@ -8,7 +8,11 @@ rtl/pkg/lug_sched_pkg.sv
 -f rtl/macros/macros.f
 rtl/sched/lug_sched_tags.sv
 rtl/sched/lug_sched_stats.sv
+rtl/sched/lug_sched_prep.sv
+rtl/sched/lug_sched_credits.sv
+rtl/sched/lug_sched_half.sv
 rtl/sched/lug_sched_commit.sv
+rtl/sched/lug_sched_back.sv
 dv/formal/lug_sched_commit_props.sv
 dv/formal/lug_sched_pin_props.sv
 dv/formal/lug_sched_commit_formal.sv
