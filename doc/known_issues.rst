@@ -81,9 +81,8 @@ Tests
        send. With the work engine's faster flush the four loose QPs are
        refused 64 to 67 times against their limit of 60 and end in error
        before the responder's holders are put in error, and two retransmits
-       come
-       529 and 758 cycles after their resource NACK against a backoff of
-       1,024. The scheduler takes each retransmit offer within three cycles
+       come 529 and 758 cycles after their resource NACK against a backoff
+       of 1,024. The scheduler takes each retransmit offer within three cycles
        of the tracker's offer. Not traced further.
    * - ``top_last_report_lost``
      - fails by the delivery protocol's rules: when the one SACK that reports
