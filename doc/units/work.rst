@@ -26,8 +26,8 @@ completion index. Each side is a pipeline of its own.
    * - ``lug_work``
      - connects the stages, counts unit totals
    * - ``lug_work_in``
-     - input registers of ``msg_done`` reports and placed-through PSNs, flush
-       ordering behind earlier reports
+     - input registers of ``msg_done`` reports and placed-through PSNs, the
+       flush queue, flush ordering behind earlier reports
    * - ``lug_work_cfg``
      - configuration router, table reads and writes of every stage, and the
        statistics behind them
