@@ -70,11 +70,11 @@ pin.
      - ``u_axil.ar_addr_q[3]``
      - ``u_qp.psn_take_valid_q``
    * - ``lug_work``
-     - 71
-     - 211,500
-     - 149,834
+     - 27
+     - 211,622
+     - 149,743
      - 323
-     - ``u_qpctl.state_q[4]``
+     - ``u_rd.used_q[44]``
      - ``m_axi_rready_o``
    * - ``lug_sched``
      - 53

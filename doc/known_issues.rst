@@ -77,17 +77,11 @@ Tests
        acknowledgment's newest freed PSN rather than the marked paths. Not
        fixed.
    * - ``top_resource_retry_overlap``
-     - fails: the work engine runs one flush at a time, and each takes one
-       descriptor read round trip (534 cycles in the harness), so the 64
-       holders' flushes take about 34,000 cycles and the error CQEs of the
-       four new QPs that reach the resource retry limit wait behind them. The
-       test stops waiting for those four after 20 backoffs and frees the
-       peer's blocks, and by then the other four new QPs have passed their
-       limit of 60 resource NACKs. Two retransmits also come 529 and 758
-       cycles after their resource NACK, short of the backoff of 1,024, which
-       is not traced. Flushes run behind one another as before, but their
-       requests now wait in the work engine, so they no longer hold the
-       tracker. Overlapping the flushes of several QPs is not done.
+     - fails: two retransmits come 2,082 and 2,102 cycles after their resource
+       NACK, past twice the backoff of 1,024. Not traced. The work engine now
+       queues flush requests and overlaps up to eight flushes, so the 64
+       flushes no longer hold the tracker or delay the error CQEs of the QPs
+       behind them, and every other check of the test passes.
    * - ``top_last_report_lost``
      - fails by the delivery protocol's rules: when the one SACK that reports
        a PSN is lost and no other SACK follows, the per-packet timer resends

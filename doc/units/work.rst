@@ -56,7 +56,8 @@ completion index. Each side is a pipeline of its own.
      - CQE address and entry, CQE writes and their responses, flushed and CQ
        error events
    * - ``lug_work_qpctl``
-     - QP state events, flush and reset sequences, the per-QP live bits
+     - QP state events, flush and reset sequences, the flush tail, the per-QP
+       live bits
    * - ``lug_work_stats``
      - per-QP counters and unit totals
 
@@ -306,10 +307,14 @@ A flush request (``placed_evt`` with ``flush`` set, sent by the tracker when
 the error marker reaches it) is taken at once into a flush queue of one entry
 per QP, which cannot fill (see Reset). A flush request is taken in the cycle
 it reaches the head of the input register, so flushes never hold the
-placed-through PSNs of other QPs or the tracker's output queue behind them. A
-flush takes about one descriptor read round trip, so a burst of flushes would
-otherwise stop the tracker for that long per QP. The QP control takes the
-requests in order and runs each, one QP at a time:
+placed-through PSNs of other QPs or the tracker's output queue behind them.
+The QP control takes the requests in order and runs steps 1 to 5 for one QP at
+a time. A flush that has issued its re-reads then waits in a tail of seven
+entries for step 6 while the next request starts, so up to eight flushes have
+re-reads in flight and a burst of flushes costs about one descriptor read round
+trip per eight QPs. Each re-read carries the tag of its flush, and a marker
+waits only for the re-reads of its own flush. Markers leave in request order.
+
 
 1. It waits until every ``msg_done`` taken before the flush request has been
    applied and no completion walk of the QP is queued or in flight, so every
@@ -329,10 +334,10 @@ requests in order and runs each, one QP at a time:
 5. Once the fence has left the requester job queue, those WQEs are read again
    from the SQ ring. The first gets the status of the error code, every later
    one ``CqeStatusFlush``, each with its own work request ID, length and kind.
-6. When every re-read has returned, a marker follows the flush CQEs. When the
-   marker reaches the head of the write-response queue, all of the QP's CQEs
-   have been answered, and ``EvtQpFlushed`` is posted with the error code in
-   ``info``.
+6. When every re-read of the flush has returned, a marker follows its flush
+   CQEs. When the marker reaches the head of the write-response queue, all of
+   the QP's CQEs have been answered, and ``EvtQpFlushed`` is posted with the
+   error code in ``info``.
 
 .. list-table:: Status of the error CQE
    :header-rows: 1
@@ -373,7 +378,8 @@ reset start through the link FIFO and frees the messages left in the list. A
 ``QpReady`` for a QP whose reset has not finished is held (its ready stays low)
 until it has. ``QpReady`` and ``QpReset`` of any QP are also held while the
 flush queue holds a request, so a reset never overtakes its QP's flush and a
-QP never has two requests queued. ``QpReady`` writes the QP's SQ
+QP never has two requests queued. A reset also waits until no flush is left
+in the tail. ``QpReady`` writes the QP's SQ
 context (keeping the SQ base and size), list row and counters to their initial
 state, with the completion side's placed-through PSN set to the event's
 ``tx_psn``, the QP's starting PSN.
@@ -775,7 +781,7 @@ The following was run on this design, with the results given.
        overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
        window, the hazard tests, the rate tests, a random initial state)
      - 34 passed; the longest wait of ``placed_evt`` in the flush burst
-       tests is 12 and 10 cycles
+       tests is 12 and 13 cycles
    * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
      - 2,836 link and completion pairs, 164 placed-through moves next to a
        link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``

@@ -101,6 +101,10 @@ module lug_work
     output logic                   m_axi_rready_o
 );
 
+  // flushes with re-reads in flight at once
+  localparam int unsigned FlushTags = 8;
+  localparam int unsigned FlushTagW = $clog2(FlushTags);
+
   logic [NumQp-1:0] live;
 
   // SQ pipeline
@@ -140,7 +144,8 @@ module lug_work
   logic read_error;
   logic [QpW-1:0] busy_qp;
   logic qp_busy;
-  logic flush_busy;
+  logic [FlushTagW-1:0] flush_tag;
+  logic [FlushTags-1:0] flush_busy;
   logic walk_busy;
 
   // inputs and list pipelines
@@ -249,7 +254,9 @@ module lug_work
       .dones_ahead_o(dones_ahead)
   );
 
-  lug_work_qpctl u_qpctl (
+  lug_work_qpctl #(
+      .FlushTags(FlushTags)
+  ) u_qpctl (
       .clk_i                 (clk_i),
       .rst_ni                (rst_ni),
       .qp_evt_valid_i        (qp_evt_valid_i),
@@ -291,6 +298,7 @@ module lug_work
       .stats_qp_o            (stats_init_qp),
       .busy_qp_o             (busy_qp),
       .qp_busy_i             (qp_busy),
+      .flush_tag_o           (flush_tag),
       .flush_busy_i          (flush_busy),
       .walk_busy_i           (walk_busy || dones_ahead),
       .marker_valid_o        (marker_valid),
@@ -379,7 +387,9 @@ module lug_work
       .db_drop_o     (db_drop)
   );
 
-  lug_work_rd u_rd (
+  lug_work_rd #(
+      .FlushTags(FlushTags)
+  ) u_rd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .rd_req_valid_i (rd_req_valid),
@@ -422,6 +432,7 @@ module lug_work
       .read_error_o   (read_error),
       .busy_qp_i      (busy_qp),
       .qp_busy_o      (qp_busy),
+      .flush_tag_i    (flush_tag),
       .flush_busy_o   (flush_busy)
   );
 

@@ -4,7 +4,10 @@ module lug_work_qpctl
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_work_pkg::*;
-(
+#(
+    parameter  int unsigned FlushTags = 8,
+    localparam int unsigned FlushTagW = $clog2(FlushTags)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -61,10 +64,11 @@ module lug_work_qpctl
     output logic [QpW-1:0] stats_qp_o,
 
     // outstanding reads and completion walks
-    output logic [QpW-1:0] busy_qp_o,
-    input  logic           qp_busy_i,
-    input  logic           flush_busy_i,
-    input  logic           walk_busy_i,
+    output logic [      QpW-1:0] busy_qp_o,
+    input  logic                 qp_busy_i,
+    output logic [FlushTagW-1:0] flush_tag_o,
+    input  logic [FlushTags-1:0] flush_busy_i,
+    input  logic                 walk_busy_i,
 
     // completion side
     output logic    marker_valid_o,
@@ -107,9 +111,20 @@ module lug_work_qpctl
     StFence,
     StRead,
     StReadWait,
-    StTags,
-    StMark
+    StTags
   } state_e;
+
+  // Flushes overlap: once a flush has issued its re-reads it waits here for
+  // them and its marker, and the sequence takes the next request. Each flush
+  // tags its reads, so a marker waits only for its own.
+  typedef struct packed {
+    logic [QpW-1:0]       qp;
+    err_code_e            code;
+    logic [FlushTagW-1:0] tag;
+  } tail_t;
+
+  localparam int unsigned TailDepth = FlushTags - 1;
+  localparam int unsigned TailCountW = $clog2(TailDepth + 1);
 
   // job queue, searched by QP so that a QP is not made ready under its own reset
   job_t job_q[JobDepth];
@@ -256,7 +271,17 @@ module lug_work_qpctl
   logic job_sq;
   logic job_list;
 
-  assign job_pop = state_q == StIdle && job_count_q != '0;
+  // a flush tag is free again only when its tail entry has left
+  logic tail_push;
+  logic tail_push_ready;
+  logic tail_valid;
+  logic tail_pop;
+  logic [$bits(tail_t)-1:0] tail_data;
+  tail_t tail_head;
+  logic [TailCountW-1:0] tail_count;
+  logic [FlushTagW-1:0] tag_q;
+
+  assign job_pop = state_q == StIdle && job_count_q != '0 && tail_push_ready;
   assign job_sq = state_q inside {StInfo, StRead};
   assign job_list = (state_q inside {StFirst, StDrop}) || (state_q == StFree && left_q != '0) ||
       (state_q == StOpen && left_q != '0) || (state_q == StHeld && held_valid_q);
@@ -301,14 +326,44 @@ module lug_work_qpctl
 
   assign start_valid_o = state_q == StStart;
   assign busy_qp_o = active_q.qp;
-  assign marker_valid_o = state_q == StMark;
+  assign tail_push = state_q == StTags;
+  assign flush_tag_o = tag_q;
+
+  lug_fifo #(
+      .Depth(TailDepth),
+      .Width($bits(tail_t))
+  ) u_tail (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(tail_push),
+      .push_ready_o(tail_push_ready),
+      .push_data_i (tail_t'{qp: active_q.qp, code: active_q.code, tag: tag_q}),
+      .pop_valid_o (tail_valid),
+      .pop_ready_i (tail_pop),
+      .pop_data_o  (tail_data),
+      .count_o     (tail_count)
+  );
+
+  assign tail_head = tail_t'(tail_data);
+  assign marker_valid_o = tail_valid && !flush_busy_i[tail_head.tag];
+  assign tail_pop = marker_valid_o && marker_ready_i;
+
   always_comb begin
     marker_o = '0;
     marker_o.kind = JobMarker;
-    marker_o.qp = active_q.qp;
-    marker_o.code = active_q.code;
+    marker_o.qp = tail_head.qp;
+    marker_o.code = tail_head.code;
   end
   assign flushed_o = marker_valid_o && marker_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (tail_push && tail_push_ready) begin
+      tag_q <= tag_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,8 +402,9 @@ module lug_work_qpctl
             state_q <= StStart;
           end
         end
+        // a reset also waits for the flushes still in the tail
         StDrain: begin
-          if (!qp_busy_i) begin
+          if (!qp_busy_i && tail_count == '0) begin
             state_q <= StStart;
           end
         end
@@ -482,12 +538,7 @@ module lug_work_qpctl
           end
         end
         StTags: begin
-          if (!flush_busy_i) begin
-            state_q <= StMark;
-          end
-        end
-        StMark: begin
-          if (marker_ready_i) begin
+          if (tail_push_ready) begin
             state_q <= StIdle;
           end
         end
@@ -500,6 +551,7 @@ module lug_work_qpctl
   `LUG_ASSERT(fence_before_reads, !(state_q == StRead) || fence_q)
   `LUG_ASSERT_HANDSHAKE(start_hold, start_valid_o, start_ready_i, start_o)
   `LUG_ASSERT_HANDSHAKE(marker_hold, marker_valid_o, marker_ready_i, marker_o)
+  `LUG_ASSERT(tail_has_room, !tail_push || tail_push_ready)
   `LUG_ASSERT_KNOWN(evt_ready_known, qp_evt_ready_o)
   `LUG_COVER(ready_waits_for_reset, qp_evt_valid_i && qp_evt_i.state == QpReady && ready_blocked)
 

@@ -4,7 +4,10 @@ module lug_work_rd
   import lug_cfg_pkg::*;
   import lug_pkg::*;
   import lug_work_pkg::*;
-(
+#(
+    parameter  int unsigned FlushTags = 8,
+    localparam int unsigned FlushTagW = $clog2(FlushTags)
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -62,9 +65,11 @@ module lug_work_rd
     output logic           read_error_o,
 
     // drain queries of the QP control
-    input  logic [QpW-1:0] busy_qp_i,
-    output logic           qp_busy_o,
-    output logic           flush_busy_o
+    input  logic [      QpW-1:0] busy_qp_i,
+    output logic                 qp_busy_o,
+    // flush reads outstanding, by the flush that issued them
+    input  logic [FlushTagW-1:0] flush_tag_i,
+    output logic [FlushTags-1:0] flush_busy_o
 );
 
   localparam int unsigned LinkW = $bits(link_req_t);
@@ -76,12 +81,13 @@ module lug_work_rd
 
   // one outstanding read
   typedef struct packed {
-    logic [QpW-1:0]    qp;
-    logic [SqIdxW-1:0] sq_idx;
-    logic [ChunkW-1:0] count;
-    logic              flush;
-    logic              first;
-    cqe_status_e       status;
+    logic [QpW-1:0]       qp;
+    logic [SqIdxW-1:0]    sq_idx;
+    logic [ChunkW-1:0]    count;
+    logic                 flush;
+    logic [FlushTagW-1:0] flush_tag;
+    logic                 first;
+    cqe_status_e          status;
   } tag_t;
 
   // first beat of a WQE, the fields it carries
@@ -153,7 +159,10 @@ module lug_work_rd
 
   // read data
   logic [DescIdW-1:0] rid;
+  // the flush tag of a read is used only by the drain query
+  /* verilator lint_off UNUSEDSIGNAL */
   tag_t tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   half_t half;
   // reserved fields and flags of a WQE are ignored
   /* verilator lint_off UNUSEDSIGNAL */
@@ -235,6 +244,7 @@ module lug_work_rd
           sq_idx: rd_req_i.sq_idx,
           count: rd_req_i.count,
           flush: rd_req_i.flush,
+          flush_tag: flush_tag_i,
           first: rd_req_i.first,
           status: rd_req_i.status
       };
@@ -380,14 +390,14 @@ module lug_work_rd
   // drain queries over every outstanding tag
   always_comb begin
     qp_busy_o = 1'b0;
-    flush_busy_o = 1'b0;
+    flush_busy_o = '0;
     for (int id = 0; id < NumRdIds; id++) begin
       for (int slot = 0; slot < RdSlots; slot++) begin
         logic [RdSlotW-1:0] age;
         age = RdSlotW'(slot) - ret_ptr_q[id];
         if (32'(age) < 32'(used_q[id])) begin
           if (!tag_q[id][slot].flush && tag_q[id][slot].qp == busy_qp_i) qp_busy_o = 1'b1;
-          if (tag_q[id][slot].flush) flush_busy_o = 1'b1;
+          if (tag_q[id][slot].flush) flush_busy_o[tag_q[id][slot].flush_tag] = 1'b1;
         end
       end
     end
