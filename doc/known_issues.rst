@@ -77,13 +77,11 @@ Tests
        acknowledgment's newest freed PSN rather than the marked paths. Not
        fixed.
    * - ``top_resource_retry_overlap``
-     - fails, but no longer hangs: every holder is flushed and the new QPs
-       send. With the work engine's faster flush the four loose QPs are
-       refused 64 to 67 times against their limit of 60 and end in error
-       before the responder's holders are put in error, and two retransmits
-       come 529 and 758 cycles after their resource NACK against a backoff
-       of 1,024. The scheduler takes each retransmit offer within three cycles
-       of the tracker's offer. Not traced further.
+     - fails: two retransmits come 2,082 and 2,102 cycles after their resource
+       NACK, past twice the backoff of 1,024. Not traced. The work engine now
+       queues flush requests and overlaps up to eight flushes, so the 64
+       flushes no longer hold the tracker or delay the error CQEs of the QPs
+       behind them, and every other check of the test passes.
    * - ``top_last_report_lost``
      - fails by the delivery protocol's rules: when the one SACK that reports
        a PSN is lost and no other SACK follows, the per-packet timer resends
@@ -196,6 +194,11 @@ Weaknesses
   so a plane that is up but that no QP can use turns balancing off. Control
   frames are not counted in the backlog.
 - The delivery layer takes at most one header every two cycles.
+- Synthesis lint (``make elab``) still warns in the small build that some
+  array reads can pass the end of their array: the receive parser's buffer
+  reads (``lug_rx``) and the tracker wheel's link flags. The indices cannot
+  reach those values by construction, but the netlist may differ from
+  simulation there.
 - The work engine's unit tests miss two faults planted in copies: the
   completion side taking a flush start while a walk of its QP is due, and a
   CQ context write not seen by a job right behind it. ``msg_done`` reports
