@@ -263,6 +263,7 @@ module lug_tracker_engine
       .re_i      (issue),
       .raddr_i   (e0_op.qp),
       .e1_valid_i(e1_valid_q),
+      .e1_qp_i   (e1_q.qp),
       .e2_qp_i   (e2_q.qp),
       .row_o     (e2_row),
       .qp_valid_o(e2_qp_valid),

@@ -12,6 +12,7 @@ module lug_tracker_rows
     input logic           re_i,
     input logic [QpW-1:0] raddr_i,
     input logic           e1_valid_i,
+    input logic [QpW-1:0] e1_qp_i,
 
     // E2 row with the writes of the two previous cycles, and its write-back
     input  logic    [QpW-1:0] e2_qp_i,
@@ -29,7 +30,6 @@ module lug_tracker_rows
   // A row never written since reset reads as zeros, so a count carried over a
   // QP's reuse starts from zero on its first use.
   logic [NumQp-1:0] known_q;
-  logic e1_known_q;
 
   lug_ram_1r1w #(
       .Depth          (NumQp),
@@ -47,11 +47,8 @@ module lug_tracker_rows
   );
 
   always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      e1_known_q <= known_q[raddr_i];
-    end
     if (e1_valid_i) begin
-      e2_row_q <= e1_known_q ? rdata : '0;
+      e2_row_q <= known_q[e1_qp_i] ? rdata : '0;
     end
   end
 
