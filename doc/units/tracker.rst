@@ -245,8 +245,9 @@ commit copy, so the count is signed and holds only while above zero. QP ready
 keeps the count, because retransmits of the QP's previous connection can
 still be framed after it, and their events must bring the count back to zero
 rather than below. The new connection's placed-through moves wait for them
-too. A row that has not been written since reset reads as zeros, so the first
-connection of a QP starts at zero.
+too. A QP reset therefore closes the QP's row and leaves its valid bit set,
+and QP ready takes the count only from a row whose valid bit a previous QP
+ready has set, so the first connection of a QP after reset starts at zero.
 
 Packet-done events without ``rtx`` are ignored, and those with ``rtx`` wait in
 a 16-entry queue that the engine serves ahead of every other source but
@@ -517,9 +518,8 @@ RAMs
 The QP rows, entry dynamic fields, the entry path copy and timer nodes are
 read and written in the same cycle, so they use register-file tiles (the
 wrapper's register-file limit is raised to their depth). Live bits (one per entry), node linked bits
-(one per node), QP valid bits and the bits that mark a QP row written since
-reset sit in flops, because they are read before anything has written the RAM
-behind them after reset.
+(one per node) and QP valid bits sit in flops, because they are read before
+anything has written the RAM behind them after reset.
 
 Configuration tables
 --------------------
@@ -780,11 +780,10 @@ also passed by hand from two random initial states of the unit
 (``--two-state=random:N`` on ``lug_tracker``) before those changes; that run
 is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
 for both builds, apart from unused parameters of the shared packages.
-Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``),
-last run before the entry path copy, the packet-done credit and the row
-written bits were added, met the 2,350 ps clock with 46 ps of slack, on a
-path 39 cells deep from the walk's job queue to the block free list. The unit
-had 164,758 cells (33,861 registers), 257,418 um2 and 528 macros. The small
+Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``)
+meets the 2,350 ps clock with 94 ps of slack, on a path from the walk's job
+queue to the entry free list. The unit has 175,710 cells (34,211 registers),
+267,040 um2 and 560 macros, of which 32 hold the entry path copy. The small
 build was not synthesized. The allocator proof (``make formal``, tasks
 ``tracker_alloc_entries`` and ``tracker_alloc_blocks``) covers the entry and
 block free lists and passes; no other proof covers the unit.

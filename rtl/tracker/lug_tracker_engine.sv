@@ -255,7 +255,6 @@ module lug_tracker_engine
   qp_row_t e2_row;
   logic e2_qp_valid;
   logic qp_set;
-  logic qp_clear;
 
   lug_tracker_rows u_rows (
       .clk_i     (clk_i),
@@ -263,14 +262,12 @@ module lug_tracker_engine
       .re_i      (issue),
       .raddr_i   (e0_op.qp),
       .e1_valid_i(e1_valid_q),
-      .e1_qp_i   (e1_q.qp),
       .e2_qp_i   (e2_q.qp),
       .row_o     (e2_row),
       .qp_valid_o(e2_qp_valid),
       .we_i      (row_we),
       .wdata_i   (row_wdata),
-      .set_i     (qp_set),
-      .clear_i   (qp_clear)
+      .set_i     (qp_set)
   );
 
   assign bits_re_o = issue && e0_op.blk_valid;
@@ -413,7 +410,6 @@ module lug_tracker_engine
       .ift_free_o        (ift_free),
       .blk_free_o        (blk_free),
       .qp_set_o          (qp_set),
-      .qp_clear_o        (qp_clear),
       .acc_o             (acc_d),
       .recirc_valid_o    (recirc_push_valid),
       .recirc_o          (recirc_push),

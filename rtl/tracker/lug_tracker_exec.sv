@@ -47,7 +47,6 @@ module lug_tracker_exec
     output logic        [          1:0] ift_free_o,
     output logic                        blk_free_o,
     output logic                        qp_set_o,
-    output logic                        qp_clear_o,
     output acc_t                        acc_o,
 
     // follow-up work
@@ -264,7 +263,6 @@ module lug_tracker_exec
     ift_free_o = out.ift_free;
     blk_free_o = out.blk_free;
     qp_set_o = out.qp_set;
-    qp_clear_o = out.qp_clear;
     acc_o = out.acc;
     recirc_valid_o = out.recirc_valid;
     recirc_o = out.recirc;

@@ -383,7 +383,7 @@ module lug_tracker_exec_window
           row.mpr_max = row_i.mpr_max;
           row.imm_ring_log2 = row_i.imm_ring_log2;
           // retransmits of the previous connection still finish against the count
-          row.rtx_busy = row_i.rtx_busy;
+          row.rtx_busy = qp_valid_i ? row_i.rtx_busy : '0;
           row.mpr = clamp_mpr(8'(row_i.mpr_max));
           // a new connection starts at its own PSN, with the edge set directly
           row.next_psn = op_i.psn;
@@ -397,8 +397,11 @@ module lug_tracker_exec_window
           out.edge_evt.imm_limit = row.imm_limit;
         end
 
+        // The row is closed rather than forgotten, so its next QP ready still
+        // finds the count of the previous connection's unfinished retransmits.
         ActQpReset: begin
-          out.qp_clear = 1'b1;
+          out.row_we = 1'b1;
+          row.closed = 1'b1;
         end
 
         ActCfg: begin

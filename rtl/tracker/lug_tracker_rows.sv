@@ -12,7 +12,6 @@ module lug_tracker_rows
     input logic           re_i,
     input logic [QpW-1:0] raddr_i,
     input logic           e1_valid_i,
-    input logic [QpW-1:0] e1_qp_i,
 
     // E2 row with the writes of the two previous cycles, and its write-back
     input  logic    [QpW-1:0] e2_qp_i,
@@ -20,16 +19,11 @@ module lug_tracker_rows
     output logic              qp_valid_o,
     input  logic              we_i,
     input  qp_row_t           wdata_i,
-    input  logic              set_i,
-    input  logic              clear_i
+    input  logic              set_i
 );
 
   qp_row_t rdata;
   qp_row_t e2_row_q;
-
-  // A row never written since reset reads as zeros, so a count carried over a
-  // QP's reuse starts from zero on its first use.
-  logic [NumQp-1:0] known_q;
 
   lug_ram_1r1w #(
       .Depth          (NumQp),
@@ -48,7 +42,7 @@ module lug_tracker_rows
 
   always_ff @(posedge clk_i) begin
     if (e1_valid_i) begin
-      e2_row_q <= known_q[e1_qp_i] ? rdata : '0;
+      e2_row_q <= rdata;
     end
   end
 
@@ -70,12 +64,8 @@ module lug_tracker_rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       log_valid_q <= '0;
-      known_q <= '0;
     end else begin
       log_valid_q <= {log_valid_q[0], we_i};
-      if (we_i) begin
-        known_q[e2_qp_i] <= 1'b1;
-      end
     end
   end
 
@@ -84,7 +74,8 @@ module lug_tracker_rows
     log_q    <= {log_q[0], wdata_i};
   end
 
-  // QP valid bits
+  // QP valid bits, set by the first QP ready after reset; a QP reset closes
+  // the row instead of clearing its bit
   logic [NumQp-1:0] qp_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -92,13 +83,11 @@ module lug_tracker_rows
       qp_valid_q <= '0;
     end else if (set_i) begin
       qp_valid_q[e2_qp_i] <= 1'b1;
-    end else if (clear_i) begin
-      qp_valid_q[e2_qp_i] <= 1'b0;
     end
   end
 
   assign qp_valid_o = qp_valid_q[e2_qp_i];
 
-  `LUG_ASSERT(set_or_clear, !(set_i && clear_i))
+  `LUG_ASSERT(valid_row_written, !set_i || we_i)
 
 endmodule
