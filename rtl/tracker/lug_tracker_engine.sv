@@ -255,7 +255,6 @@ module lug_tracker_engine
   qp_row_t e2_row;
   logic e2_qp_valid;
   logic qp_set;
-  logic qp_clear;
 
   lug_tracker_rows u_rows (
       .clk_i     (clk_i),
@@ -268,8 +267,7 @@ module lug_tracker_engine
       .qp_valid_o(e2_qp_valid),
       .we_i      (row_we),
       .wdata_i   (row_wdata),
-      .set_i     (qp_set),
-      .clear_i   (qp_clear)
+      .set_i     (qp_set)
   );
 
   assign bits_re_o = issue && e0_op.blk_valid;
@@ -412,7 +410,6 @@ module lug_tracker_engine
       .ift_free_o        (ift_free),
       .blk_free_o        (blk_free),
       .qp_set_o          (qp_set),
-      .qp_clear_o        (qp_clear),
       .acc_o             (acc_d),
       .recirc_valid_o    (recirc_push_valid),
       .recirc_o          (recirc_push),
