@@ -119,6 +119,7 @@ module lug_feedback_tb;
   int num_qps;
   longint reset_at;
   int trigger_bound;
+  int arr_ppm;
 
   // reference model of each QP's unreported arrivals
   // a reliability probe sits in the same order, because the testbench never
@@ -168,6 +169,8 @@ module lug_feedback_tb;
   longint trigger_sacks = 0;
   longint more_changes = 0;
   longint arrivals = 0;
+  int last_run_pkts[NumQp];
+  longint last_first_change[NumQp];
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -315,7 +318,7 @@ module lug_feedback_tb;
     end else begin
       if (arr_valid && arr_ready) accept_arrival(arr_cur);
       if (!arr_valid || arr_ready) begin
-        if (arr_q.size() > 0 && rng.chance(800_000)) begin
+        if (arr_q.size() > 0 && rng.chance(arr_ppm)) begin
           arr_cur = arr_q.pop_front();
           arr <= arr_cur;
           arr_valid <= 1'b1;
@@ -544,8 +547,10 @@ module lug_feedback_tb;
     ats = last_arrival_ts[q];
     data_seen = seen[q];
     first_change = -1;
+    last_run_pkts[q] = 0;
     for (int i = 0; i < k; i++) begin
       arrival_t a = pend[q][i].a;
+      if (!pend[q][i].probe && (a.kind == ArrNew || a.kind == ArrDup)) last_run_pkts[q]++;
       if (trig[i] && i != k - 1) fail($sformatf("QP %0d: a trigger did not cut a SACK", q));
       if (pend[q][i].probe) continue;
       if (a.kind == ArrNew || a.kind == ArrDup) begin
@@ -583,6 +588,7 @@ module lug_feedback_tb;
              ));
       end
     end
+    last_first_change[q] = first_change;
     rx_bytes[q] = bytes;
     last_ev[q] = ev;
     last_tx_ts[q] = ts;
@@ -942,6 +948,83 @@ module lug_feedback_tb;
     check_stats();
   endtask
 
+  // the longest coalescing run with the time input running
+  // The run opens with a change that races an armed entry, so its timeout SACK
+  // comes up to two timeouts after that entry was queued. Even at the longest
+  // timeout and one arrival per slot, the counts stay short of their limit.
+  task automatic test_longest_window();
+    int q = 0;
+    int waited = 0;
+    longint sacks_before;
+    arrival_t a;
+    more_ppm = 0;
+    setup(1);
+
+    // arm the entry, then clear dirty with a duplicate
+    push_arrival(make_arrival(q, ArrPlaced));
+    a = make_arrival(q, ArrDup);
+    a.ecn_ce = 1;
+    push_arrival(a);
+    while (sack_frames == 0) begin
+      @(posedge clk);
+      if (++waited > 1000) begin
+        fail("the duplicate was not answered");
+        return;
+      end
+    end
+
+    // marked packets at the full rate until the timeout SACK
+    sacks_before = sacks[q];
+    waited = 0;
+    while (sacks[q] == sacks_before) begin
+      while (arr_q.size() < 32) begin
+        a = make_arrival(q, ArrNew);
+        a.hole = 0;
+        a.len = 13'd64;
+        a.ecn_ce = 1;
+        push_arrival(a);
+      end
+      @(posedge clk);
+      if (++waited > 2 * glb.sack_timeout + 1000) begin
+        fail("no timeout SACK within two timeouts of the first change");
+        return;
+      end
+    end
+    if (timeout_sacks != 1) fail($sformatf("%0d timeout SACKs, expected 1", timeout_sacks));
+    if (cycle - last_first_change[q] > 2 * glb.sack_timeout + 64) begin
+      fail($sformatf("timeout SACK %0d cycles after the first change", cycle - last_first_change[q]));
+    end
+    if (last_run_pkts[q] < 3 * glb.sack_timeout / 4) begin
+      fail($sformatf("run of %0d packets did not wait for the re-armed entry", last_run_pkts[q]));
+    end
+    if (last_run_pkts[q] >= CountMax) begin
+      fail($sformatf("run of %0d packets reached the count limit", last_run_pkts[q]));
+    end
+    if (last_cc[q].ecn_count != last_run_pkts[q]) begin
+      fail($sformatf("ECN count %0d after %0d marked packets", last_cc[q].ecn_count, last_run_pkts[q]));
+    end
+
+    $display("feedback longest_window: timeout SACK covered %0d marked packets in %0d cycles",
+             last_run_pkts[q], cycle - last_first_change[q]);
+
+    // the rest goes out with a probe
+    while (arr_q.size() > 0 || arr_valid) @(posedge clk);
+    while (cycle < last_arrival_at[q] + 24) @(posedge clk);
+    hdr_q.push_back(make_hdr(OpRprobe, q, EpPathProbe));
+    probes_queued[q]++;
+    waited = 0;
+    while (probe_sacks == 0) begin
+      @(posedge clk);
+      if (++waited > 1000) begin
+        fail("the probe was not answered");
+        break;
+      end
+    end
+    wait_cycles(200);
+    check_drained("longest_window");
+    check_stats();
+  endtask
+
   // ---------------------------------------------------------------------
   // main
 
@@ -955,6 +1038,7 @@ module lug_feedback_tb;
     bp_ppm = int'(plusarg_int("bp_ppm", 200_000));
     more_ppm = int'(plusarg_int("more_ppm", 100_000));
     budget = int'(plusarg_int("budget", 3000));
+    arr_ppm = int'(plusarg_int("arr_ppm", 800_000));
     num_qps = int'(plusarg_int("qps", 8));
     reset_at = plusarg_int("reset_at", 0);
     trigger_bound = int'(plusarg_int("trigger_bound", 100_000));
@@ -969,6 +1053,7 @@ module lug_feedback_tb;
       "random": test_random();
       "directed": test_directed();
       "saturate": test_saturate();
+      "longest_window": test_longest_window();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
