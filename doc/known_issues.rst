@@ -91,12 +91,6 @@ Tests
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
        cycles.
-   * - ``path_ind_peer_acked_total``
-     - marked known issue: the independent testbench counts a port status
-       reply as current at its handshake, while the path manager compares the
-       sequence up to about 17 cycles later; a mask change in between makes
-       the two differ. The chapter now states the later comparison; the
-       testbench's check is still the earlier one.
    * - ``trk_ind_stale_expiry``
      - fails its own stimulus check (20 frees after a deadline with the
        table full wanted, 4 seen): the case needs the tracker to fall behind

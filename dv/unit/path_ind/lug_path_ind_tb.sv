@@ -11,6 +11,8 @@ module lug_path_ind_tb;
   localparam int NumTestPeers = 6;
   localparam int TickCycles = 4;
   localparam int StaleWindow = 400;
+  // cycles from taking a port status reply to its sequence comparison, bounded
+  localparam int AckCompareWindow = 64;
   localparam int Stall = 4000;
 
   typedef struct {
@@ -200,6 +202,9 @@ module lug_path_ind_tb;
   int skip_expired = 0;
   bit hold_hdr = 0;
   int acked_invalid = 0;
+  int acked_late = 0;
+  longint acked_at[$];
+  longint last_ps_reply_fire = -1;
   int probes_seen = 0;
   int ps_seen = 0;
   int test_qps[NumTestQps];
@@ -446,8 +451,11 @@ module lug_path_ind_tb;
       end
     end else if (h.opcode == OpEpReply && eeth.op == EpPortStatus) begin
       int peer = h.psn;
+      last_ps_reply_fire = cycle;
       if (peer < NumPeers && local_seq_known && eeth.seq == local_seq) begin
         totals[TotPsAcked]++;
+        while (acked_at.size() > 0 && cycle - acked_at[0] >= AckCompareWindow) void'(acked_at.pop_front());
+        acked_at.push_back(cycle);
         if (peer_pending[peer]) acked_clearing++;
         if (!peer_valid[peer]) acked_invalid++;
         if (peer_pending[peer]) peer_pending_cleared[peer] = cycle;
@@ -652,6 +660,8 @@ module lug_path_ind_tb;
         ps_seen = 0;
         acked_clearing = 0;
         acked_invalid = 0;
+        acked_late = 0;
+        acked_at.delete();
       end else begin
         for (int w = 0; w < NumTotals; w++) rsp.rdata[32*w+:32] = totals[w];
         mask = '1;
@@ -686,11 +696,13 @@ module lug_path_ind_tb;
             check(g == 32'(evt_missing) + e, $sformatf(
                   "dropped events total %0d, events missing %0d", g, evt_missing));
           end else if (w == TotPsAcked) begin
-            check(g == e, $sformatf(
-                  "total %0d is %0d, expected %0d (%0d cleared a pending mark, %0d for invalid peers)",
+            // replies taken just before a local change may be compared late and not counted
+            check(g <= e && g + 32'(acked_late) >= e, $sformatf(
+                  "total %0d is %0d, expected %0d less up to %0d taken just before a change (%0d cleared a pending mark, %0d for invalid peers)",
                   w,
                   g,
                   e,
+                  acked_late,
                   acked_clearing,
                   acked_invalid
                   ));
@@ -1234,6 +1246,10 @@ module lug_path_ind_tb;
       for (int q = 0; q < NumPlanes; q++)
       if (next[q] != local_mask[q]) push_evt(next[q] ? EvtPlaneUp : EvtPlaneDown, next, q);
       if (local_seq_known) local_seq = local_seq + 1'b1;
+
+      // a reply taken shortly before may be compared with the new sequence
+      foreach (acked_at[i]) if (cycle - acked_at[i] < AckCompareWindow) acked_late++;
+      acked_at.delete();
       for (int q = 0; q < NumPeers; q++) if (peer_valid[q]) peer_pending[q] = 1;
       local_mask_before = local_mask;
       local_mask = next;
@@ -1244,10 +1260,12 @@ module lug_path_ind_tb;
     end
   endfunction
 
-  // a header already taken must finish before the registered mask and sequence change
+  // a header already taken must finish before the registered mask and sequence change,
+  // except a port status reply, whose late comparison the model allows for
   task automatic change_planes(logic [NumPlanes-1:0] up, logic [NumPlanes-1:0] enable);
     hold_hdr = 1;
-    while (hdr_valid_i || cycle - last_hdr_fire < 16) @(posedge clk_i);
+    while (hdr_valid_i || cycle - last_hdr_fire < 16 && last_hdr_fire != last_ps_reply_fire)
+      @(posedge clk_i);
     set_planes(up, enable);
     wait_cycles(4);
     hold_hdr = 0;
@@ -1439,6 +1457,8 @@ module lug_path_ind_tb;
     ps_seen = 0;
     acked_clearing = 0;
     acked_invalid = 0;
+    acked_late = 0;
+    acked_at.delete();
     local_mask = '0;
     local_seq_known = 0;
     probe_seq_known = 0;
@@ -1849,6 +1869,7 @@ module lug_path_ind_tb;
     check_gates_settled();
     $display("[%0d] %0d checks, %0d errors, %0d probes, %0d port status updates", cycle, checks,
              errors, probes_seen, ps_seen);
+    $display("%0d current port status replies taken just before a local change", acked_late);
     if (errors == 0 && checks > 200) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
