@@ -91,11 +91,6 @@ Tests
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
        cycles.
-   * - ``trk_ind_stale_expiry``
-     - fails its own stimulus check (20 frees after a deadline with the
-       table full wanted, 4 seen): the case needs the tracker to fall behind
-       its SACK input, which the faster SACK walk no longer does. Every
-       correctness check of the run passes.
 
 Sign-off targets
 ----------------

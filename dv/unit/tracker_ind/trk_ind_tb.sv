@@ -263,6 +263,8 @@ module trk_ind_tb;
   int race_hist[4];
   bit stale_on;
   bit burst_hold;
+  bit burst_sack_outputs;
+  longint hdr_cur_at;
   longint stale_candidates;
   longint stale_reused;
   longint stale_offers;
@@ -592,8 +594,10 @@ module trk_ind_tb;
     // a write-back that follows the free in the engine finds no live entry
     if (cycle - pkts[k].rtx_at < RtxRaceCycles) rtx_racy[slot]++;
     if (ift_alloc - ift_freeable > in_use_max) in_use_max = ift_alloc - ift_freeable;
+    // the SACK reached the port before the deadline and was taken after it
     if (stale_on && ctx[slot].pkt_timer_en && by_sack &&
-        cycle - pkts[k].tx_at >= longint'(ctx[slot].pkt_timeout) * tick_len()) begin
+        cycle - pkts[k].tx_at >= longint'(ctx[slot].pkt_timeout) * tick_len() &&
+        hdr_cur_at - pkts[k].tx_at < longint'(ctx[slot].pkt_timeout) * tick_len()) begin
       stale_candidates++;
       if (ift_alloc - ift_freeable >= longint'(IftEntries) - 16) stale_reused++;
     end
@@ -817,9 +821,9 @@ module trk_ind_tb;
         rtx_committed[slot]++;
         if (pkts.exists(
                 k
-            ) && pkts[k].live && pkts[k].ift_known && pkts[k].ift == c.ift &&
-                pkts[k].gen == c.gen) begin
-          if (!c.no_path) rtx_matched[slot]++;
+            ) && (pkts[k].live || ift_returned < pkts[k].ret_mark) && pkts[k].ift_known &&
+                pkts[k].ift == c.ift && pkts[k].gen == c.gen) begin
+          if (!c.no_path && pkts[k].live) rtx_matched[slot]++;
           pkts[k].rtx_at = cycle;
           if (!c.no_path) pkts[k].unsent = 0;
           if (c.no_path) begin
@@ -1304,6 +1308,13 @@ module trk_ind_tb;
       pkts[k].ift = o.ift;
       pkts[k].gen = o.gen;
       pkts[k].attempt = int'(o.attempt);
+    end else if (ift_returned < pkts[k].ret_mark) begin
+      // freed by a SACK taken at the port that the tracker has not yet applied,
+      // so the entry still holds the PSN and its retransmit goes on
+      pkts[k].ift_known = 1;
+      pkts[k].ift = o.ift;
+      pkts[k].gen = o.gen;
+      pkts[k].attempt = int'(o.attempt);
     end
     rtx_sent_total[slot]++;
     offer_order.push_back(o.psn);
@@ -1717,6 +1728,7 @@ module trk_ind_tb;
 
   function automatic void drive_hdr(int pos);
     hdr <= hdr_q[pos];
+    hdr_cur_at = hdr_at_q[pos];
     hdr_q.delete(pos);
     hdr_slot_q.delete(pos);
     hdr_at_q.delete(pos);
@@ -2017,11 +2029,11 @@ module trk_ind_tb;
   // random backpressure on every output
   always @(posedge clk_i) begin
     retx_ready <= !retx_hold && !rng.chance(bp_ppm);
-    edge_ready <= !rng.chance(bp_ppm);
+    edge_ready <= !(burst_hold && burst_sack_outputs) && !rng.chance(bp_ppm);
     release_ready <= !rng.chance(bp_ppm);
     ctrl_ready <= !rng.chance(bp_ppm);
-    placed_ready <= !rng.chance(bp_ppm);
-    ack_ready <= !rng.chance(bp_ppm);
+    placed_ready <= !(burst_hold && burst_sack_outputs) && !rng.chance(bp_ppm);
+    ack_ready <= !(burst_hold && burst_sack_outputs) && !rng.chance(bp_ppm);
     path_ready <= !burst_hold && !rng.chance(bp_ppm);
     err_ready <= !rng.chance(bp_ppm);
   end
@@ -2454,7 +2466,12 @@ module trk_ind_tb;
   // nearly every entry, so a freed entry is allocated again within a few commits
   task automatic test_stale_expiry();
     int stale_min;
+    int hold_min;
+    int hold_max;
     stale_min = int'(plusarg_int("stale_min", 20));
+    burst_sack_outputs = plusarg_int("hold_sack_outputs", 0) != 0;
+    hold_min = int'(plusarg_int("hold_min", 20));
+    hold_max = int'(plusarg_int("hold_max", 150));
     filler_psns = int'(plusarg_int("filler_psns", 64));
     pkt_override[0] = 1;
     for (int s = 1; s < num_qps; s++) begin
@@ -2476,7 +2493,7 @@ module trk_ind_tb;
         while (data_commits < packets_target) begin
           wait_cycles(pick(100, 400));
           burst_hold = 1;
-          wait_cycles(pick(20, 150));
+          wait_cycles(pick(hold_min, hold_max));
           burst_hold = 0;
         end
       end
@@ -2487,12 +2504,12 @@ module trk_ind_tb;
     drain(200_000);
     final_checks();
     $display(
-        "trk_ind: %0d frees after the timer deadline, %0d of them with the table full, %0d offers checked",
+        "trk_ind: %0d frees by a SACK queued across the timer deadline, %0d of them with the table full, %0d offers checked",
         stale_candidates, stale_reused, stale_offers);
     $display("trk_ind: at most %0d entries in use", in_use_max);
     if (stale_reused < stale_min)
       fail($sformatf(
-           "stale: only %0d frees after the deadline with the table full, %0d wanted",
+           "stale: only %0d frees by a SACK queued across the deadline with the table full, %0d wanted",
            stale_reused,
            stale_min
            ));
@@ -2584,6 +2601,8 @@ module trk_ind_tb;
     race_hist = '{default: 0};
     stale_on = 0;
     burst_hold = 0;
+    burst_sack_outputs = 0;
+    hdr_cur_at = 0;
     stale_candidates = 0;
     stale_reused = 0;
     stale_offers = 0;
