@@ -183,9 +183,10 @@ Directed cases
      - ``top_remote_access``, ``top_malformed_wqe``,
        ``top_payload_read_error``, ``top_local_write_error``,
        ``top_cq_overflow``
-   * - each plane down in turn
-     - ``top_plane_down_0``, ``top_plane_down_1``, ``top_plane_failover``
-       (plane 3)
+   * - each plane down in turn: no data leaves on the plane once both
+       instances see it down, and each posts one plane-down event for it
+     - ``top_plane_down_0``, ``top_plane_down_1``,
+       ``top_plane_down_2_large``, ``top_plane_failover`` (plane 3)
    * - an MPR grant after an idle shrink
      - ``top_mpr_grant``
    * - resource NACKs from an empty responder block pool, the backoff of a
@@ -241,6 +242,16 @@ Directed cases
    * - rounds of traffic under loss, trims, ECN, corruption, reordering and
        plane flaps, each ended by a reset of one or both instances
      - ``top_stress_1``, ``top_stress_2``
+   * - SACKs held in the fabric until every in-flight entry is in use, and
+       again until every requester block is (QPs starting at PSN 63, so that
+       each two-packet Write takes two blocks): the scheduler reads zero free
+       credits of the kind, exactly that many data packets have left, none
+       leaves while the count stays at zero, and every Write completes
+     - ``top_credits_zero_inflight``, ``top_credits_zero_blocks``
+   * - framer peer address rows read and rewritten over the control slave
+       while both directions keep the framers busy: every read returns the
+       row last written
+     - ``top_framer_table_load``
    * - the model-checking findings: a probe not counted, a SACK in the cycles
        after a commit of its QP, and a stale per-packet expiry
      - ``trk_ind_probe_count``, ``trk_ind_forward``, ``trk_ind_stale_expiry``
@@ -297,8 +308,8 @@ until a test reaches it.
      - ``top_trimmed_retransmit``, ``top_nack_latency``
    * - NACK reason resource
      - ``nack_resource``
-     - ``top_resource_retry`` (its log shows the NACKs; not yet measured by
-       ``make coverage``)
+     - ``top_resource_retry``, which fails without a resource NACK (not yet
+       measured by ``make coverage``)
    * - NACK reason access
      - ``nack_access``
      - ``top_remote_access``
@@ -344,8 +355,9 @@ until a test reaches it.
      - ``top_mpr_grant``
    * - PSN wrap
      - ``psn_wrap``
-     - ``top_psn_wrap`` once the design takes the starting PSN; none until
-       then, because every QP starts at PSN 0
+     - ``top_psn_wrap``, which fails unless a data packet leaves at PSN
+       0xFFFFFF and the last PSN has wrapped (not yet measured by
+       ``make coverage``)
    * - pool empty
      - design point ``pool_empty`` of the delivery layer's block pool
      - hit in ``make coverage`` (the run does not say by which test)
@@ -354,12 +366,16 @@ until a test reaches it.
        ``block_credits_zero`` of the scheduler's commit stage, and
        ``window_closes`` of the congestion controller
      - line credits and window closes hit in ``make coverage`` (the run
-       does not say by which test); in-flight and block credits: none
+       does not say by which test); in-flight and block credits
+       ``top_credits_zero_inflight`` and ``top_credits_zero_blocks``, which
+       read the count at zero over the control slave (not yet measured by
+       ``make coverage``)
    * - every plane down
      - ``plane_0_down`` to ``plane_3_down`` (only the first two in the small
        build)
      - ``top_plane_failover`` (plane 3), ``top_plane_down_0`` and
-       ``top_plane_down_1`` (planes 0 and 1)
+       ``top_plane_down_1`` (planes 0 and 1), ``top_plane_down_2_large``
+       (plane 2, not yet measured by ``make coverage``)
    * - event queue full
      - ``event_queue_full``, and design point ``queue_full`` of the event
        queue

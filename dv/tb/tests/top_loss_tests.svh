@@ -654,6 +654,7 @@ endtask
 // in the fabric, so the window crosses 2^24 with a shrink in flight.
 task automatic test_psn_wrap();
   lug_tb_path_cfg slow = new();
+  count_psn top_psn = new();
   lug_ref_flow flow;
   int start_psn = int'(plusarg_int("start_psn", 24'hffff90));
   define_profile(0, 64, 0, Planes);
@@ -669,9 +670,15 @@ task automatic test_psn_wrap();
   setup_pair(0, 2'd0, 0, .init_window_kb(2048), .ack_timeout(256), .packet_timeout(256),
              .start_psn_ab(start_psn), .start_psn_ba(start_psn));
   flow = pairs[0].flow[0];
+  top_psn.direction = DirAToB;
+  top_psn.psn = 24'hffffff;
+  u_top.u_fabric.model.filters.push_back(top_psn);
   for (int index = 0; index < 2; index++) void'(post(0, 0, 256 * 1024, 0));
   sw[0].ring_sq(0);
   wait_done(800_000);
+  if (top_psn.seen == 0) fail("no data packet sent at PSN 0xFFFFFF");
+  if (psn_at(flow, flow.posted_end - 1) >= 24'(start_psn))
+    fail($sformatf("the last PSN %06h did not wrap", psn_at(flow, flow.posted_end - 1)));
   $display("PSNs %06h to %06h: MPR shrinks %0d (%0d with PSNs past the new edge), retransmits %0d",
            psn_at(flow, 0), psn_at(flow, flow.posted_end - 1), flow.mpr_shrinks,
            flow.shrinks_past_edge, flow.retransmits_seen);

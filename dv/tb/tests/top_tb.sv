@@ -207,6 +207,18 @@ module top_tb;
     endfunction
   endclass
 
+  // counts data frames of one direction at one PSN without dropping any
+  class count_psn extends lug_tb_frame_filter;
+    int direction;
+    bit [23:0] psn;
+    longint seen = 0;
+
+    virtual function bit drop(int direction, lug_tb_frame frame);
+      if (direction == this.direction && frame.is_data() && frame.psn() == psn) seen++;
+      return 0;
+    endfunction
+  endclass
+
   // drops every frame of one direction while active
   class drop_direction extends lug_tb_frame_filter;
     int direction;
@@ -552,6 +564,7 @@ module top_tb;
   `include "top_tests.svh"
   `include "top_loss_tests.svh"
   `include "top_review_tests.svh"
+  `include "top_cover_tests.svh"
 
   initial begin
     rng.set_seed({$urandom, $urandom});

@@ -53,6 +53,7 @@ task automatic run_test(string name);
       bit found;
       run_loss_test(name, found);
       if (!found) run_review_test(name, found);
+      if (!found) run_cover_test(name, found);
       if (!found) begin
         fail($sformatf("no test named %s", name));
         finish_test();
@@ -937,7 +938,12 @@ endtask
 
 // Plane p fails with its link status low on both sides while four QPs send
 // both ways: every Write must still complete, with no QP in error.
+// Once both instances see the plane down, neither may send data on it again,
+// and each must post one plane-down event for it.
 task automatic test_plane_down(int plane);
+  longint down_frames[Sides];
+  longint wait_start;
+  int found;
   define_profile(0, 8, 0, Planes);
   start();
   for (int qp = 0; qp < 4; qp++) setup_pair(qp, 2'd0, 0);
@@ -947,10 +953,37 @@ task automatic test_plane_down(int plane);
       sw[side].ring_sq(qp);
     end
   while (sb.counts.data_sent < 100) u_top.wait_cycles(1);
+  if (plane_frames(0, 0, plane) == 0 || plane_frames(1, 0, plane) == 0)
+    fail($sformatf("no data on plane %0d before it failed", plane));
   u_top.u_fabric.fail_plane(plane, 1'b1, 1'b1);
+  wait_start = u_top.cycle;
+  while ((u_top.a_plane_up[plane] || u_top.b_plane_up[plane]) && u_top.cycle - wait_start < 1000)
+    u_top.wait_cycles(1);
+  if (u_top.a_plane_up[plane] || u_top.b_plane_up[plane])
+    fail($sformatf("plane %0d still up 1,000 cycles after its link failed", plane));
+
+  // frames already framed for the plane drain within the settle time
+  u_top.wait_cycles(500);
+  for (int side = 0; side < Sides; side++) down_frames[side] = plane_frames(side, 0, plane);
   wait_done(400_000);
   foreach (sb.model.flows[id])
     if (sb.model.flows[id].error) fail($sformatf("%s went to error", sb.model.flows[id].cfg.name));
+  for (int side = 0; side < Sides; side++) begin
+    int codes[$];
+    int indexes[$];
+    if (plane_frames(side, 0, plane) != down_frames[side])
+      fail($sformatf("side %0d sent %0d data frames on plane %0d after it went down", side,
+                     plane_frames(side, 0, plane) - down_frames[side], plane));
+    drain_events(side, codes, indexes);
+    found = 0;
+    foreach (codes[index]) begin
+      if (codes[index] == int'(lug_pkg::EvtPlaneDown) && indexes[index] == plane) found++;
+      if (codes[index] == int'(lug_pkg::EvtCqError))
+        fail($sformatf("side %0d: CQ error event for CQ %0d", side, indexes[index]));
+    end
+    if (found != 1)
+      fail($sformatf("side %0d posted %0d plane-down events for plane %0d", side, found, plane));
+  end
   finish();
 endtask
 
