@@ -354,14 +354,15 @@ total counters must match.
    * - ``feedback_saturate``
      - 65,600 CE-marked packets on one QP with the time input held, then a
        probe; both CC_STATE counts must be 65,535
-   * - ``feedback_longest_window``
+   * - ``feedback_longest_window``, ``feedback_longest_window_wrap``
      - the longest run with the time input running: a change that races an
        armed entry, then CE-marked packets at the full rate with a 65,535-cycle
        timeout; the timeout SACK must come within two timeouts, cover more
        than one timeout's worth of packets and stay short of 65,535 (it covers
-       65,526 in 131,065 cycles)
+       65,526 in 131,065 cycles); the second test starts ``now_i`` 70,000
+       cycles before it wraps
 
-All 9 tests pass in the simulator, and the testbench builds and runs in
+All 10 tests pass in the simulator, and the testbench builds and runs in
 Verilator (small build checked). Faults put into copies of the RTL outside
 the repository (packet threshold off by one, a return plane that ignores
 the egress mark, a wrong sequence number, no re-arming, a duplicate treated

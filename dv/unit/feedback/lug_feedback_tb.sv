@@ -1047,6 +1047,7 @@ module lug_feedback_tb;
     glb.sack_pkt_thresh = 8'(plusarg_int("pkt_thresh", 6));
     glb.sack_byte_thresh_kb = 16'(plusarg_int("byte_kb", 8));
     glb.sack_timeout = 16'(plusarg_int("timeout", 200));
+    now = TsW'(plusarg_int("now_start", 0));
     wait_cycles(3);
     reset_dut();
     case (test_name)
