@@ -183,8 +183,8 @@ Directed cases
      - ``top_remote_access``, ``top_malformed_wqe``,
        ``top_payload_read_error``, ``top_local_write_error``,
        ``top_cq_overflow``
-   * - each plane down in turn: no data leaves on the plane once both
-       instances see it down, and each posts one plane-down event for it
+   * - each plane down in turn, after which neither instance sends data on
+       it and each posts one plane-down event for it
      - ``top_plane_down_0``, ``top_plane_down_1``,
        ``top_plane_down_2_large``, ``top_plane_failover`` (plane 3)
    * - an MPR grant after an idle shrink
@@ -242,11 +242,11 @@ Directed cases
    * - rounds of traffic under loss, trims, ECN, corruption, reordering and
        plane flaps, each ended by a reset of one or both instances
      - ``top_stress_1``, ``top_stress_2``
-   * - SACKs held in the fabric until every in-flight entry is in use, and
-       again until every requester block is (QPs starting at PSN 63, so that
-       each two-packet Write takes two blocks): the scheduler reads zero free
-       credits of the kind, exactly that many data packets have left, none
-       leaves while the count stays at zero, and every Write completes
+   * - every in-flight entry in use, and then every requester block in use
+       (QPs starting at PSN 63, so that each two-packet Write takes two
+       blocks), with the SACKs held in the fabric. The scheduler reads zero
+       free credits of the kind, exactly that many data packets have left,
+       none leaves while the count stays at zero, and every Write completes.
      - ``top_credits_zero_inflight``, ``top_credits_zero_blocks``
    * - framer peer address rows read and rewritten over the control slave
        while both directions keep the framers busy: every read returns the
