@@ -85,11 +85,15 @@ mutants:
 	  --build-error '$(SIM_BUILD_ERROR)' --out $(OUT)/mutants --jobs $(JOBS) \
 	  --timeout $(MUTANT_TIMEOUT)
 
+# test lines that make coverage leaves out, by name; COVERAGE_SKIP= runs them all
+COVERAGE_SKIP ?= ^top_(stress|throughput|lossy)
+COVERAGE_TIMEOUT ?= $(TEST_TIMEOUT)
+
 coverage:
 	@mkdir -p $(OUT)/coverage
 	$(PYTHON) dv/coverage/run_coverage.py --out $(OUT)/coverage --jobs $(JOBS) \
-	  --verilator $(VERILATOR) $(foreach build,$(BUILDS),--rtl-list rtl/lug_$(build).f) \
-	  $(TEST_LISTS)
+	  --timeout $(COVERAGE_TIMEOUT) --skip '$(COVERAGE_SKIP)' --verilator $(VERILATOR) \
+	  $(foreach build,$(BUILDS),--rtl-list rtl/lug_$(build).f) $(TEST_LISTS)
 
 FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 600
