@@ -16,6 +16,8 @@ import time
 FAILURE_TEXT = re.compile(r"^(ERROR|FATAL):|^%(Error|Fatal)|assertion .*failed|TEST FAILED|"
                           r"Segmentation fault|core dumped", re.IGNORECASE)
 VERILATE = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user", "-Wno-fatal", "-j", "1"]
+MODELS = "rtl/macros/"
+PLAN_TESTBENCH = "dv/tb/lug_tb_cover.sv"
 Test = collections.namedtuple("Test", "name filelist top seed plusargs random_init")
 
 
@@ -25,13 +27,14 @@ def parse_lists(paths, skip):
         for number, line in enumerate(open(path, encoding="utf-8"), 1):
             words = line.split("#", 1)[0].split()
             if words[:1] == ["known_issue"]:
-                known.append(next(word for word in words[1:] if "=" not in word))
+                known.append(next((word for word in words[1:] if "=" not in word), line.strip()))
                 continue
             random_init = bool(words) and words[0].startswith("random_init=")
             words = words[random_init:]
             if not words:
                 continue
-            if len(words) < 4 or not words[3].isdigit() or not os.path.isfile(words[1]):
+            if (len(words) < 4 or not words[3].isdigit() or not os.path.isfile(words[1])
+                    or any(not word.startswith("+") for word in words[4:])):
                 problems.append(f"{path}:{number}: unparsed test line")
             elif words[0] in (test.name for test in tests):
                 problems.append(f"{path}:{number}: a second test named {words[0]}")
@@ -73,7 +76,7 @@ def build(group, folder, args):
     filelist, top, random_init = group
     command = [args.verilator, *VERILATE, "-MAKEFLAGS", f"OPT_FAST={args.optimize}", "-f", filelist,
                "--top-module", top, "--Mdir", folder, "-o", "sim"]
-    return call(command + ["--x-initial", "unique"] * random_init, folder + ".log", args.build_timeout)
+    return call(command + ["--x-initial", "unique"] * random_init, folder + ".log", args.timeout)
 
 
 def run(test, binary, args):
@@ -161,18 +164,14 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
-    parser.add_argument("--timeout", type=int, default=1800, help="seconds per run")
-    parser.add_argument("--build-timeout", type=int, default=1800, help="seconds per build")
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per build or run")
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--optimize", default="-O0", help="C++ optimization of the models")
     parser.add_argument("--skip", default="", help="regular expression of test names left out")
     parser.add_argument("--rtl-list", action="append", default=[], help="build file list whose RTL is scored")
-    parser.add_argument("--models", default="rtl/macros", help="folder of simulation models not scored")
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--plan-points", default="dv/coverage/plan_points.txt")
-    parser.add_argument("--plan-testbench", default="dv/tb/lug_tb_cover.sv")
     parser.add_argument("--verilator", default="verilator")
-    parser.add_argument("--verilator-coverage", default="verilator_coverage")
     parser.add_argument("lists", nargs="+", help="tests.txt files")
     args = parser.parse_args()
     start = time.monotonic()
@@ -188,7 +187,7 @@ def main():
     rtl = set()
     for build_list in args.rtl_list:
         rtl |= {source for source in list_files(build_list)[0]
-                if source.startswith("rtl/") and not source.startswith(args.models + "/")}
+                if source.startswith("rtl/") and not source.startswith(MODELS)}
         if not any(os.path.normpath(build_list) in list_files(group[0])[1] for group in groups):
             failures.append(f"no test that runs elaborates {build_list}")
     if not tests or not rtl:
@@ -237,8 +236,8 @@ def main():
     merged = os.path.join(args.out, "merged.dat")
     data = [os.path.join(args.out, "data", name + ".dat") for name in passed]
     lines, branches, points, reached = {}, {}, {}, collections.defaultdict(list)
-    if not data or call([args.verilator_coverage, "--write", merged, *data],
-                        os.path.join(args.out, "merge.log"), args.build_timeout):
+    if not data or call([args.verilator + "_coverage", "--write", merged, *data],
+                        os.path.join(args.out, "merge.log"), args.timeout):
         failures.append(f"no coverage data, or verilator_coverage failed ({args.out}/merge.log)")
     else:
         lines, branches, points = read_data(merged, lambda key: key[0] in rtl or key[3] == "user", failures)
@@ -249,10 +248,12 @@ def main():
     exclusions = read_exclusions(args.exclusions, failures)
     for origin, source, first, last in exclusions:
         matched = [key for key in [*lines, *branches] if key[0] == source and first <= key[1] <= last]
-        failures += [f"{origin}: the exclusion matches no line or branch"] * (not matched)
+        if not matched:
+            failures.append(f"{origin}: the exclusion matches no line or branch")
         for key in matched:
             count = lines.pop(key) if len(key) == 2 else branches.pop(key)
-            failures += [f"{origin}: excluded {source}:{key[1]} was reached {count} times"] * bool(count)
+            if count:
+                failures.append(f"{origin}: excluded {source}:{key[1]} was reached {count} times")
 
     # table by unit
     rows = collections.defaultdict(lambda: [0, 0, 0, 0])
@@ -273,10 +274,13 @@ def main():
     # cover points of the test plan: the top-level testbench's and the named design points
     design = set(filter(None, (line.split("#")[0].strip() for line in open(args.plan_points, encoding="utf-8"))))
     plan = {key: count for key, count in points.items()
-            if key[0] == args.plan_testbench or (key[0] in rtl and key[4] in design)}
-    failures += [f"design cover point {name} not found" for name in sorted(design - {key[4] for key in plan})]
+            if key[0] == PLAN_TESTBENCH or (key[0] in rtl and key[4] in design)}
+    written = open(PLAN_TESTBENCH, encoding="utf-8").read().count("cover property") + len(design)
+    if len(plan) != written:
+        absent = " ".join(sorted(design - {key[4] for key in plan}))
+        failures.append(f"{len(plan)} plan cover points collected of the {written} in "
+                        f"{PLAN_TESTBENCH} and {args.plan_points} (absent: {absent or 'none named'})")
     failures += [f"plan cover point {key[4]} missed" for key, count in sorted(plan.items()) if not count]
-    failures += ["no plan cover point collected"] * (not plan)
 
     uncovered = [f"{key[0]}:{key[1]}: line" for key, count in sorted(lines.items()) if not count]
     uncovered += [f"{key[0]}:{key[1]}: {key[4]} branch, column {key[2]}"
