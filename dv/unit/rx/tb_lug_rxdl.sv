@@ -1195,6 +1195,8 @@ module tb_lug_rxdl;
         snap_last = snap;
         snap_got  = 1;
         if (q < qps && q_live[q] && !q_error[q]) begin
+          automatic bit [PsnW-1:0] rel = snap.bitmap_base - psn_block_start(snap.cum_ack);
+          automatic bit at_cum = snap.bitmap_base == psn_block_start(snap.cum_ack);
           if (snap_seen[q] && (!psn_le(
                   snap_cum[q], snap.cum_ack
               ) || !psn_le(
@@ -1211,8 +1213,6 @@ module tb_lug_rxdl;
           end
           // the reported block lies in the window; in the cumulative ack's
           // block the bits below it are set and its own bit is clear
-          automatic bit [PsnW-1:0] rel = snap.bitmap_base - psn_block_start(snap.cum_ack);
-          automatic bit at_cum = snap.bitmap_base == psn_block_start(snap.cum_ack);
           if (!psn_le(
                   snap.placed_psn, snap.cum_ack
               ) || snap.bitmap_base[5:0] != '0 || rel >= PsnW'(64 * 16) || (at_cum && (
