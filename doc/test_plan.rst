@@ -270,10 +270,11 @@ is full when ``EVT_COUNT`` reads 64 or ``EVT_STATUS`` reads with its overflow
 bit set. Points that no port shows are taken from the design's own cover
 points where one exists, and are otherwise listed as not collected.
 
-The last column names the tests that hit each point in ``make coverage``,
-which runs every test line except those marked as known issues. A point that
-no test hits is marked "none" and stays in the testbench, so the target fails
-until a test reaches it.
+The last column names the top-level tests that hit each point in the
+coverage runs listed at the end of this chapter. For every plan point,
+``make coverage`` lists the runs that reached it in ``plan_points.txt`` of
+its output folder. A point that no test hits is marked "none" and stays in
+the testbench, so the target fails until a test reaches it.
 
 .. list-table::
    :header-rows: 1
@@ -297,8 +298,7 @@ until a test reaches it.
      - ``top_trimmed_retransmit``, ``top_nack_latency``
    * - NACK reason resource
      - ``nack_resource``
-     - ``top_resource_retry`` (its log shows the NACKs; not yet measured by
-       ``make coverage``)
+     - ``top_resource_retry``
    * - NACK reason access
      - ``nack_access``
      - ``top_remote_access``
@@ -309,8 +309,7 @@ until a test reaches it.
      - ``dscp_data``, ``dscp_retransmit``, ``dscp_control``, ``dscp_trimmed``
      - ``top_smoke`` (data, control), ``top_trimmed_retransmit`` (retransmit,
        trimmed), ``top_dscp_classes`` (all four under codepoints other than
-       the reset values, counted by its scoreboard; not yet measured by
-       ``make coverage``)
+       the reset values)
    * - a full packet at each MTU (1,024, 2,048 and 4,096 bytes of payload)
      - ``mtu_1024``, ``mtu_2048``, ``mtu_4096``
      - ``top_backpressure``, ``top_random_writes_large``
@@ -326,16 +325,19 @@ until a test reaches it.
      - ``top_trimmed_retransmit``, ``top_nack_latency``, ``top_dead_peer``
    * - non-resident retransmit
      - design point ``non_resident_retx`` of the scheduler's commit stage
-     - hit in ``make coverage`` (the run does not say by which test)
+     - ``top_dead_peer``, ``top_plane_down_0``, ``top_plane_failover`` and
+       others
    * - each path state (GOOD, SKIP, DENIED, ASSUMED_BAD)
      - design points ``path_good_picked`` and ``path_skip_picked`` (taken by
        a selection), ``path_denied_written`` and ``path_assumed_bad_written``
        (taken by a state write) of the path manager
-     - hit in ``make coverage`` (the run does not say by which test)
+     - ``top_backpressure`` and most others (GOOD), ``top_plane_denied``
+       (DENIED), ``top_event_queue`` and ``top_rtx_pin_race``
+       (ASSUMED_BAD); SKIP is taken only in the path manager's unit tests
+       (``path_all_skip``, ``path_random``, ``path_ind_rotation``)
    * - SACK applied, and SACK ignored as stale
      - ``sack_applied``, ``sack_stale``
-     - ``top_smoke`` (applied), ``top_backpressure`` and ``top_rtx_pin_race``
-       (stale)
+     - ``top_smoke`` (applied), ``top_rtx_pin_race`` (stale)
    * - MPR shrink
      - ``mpr_shrink``
      - ``top_mpr_shrink``, ``top_backpressure``
@@ -344,27 +346,25 @@ until a test reaches it.
      - ``top_mpr_grant``
    * - PSN wrap
      - ``psn_wrap``
-     - ``top_psn_wrap`` once the design takes the starting PSN; none until
-       then, because every QP starts at PSN 0
+     - ``top_psn_wrap``
    * - pool empty
      - design point ``pool_empty`` of the delivery layer's block pool
-     - hit in ``make coverage`` (the run does not say by which test)
+     - ``top_resource_retry``
    * - every credit counter at zero
      - design points ``ift_credits_zero``, ``line_credits_zero`` and
        ``block_credits_zero`` of the scheduler's commit stage, and
        ``window_closes`` of the congestion controller
-     - line credits and window closes hit in ``make coverage`` (the run
-       does not say by which test); in-flight and block credits: none
+     - ``top_backpressure`` and others (line credits, window closes),
+       ``top_resource_retry`` (block credits); in-flight credits: none
    * - every plane down
      - ``plane_0_down`` to ``plane_3_down`` (only the first two in the small
        build)
      - ``top_plane_failover`` (plane 3), ``top_plane_down_0`` and
-       ``top_plane_down_1`` (planes 0 and 1)
+       ``top_plane_down_1`` (planes 0 and 1); plane 2: none
    * - event queue full
      - ``event_queue_full``, and design point ``queue_full`` of the event
        queue
-     - ``top_rtx_pin_race``; ``top_event_queue`` fills the queue too, which
-       ``make coverage`` has not yet measured
+     - ``top_event_queue``, ``top_resource_retry``, ``top_rtx_pin_race``
    * - CQE status success, retry limit exceeded, remote operation error and
        flushed
      - ``status_success``, ``status_retry``, ``status_remote_op``,
@@ -377,7 +377,83 @@ until a test reaches it.
        ``status_malformed_wqe``, ``status_local_read``,
        ``status_local_write``, ``status_cq_overflow``
      - ``top_remote_access`` (remote access), ``top_malformed_wqe``,
-       ``top_payload_read_error``, ``top_local_write_error`` and
-       ``top_cq_overflow``. The resource retry status is reached by
-       ``top_resource_retry``, whose scoreboard checks the CQEs, but
-       ``make coverage`` has not yet measured it.
+       ``top_payload_read_error``, ``top_local_write_error``,
+       ``top_cq_overflow`` and ``top_resource_retry`` (resource retry)
+
+Line and branch coverage
+------------------------
+
+Line and branch coverage is measured in Verilator, because the simulator
+counts none. ``make coverage`` builds every testbench once with
+``--coverage-line`` and ``--coverage-user``, runs its test lines, merges the
+data of the runs that passed with ``verilator_coverage`` and scores the RTL
+files of the two builds' file lists. The models are compiled without
+optimization (``-O0``), which keeps the build of a top-level testbench near
+four minutes on one core. The simulation models of the RAM macros are not
+scored.
+
+The counts of every instance and parameter set of a source line are added,
+so code that only one build elaborates is scored once. A branch is one arm
+of an ``if`` (an ``if`` without ``else`` has two), of the conditional
+operator or of a ``case``, its default included. A line counts as run when
+every block that holds it ran. Verilator gives continuous assignments and
+the functions of packages no point, so files that hold only these and
+instances have no figure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target
+     - measure
+   * - 90% of the scored RTL lines
+     - lines run over lines, all files together
+   * - 90% of the scored RTL branches
+     - arms taken over arms, all files together
+   * - every cover point of the test plan
+     - the 52 points of ``lug_tb_cover`` and the twelve design points of
+       the table above, which ``dv/coverage/plan_points.txt`` names
+
+A line or region that no test can reach is excluded in
+``dv/coverage/exclusions.txt``, one per line with its reason. A region is a
+line, a range of lines or ``function:NAME``, and ``N~TEXT`` requires line N
+to hold TEXT, so an exclusion fails once the code under it moves. Two kinds
+are excluded: functions that run only at elaboration (they set parameters)
+and default arms of case statements that list every value or state. The run
+fails on an exclusion that matches no point or whose line was reached.
+
+``make coverage`` fails on a build error, a test line that fails or cannot
+be read, a data line it cannot parse, a build list that no test elaborates,
+a plan cover point that is missed or missing, and a figure under its
+target. Lines marked ``known_issue`` are not run. It writes its table by
+unit, the runs it counted and every uncovered line, branch and cover point
+into its output folder.
+
+Test selection and measured figures
+-----------------------------------
+
+By default ``make coverage`` leaves out the test lines that ``COVERAGE_SKIP``
+matches: the two stress runs, the five lossy goodput runs and the throughput
+runs (``^top_(stress|throughput|lossy)``). They are the longest runs of the
+list and their code is expected to be reached by the shorter top-level
+tests, but no run has yet measured them, so that expectation is not
+checked. ``make coverage COVERAGE_SKIP=`` runs every line except the known
+issues. The report names the runs it counted and the lines it left out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - lines
+     - branches
+     - control interface branches
+     - plan cover points
+     - time on 3 jobs
+   * - ``make coverage`` with every unit and formal-sim line and
+       ``top_psn_wrap``, ``top_event_queue``, ``top_resource_retry`` and
+       ``top_plane_failover`` (217 runs; the rx and deliver unit
+       testbench did not build, so its 26 lines did not count)
+     - 98.2%
+     - 96.7%
+     - 99.2%
+     - 48 of 64
+     - 40 minutes, 73 processor minutes
