@@ -439,6 +439,12 @@ tests, but no run has yet measured them, so that expectation is not
 checked. ``make coverage COVERAGE_SKIP=`` runs every line except the known
 issues. The report names the runs it counted and the lines it left out.
 
+No single ``make coverage`` run of the default selection has completed.
+The runs below cover it in three parts, each a ``make coverage`` with the
+``COVERAGE_SKIP`` and ``TEST_LISTS`` given, on a shared machine at three
+jobs or fewer. Each fails its targets on its own, because no part holds
+every plan cover point.
+
 .. list-table::
    :header-rows: 1
 
@@ -447,13 +453,27 @@ issues. The report names the runs it counted and the lines it left out.
      - branches
      - control interface branches
      - plan cover points
-     - time on 3 jobs
-   * - ``make coverage`` with every unit and formal-sim line and
-       ``top_psn_wrap``, ``top_event_queue``, ``top_resource_retry`` and
-       ``top_plane_failover`` (217 runs; the rx and deliver unit
-       testbench did not build, so its 26 lines did not count)
+     - time
+   * - every unit and formal-sim line with ``top_psn_wrap``,
+       ``top_event_queue``, ``top_resource_retry`` and
+       ``top_plane_failover`` (217 runs; the receive and delivery
+       testbench did not build then, so its 26 lines did not count)
      - 98.2%
      - 96.7%
      - 99.2%
      - 48 of 64
-     - 40 minutes, 73 processor minutes
+     - 40 minutes on 3 jobs, 73 processor minutes
+   * - the receive lines of ``dv/unit/rx`` (8 runs)
+     - 92.5% of the files they build
+     - 90.9%
+     - none built
+     - none collected
+     - 2.6 minutes on 2 jobs, 3.7 processor minutes
+   * - the delivery lines and the 30 short top-level lines that the first
+       part left out (61 of 62 runs passed; ``top_resource_retry_error_all``
+       failed)
+     - 94.1%
+     - 90.8%
+     - 81.9%
+     - 46 of 64
+     - 38 minutes on 2 jobs, 65 processor minutes
