@@ -1204,6 +1204,9 @@ task automatic test_resource_retry();
                  nack_at.exists(qp) && nack_at[qp].exists(number)) begin
       longint gap = entry.first_beat - nack_at[qp][number];
       bit timer_expired = 0;
+      // A retransmit that starts before the NACK has arrived answers an
+      // earlier event, so the NACK waits for the next one.
+      if (gap < 0) continue;
       // The ACK timer also marks PSN 0 pending at its expiries, which fall
       // at T, 3T, 6T and so on after the first send, so a retransmit with an
       // expiry between it and its NACK says nothing about the backoff.
