@@ -77,25 +77,25 @@ pin.
      - ``u_rd.used_q[44]``
      - ``m_axi_rready_o``
    * - ``lug_sched``
-     - 53
-     - 86,624
-     - 113,361
+     - 86
+     - 86,598
+     - 112,776
      - 28
-     - ``u_commit.p_offset_q[0]``
-     - ``u_commit.c_remaining_q[31]``
+     - ``u_cfg.cfg_lane_q``
+     - ``u_back.u_credits.ift_free_q[12]``
    * - ``lug_cc``
-     - 39
-     - 54,069
-     - 42,270
      - 14
-     - ``u_law.s2_srtt_q[1]``
-     - ``u_law.s3_pace_product_q[42]``
+     - 54,350
+     - 44,716
+     - 14
+     - ``u_law.s3_window_recip_q[1]``
+     - ``u_law.s4_interval_product_q[54]``
    * - ``lug_tracker``
-     - 63
-     - 257,472
-     - 164,899
-     - 528
-     - ``u_walk.u_jobs.read_ptr_q[0]``
+     - 94
+     - 267,040
+     - 175,710
+     - 560
+     - ``u_walk.u_jobs.read_ptr_q[1]``
      - ``u_ift.u_free_list.push_ready_q``
    * - ``lug_fetch``
      - 10
@@ -112,19 +112,19 @@ pin.
      - ``plane_up_i[3]``
      - ``g_plane[3].u_egress.stats_q[191]``
    * - ``lug_path``
-     - 2
-     - 172,212
-     - 195,406
+     - 29
+     - 172,161
+     - 193,728
      - 57
-     - ``u_mid.s3_q[51]``
-     - ``u_stats.g_macro.g_row[0].g_col[0].u_tile.g_2048x39.u_macro/wd_in[24]``
+     - ``u_mid.s3_q[33]``
+     - ``u_front.u_row.g_macro.g_row[0].g_col[0].u_tile.g_256x256.u_macro/wd_in[171]``
    * - ``lug_feedback``
-     - 65
-     - 76,150
-     - 96,573
+     - 62
+     - 76,187
+     - 95,174
      - 32
-     - ``now_i[1]``
-     - ``u_out.u_ctrl.u_ahead.mem_q[1][254]``
+     - ``s2_q[152]``
+     - ``armed_q[1152]``
    * - ``lug_rx``
      - 3
      - 46,955
@@ -140,25 +140,22 @@ pin.
      - ``u_pipe.u_ctx.g_macro.read_row_q``
      - ``u_pipe.s2_offset_q[63]``
    * - ``lug_top``
-     - 56
-     - 1,163,321
-     - 1,296,203
-     - 1271
-     - ``u_work.u_cpl.u_row.rd_addr_q[1]``
-     - ``u_work.u_link.p1_link_q[229]``
+     - 62
+     - 1,180,121
+     - 1,309,144
+     - 1305
+     - ``u_work.u_qpctl.u_tail.read_ptr_q[1]``
+     - ``m_axi_desc_rready_o``
 
-Every unit meets the clock in the synthesis estimate, several by only a few
-picoseconds (``lug_path``, ``lug_rx`` and ``lug_deliver`` by 2 to 3 ps).
+Every unit and ``lug_top`` meet the clock in the synthesis estimate,
+``lug_rx`` and ``lug_deliver`` by 3 ps and ``lug_fetch`` by 10 ps.
 Synthesis spends spare time on area, so these figures stay close to zero
-whatever the logic depth, and the margins must be timed again after layout.
-The unit rows come from one ``make synth`` run of the merged units, except
-``lug_cc``, which was run again alone after the saturation of its bytes in
-flight was moved to one carry chain: that path had missed the clock by 62 ps
-inside ``lug_top`` while ``lug_cc`` alone met it by 15 ps. The ``lug_top`` row
-comes from a run of ``lug_top`` alone on the same commit as ``lug_cc``.
-``lug_top`` has 1,296,203 cells, 291,749 of them registers, and meets the clock by
-56 ps; its run took 8 minutes on two threads. Its RTL instantiates 1,282 macros and its
-netlist holds 1,271.
+whatever the logic depth: the same estimate of ``lug_path`` and ``lug_rx``
+with the period cut to 1,700 ps still meets it. The margins of the small
+build after layout are in the next section. Every row comes from one ``make
+synth`` run of this release's RTL,. ``lug_top`` has 1,309,144 cells, 293,181
+of them registers, and meets the clock by 62 ps. Its RTL instantiates 1,316
+macros and its netlist holds 1,305.
 
 ``make synth`` accepts a macro that the RTL instantiates and the netlist
 lacks only where ``syn/unread_macros.txt`` names its memory, and lists each
@@ -249,16 +246,15 @@ until reset or a write sets it. The test passes by the same rule as in
    * - ``lug_cc``, large build, synthesized
      - ``cc_law``
      - pass
-   * - ``lug_top``, small build, synthesized (689,135 cells), both instances
+   * - ``lug_top``, small build, synthesized (887,724 cells), both instances
      - ``top_smoke``
-     - pass, 162 s
+     - pass, 102 s
 
 A copy of the small synthesized netlist in which the inverter driving
 ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small`` with
 262 errors, so the run does compare the netlist's outputs. The ``lug_top``
-run was made on the RTL before this landing's changes to the scheduler,
-fetch unit, framer, path manager, tracker, work engine and delivery layer,
-and has not been repeated since. Every top-level test checks that each
+run was made on this release's RTL. The ``lug_cc`` rows were run before the
+congestion controller was split into modules and have not been repeated. Every top-level test checks that each
 handshake output and ``irq_o`` of both instances is known from the power-up
 reset on, so that run also shows the netlist leaving reset with its control
 outputs known; a copy in which ``irq_o`` was driven unknown failed that
