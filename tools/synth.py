@@ -8,6 +8,7 @@ import shutil
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 MEMORY_LIMIT_BITS = 4096
@@ -200,16 +201,6 @@ def command_units(args):
     return 1 if failures else 0
 
 
-def drc_count(report):
-    if not report.is_file():
-        raise ReportError(f"{report} is missing")
-    text = report.read_text(encoding="utf-8", errors="replace")
-    count = len(re.findall(r"^\s*violation type", text, flags=re.MULTILINE))
-    if text.strip() and not count:
-        raise ReportError(f"{report} holds text that is no violation list")
-    return count
-
-
 def write_job(folder, unit, settings):
     libs = ", ".join(f"'{lib}'" for lib in settings["WC_LIB_FILES"])
     lines = [
@@ -231,90 +222,93 @@ def write_job(folder, unit, settings):
     (folder / "job.yaml").write_text("\n".join(lines) + "\n", encoding="utf-8")
 
 
-def command_pnr(args):
-    if not Path(args.router).is_file():
-        print(f"pnr: the router '{args.router}' is not installed")
-        return 1
-    out = Path(args.out).resolve() / args.unit
+def commit_name():
+    head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], stdout=subprocess.PIPE,
+                          text=True, check=False).stdout.strip() or "unknown"
+    changes = subprocess.run(["git", "status", "--porcelain", "--", "rtl", "syn"],
+                             stdout=subprocess.PIPE, text=True, check=False).stdout.strip()
+    return f"{head}+changes" if changes else head
+
+
+def layout_unit(args, settings, unit, commit):
+    """Synthesis, layout and equivalence of one top, recorded in run.txt."""
+    out = Path(args.out).resolve() / unit
     shutil.rmtree(out, ignore_errors=True)
     out.mkdir(parents=True)
-    steps = []
+    record = [f"top {unit}", f"build {args.build}", f"commit {commit}"]
 
-    def step(name, code, seconds, detail=""):
-        state = "pass" if code == 0 else f"FAIL ({code})"
-        steps.append([name, state, f"{seconds:.0f} s", detail])
-        print(f"pnr {name}: {state}, {seconds:.0f} s {detail}".rstrip())
-        return code == 0
+    def note(line):
+        record.append(line)
+        (out / "run.txt").write_text("\n".join(record) + "\n", encoding="utf-8")
+        print(f"pnr {unit}: {line}", flush=True)
 
-    def finish():
-        table = rst_table(["Step", "Result", "Time", "Detail"], steps)
-        (out / "summary.rst").write_text(table + "\n", encoding="utf-8")
-        print(table)
-        return 0 if steps and all(row[1] == "pass" for row in steps) else 1
-
-    settings = flow_settings(args.flow, out / "flow")
     synth_out = out / "synth"
-    code, seconds = synthesize(args, settings, args.unit, synth_out, stages=True)
-    detail = ""
+    code, seconds = synthesize(args, settings, unit, synth_out, stages=True)
     if code == 0:
         try:
-            unit = read_unit(synth_out, args.unit)
-            detail = f"{unit['cells']} cells, estimated slack {unit['slack']:.0f} ps"
-            if unit["problems"] or unit["cells"] > args.max_cells:
-                code, detail = "rejected", f"{detail}, {unit['problems'] or 'over the cell limit'}"
+            report = read_unit(synth_out, unit)
+            note(f"cells {report['cells']}")
+            if report["problems"]:
+                code = "macro-or-memory-fault"
+                print(f"pnr {unit}: {report['problems']}")
         except ReportError as error:
-            code, detail = "unreadable report", str(error)
-    if not step("synthesis", code, seconds, detail):
-        return finish()
+            code = "unreadable-report"
+            print(f"pnr {unit}: {error}")
+    note(f"synthesis {'pass' if code == 0 else str(code).replace(' ', '-')} {seconds:.0f}")
+    if code != 0:
+        return
 
-    netlist = synth_out / f"{args.unit}.v"
     flow_command = shlex.split(args.flow) + [
-        f"WORK_HOME={out / 'flow'}", f"DESIGN_NAME={args.unit}", f"SYNTH_NETLIST_FILES={netlist}",
+        f"WORK_HOME={out / 'flow'}", f"DESIGN_NAME={unit}",
+        f"SYNTH_NETLIST_FILES={synth_out / f'{unit}.v'}",
         f"OPENROAD_EXE={args.router}", f"NUM_CORES={args.threads}",
     ]
     code, seconds = run(flow_command, out / "flow.log", timeout=args.flow_timeout)
-    if not step("layout", code, seconds, str(out / "flow.log")):
-        return finish()
+    note(f"layout {'pass' if code == 0 else 'fail'} {seconds:.0f}")
+    final = out / "flow" / "results" / settings["PLATFORM"][0] / unit / "base" / "6_final.v"
+    if not final.is_file():
+        return
 
-    platform = settings["PLATFORM"][0]
-    reports = out / "flow" / "reports" / platform / args.unit / "base"
-    results = out / "flow" / "results" / platform / args.unit / "base"
-    try:
-        violations = drc_count(reports / "5_route_drc.rpt")
-        signoff = dict(line.split() for line in read_text(reports / "6_signoff.txt").splitlines())
-        slacks = {key: float(value) for key, value in signoff.items() if key != "routed"}
-        if "routed" not in signoff or len(slacks) != 4:
-            raise ReportError(f"{reports / '6_signoff.txt'} lacks a corner or the routing state")
-        if any(abs(slack) >= 1e29 for slack in slacks.values()):
-            raise ReportError("a corner has no timed path")
-    except (ReportError, ValueError) as error:
-        step("sign-off checks", "unreadable report", 0, str(error))
-        return finish()
-    routed = signoff["routed"] == "1"
-    step("routing", 0 if routed else "unrouted nets", 0, "every net routed" if routed else "")
-    step("router DRC", 0 if violations == 0 else "violations", 0, f"{violations} violations")
-    for key, slack in sorted(slacks.items()):
-        corner, check = key.split("_")
-        name = f"{'setup' if check == 'max' else 'hold'} {corner}"
-        step(name, 0 if slack >= 0 else "negative slack", 0, f"worst slack {slack:.1f} ps")
-
+    # the checker runs in the real folder with its inputs one folder below
     equivalence = out / "equivalence"
     inputs = equivalence / "inputs"
     inputs.mkdir(parents=True)
     for name in ("reference.v", "reference.v.boxes"):
         shutil.copy(synth_out / name, inputs / name)
-    shutil.copy(results / "6_final.v", inputs / f"{args.unit}.v")
+    shutil.copy(final, inputs / f"{unit}.v")
     shutil.copytree(synth_out / "stages", inputs / "stages")
-    write_job(equivalence, args.unit, settings)
+    write_job(equivalence, unit, settings)
     command = shlex.split(args.equiv) + ["--config", "job.yaml"]
     code, seconds = run(command, out / "equivalence.log", cwd=equivalence, timeout=args.equiv_timeout)
     log = equivalence / "eqcheck.log"
-    verdicts = re.findall(r"Verdict: ([A-Z_]+ \(exit \d+\))",
+    verdicts = re.findall(r"Verdict: ([A-Z_]+) \(exit (\d+)\)",
                           log.read_text(encoding="utf-8", errors="replace")) if log.is_file() else []
-    if code == 0 and verdicts != ["EQUIVALENT (exit 0)"]:
-        code = "verdict not read"
-    step("equivalence", code, seconds, f"{verdicts[-1] if verdicts else 'no verdict'}, mode replace")
-    return finish()
+    if code == 0 and verdicts == [("EQUIVALENT", "0")]:
+        result = "equivalent"
+    else:
+        result = (verdicts[-1][0].lower() if verdicts else "no-verdict") + f"/exit-{code}"
+    note(f"equivalence {result} {seconds:.0f}")
+
+
+def command_pnr(args):
+    if not Path(args.router).is_file():
+        print(f"pnr: the router '{args.router}' is not installed")
+        return 1
+    units = args.units.split()
+    if not units:
+        print("pnr: no unit is named")
+        return 1
+    Path(args.out).mkdir(parents=True, exist_ok=True)
+    settings = flow_settings(args.flow, Path(args.out).resolve() / "flow")
+    commit = commit_name()
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = {unit: pool.submit(layout_unit, args, settings, unit, commit) for unit in units}
+    status = 0
+    for unit, result in runs.items():
+        if result.exception():
+            print(f"pnr {unit}: stopped by {result.exception()!r}")
+            status = 1
+    return status
 
 
 def main():
@@ -329,10 +323,10 @@ def main():
     units = commands.add_parser("units")
     units.add_argument("--tops", default="")
     pnr = commands.add_parser("pnr")
-    pnr.add_argument("--unit", required=True)
+    pnr.add_argument("--units", required=True)
+    pnr.add_argument("--jobs", type=int, default=1)
     pnr.add_argument("--router", required=True)
     pnr.add_argument("--equiv", required=True)
-    pnr.add_argument("--max-cells", type=int, default=40000)
     pnr.add_argument("--flow-timeout", type=int, default=4 * 3600)
     pnr.add_argument("--equiv-timeout", type=int, default=2 * 3600)
     args = parser.parse_args()

@@ -33,8 +33,17 @@ PNR_BUILD ?= small
 SYNTH_SCRIPT = $(SYNTH) tools/synth.tcl
 SYNTH_RUN = $(PYTHON) tools/synth.py --synth '$(SYNTH_SCRIPT)' --flow '$(LAYOUT_FLOW)' --threads $(SYNTH_THREADS)
 SYNTH_UNITS = $(SYNTH_RUN) --build $(SYNTH_BUILD) --out $(OUT)/synth units $(if $(SYNTH_TOPS),--tops '$(SYNTH_TOPS)')
-PNR_RUN = $(SYNTH_RUN) --build $(PNR_BUILD) --out $(OUT)/synth/pnr pnr --unit $(PNR_UNIT) \
-  --router '$(shell command -v $(ROUTER))' --equiv '$(EQUIV)'
+
+# layout of one or more units, PNR_UNITS=all for every unit of the list, then
+# the report checker over all of them
+PNR_LIST ?= syn/pnr_units.txt
+PNR_UNITS ?= $(PNR_UNIT)
+PNR_JOBS ?= 1
+PNR_TOPS = $(if $(filter all,$(PNR_UNITS)),$(shell sed 's/#.*//' $(PNR_LIST)),$(PNR_UNITS))
+PNR_CHECK = $(PYTHON) syn/check_pnr.py --out $(OUT)/synth/pnr $(PNR_TOPS)
+PNR_RUN = $(SYNTH_RUN) --build $(PNR_BUILD) --out $(OUT)/synth/pnr pnr --units '$(PNR_TOPS)' \
+  --jobs $(PNR_JOBS) --router '$(shell command -v $(ROUTER))' --equiv '$(EQUIV)'; \
+  status=$$?; $(PNR_CHECK) || status=1; exit $$status
 
 # gate-level run of one unit test on a unit's netlist, from X
 # The netlist is that of make synth unless GATESIM_NETLIST names another one,
