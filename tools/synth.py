@@ -223,7 +223,8 @@ def write_job(folder, unit, settings):
 
 
 def commit_name():
-    head = subprocess.run(["git", "rev-parse", "--short", "HEAD"], stdout=subprocess.PIPE,
+    """The last commit that changed the RTL, marked where the RTL or syn/ differ from it."""
+    head = subprocess.run(["git", "log", "-1", "--format=%h", "--", "rtl"], stdout=subprocess.PIPE,
                           text=True, check=False).stdout.strip() or "unknown"
     changes = subprocess.run(["git", "status", "--porcelain", "--", "rtl", "syn"],
                              stdout=subprocess.PIPE, text=True, check=False).stdout.strip()
