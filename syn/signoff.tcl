@@ -7,3 +7,11 @@ foreach corner $::env(CORNERS) {
 }
 puts $report "routed [design_is_routed]"
 close $report
+
+# worst paths by corner, for the report of a miss
+foreach corner $::env(CORNERS) {
+  foreach check {max min} {
+    report_checks -path_delay $check -corner $corner -group_path_count 5 -digits 1 \
+      > $::env(REPORTS_DIR)/6_paths_${corner}_$check.txt
+  }
+}
