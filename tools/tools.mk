@@ -24,7 +24,10 @@ EQUIV ?= eqcheck
 TOOL_VERSIONS = $(SIM) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQUIV) --version
 
 # synthesis of the units, layout of one unit
-LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk
+# The router gives the virtual clock of the port delays the arrival of the
+# clock at the registers, as syn/lug.sdc expects.
+LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  PNR_ALIGN_VIRTUAL_CLOCKS=1
 SYNTH_BUILD ?= large
 SYNTH_TOPS ?=
 SYNTH_THREADS ?= 2
