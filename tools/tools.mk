@@ -25,9 +25,12 @@ TOOL_VERSIONS = $(SIM) --version; $(SYNTH) --version; $(ROUTER) -version; $(EQUI
 
 # synthesis of the units, layout of one unit
 # The router gives the virtual clock of the port delays the arrival of the
-# clock at the registers, as syn/lug.sdc expects.
+# clock at the registers, as syn/lug.sdc expects. Its flow variable for this
+# left the latency at zero here, so a hook sets it after the floorplan and
+# again before the final timing.
+ALIGN_HOOK = $(CURDIR)/tools/align_clocks.tcl
 LAYOUT_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1
+  POST_FLOORPLAN_TCL=$(ALIGN_HOOK) PRE_FINAL_REPORT_TCL=$(ALIGN_HOOK)
 SYNTH_BUILD ?= large
 SYNTH_TOPS ?=
 SYNTH_THREADS ?= 2
