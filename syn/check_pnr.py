@@ -43,13 +43,6 @@ def check(folder, top, row, misses):
 
     reports = folder / "flow" / "reports" / "asap7" / top / "base"
     logs = folder / "flow" / "logs" / "asap7" / top / "base"
-    metrics = json.loads(read(logs / "6_report.json"))
-    try:
-        row["core"] = f"{metrics['finish__design__core__area']:.0f}"
-        row["utilization"] = f"{100 * metrics['finish__design__instance__utilization']:.0f}%"
-    except KeyError as error:
-        raise Miss(f"6_report.json has no {error}") from error
-
     if not (reports / "5_route_drc.rpt").is_file():
         raise Miss("the router left no DRC report")
     drc = (reports / "5_route_drc.rpt").read_text(encoding="utf-8", errors="replace")
@@ -59,6 +52,13 @@ def check(folder, top, row, misses):
     row["drc"] = str(violations)
     if violations:
         misses.append(f"{violations} router DRC violations")
+
+    metrics = json.loads(read(logs / "6_report.json"))
+    try:
+        row["core"] = f"{metrics['finish__design__core__area']:.0f}"
+        row["utilization"] = f"{100 * metrics['finish__design__instance__utilization']:.0f}%"
+    except KeyError as error:
+        raise Miss(f"6_report.json has no {error}") from error
 
     signoff = dict(line.split() for line in read(reports / "6_signoff.txt").splitlines())
     row["routed"] = "yes" if signoff.get("routed") == "1" else "no"
