@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Read the layout reports of each top and fail on any miss or missing report."""
+"""Read the layout reports of each unit and fail on any miss or missing report."""
 
 import argparse
 import json
@@ -22,7 +22,7 @@ def read(path):
 
 
 def check(folder, top, row, misses):
-    """Fill one row of the table and list the misses of one top."""
+    """Fill one row of the table and list the misses of one unit."""
     record = {}
     for line in read(folder / "run.txt").splitlines():
         key, _, value = line.partition(" ")
@@ -86,7 +86,7 @@ def rst_table(header, rows):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--out", required=True, help="folder with one folder per top")
+    parser.add_argument("--out", required=True, help="folder with one folder per unit")
     parser.add_argument("tops", nargs="+")
     args = parser.parse_args()
     columns = ["top", "commit", "cells", "core", "utilization", "routed", "drc",
