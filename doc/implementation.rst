@@ -14,7 +14,12 @@ Constraints
 -----------
 
 One clock (``clk_i``) is defined. Every other port has separate minimum and
-maximum delays.
+maximum delays, given against a virtual clock of the same period
+(``clk_port``). In layout that clock takes the arrival of ``clk_i`` at the
+registers as its latency, so each port is timed as if the register on the
+other side sat on a clock tree like the unit's own. Against ``clk_i`` at its
+port, the 30 ps minimum would arrive 220 to 390 ps before the clock reaches
+the registers, and the hold repair at BC would pad every input by that much.
 
 .. list-table:: Port delays
    :header-rows: 1
@@ -167,55 +172,206 @@ never read.
 Layout
 ------
 
-``make pnr`` takes one unit through synthesis, layout and an equivalence
-check of the routed netlist against the RTL. The large ``lug_cc`` has 42,204
-cells, which is past the 40,000-cell limit for a whole block, so it is laid
-out at reduced size as the small build (``LUG_BUILD_SMALL``) from the same
-config and SDC.
+``lug_top`` is past 40,000 cells, so it is laid out unit by unit. Each of the
+eleven units is laid out whole at its own boundary, where the port delays of
+the constraints hold, in the small build (``LUG_BUILD_SMALL``) and from the
+one config and SDC. ``make pnr`` takes one unit (``PNR_UNIT``) or a list of
+them (``PNR_UNITS``, and ``PNR_UNITS=all`` for every unit of
+``syn/pnr_units.txt``) through synthesis, the stock flow to GDS and an
+equivalence check of the routed netlist, ``PNR_JOBS`` units at a time. The
+core is sized for 50% utilization. Several units have over 5,000 port bits,
+more than every second track of one layer pair holds on the edge of such a
+die, so pins take every track of M4 and M6 and of M5 and M7.
 
-.. list-table:: Layout of the small ``lug_cc`` (``make pnr``)
+After the runs, ``syn/check_pnr.py`` reads the reports of every unit, writes
+one table and fails the target on any of these:
+
+- a synthesis, layout or equivalence step that failed or left no result,
+- a net that is not routed (``design_is_routed`` in ``6_signoff.txt``),
+- a violation in the router's DRC report,
+- negative setup or hold slack at WC or BC, or a corner without a timed path,
+- an equivalence check that did not end in a proof,
+- a report that is missing, empty or cannot be read.
+
+``6_signoff.txt`` is written by ``syn/signoff.tcl`` after the final
+extraction. The core area and utilization come from the flow's final
+metrics.
+
+.. list-table:: Layout of the units, small build (``make pnr``)
    :header-rows: 1
 
-   * - step
+   * - unit
+     - cells
+     - core (um2)
+     - util.
+     - routed
+     - DRC
+     - setup WC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - hold BC (ps)
+     - equivalence
+     - minutes
      - result
-     - time
-   * - synthesis, 37,918 cells, estimated slack 4 ps
+   * - ``lug_ctrl``
+     - 20,946
+     - 7,814
+     - 63%
+     - yes
+     - 0
+     - 498.0
+     - 775.2
+     - 13.8
+     - 13.7
+     - equivalent
+     - 12.7
      - pass
-     - 31 s
-   * - floorplan to GDS, core 16,887 um2 at 53% utilization
+   * - ``lug_sched``
+     - 69,874
+     - 33,848
+     - 56%
+     - yes
+     - 0
+     - 347.1
+     - 684.8
+     - 36.0
+     - 13.9
+     - equivalent
+     - 13.8
      - pass
-     - 471 s
-   * - every net routed
+   * - ``lug_cc``
+     - 37,745
+     - 16,873
+     - 53%
+     - yes
+     - 0
+     - 194.9
+     - 623.9
+     - 50.0
+     - 14.3
+     - equivalent
+     - 9.8
      - pass
+   * - ``lug_fetch``
+     - 32,941
+     - 32,074
+     - 56%
+     - yes
+     - 0
+     - 210.4
+     - 647.4
+     - 34.6
+     - -21.6
+     - equivalent
+     - 9.8
+     - FAIL
+   * - ``lug_framer``
+     - 90,601
      -
-   * - router DRC, 0 violations
-     - pass
      -
-   * - setup at WC, worst slack 145.3 ps
-     - pass
+     - not checked
+     - 2,870
      -
-   * - setup at BC, worst slack 680.0 ps
-     - pass
      -
-   * - hold at WC, worst slack 47.6 ps
-     - pass
      -
-   * - hold at BC, worst slack 7.1 ps
-     - pass
      -
-   * - equivalence of the routed netlist with the RTL
+     - equivalent
+     - 22.8
+     - FAIL
+   * - ``lug_path``
+     - 102,645
+     - 57,679
+     - 55%
+     - yes
+     - 364
+     - 144.8
+     - 579.5
+     - 40.4
+     - 14.4
+     - equivalent
+     - 14.5
+     - FAIL
+   * - ``lug_feedback``
+     - 41,234
+     - 22,157
+     - 58%
+     - yes
+     - 0
+     - 106.1
+     - 551.1
+     - 35.1
+     - 5.2
+     - equivalent
+     - 13.7
      - pass
-     - 236 s
+   * - ``lug_deliver``
+     - 68,215
+     -
+     -
+     - no, one open net
+     - 793
+     -
+     -
+     -
+     -
+     - not run
+     - 15.6
+     - FAIL
 
-Every check passes and ``make pnr`` exits 0. The run took 12 minutes and 21
-seconds on two cores of a machine shared with other jobs.
+Each row was laid out on commit 7334563 of the RTL with the config and SDC of
+this chapter, on two cores of a machine shared with other jobs, two units at
+a time. The minutes cover synthesis, layout and the equivalence check. The
+scheduler, work engine, tracker, path manager and receive parser have changed
+since that commit, and those changes have not been laid out.
 
-The equivalence check proves that every behaviour of the netlist from
+``lug_ctrl``, ``lug_sched``, ``lug_cc`` and ``lug_feedback`` pass every
+check. The other rows miss as follows.
+
+- ``lug_fetch`` misses hold at BC by 21.6 ps at the ``cfg_rsp_o`` outputs.
+  The router gives ``clk_port`` one pair of latencies for both corners, taken
+  from the tree at WC (130 ps early, 283 ps late), while ``clk_i`` reaches the
+  unit's own registers at BC after about 139 ps. An output's hold at BC is
+  therefore checked against a later capture than a neighbouring unit on the
+  same tree would have.
+- ``lug_path`` meets every timing check and is equivalent, but the router
+  leaves 364 violations, nearly all on M4 at one macro's pin edge (x 69 um),
+  where it reports pins hemmed in by obstructions and supply wires.
+- ``lug_deliver`` does not finish routing: 793 violations and one open net
+  remain in the channels between its 41 macros, reported as more nets than
+  tracks. An earlier run under the previous port constraints routed every
+  net and left 241 violations at one ``fakeregfile_128x64`` pin edge.
+- ``lug_framer`` leaves 2,870 violations, most at the left and right edges of
+  the die, where a pin sits on every M4 track. The final extraction then
+  stops, so the unit has no timing result. Its routed netlist was still
+  written and is equivalent.
+
+These misses point at the floorplan settings rather than at the RTL: the
+2 um macro halo leaves narrow channels at the macros' pin edges, and a pin on
+every track crowds the die edge of a unit with thousands of port bits. A
+wider halo and pins on every second track of two layer pairs, with a die
+sized for the port count, have not been tried.
+
+Before the port delays were moved to ``clk_port``, ``lug_feedback`` and
+``lug_deliver`` missed setup at WC by 22 ps and 29 ps on input paths that the
+hold repair at BC had padded with 8 and about 30 buffers. ``lug_feedback``
+also had its SACK deadline summed a cycle earlier since then.
+
+Three units have no row. ``lug_tracker`` (95,956 cells) and ``lug_rx``
+(99,873 cells) were still being laid out when the results
+were written down. ``lug_work`` (about 250,000 cells) was not started,
+because the other ten units took the time that was left.
+
+Equivalence
+-----------
+
+The equivalence check proves that every behaviour of the routed netlist from
 power-up is one of the RTL (mode ``replace``), where the RTL may power up in
 any state and registers are matched by behaviour rather than one to one. The
-macro is compared at its pins only. The checker looks at the function of the
-RTL's clock and reset logic but not at its form, and it signs off no clock
-crossing, which a unit with one clock does not have.
+macros are compared at their pins only. The checker looks at the function of
+the RTL's clock and reset logic but not at its form, and it signs off no
+clock crossing, which a unit with one clock does not have. A unit passes only
+when the checker ends with a proof. A check that runs out of time or ends
+undecided fails the unit.
 
 Gate-level simulation
 ---------------------
@@ -236,8 +392,8 @@ until reset or a write sets it. The test passes by the same rule as in
    * - ``lug_cc``, small build, synthesized
      - ``cc_random_small``
      - pass
-   * - ``lug_cc``, small build, routed (``6_final.v`` of the ``make pnr`` run
-       above)
+   * - ``lug_cc``, small build, routed (``6_final.v`` of a ``make pnr`` run
+       before the unit's split, not the one in the layout table)
      - ``cc_random_small``
      - pass
    * - ``lug_cc``, large build, synthesized
@@ -268,11 +424,20 @@ Known issues
 
    * - issue
      - reason
-   * - ``lug_path``, ``lug_rx`` and ``lug_deliver`` meet the clock by 2 to
-       3 ps in the synthesis estimate.
-     - None of them has been laid out.
-   * - Only ``lug_cc`` has been laid out, and only the small build.
-     - The other units have not been through ``make pnr`` yet.
+   * - ``lug_rx`` meets the clock by 2 to 3 ps in the synthesis estimate.
+     - It has not been laid out.
+   * - ``make pnr PNR_UNITS=all`` does not pass. Routing fails in
+       ``lug_deliver`` and ``lug_framer`` and leaves violations in
+       ``lug_path``, ``lug_fetch`` misses hold at BC on outputs, and
+       ``lug_tracker``, ``lug_rx`` and ``lug_work`` have not been laid out.
+     - The macro halo and pin settings of the config crowd the macros' pin
+       edges and the die edge, the router times port hold at BC against the
+       tree latency at WC, and the runs took 10 to 23 minutes each on a shared
+       machine (layout table).
+   * - The port delays follow the clock tree only through the router's own
+       ``align_virtual_clocks`` hook.
+     - Under another router ``clk_port`` keeps a latency of zero, and the
+       hold repair pads the inputs again.
    * - Only ``lug_cc`` has been simulated at gate level.
      - ``make gatesim`` takes one unit and test at a time, and no other unit
        has been run.

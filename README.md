@@ -96,7 +96,7 @@ make formal    # the SymbiYosys proofs
 make coverage  # line, branch and cover-point coverage in Verilator (outside CI)
 make model     # the Murphi models of the delivery protocol and the pipeline (outside CI)
 make synth     # synthesis of every unit and of lug_top at the slow corner (outside CI)
-make pnr       # layout of one unit (outside CI)
+make pnr       # layout of the units, each whole, small build; PNR_UNITS=all for all eleven (outside CI)
 make gatesim   # one unit or top-level test on a synthesized netlist, from X (outside CI)
 ```
 
@@ -117,7 +117,7 @@ Figures below come from the make target named beside each.
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless | at least 0.90 | 0.952 to 0.966 on five seeds | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
 | worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +2 to +82 ps in the eleven units, +56 ps for `lug_top` as a whole | `make synth` |
-| layout of `lug_cc` (small build, measured before the latest unit changes): setup slack at WC and BC, routing, equivalence | met, clean | +145 ps and +680 ps, 0 DRC, equivalent | `make pnr` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | `lug_ctrl`, `lug_sched`, `lug_cc`, `lug_feedback` pass every check; `lug_fetch` misses hold at BC by 21.6 ps; `lug_path` 364 DRC violations; `lug_deliver` and `lug_framer` fail routing; `lug_tracker`, `lug_rx`, `lug_work` not laid out | `make pnr` |
 | RTL line and branch coverage over every test (measured before the latest unit changes) | 90% each, every plan cover point | 97.9% of lines, 96.3% of branches, 48 of 52 plan cover points | `make coverage` |
 
 The throughput target at 256 bytes and the coverage target are missed; the
