@@ -20,15 +20,15 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # floorplan and placement
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO = 4 4
 
 # pins
 # The units' ports run to thousands of bits, more than every second track of
 # M4 and M5 holds on the edge of a die sized by its cells, so pins take every
-# track of two layers in each direction.
+# second track of two layers in each direction. A pin on every track left
+# more nets than tracks at the die edge of lug_framer.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # hooks
 export PRE_CTS_TCL = $(LUG_SYN)reset_timing.tcl
