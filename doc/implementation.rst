@@ -179,9 +179,10 @@ one config and SDC. ``make pnr`` takes one unit (``PNR_UNIT``) or a list of
 them (``PNR_UNITS``, and ``PNR_UNITS=all`` for every unit of
 ``syn/pnr_units.txt``) through synthesis, the stock flow to GDS and an
 equivalence check of the routed netlist, ``PNR_JOBS`` units at a time. The
-core is sized for 50% utilization. Several units have over 5,000 port bits,
-more than every second track of one layer pair holds on the edge of such a
-die, so pins take every track of M4 and M6 and of M5 and M7.
+core is sized for 50% utilization, and the macros are placed with a 4 um
+halo. Several units have over 5,000 port bits, more than every second track
+of one layer pair holds on the edge of such a die, so pins take every second
+track of M4 and M6 and of M5 and M7.
 
 After the runs, ``syn/check_pnr.py`` reads the reports of every unit, writes
 one table and fails the target on any of these:
@@ -318,8 +319,9 @@ metrics.
      - 15.6
      - FAIL
 
-Each row was laid out on commit 7334563 of the RTL with the config and SDC of
-this chapter, on two cores of a machine shared with other jobs, two units at
+Each row was laid out on commit 7334563 of the RTL with the SDC of this
+chapter and an earlier config, which placed the macros with a 2 um halo and a
+pin on every track of the same layers, on two cores of a machine shared with other jobs, two units at
 a time. The minutes cover synthesis, layout and the equivalence check. The
 scheduler, work engine, tracker, path manager and receive parser have changed
 since that commit, and those changes have not been laid out.
@@ -347,19 +349,23 @@ check. The other rows miss as follows.
 
 These misses point at the floorplan settings rather than at the RTL: the
 2 um macro halo leaves narrow channels at the macros' pin edges, and a pin on
-every track crowds the die edge of a unit with thousands of port bits. A
-wider halo and pins on every second track of two layer pairs, with a die
-sized for the port count, have not been tried.
+every track crowds the die edge of a unit with thousands of port bits. The
+config now has the 4 um halo and pins on every second track. Only
+``lug_framer`` has been laid out again from it, as a second attempt, which had not finished
+when this table was written.
+Every other row still needs a run from the present config.
 
 Before the port delays were moved to ``clk_port``, ``lug_feedback`` and
 ``lug_deliver`` missed setup at WC by 22 ps and 29 ps on input paths that the
 hold repair at BC had padded with 8 and about 30 buffers. ``lug_feedback``
 also had its SACK deadline summed a cycle earlier since then.
 
-Three units have no row. ``lug_tracker`` (95,956 cells) and ``lug_rx``
-(99,873 cells) were still being laid out when the results
-were written down. ``lug_work`` (about 250,000 cells) was not started,
-because the other ten units took the time that was left.
+Three units have no row. ``lug_tracker`` (95,956 cells) was still in detailed
+routing, with about 6,400 violations left after its second pass, when the
+results were written down. The run of ``lug_rx`` (99,873 cells) was stopped
+at global routing to make room for the second attempt at ``lug_framer``.
+``lug_work`` (about 250,000 cells) was not started, because the other units
+took the time that was left.
 
 Equivalence
 -----------
@@ -430,10 +436,11 @@ Known issues
        ``lug_deliver`` and ``lug_framer`` and leaves violations in
        ``lug_path``, ``lug_fetch`` misses hold at BC on outputs, and
        ``lug_tracker``, ``lug_rx`` and ``lug_work`` have not been laid out.
-     - The macro halo and pin settings of the config crowd the macros' pin
-       edges and the die edge, the router times port hold at BC against the
-       tree latency at WC, and the runs took 10 to 23 minutes each on a shared
-       machine (layout table).
+     - The earlier config's 2 um macro halo and pin on every track crowded
+       the macros' pin edges and the die edge, and the present config has
+       not yet been run on these units. The router times port hold at BC
+       against the tree latency at WC. The runs took 10 to 23 minutes each on
+       a shared machine (layout table).
    * - The port delays follow the clock tree only through the router's own
        ``align_virtual_clocks`` hook.
      - Under another router ``clk_port`` keeps a latency of zero, and the
