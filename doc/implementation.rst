@@ -351,8 +351,11 @@ These misses point at the floorplan settings rather than at the RTL: the
 2 um macro halo leaves narrow channels at the macros' pin edges, and a pin on
 every track crowds the die edge of a unit with thousands of port bits. The
 config now has the 4 um halo and pins on every second track. Only
-``lug_framer`` has been laid out again from it, as a second attempt, which had not finished
-when this table was written.
+``lug_framer`` has been laid out again from it, as a second attempt. Its die
+edges then routed, but 2,563 violations were left at the macros' pin edges
+(x 9 to 72 um), reported as pins hemmed in by obstructions or supply wires,
+so routing still failed. The macros' pin access under the power grid is the
+next thing to change.
 Every other row still needs a run from the present config.
 
 Before the port delays were moved to ``clk_port``, ``lug_feedback`` and
