@@ -321,10 +321,10 @@ metrics.
 
 Each row was laid out on commit 7334563 of the RTL with the SDC of this
 chapter and an earlier config, which placed the macros with a 2 um halo and a
-pin on every track of the same layers, on two cores of a machine shared with other jobs, two units at
-a time. The minutes cover synthesis, layout and the equivalence check. The
-scheduler, work engine, tracker, path manager and receive parser have changed
-since that commit, and those changes have not been laid out.
+pin on every track of the same layers, on two cores of a machine shared
+with other jobs, two units at a time. The minutes cover synthesis, layout and the equivalence check. The
+scheduler, congestion controller, work engine, tracker and receive parser
+have changed since that commit, and those changes have not been laid out.
 
 ``lug_ctrl``, ``lug_sched``, ``lug_cc`` and ``lug_feedback`` pass every
 check. The other rows miss as follows.

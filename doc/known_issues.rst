@@ -51,11 +51,12 @@ Targets
    * - surviving planes at 90% within 2,000 cycles of a plane failure
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
-     - met in the synthesis estimate (``make synth``, large build): every unit
-       and ``lug_top`` meet the clock, several with only a few picoseconds
-       (implementation chapter). Synthesis spends spare time on area, so the
-       figures stay close to zero; they must be checked after layout, and
-       only ``lug_cc`` of the small build has been laid out.
+     - met in the synthesis estimate of the large build (``make synth``):
+       every unit meets the clock by 3 to 94 ps and ``lug_top`` by 62 ps.
+       Synthesis spends spare time on area, so these figures stay close to
+       zero. After layout of the small build, setup at WC is met by 106 to
+       498 ps in the six units that reached timing (``make pnr``, see the
+       layout row below).
 
 Tests
 -----
@@ -70,23 +71,31 @@ Tests
      - fails: see the throughput target above.
    * - ``top_ecn_paths``, ``top_ecn_paths_ack_all``
      - fail: with every frame on two of eight paths marked, those paths keep
-       about 0.94 of the others' share where the path chapter's scoring gives
-       about 0.65. A run with a debug print saw only 103 ECN path events over
-       the test, spread over all eight paths, so the path events that the
-       tracker and congestion controller send name the path of the
-       acknowledgment's newest freed PSN rather than the marked paths. Not
-       fixed.
+       0.84 (``top_ecn_paths``) and 0.94 (``top_ecn_paths_ack_all``) of the
+       others' share, where the path chapter's scoring gives about 0.65. The
+       tracker now names the path of every entry that a SACK frees, and the
+       congestion controller sends one ECN event per path named. A SACK's ECN
+       echo is only a count since the previous SACK, so with the reset SACK
+       count of 16 over eight paths in rotation every SACK covers each path
+       about equally and no rule at the requester can tell the marked paths
+       apart. With a SACK every four data packets the share is 0.64
+       (``top_ecn_paths_sack4``, which passes). Telling the marked paths apart
+       at the reset settings needs a responder or protocol change (a SACK at
+       once on a marked packet, or per-packet marks).
    * - ``top_resource_retry_overlap``
-     - fails: two retransmits come 2,082 and 2,102 cycles after their resource
-       NACK, past twice the backoff of 1,024. Not traced. The work engine now
-       queues flush requests and overlaps up to eight flushes, so the 64
-       flushes no longer hold the tracker or delay the error CQEs of the QPs
-       behind them, and every other check of the test passes.
+     - fails on one timing check and no longer hangs: every holder is flushed
+       and every new QP completes or ends at its resource retry limit, but
+       PSNs 6 and 7 of QPs 67 and 69 are retransmitted 2,102 and 2,082 cycles
+       after their resource NACK, past the test's bound of twice the backoff
+       of 1,024. The scheduler takes each offer within three cycles of the
+       tracker's. A later resource NACK of the same QP restarting the backoff
+       would explain the figures; this is not confirmed.
    * - ``top_last_report_lost``
      - fails by the delivery protocol's rules: when the one SACK that reports
        a PSN is lost and no other SACK follows, the per-packet timer resends
-       the delivered PSN (four PSNs here). The delivery model shows the same
-       trace (protocol models chapter).
+       the delivered PSN (15 PSNs here). The copies are not placed again: the
+       responder's host memory takes exactly one write per packet. The
+       delivery model shows the same trace (protocol models chapter).
    * - ``path_latency_budget``
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
@@ -102,43 +111,68 @@ Sign-off targets
    * - target
      - state and reason
    * - ``make coverage``
-     - not met and not in CI, and not rerun since this landing's changes. The
-       last run measured 97.9% of RTL lines and 96.3% of branches, the
-       control interface's branches at 86.2%, 40 of 44 design cover points
-       and 48 of the 52 test plan cover points. New top-level tests since
-       then reach a resource NACK and its CQE status, PSN wrap at top level
-       and an event from every source, but no coverage run has confirmed it.
+     - not in CI. No complete run has finished: on this machine the selection
+       (every test line but the stress, throughput and lossy runs) costs
+       about 130 to 140 processor-minutes, which would take CI well past half
+       an hour. Four partial ``make coverage`` runs on the RTL before this
+       landing's unit changes, merged by hand, give 98.9% of lines, 97.8% of
+       branches, the control interface's branches at 99.2% and 62 of the 64
+       plan cover points (``plane_2_down`` and ``ift_credits_zero`` missed;
+       tests for both were added later and hit them in a separate Verilator
+       run of each). ``lug_tracker_exec_loss.sv`` is the one file under 90%
+       of lines (115 of 128), with reachable races left uncovered. In
+       Verilator ``top_resource_retry_error_all`` failed a backoff check that
+       matched a retransmit with a NACK that arrived after it (the check now
+       skips such pairs), and ``top_framer_table_load`` stopped with its
+       Writes outstanding in one run; both pass in the simulator. Neither is
+       traced further.
    * - ``make formal``
-     - in CI; the tracker allocator proof now takes two frees per cycle. The
-       scheduler's turn-queue copies are assumed current in the commit-stage
-       proof and checked only in simulation. No new proof was added for the
-       reliability path (entries and blocks never freed twice, payload lines
-       never reused while pinned, completion in PSN order).
+     - in CI, 23 tasks, all pass. Added in this landing: the delivery layer's
+       bitmap block pool (never handed out twice, no leak; unbounded, at 2
+       blocks with a 4-block window and 4 blocks with a 2-block window), the
+       scheduler's payload owner tags (unbounded) and pin rule (bounded at
+       depth 12, the induction step did not finish), the work engine's row
+       buffer (unbounded) and completion order of one QP (bounded at depth 9,
+       with no flush, free, drop or reused message number). The tracker's
+       entries and blocks stay under its allocator proof. The scheduler's
+       turn-queue copies are assumed current in the commit-stage proof and
+       checked only in simulation.
    * - ``make mutants``
      - in CI: 29 rows killed and one waived (m06, with its reason in the
-       table). Rows m21, m25 and m26 left the table because the rebuilds of
-       the work engine and the tracker removed their lines, and m31 to m33
-       were drawn in their place. Row m18 is killed only by a test that
-       holds the time input still; with time running a SACK timeout always
-       comes before the CC_STATE counts saturate.
+       table). Row m09 left the table because the scheduler's split removed
+       its line, and m34 was drawn in its place. Row m18 (saturation of a
+       QP's 16-bit ECN count) is killed only by a test that holds the time
+       input still. With time running the count cannot pass 65,535 between
+       two SACKs: the timeout is at most 65,535 cycles, the engine takes one
+       operation every two cycles, and the longest run between SACKs is two
+       timeouts. ``feedback_longest_window`` drives that worst case and
+       reaches 65,526 packets, so the fault survives it.
    * - ``make model``
      - passes outside CI (protocol models chapter): the delivery model in two
        configurations (1,484,683 states without the MPR shrink, 444,639 with
        it and without fabric faults), the pipeline model, and the deliberate
        mutations. The delivery model has one path, not two.
    * - ``make pnr``
-     - passes for ``lug_cc`` of the small build (setup +145 ps at WC, +680 ps
-       at BC, hold +48 ps and +7 ps, 0 router DRC violations, equivalent),
-       measured before this landing. No other unit has been laid out.
+     - not met. The block is laid out unit by unit, each unit whole, in the
+       small build (implementation chapter). ``lug_ctrl``, ``lug_feedback``,
+       ``lug_sched`` and ``lug_cc`` pass every check (``lug_sched`` and
+       ``lug_cc`` on their RTL before this landing's last changes to them).
+       ``lug_fetch`` misses hold at BC by 21.6 ps on its ``cfg_rsp_o``
+       outputs, which are checked against the slow corner's clock latency;
+       ``lug_path`` meets timing but leaves 364 router DRC violations at one
+       macro's pin edge; ``lug_deliver`` and ``lug_framer`` do not finish
+       routing (the framer's second attempt, with a wider macro halo and
+       pins on every second track, still left 2,563 violations at macro pin
+       edges). ``lug_tracker``, ``lug_rx`` and ``lug_work`` have not been laid
+       out. The changed floorplan settings have been run on the framer only.
    * - gate-level run of the synthesized netlist from X
-     - ``make gatesim`` (outside CI) passes ``top_smoke`` on the synthesized
-       small ``lug_top``, with every handshake output and ``irq_o`` known
-       from the power-up reset on, on the RTL before this landing's unit
-       changes; it has not been rerun since. ``lug_cc`` passes its unit tests
-       on its synthesized and routed netlists.
+     - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
+       synthesized small ``lug_top`` of this landing's RTL, with every
+       handshake output and ``irq_o`` known from the power-up reset on.
    * - equivalence of every routed netlist
-     - only the routed ``lug_cc`` (small build) has been checked, because only
-       that unit has been laid out.
+     - proved for ``lug_ctrl``, ``lug_fetch``, ``lug_feedback``, ``lug_cc``,
+       ``lug_sched``, ``lug_path`` and ``lug_framer``; ``lug_deliver`` has no
+       routed netlist, and the three units not laid out are not checked.
 
 Weaknesses
 ----------
@@ -163,10 +197,23 @@ Weaknesses
   scheduler late (394 cycles in ``tracker_rate``). The tracker's edge queue
   still waits on the scheduler's admission slots.
 - The placed-through hold counts retransmits between commit and framing per
-  QP. A packet-done event left over from a QP's previous connection makes
-  the count negative, so the first retransmit after reuse is not held, and
-  the 16-entry packet-done queue counts and drops events if the work engine
-  stops taking placed-through events.
+  QP, and a credit at the tracker's command input bounds the packet-done
+  queue, so no event is dropped. The credit assumes exactly one packet-done
+  event per counted retransmit: a lost event would hold the QP's completions
+  and keep one credit. If the work engine stops taking placed-through
+  events, the tracker's command input stops too; that is a deadlock only if
+  the work engine's intake ever waits on the command path, which no
+  top-level test has shown.
+- ECN path events cost the path manager one operation per path named, and
+  it alternates reports with commands, so a burst of them can take up to
+  half its command slots.
+- While the work engine's flush queue holds a request, QP ready and reset
+  events of every QP wait behind it, so a burst of flushes delays unrelated
+  QP state changes by up to a few descriptor round trips.
+- The scheduler's unit testbench accepts a ``msg_done`` that arrives after
+  its QP's error marker without checking it, and the gate stage's return
+  of a polled QP to the ring when the operation queue is full is under no
+  formal proof.
 - The scheduler reads an in-flight entry's state a cycle ahead of the
   commit, so an entry freed in the last two cycles before a retransmit's
   commit is not seen there; the placed-through hold covers that retransmit
@@ -192,8 +239,6 @@ Weaknesses
   completion side taking a flush start while a walk of its QP is due, and a
   CQ context write not seen by a job right behind it. ``msg_done`` reports
   of one QP must arrive in list order, which no assertion checks.
-- The scheduler's commit stage (about 800 lines of logic) is past the guide
-  of about 600 lines.
 - The scoreboard allows gaps in a responder's SACK sequence once any local
   link has gone down in the test, because frames queued for a plane are
   drained when its link drops; a SACK lost inside the design for another

@@ -93,10 +93,10 @@ make test      # every unit and top-level test in the simulator
 make elab      # synthesis lint of both builds: no latch, loop, undriven or multiply driven net
 make mutants   # the 30 deliberate test bugs of dv/mutants/mutants.tsv, each against its test
 make formal    # the SymbiYosys proofs
-make coverage  # line, branch and cover-point coverage in Verilator (outside CI)
+make coverage  # line, branch and plan cover-point coverage in Verilator (outside CI)
 make model     # the Murphi models of the delivery protocol and the pipeline (outside CI)
 make synth     # synthesis of every unit and of lug_top at the slow corner (outside CI)
-make pnr       # layout of the units, each whole, small build; PNR_UNITS=all for all eleven (outside CI)
+make pnr       # layout and equivalence of each unit of the small build; PNR_UNITS=all for all eleven (outside CI)
 make gatesim   # one unit or top-level test on a synthesized netlist, from X (outside CI)
 ```
 
@@ -116,9 +116,11 @@ Figures below come from the make target named beside each.
 | NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 63 cycles | `make test` (`top_nack_latency`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless | at least 0.90 | 0.952 to 0.966 on five seeds | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +2 to +82 ps in the eleven units, +56 ps for `lug_top` as a whole | `make synth` |
-| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | `lug_ctrl`, `lug_sched`, `lug_cc`, `lug_feedback` pass every check; `lug_fetch` misses hold at BC by 21.6 ps; `lug_path` 364 DRC violations; `lug_deliver` and `lug_framer` fail routing; `lug_tracker`, `lug_rx`, `lug_work` not laid out | `make pnr` |
-| RTL line and branch coverage over every test (measured before the latest unit changes) | 90% each, every plan cover point | 97.9% of lines, 96.3% of branches, 48 of 52 plan cover points | `make coverage` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +3 to +94 ps in the eleven units, +62 ps for `lug_top` as a whole | `make synth` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | `lug_ctrl`, `lug_sched`, `lug_cc`, `lug_feedback` pass every check (`lug_sched` and `lug_cc` on RTL before their last changes); `lug_fetch` misses hold at BC by 21.6 ps; `lug_path` 364 DRC violations; `lug_deliver` and `lug_framer` fail routing; `lug_tracker`, `lug_rx`, `lug_work` not laid out | `make pnr` |
+| RTL line and branch coverage, every test line but the stress, throughput and lossy runs | 90% each, every plan cover point | 98.9% of lines, 97.8% of branches, 62 of 64 plan cover points, merged by hand from four partial runs on the RTL before the latest unit changes; no complete run | `make coverage` |
+| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes | `make gatesim` |
 
-The throughput target at 256 bytes and the coverage target are missed; the
-reasons and every other open item are in the known-issues list.
+The throughput target at 256 bytes, the layout sign-off and coverage in CI
+are not met; the reasons and every other open item are in the known-issues
+list.
