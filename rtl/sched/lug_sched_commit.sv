@@ -19,6 +19,7 @@ module lug_sched_commit
     input logic           close_valid_i,
     input logic [QpW-1:0] close_qp_i,
     input logic           yield_i,
+    input logic           nonturn_i,
     input logic           slot_taken_i,
 
     input logic                 cfg_write_i,
@@ -116,6 +117,7 @@ module lug_sched_commit
   logic                      slot_ok;
   logic                      queues_ok;
   logic                      commit_ok;
+  logic                      other_near;
   logic                      lines_ok;
   logic                      step;
   logic                      yield_eff;
@@ -218,10 +220,13 @@ module lug_sched_commit
 
   // second half, on odd cycles
   assign slot_ok   = !slot_taken_i && emit_ready_i;
-  assign queues_ok = push_ready_i && fb_ready_i;
-  // A turn whose commit waits for a credit or for room in the done queue yields to waiting work,
-  // because that work may be the error marker whose flush returns the credit or drains the queue.
-  assign commit_ok = slot_ok && data_ok && done_ready_i;
+  // A full done queue holds the turn, unless an operation other than a turn waits: that may be
+  // the error marker whose flush drains the queue, so the turn then yields to it. Yielding to
+  // every waiting turn instead costs a requeue per full-queue cycle.
+  assign other_near = nonturn_i || (prep_valid_i && prep_i.entry.op.kind != OpTurn);
+  assign queues_ok  = push_ready_i && fb_ready_i && (done_ready_i || other_near);
+  // a turn whose commit waits for a credit yields to waiting work
+  assign commit_ok  = slot_ok && data_ok && done_ready_i;
   assign lines_ok  = line_free_i >= half_i.lines && half_i.room_ok;
   assign data_ok   = ift_free_i != '0 && (blk_free_i != '0 || !half_i.new_block) && lines_ok;
   assign first_psn = half_i.first ? c_row_q.next_psn : c_row_q.msg_first_psn;
