@@ -82,11 +82,11 @@ pin.
      - ``u_rd.used_q[44]``
      - ``m_axi_rready_o``
    * - ``lug_sched``
-     - 86
-     - 86,598
-     - 112,776
+     - 15
+     - 86,624
+     - 113,594
      - 28
-     - ``u_cfg.cfg_lane_q``
+     - ``u_back.u_half.h_lines_q[3]``
      - ``u_back.u_credits.ift_free_q[12]``
    * - ``lug_cc``
      - 14
@@ -145,21 +145,23 @@ pin.
      - ``u_pipe.u_ctx.g_macro.read_row_q``
      - ``u_pipe.s2_offset_q[63]``
    * - ``lug_top``
-     - 62
-     - 1,180,121
-     - 1,309,144
+     - 51
+     - 1,180,387
+     - 1,310,910
      - 1305
-     - ``u_work.u_qpctl.u_tail.read_ptr_q[1]``
-     - ``m_axi_desc_rready_o``
+     - ``u_cc.u_law.s3_pace_product_q[12]``
+     - ``u_cc.u_law.s4_interval_product_q[54]``
 
 Every unit and ``lug_top`` meet the clock in the synthesis estimate,
 ``lug_rx`` and ``lug_deliver`` by 3 ps and ``lug_fetch`` by 10 ps.
 Synthesis spends spare time on area, so these figures stay close to zero
 whatever the logic depth: the same estimate of ``lug_path`` and ``lug_rx``
 with the period cut to 1,700 ps still meets it. The margins of the small
-build after layout are in the next section. Every row comes from one ``make
-synth`` run of this release's RTL,. ``lug_top`` has 1,309,144 cells, 293,181
-of them registers, and meets the clock by 62 ps. Its RTL instantiates 1,316
+build after layout are in the next section. The ``lug_sched`` and ``lug_top`` rows
+come from a ``make synth`` run of the final RTL, and the other rows from one
+run of every unit just before the scheduler's last change, which touched no
+other unit. ``lug_top`` has 1,310,910 cells, 293,181 of them registers, and
+meets the clock by 51 ps. Its RTL instantiates 1,316
 macros and its netlist holds 1,305.
 
 ``make synth`` accepts a macro that the RTL instantiates and the netlist
@@ -411,14 +413,14 @@ until reset or a write sets it. The test passes by the same rule as in
    * - ``lug_cc``, large build, synthesized
      - ``cc_law``
      - pass
-   * - ``lug_top``, small build, synthesized (887,724 cells), both instances
+   * - ``lug_top``, small build, synthesized (888,997 cells), both instances
      - ``top_smoke``
-     - pass, 102 s
+     - pass, 132 s
 
 A copy of the small synthesized netlist in which the inverter driving
 ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small`` with
 262 errors, so the run does compare the netlist's outputs. The ``lug_top``
-run was made on this release's RTL. The ``lug_cc`` rows were run before the
+run was made on the final RTL. The ``lug_cc`` rows were run before the
 congestion controller was split into modules and have not been repeated. Every top-level test checks that each
 handshake output and ``irq_o`` of both instances is known from the power-up
 reset on, so that run also shows the netlist leaving reset with its control

@@ -25,16 +25,17 @@ Targets
        4,096 bytes is under one percent; it varies with the seed because the
        512-line payload ring barely covers the host read latency.
    * - throughput within 3% of the plane rate at 256 bytes
-     - missed in one direction after the rebuild of the per-message
-       pipelines: ``top_throughput_256`` measures 0.988 a to b and 0.938 b
-       to a, with control frames at 2.5% and no internal drop. The work
-       engine now finishes 0.39 messages per cycle in its unit test
+     - missed by a little: ``top_throughput_256`` measures 0.969 a to b and
+       0.958 b to a, with control frames at 2.6% and 2.4% and no internal
+       drop. The work engine finishes 0.39 messages per cycle in its unit test
        (``work_rate_cycle``) and the tracker frees 1.6 entries per cycle
-       (``tracker_rate``), so neither is the limit any more. With the reset
-       SACK timeout of 3,000 cycles a message takes longer than that to
-       complete, so the test posts 32 messages per QP; with 8 it measured
-       0.439, and with 64 it measured 0.927 and 0.930. What holds the b to a
-       direction at 0.938 is not traced. Listed after two attempts.
+       (``tracker_rate``). With the reset SACK timeout of 3,000 cycles a
+       message takes longer than that to complete, so the test posts 32
+       messages per QP. An earlier form of the scheduler's fix for error
+       markers, which let a turn waiting for room in the done queue yield to
+       every waiting turn, cut the a to b figure to 0.793; such a turn now
+       yields only to an operation other than a turn. What holds the b to a direction is not traced. Listed
+       after two attempts.
    * - NACK to retransmit within 64 cycles
      - met: 63 cycles (``top_nack_latency``). The path manager takes 4 to 5
        cycles of the 3 in the plan's split, and the other stages make up for
@@ -114,8 +115,8 @@ Sign-off targets
      - not in CI. No complete run has finished: on this machine the selection
        (every test line but the stress, throughput and lossy runs) costs
        about 130 to 140 processor-minutes, which would take CI well past half
-       an hour. Four partial ``make coverage`` runs on the RTL before this
-       landing's unit changes, merged by hand, give 98.9% of lines, 97.8% of
+       an hour. Four partial ``make coverage`` runs on the RTL before the
+       latest unit changes, merged by hand, give 98.9% of lines, 97.8% of
        branches, the control interface's branches at 99.2% and 62 of the 64
        plan cover points (``plane_2_down`` and ``ift_credits_zero`` missed;
        tests for both were added later and hit them in a separate Verilator
@@ -127,7 +128,7 @@ Sign-off targets
        Writes outstanding in one run; both pass in the simulator. Neither is
        traced further.
    * - ``make formal``
-     - in CI, 23 tasks, all pass. Added in this landing: the delivery layer's
+     - in CI, 23 tasks, all pass. The reliability path has proofs of the delivery layer's
        bitmap block pool (never handed out twice, no leak; unbounded, at 2
        blocks with a 4-block window and 4 blocks with a 2-block window), the
        scheduler's payload owner tags (unbounded) and pin rule (bounded at
@@ -156,7 +157,7 @@ Sign-off targets
      - not met. The block is laid out unit by unit, each unit whole, in the
        small build (implementation chapter). ``lug_ctrl``, ``lug_feedback``,
        ``lug_sched`` and ``lug_cc`` pass every check (``lug_sched`` and
-       ``lug_cc`` on their RTL before this landing's last changes to them).
+       ``lug_cc`` on their RTL before the latest changes to them).
        ``lug_fetch`` misses hold at BC by 21.6 ps on its ``cfg_rsp_o``
        outputs, which are checked against the slow corner's clock latency;
        ``lug_path`` meets timing but leaves 364 router DRC violations at one
@@ -167,7 +168,7 @@ Sign-off targets
        out. The changed floorplan settings have been run on the framer only.
    * - gate-level run of the synthesized netlist from X
      - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
-       synthesized small ``lug_top`` of this landing's RTL, with every
+       synthesized small ``lug_top``, with every
        handshake output and ``irq_o`` known from the power-up reset on.
    * - equivalence of every routed netlist
      - proved for ``lug_ctrl``, ``lug_fetch``, ``lug_feedback``, ``lug_cc``,
