@@ -53,7 +53,12 @@ Targets
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - met in the synthesis estimate of the large build (``make synth``):
-       every unit meets the clock by 3 to 94 ps and ``lug_top`` by 62 ps.
+       every unit meets the clock by 3 to 94 ps and ``lug_top`` by 51 ps. The
+       small build's ``lug_top``, synthesized for the gate-level run, misses
+       by 35 ps on a path from the time counter of the control interface
+       into the feedback engine's control-frame queue; the small build is
+       timed unit by unit in layout, where that path is cut at the unit
+       boundary.
        Synthesis spends spare time on area, so these figures stay close to
        zero. After layout of the small build, setup at WC is met by 106 to
        498 ps in the six units that reached timing (``make pnr``, see the
