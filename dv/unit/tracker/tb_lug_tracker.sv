@@ -581,11 +581,11 @@ module tb_lug_tracker;
     rsp = cfg_rsp;
   endtask
 
-  task automatic qp_ready(int q);
+  task automatic send_qp_state(int q, qp_state_e state);
     qp_state_evt_t evt;
     evt = '0;
     evt.qp = QpW'(q);
-    evt.state = QpReady;
+    evt.state = state;
     evt.code = ErrNone;
     @(posedge clk);
     qp_evt <= evt;
@@ -593,6 +593,10 @@ module tb_lug_tracker;
     do @(negedge clk); while (!qp_evt_ready);
     @(posedge clk);
     qp_evt_valid <= 1'b0;
+  endtask
+
+  task automatic qp_ready(int q);
+    send_qp_state(q, QpReady);
     s_ready[q]  = 1'b1;
     s_edge[q]   = 0;
     s_left[q]   = budget;
@@ -600,17 +604,7 @@ module tb_lug_tracker;
   endtask
 
   task automatic qp_reset(int q);
-    qp_state_evt_t evt;
-    evt = '0;
-    evt.qp = QpW'(q);
-    evt.state = QpReset;
-    evt.code = ErrNone;
-    @(posedge clk);
-    qp_evt <= evt;
-    qp_evt_valid <= 1'b1;
-    do @(negedge clk); while (!qp_evt_ready);
-    @(posedge clk);
-    qp_evt_valid <= 1'b0;
+    send_qp_state(q, QpReset);
     s_ready[q] = 1'b0;
   endtask
 
