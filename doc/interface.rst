@@ -359,7 +359,14 @@ METH
      -
      - WriteIMM message number (counts the QP's Write with immediate
        messages from 0, modulo 2^16; 0 in a Write)
-   * - 6-7
+   * - 6
+     - 7:6
+     - reserved, 0
+   * - 6
+     - 5:0
+     - path index of this transmission in the QP's path profile, reflected
+       in CC_STATE
+   * - 7
      -
      - reserved, 0
 
@@ -415,13 +422,17 @@ CC_STATE
    * - 4-7
      - received payload bytes, cumulative, modulo 2^32
    * - 8-9
-     - reflected entropy value of the newest data packet
+     - reflected entropy value: that of the latest ECN-marked data packet
+       since the previous SACK of the QP, or, when none was marked, that of
+       the data packet that triggered this SACK
    * - 10
      - backpressure level of the responder's receive side, 0 (none) to 3
        (the delivery layer chapter, section Backpressure level, gives the
        levels)
    * - 11
-     - reserved
+     - bit 7: marked, set when bytes 8-9 and bits 5:0 come from an
+       ECN-marked packet; bit 6: reserved, 0; bits 5:0: the METH path index
+       of the same packet
    * - 12-15
      - reflected transmit timestamp of the newest data packet
    * - 16-19
@@ -677,6 +688,76 @@ context has not been written since reset starts at PSN 0 in both directions.
 A context written while the QP is ready takes effect at its next move to
 ready. Each unit keeps the fields it uses; a read of table 0x00 from one unit
 returns that unit's fields and zeros elsewhere.
+
+Packets and SACKs of an earlier connection on the same QP number can still be
+in the fabric after a reset. A QP number is therefore reused only under this
+rule: both sides are reset and made ready again with matching starting PSNs
+(the requester's transmit PSN equal to the peer's receive PSN), and each new
+starting PSN lies at least 2^23 away from the old next PSN of its direction,
+unless the fabric's packet lifetime has passed since the old connection's
+last packet. Under the rule, a SACK of the old connection acknowledges PSNs
+beyond the new next PSN, and the requester drops it whole and counts it
+(tracker drop row 0x80001, bits 63:32). A requester reset alone while its peer keeps
+the old connection sends PSNs that the peer takes for duplicates; their SACKs
+are dropped the same way, so the requester's QP ends by its retry limit and
+never completes a Write.
+
+Timer defaults
+~~~~~~~~~~~~~~
+
+The SACK coalescing count and timeout reset to the values below, and
+software gives every QP the context's timer defaults unless it has a reason
+to differ (``LUG_QPC_PKT_TIMEOUT_DEFAULT`` and ``LUG_QPC_ACK_TIMEOUT_DEFAULT``
+in ``sw/lug_regs.h``). The throughput and lossy-goodput targets are measured
+at this one setting. The ticks below are those of the reset tick of 425
+cycles (1 us). A tick of another length needs the same times, so the
+testbench, whose tick is 64 cycles, writes 107 and 186 ticks.
+
+.. list-table:: Coalescing and timer defaults
+   :header-rows: 1
+   :widths: 34 22 22 22
+
+   * - Setting
+     - Field
+     - Default
+     - Time at 425 MHz
+   * - SACK count
+     - ``sack_pkt_thresh``
+     - 16 packets
+     -
+   * - SACK timeout *S*
+     - ``sack_timeout``
+     - 3,000 cycles
+     - 7.06 us
+   * - ACK timeout *A*
+     - context word 11, bits 31:16
+     - 16 ticks
+     - 16 us
+   * - per-packet timeout *P*, timer enabled
+     - context word 11, bits 15:0, and word 0, bit 28
+     - 28 ticks
+     - 28 us
+
+The values follow three rules. *D* = 2 us is the budget for one way through
+the fabric, the framer's queue and the peer's receive path, and *R* = 2 *D*
+is a round trip.
+
+1. *S* lies between 6.3 us and 8 us. At 6.3 us or more, SACKs stay within 3%
+   of the wire at every payload with 64 QPs each way. Below 8 us, the time
+   in which such a QP sends its 16-packet count at 256 bytes, the timeout and
+   not the count sets the SACK rate at that load.
+2. *A* > *S* + *G* + *D*, where *G* = 5.4 us is the gap between two packets of
+   one QP when 64 QPs share four planes at 4,096 bytes. A busy QP without loss
+   then sees progress before its ACK timer expires (7.06 + 5.4 + 2 = 14.5 us).
+3. *P* > *A* + *S* + *R* (16 + 7.06 + 4 = 27.1 us). A QP that went quiet
+   after its last SACK was lost is recovered by the ACK timer and its probe,
+   whose SACK arrives before any per-packet timer of a delivered packet
+   expires.
+
+While blocks stay pending, every fourth SACK of a QP reports the next block
+of its run in rotation, so the bits of a lost SACK are reported again within
+64 SACKs of the QP (four per block of a 16-block run), and within 16 SACKs
+when no block is pending.
 
 Registers
 ---------
@@ -1076,7 +1157,7 @@ content, never a full queue.
    * - 31:0
      - SACKs for a QP that is not ready or is closed
    * - 63:32
-     - SACKs whose cumulative ack is past the next PSN
+     - SACKs whose cumulative ack or placed-through PSN is past the next PSN
    * - 95:64
      - NACKs dropped at lookup
    * - 127:96

@@ -133,7 +133,12 @@ once on a duplicate, a reliability probe or an MPR change. A new hole is no
 trigger, because spraying reorders neighbouring PSNs all the time. A SACK
 carries the cumulative ack, the placed-through PSN, a 64-bit bitmask with its
 base, the advertised MPR, the WriteIMM limit, a per-QP sequence number and
-the congestion state.
+the congestion state. The congestion state names one path: the entropy value
+and METH path index of the latest ECN-marked data packet since the previous
+SACK, with the marked flag set, or, when none was marked, those of the
+newest data packet with the flag clear. A count of marks alone cannot name a
+path, because with a SACK every 16 packets sprayed over many paths every
+SACK covers every path about equally.
 
 The bitmask covers one block of 64 PSNs of the responder's current window,
 which need not be the cumulative ack's block. The responder keeps per QP a
@@ -145,8 +150,13 @@ cumulative ack's block and clears its bit. While bits remain pending, the
 responder treats them as an unreported change, so further SACKs follow under
 the coalescing rules until the mask is clear. A SACK sent with nothing
 pending (a probe, a placed-through move) reports the next block of the window
-in rotation, so bits lost with a dropped SACK are sent again while the QP
-is active. Pending bits are cleared as the cumulative ack passes and frees
+in rotation, and so does every fourth SACK of the QP while blocks are
+pending. The bits of a lost SACK are therefore sent again within 64 SACKs of
+the QP (16 with nothing pending), whether or not steady traffic keeps blocks
+pending. A QP that goes quiet after its last SACK was lost sends no further
+SACK on its own; the requester's ACK timer and probe recover it, and the
+per-packet timeout is longer than the ACK timeout, the coalescing timeout
+and a round trip together (interface chapter, Timer defaults). Pending bits are cleared as the cumulative ack passes and frees
 their blocks, and the whole mask is cleared when the QP releases its window
 when idle, enters error or is reset. In the cumulative ack's block the bits
 below the cumulative ack are set. The sequence number of a QP starts at 0 when the QP

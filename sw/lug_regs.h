@@ -162,6 +162,13 @@
 #define LUG_QPC_RX_START_PSN_WORD   14u
 #define LUG_QPC_START_PSN_MASK      0x00FFFFFFu
 
+/* QP context timer defaults, in ticks of the reset tick (1 us); word 11 */
+#define LUG_QPC_TIMEOUT_WORD        11u
+#define LUG_QPC_PKT_TIMEOUT_DEFAULT 28u
+#define LUG_QPC_ACK_TIMEOUT_DEFAULT 16u
+#define LUG_QPC_PKT_TIMEOUT_SHIFT   0
+#define LUG_QPC_ACK_TIMEOUT_SHIFT   16
+
 /* control interface statistics, row 0 of LUG_TBL_STATS on LUG_UNIT_CTRL */
 #define LUG_CTRL_STAT_WRITE_ERRORS  0u
 #define LUG_CTRL_STAT_READ_ERRORS   1u

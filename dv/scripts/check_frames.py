@@ -1,6 +1,10 @@
 #!/usr/bin/env python3
 """Check frames dumped by the testbench with scapy's RoCE layer.
 
+With --reflect, every SACK that an instance sends must reflect in CC_STATE the
+entropy value and METH path index of a data frame that the instance received
+before it, one that arrived ECN-marked when the marked flag is set.
+
 Exit status: 0 every frame passed, 1 a frame failed a check, 2 the dump is
 missing, empty or has a line that does not parse, 3 scapy is not installed.
 """
@@ -33,6 +37,16 @@ ECN_NOT_ECT = 0
 ECN_ECT0 = 2
 ECN_CE = 3
 DIRECTIONS = {"tx", "rx"}
+SACK_OPCODE = 0xC8
+METH_PATH_BYTE = REQUEST_OFFSET + 6
+SETH_LEN = 24
+CC_REFLECT_OFFSET = REQUEST_OFFSET + SETH_LEN + 8
+CC_MARK_OFFSET = REQUEST_OFFSET + SETH_LEN + 11
+CC_TS_OFFSET = REQUEST_OFFSET + SETH_LEN + 12
+CC_LEN = 20
+MARKED_BIT = 0x80
+RESERVED_BIT = 0x40
+PATH_MASK = 0x3F
 
 
 def header_stack_length(frame):
@@ -149,11 +163,62 @@ def check_frame(record, trimmed_dscp, scapy):
     return problems, trimmed
 
 
+class ReflectCheck:
+    """Data frames received per instance, and the SACKs each instance sends."""
+
+    def __init__(self):
+        self.received = {}
+        self.marked = {}
+        self.sacks = 0
+        self.unseen = 0
+
+    def observe(self, record, trimmed):
+        """Return the problems of one frame; records must come in cycle order."""
+        frame = record["frame"]
+        opcode = frame[BTH_OFFSET]
+        instance = record["instance"]
+        problems = []
+        if opcode in DATA_OPCODES and len(frame) > METH_PATH_BYTE:
+            if frame[METH_PATH_BYTE] & ~PATH_MASK & 0xFF:
+                problems.append("METH byte 6 reserved bits set")
+            usable = not trimmed and "c" not in record["flags"]
+            if record["direction"] == "rx" and usable:
+                key = (int.from_bytes(frame[UDP_OFFSET:UDP_OFFSET + 2], "big"),
+                       frame[METH_PATH_BYTE] & PATH_MASK)
+                self.received.setdefault(instance, set()).add(key)
+                if frame[IPV6_OFFSET + 1] >> 4 & 0x3 == ECN_CE:
+                    self.marked.setdefault(instance, set()).add(key)
+        if opcode == SACK_OPCODE and record["direction"] == "tx":
+            if len(frame) < REQUEST_OFFSET + SETH_LEN + CC_LEN:
+                return problems + ["SACK of %d bytes is shorter than SETH and CC_STATE"
+                                   % len(frame)]
+            self.sacks += 1
+            flags = frame[CC_MARK_OFFSET]
+            key = (int.from_bytes(frame[CC_REFLECT_OFFSET:CC_REFLECT_OFFSET + 2], "big"),
+                   flags & PATH_MASK)
+            marked = bool(flags & MARKED_BIT)
+            if flags & RESERVED_BIT:
+                problems.append("CC_STATE byte 11 bit 6 set")
+            stamp = frame[CC_TS_OFFSET:CC_TS_OFFSET + 8]
+            # a SACK before any data of the QP (a probe's answer) reflects nothing
+            if key == (0, 0) and not marked and not any(stamp):
+                self.unseen += 1
+            elif marked and key not in self.marked.get(instance, ()):
+                problems.append("SACK reflects entropy %#06x path %d as marked, no marked "
+                                "data frame with them reached %s" % (key[0], key[1], instance))
+            elif not marked and key not in self.received.get(instance, ()):
+                problems.append("SACK reflects entropy %#06x path %d, no data frame with "
+                                "them reached %s" % (key[0], key[1], instance))
+        return problems
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("dump", help="frame dump written by the testbench")
     parser.add_argument("--trimmed-dscp", type=int, default=None,
                         help="DSCP codepoint of trimmed frames")
+    parser.add_argument("--reflect", action="store_true",
+                        help="check the path and entropy value reflected in SACKs")
     parser.add_argument("--max-report", type=int, default=20,
                         help="failing frames reported in full")
     args = parser.parse_args()
@@ -190,8 +255,13 @@ def main():
 
     failures = 0
     counts = {"frames": 0, "trimmed": 0, "corrupted": 0, "icrc checked": 0}
+    reflect = ReflectCheck() if args.reflect else None
+    if reflect:
+        records.sort(key=lambda item: item[1]["cycle"])
     for number, record in records:
         problems, trimmed = check_frame(record, args.trimmed_dscp, (Ether, IPv6, UDP, BTH))
+        if reflect:
+            problems += reflect.observe(record, trimmed)
         counts["frames"] += 1
         if trimmed:
             counts["trimmed"] += 1
@@ -206,6 +276,9 @@ def main():
                       % (number, record["cycle"], record["instance"], record["direction"],
                          record["plane"], "; ".join(problems)))
 
+    if reflect:
+        counts["SACKs reflecting"] = reflect.sacks - reflect.unseen
+        counts["SACKs before data"] = reflect.unseen
     summary = ", ".join("%s %d" % item for item in counts.items())
     if failures:
         print("check_frames: %d of %d frames FAILED (%s)" % (failures, len(records), summary))

@@ -99,6 +99,7 @@ module lug_framer_hdr
     meth.first     = cmd.first;
     meth.last      = cmd.last;
     meth.imm_msn   = cmd.imm ? cmd.imm_msn : '0;
+    meth.path      = cmd.path;
 
     tseth          = '0;
     tseth.ts       = now_i;

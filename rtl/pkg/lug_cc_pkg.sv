@@ -81,12 +81,10 @@ package lug_cc_pkg;
     logic [15:0]        cfg_init_window_kb;
   } cc_op_t;
 
-  // ECN report of one acknowledgment, sent as one path event per path
-  typedef struct packed {
-    logic [QpW-1:0]             qp;
-    logic [PathsPerProfile-1:0] paths;
-    logic [7:0]                 weight;
-  } ecn_report_t;
+  // weight of a marked SACK's path event, its marked count up to 255
+  function automatic logic [7:0] ecn_weight(input logic [15:0] ecn_count);
+    return (ecn_count > 16'd255) ? 8'd255 : 8'(ecn_count);
+  endfunction
 
   // operand normalized to a seven-bit mantissa for the reciprocal table
   typedef struct packed {

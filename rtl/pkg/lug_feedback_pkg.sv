@@ -3,13 +3,16 @@ package lug_feedback_pkg;
   import lug_cfg_pkg::*;
   import lug_pkg::*;
 
-  // per-QP coalescing state and counters, one RAM row
+  // per-QP coalescing state and counters, one RAM row; ev and path are those
+  // of the latest marked arrival since the last SACK, else of the latest arrival
   typedef struct packed {
     logic [31:0]         nacks;
     logic [31:0]         sacks;
     logic                seen;
     logic [TsW-1:0]      arrival_ts;
     logic [TsW-1:0]      tx_ts;
+    logic                marked;
+    logic [PathW-1:0]    path;
     logic [EvW-1:0]      ev;
     logic [SackSeqW-1:0] sack_seq;
     logic [31:0]         rx_bytes;
@@ -25,6 +28,8 @@ package lug_feedback_pkg;
     logic [15:0]         pkt_count;
     logic [31:0]         rx_bytes;
     logic                seen;
+    logic                marked;
+    logic [PathW-1:0]    path;
     logic [EvW-1:0]      ev;
     logic [TsW-1:0]      tx_ts;
     logic [TsW-1:0]      arrival_ts;

@@ -7,6 +7,12 @@ package lug_path_pkg;
   localparam int unsigned ScoreW = 4;
   localparam int unsigned LossW = 2;
   localparam logic [ScoreW-1:0] ScoreMax = '1;
+  localparam int unsigned RaiseMax = 4;
+  localparam int unsigned DecayW = 4;
+  // sum of the scores of a QP's paths, and that sum plus threshold times count
+  localparam int unsigned ScoreSumW = ScoreW + PathW;
+  localparam int unsigned BoundW = ScoreSumW + 1;
+  localparam int unsigned CountW = PathW + 1;
 
   // configuration rows of TblPathProfile beyond the entries
   localparam int unsigned ProfileEntries = NumPathProfiles * PathsPerProfile;
@@ -53,6 +59,7 @@ package lug_path_pkg;
   localparam path_entry_t PathReset = '{state: PathGood, loss: '0, score: '0};
 
   typedef struct packed {
+    logic [DecayW-1:0]    sacks;
     logic                 closed;
     logic [PathW-1:0]     probe_ptr;
     logic [PathW-1:0]     ptr;
@@ -69,12 +76,16 @@ package lug_path_pkg;
     logic [ScoreW-1:0] score_limit;
     logic [ScoreW-1:0] skip_rotations;
     logic [LossW-1:0]  loss_limit;
+    logic [3:0]        min_good;
+    logic [DecayW-1:0] decay_sacks;
   } prof_set_t;
 
   localparam prof_set_t ProfSetReset = '{
-      score_limit: 4'd8,
+      score_limit: 4'd4,
       skip_rotations: 4'd4,
-      loss_limit: 2'd2
+      loss_limit: 2'd2,
+      min_good: 4'd2,
+      decay_sacks: 4'd8
   };
   localparam logic [TickW-1:0] ProbeIntervalReset = 16'd16;
   localparam logic [TickW-1:0] PsIntervalReset = 16'd8;
@@ -131,6 +142,10 @@ package lug_path_pkg;
     logic [PathsPerProfile-1:0] selectable;
     logic [PathsPerProfile-1:0] pick_mask;
     logic                       recover;
+    logic [ScoreW-1:0]          raised;
+    logic [BoundW-1:0]          skip_lhs;
+    logic [BoundW-1:0]          skip_bound;
+    logic                       plane_spare;
     prof_set_t                  prof_set;
     peer_set_t                  set_rdata;
     logic [PeerSetW-1:0]        peer_set;
@@ -165,6 +180,34 @@ package lug_path_pkg;
       fold[b%PeerSetW] ^= gid[b];
     end
     return fold;
+  endfunction
+
+  // balanced adder trees over the 64 paths of a row
+  function automatic logic [ScoreSumW-1:0] score_total(input path_row_t row,
+                                                       input logic [PathsPerProfile-1:0] mask);
+    logic [PathsPerProfile-1:0][ScoreSumW-1:0] level;
+    for (int unsigned p = 0; p < PathsPerProfile; p++) begin
+      level[p] = mask[p] ? ScoreSumW'(row[p].score) : '0;
+    end
+    for (int unsigned width = PathsPerProfile / 2; width >= 1; width = width / 2) begin
+      for (int unsigned p = 0; p < width; p++) begin
+        level[p] = level[2*p] + level[2*p+1];
+      end
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic [CountW-1:0] count_ones(input logic [PathsPerProfile-1:0] bits);
+    logic [PathsPerProfile-1:0][CountW-1:0] level;
+    for (int unsigned p = 0; p < PathsPerProfile; p++) begin
+      level[p] = CountW'(bits[p]);
+    end
+    for (int unsigned width = PathsPerProfile / 2; width >= 1; width = width / 2) begin
+      for (int unsigned p = 0; p < width; p++) begin
+        level[p] = level[2*p] + level[2*p+1];
+      end
+    end
+    return level[0];
   endfunction
 
   // 16-bit serial comparison, a is newer than b

@@ -127,7 +127,9 @@ package lug_pkg;
     logic                last;
     logic [1:0]          resv2;
     logic [ImmMsnW-1:0]  imm_msn;
-    logic [15:0]         resv16;
+    logic [1:0]          resv2b;
+    logic [PathW-1:0]    path;
+    logic [7:0]          resv8;
   } meth_t;
 
   typedef struct packed {
@@ -157,11 +159,13 @@ package lug_pkg;
     logic [15:0]    ecn_count;
     logic [15:0]    pkt_count;
     logic [31:0]    rx_bytes;
-    logic [EvW-1:0] ev;
-    logic [7:0]     bp_level;
-    logic [7:0]     resv8;
-    logic [TsW-1:0] ts;
-    logic [TsW-1:0] service_time;
+    logic [EvW-1:0]   ev;
+    logic [7:0]       bp_level;
+    logic             ev_marked;
+    logic             resv1;
+    logic [PathW-1:0] path;
+    logic [TsW-1:0]   ts;
+    logic [TsW-1:0]   service_time;
   } cc_state_t;
 
   typedef struct packed {
@@ -696,6 +700,7 @@ package lug_pkg;
     logic [PktLenW-1:0]   len;
     logic                 ecn_ce;
     logic [EvW-1:0]       ev;
+    logic [PathW-1:0]     path;
     logic [PlaneIdxW-1:0] plane;
     logic [TsW-1:0]       tx_ts;
     logic [TsW-1:0]       arrival_ts;
@@ -744,15 +749,18 @@ package lug_pkg;
     logic [15:0]                ecn_count;
     logic [15:0]                pkt_count;
     logic [7:0]                 bp_level;
-    // paths of the entries the acknowledgment freed
-    logic [PathsPerProfile-1:0] paths;
+    // reflected path of a SACK newer than the last applied one
+    logic                       refl_valid;
+    logic                       refl_marked;
+    logic [PathW-1:0]           refl_path;
   } ack_evt_t;
 
-  typedef enum logic [1:0] {
-    PathEvtEcn     = 2'd0,
-    PathEvtTrim    = 2'd1,
-    PathEvtTimeout = 2'd2,
-    PathEvtAcked   = 2'd3
+  typedef enum logic [2:0] {
+    PathEvtEcn     = 3'd0,
+    PathEvtTrim    = 3'd1,
+    PathEvtTimeout = 3'd2,
+    PathEvtAcked   = 3'd3,
+    PathEvtClean   = 3'd4
   } path_evt_kind_e;
 
   // tracker or congestion controller to path manager

@@ -39,7 +39,10 @@ package lug_tracker_pkg;
     ActQpInit,
     ActQpReset,
     ActCfg,
-    ActRtxDone
+    ActRtxDone,
+    ActGate,
+    ActDecline,
+    ActPlacedEmit
   } op_kind_e;
 
   typedef enum logic [1:0] {
@@ -116,17 +119,26 @@ package lug_tracker_pkg;
     logic [MaxMprBlocks-1:0][BlkW-1:0] blk_map;
     logic [MaxMprBlocks-1:0]           pend_sum;
     logic                              queued;
-    logic                              parked;
+    logic                              held;
+    logic                              path_closed;
     logic                              release_sent;
     // retransmits committed less those framed, two's complement
     logic [IftW:0]                     rtx_busy;
     logic                              placed_held;
+    // placed-through move and flush waiting for the output, and the QP in the dirty queue
+    logic                              placed_pend;
+    logic                              flush_pend;
+    err_code_e                         flush_code;
+    logic                              placed_dirty;
     // ack timer and retries
     logic                              ack_armed;
     logic [TimerTagW-1:0]              ack_gen;
     logic [7:0]                        expiries;
     logic [15:0]                       ack_interval;
     logic [7:0]                        rnr_count;
+    logic                              rnr_run;
+    logic [TickW-1:0]                  rnr_end;
+    logic                              rnr_due;
     logic [15:0]                       probe_seq;
     logic [PlaneIdxW-1:0]              last_plane;
     logic [EvW-1:0]                    last_ev;
@@ -260,6 +272,8 @@ package lug_tracker_pkg;
     logic [15:0]                       ecn_count;
     logic [15:0]                       pkt_count;
     logic [7:0]                        bp_level;
+    logic                              refl_marked;
+    logic [PathW-1:0]                  refl_path;
     err_code_e                         code;
   } walk_job_t;
 
@@ -277,11 +291,8 @@ package lug_tracker_pkg;
     logic                 backoff;
   } expiry_t;
 
-  // bytes and paths of the entries the SACK being walked has freed
-  typedef struct packed {
-    logic [31:0]                bytes;
-    logic [PathsPerProfile-1:0] paths;
-  } acc_t;
+  // bytes of the entries the SACK being walked has freed
+  typedef struct packed {logic [31:0] bytes;} acc_t;
 
   // unit totals
   typedef struct packed {
@@ -348,7 +359,6 @@ package lug_tracker_pkg;
       ActSack: begin
         mask[QJob] = 1'b1;
         mask[QEdge] = 1'b1;
-        mask[QPlaced] = 1'b1;
         mask[QAckArm] = 1'b1;
       end
       ActNackLookup: begin
@@ -361,7 +371,7 @@ package lug_tracker_pkg;
         mask[QFast] = 1'b1;
         mask[QPktArm] = 1'b1;
       end
-      ActTimerEntry, ActOfferQp, ActOfferBlk, ActOfferPsn: mask[QRecirc] = 1'b1;
+      ActTimerEntry, ActOfferQp, ActOfferBlk, ActOfferPsn, ActDecline: mask[QRecirc] = 1'b1;
       ActAckTimer: begin
         mask[QRecirc] = 1'b1;
         mask[QCtrl] = 1'b1;
@@ -374,12 +384,9 @@ package lug_tracker_pkg;
         mask[QErr] = 1'b1;
         mask[QPktArm] = 1'b1;
       end
-      ActFree: begin
-        mask[QPlaced] = 1'b1;
-        mask[QAck] = 1'b1;
-      end
+      ActFree: mask[QAck] = 1'b1;
       ActQpInit: mask[QEdge] = 1'b1;
-      ActRtxDone: mask[QPlaced] = 1'b1;
+      ActPlacedEmit: mask[QPlaced] = 1'b1;
       default: ;
     endcase
     return mask;
@@ -409,7 +416,7 @@ package lug_tracker_pkg;
   endfunction
 
   function automatic logic reads_entry(input op_t op);
-    return op.kind inside {ActCmdData, ActCmdRtx, ActTimerEntry} || reads_slot(op) ||
+    return op.kind inside {ActCmdData, ActCmdRtx, ActTimerEntry, ActDecline} || reads_slot(op) ||
         op.kind == ActLoss;
   endfunction
 
@@ -460,6 +467,7 @@ package lug_tracker_pkg;
     logic [TickW-1:0] pkt_deadline;
     logic [TickW-1:0] ack_deadline;
     logic [TickW-1:0] backoff_deadline;
+    logic backoff_running;
     logic [15:0] next_interval;
     logic [WinSlotW-1:0] cum_slot;
     logic sum_found;
@@ -515,6 +523,7 @@ package lug_tracker_pkg;
     ctrl_req_t ctrl;
     logic placed_valid;
     placed_evt_t placed;
+    logic placed_dirty;
     logic ack_valid;
     ack_evt_t ack;
     logic path_valid;
@@ -588,6 +597,7 @@ package lug_tracker_pkg;
     out.ctrl_valid = 1'b0;
     out.ctrl = '0;
     out.placed_valid = 1'b0;
+    out.placed_dirty = 1'b0;
     out.placed = '0;
     out.placed.qp = qp;
     out.placed.code = ErrNone;

@@ -115,6 +115,7 @@ package tb_txdp_pkg;
     frame[WireMeth+3] = {cmd.attempt, cmd.first, cmd.last, 2'b00};
     // the WriteIMM message number is 0 in a plain Write
     put(frame, WireMeth + 4, cmd.imm ? cmd.imm_msn : 16'(0), 2);
+    frame[WireMeth+6] = 8'(cmd.path);
     put(frame, WireReth, cmd.remote_va, 8);
     put(frame, WireReth + 8, cmd.rkey, 4);
     put(frame, WireReth + 12, cmd.msg_len, 4);
