@@ -34,7 +34,8 @@ cycle.
      - stages 1 and 2: profile and sequence RAMs, GID way compare,
        forwarding, stage 2 and 3 registers
    * - ``lug_path_cand``
-     - stage 2: usable and preferred paths, the lowest-scored SKIP paths
+     - stage 2: usable and preferred paths, the lowest-scored SKIP paths,
+       the raised score and both sides of its SKIP test
    * - ``lug_path_exec``
      - stage 3: the rotating pick and every operation's update of the rows
    * - ``lug_path_decide``
@@ -81,9 +82,9 @@ or none is). QPs that the scheduler serves in turn therefore start on
 different planes instead of all on the plane of entry 0. A QP whose context
 (``TblQpc``) has not been written since reset has no defined profile, and
 ``QpReady`` sets its pointer to 0. A rotation ends when the pick
-wrapped past the pointer or is path 63. At the end of a rotation every GOOD
-path's score drops by one (not below zero) and every SKIP path's score drops
-by one, and a SKIP path whose score was 1 or 0 returns to GOOD with score 0.
+wrapped past the pointer or is path 63. At the end of a rotation every SKIP
+path's score drops by one, and a SKIP path whose score was 1 or 0 returns to
+GOOD with score 0. GOOD scores do not change at the end of a rotation.
 
 When the QP has no usable GOOD path but has usable SKIP paths, the SKIP path
 with the lowest score returns to GOOD with score 0 and is picked at once,
@@ -108,13 +109,82 @@ markers of different QPs.
 Scores, SKIP and losses
 -----------------------
 
-A path report on ``cc_evt_i`` (``PathEvtEcn``) or ``trk_evt_i``
-(``PathEvtTrim``) adds ``1 + weight[7:6]`` to a GOOD path's score, saturating
-at 15, so the congestion controller's ECN fraction raises it by 1 to 4 and
-the tracker's trims (weight 1) by 1. When the new score exceeds the profile's
-score limit the path becomes SKIP and its score is set to the profile's SKIP
-rotation count (1 if the setting is 0). Reports on SKIP, DENIED and
-ASSUMED_BAD paths change nothing.
+A GOOD path's score (0 to 15) rises when the QP's SACKs name it as marked
+and falls when they name it clean and as SACKs arrive. The congestion controller sends one
+report per SACK on ``cc_evt_i`` for the path the SACK reflects:
+``PathEvtEcn`` with the SACK's marked count as weight (saturated at 255) when
+its marked flag is set, ``PathEvtClean`` when it is clear. The tracker sends
+``PathEvtTrim`` with weight 1 on ``trk_evt_i`` for the path of a trimmed
+NACK. The reports change only a path that is GOOD and a valid entry of the
+QP's profile (a scored path):
+
+.. list-table:: Score reports
+   :header-rows: 1
+
+   * - report
+     - effect on a scored path
+   * - ``PathEvtEcn``, ``PathEvtTrim``
+     - the score rises by the weight, taken as 1 when it is 0 and as 4 when
+       it is above 4, saturating at 15; then the SKIP test below
+   * - ``PathEvtClean``
+     - the score drops by one, not below zero
+
+The raised path goes SKIP when its score exceeds the QP's mean score by more
+than the profile's score limit *L* and its plane keeps more than the profile's
+minimum of GOOD paths. With *N* the number of scored paths and *S* the sum of
+their scores, both taken after the raise, the test is
+
+   score x *N* > *S* + *L* x *N*
+
+and the plane condition is that more than ``min_good`` of the profile's valid
+entries on the raised path's plane are GOOD, the raised path included. A path
+that goes SKIP takes the profile's SKIP rotation count as its score (1 if the
+setting is 0), which the rotation ends count down. Only the raised path is
+tested, so a path stays GOOD when the QP's mean falls below it, until it is
+raised again. A path that is the only scored path never exceeds its own mean, and
+neither does any path when every path is raised alike, so marks or trims
+common to every path (incast at the receiver, uniform trimming) leave the
+rotation alone and act only through the congestion window.
+
+Every ``PathEvtEcn`` and ``PathEvtClean`` report of a live QP counts one SACK
+in the QP's 4-bit SACK count, whichever path it names and whether or not
+that path is scored. When the incremented count is at least the profile's
+decay period *D*, it returns to zero and, after the report's own update,
+every GOOD path of the QP whose score is above zero loses one. A period of 0
+disables the decay (the count still runs and wraps at 16). Trims do not count. ``QpReady``
+clears the count. The whole path row is read and written in one operation,
+so the decay needs no walk over the QP's paths.
+
+Stage 2 sums the scores and counts the scored paths of the row it forwards,
+counts the GOOD valid entries on the reported path's plane, and forms both
+sides of the test rewritten for the sum before the raise, ``score_new x
+(N - 1) + score_old`` and ``S_old + L x N``. Stage 3 compares them, so no
+divide is needed and the sum is never stored.
+
+Expected share
+~~~~~~~~~~~~~~
+
+Take one QP over eight paths on two planes (even paths on plane 0), the
+reset settings (*L* 4, SKIP rotation count 4, ``min_good`` 2, *D* 8), every
+packet on paths 0 and 1 marked, and a SACK after every 16th packet that names
+the path of its latest marked packet with the marked count, or of its last
+packet with the flag clear. Applying the rules of this chapter to strict
+rotation, packet by packet, the marked paths carry 0.67 of the unmarked
+paths' mean share in steady state, whatever the starting pointer, and 0.66
+with a SACK every four packets. ``dv/unit/path/ecn_share.py`` makes this
+computation (``python3 dv/unit/path/ecn_share.py``). Path 1 goes SKIP first,
+because with a fixed SACK phase the latest marked packet is on path 1 while
+both marked paths are GOOD; path 0 is named only while path 1 is SKIP.
+``path_ecn_paths`` drives the unit with the same traffic and SACKs and
+measures 333 and 247 commands on the marked paths against 436 or 437 on each
+other path over its 200 SACKs, a share of 0.664.
+
+At the top level (``make test``), four QPs share the fabric, and the window,
+reordering and SACK timeouts break the strict rotation. With the responder
+and tracker that fill the reflected path, ``top_ecn_paths`` measured a
+marked share of 0.708 at the reset coalescing settings,
+``top_ecn_paths_ack_all`` 0.641 and ``top_ecn_paths_sack4`` (a SACK every four
+data packets) 0.768, against the tests' limit of 0.8.
 
 A ``PathEvtTimeout`` report adds one to the loss count of a GOOD or SKIP path,
 saturating at 3. When the count reaches the profile's loss limit (0 disables
@@ -262,8 +332,9 @@ Pipeline
    * - 2
      - even
      - forward the rows written one slot earlier, usable masks, preference
-       classes, lowest SKIP score, read the peer's last sequence and the
-       per-QP flags
+       classes, lowest SKIP score, sum and count of the scored paths and the
+       GOOD count on the reported path's plane, read the peer's last sequence
+       and the per-QP flags
    * - 3
      - odd
      - rotating pick, row updates, RAM writes, flag and peer updates, EV
@@ -318,9 +389,9 @@ Memories
      - large
      - small
      - use per operation
-   * - QP meta row (profile, peer, pointers, gate flag)
-     - 4,096 x 34
-     - 256 x 34
+   * - QP meta row (profile, peer, pointers, gate flag, SACK count)
+     - 4,096 x 38
+     - 256 x 38
      - read in stage 0, written in stage 3
    * - path row (64 paths of state 2, loss 2, score 4 bits)
      - 4,096 x 512
@@ -408,8 +479,9 @@ A read returns these two fields in the ``qpc_t`` layout and zeros elsewhere.
      - reset
    * - 2,048 + profile
      - 3:0
-     - score limit: a score above it makes the path SKIP (15 disables)
-     - 8
+     - score limit *L*: a raised path whose score exceeds the QP's mean by
+       more than *L* goes SKIP (15 disables)
+     - 4
    * - 2,048 + profile
      - 11:8
      - SKIP rotation count
@@ -418,6 +490,14 @@ A read returns these two fields in the ``qpc_t`` layout and zeros elsewhere.
      - 17:16
      - loss limit: timeouts that make a path ASSUMED_BAD (0 disables)
      - 2
+   * - 2,048 + profile
+     - 27:24
+     - ``min_good``: GOOD paths that marks never take from a plane
+     - 2
+   * - 2,048 + profile
+     - 31:28
+     - decay period *D* in SACKs (0 disables)
+     - 8
    * - 2,080
      - 15:0
      - probe interval in ticks of ``tick_cycles``
@@ -625,7 +705,7 @@ change is accepted with either the old or the new choice.
      - content
    * - ``path_random``, ``path_random_small``, ``path_many_qps``
      - random commands, retransmits and markers over 12 or 40 QPs with ECN,
-       trim, timeout and acknowledgment reports, probe replies, DENIED
+       clean, trim, timeout and acknowledgment reports, probe replies, DENIED
        writes, plane changes, peer updates and egress marks; both builds
    * - ``path_backpressure``
      - the same with 60% backpressure on every output
@@ -634,16 +714,17 @@ change is accepted with either the old or the new choice.
        then full reconfiguration and traffic
    * - ``path_rotation``
      - fairness (each of 16 paths 4 times in 64 commands, each of 5 paths 10
-       times in 50), egress preference, score leak and SKIP expiry over a
-       64-path rotation
+       times in 50), egress preference, GOOD scores kept and SKIP expiry over
+       a 64-path rotation
    * - ``path_retransmit``
      - retransmits avoid the original path, and take it when it is the only
        usable one
    * - ``path_all_skip``
-     - SKIP entry, expiry, and the all-SKIP rule with equal and with
-       different scores and on a one-path profile whose only path is marked
-       again and again; markers right after the path states of a context not
-       yet ready were written
+     - SKIP entry, expiry, marks on every path leaving GOOD paths, and the
+       all-SKIP rule with equal and with different scores and on a one-path
+       profile whose only path is marked again and again without leaving
+       GOOD; markers right after the path states of a context not yet ready
+       were written
    * - ``path_probe``
      - ASSUMED_BAD after two timeouts, probe rotation and rate, recovery by
        replies, a gate closed by all-bad paths and reopened by a reply, a
@@ -658,6 +739,24 @@ change is accepted with either the old or the new choice.
    * - ``path_latency``, ``path_latency_budget``
      - commands alone and in a stream on an idle unit, the latency from
        ``cmd_i`` to ``fetch_cmd_valid_o`` against 5 and against 3 cycles
+   * - ``path_ecn_paths``, ``path_ecn_paths_large``
+     - paths 0 and 1 of eight marked on every command, one SACK report per
+       16 commands built as the responder builds it: the marked paths' share
+       below 0.8 of the others' (it prints the share), the plane minimum
+       kept, and an even rotation again after marking stops
+   * - ``path_ecn_even``
+     - every path of eight marked alike in turn with weights of 4 and more:
+       no path leaves GOOD and the rotation stays exactly even
+   * - ``path_trim_even``
+     - 32 trims per round spread evenly over 64 paths with a clean SACK per
+       round: no path leaves GOOD
+   * - ``path_plane_min``, ``path_plane_min_large``
+     - the paths of one plane marked above the mean with ``min_good`` 0 to
+       4: exactly the paths above the minimum go SKIP
+   * - ``path_decay``
+     - decay periods 0, 5, 10 and 15 with ECN, clean and trim reports on
+       every path, states read back against the model, then SACKs naming a
+       SKIP path until every GOOD score is zero and the SKIP count unchanged
    * - ``path_port_status``, ``path_port_status_large``
      - local plane failure and recovery with repeats until replies, a lost
        first update on the way down and on the way up, replies with an old
@@ -665,19 +764,27 @@ change is accepted with either the old or the new choice.
        lost and a reordered one, a peer with no plane left, an unknown
        sender, a full GID set, peer removal and reinsertion
 
-Every test of the list passes in the simulator except
-``path_latency_budget``, a known issue. The tests of this list and of the
-independent testbench also passed on seeds 20 to 27 (240 runs). An earlier
-sweep found one testbench fault, a model that kept a stale egress mark across
-a reset, which is fixed. The testbench built and ran in Verilator (small
-build) before the latency and timing changes and was not run there again. As
-a check on the checks, faults were put into copies of the RTL outside the
-repository: a missed rotation end at path 63, a SKIP threshold off by one, a
-loss limit off by one, a lost avoid rule, a SKIP recovery that ignores
-scores, a port status reply accepted with any sequence, forwarding of the
-path or meta row removed, a probe reply ignored while its QP is out of ready,
-and the input and output bypasses removed (against ``path_latency``). Each
-made at least one test fail.
+Every test of the list passes in the simulator on the present RTL except
+``path_latency_budget``, a known issue. The independent testbench
+(``dv/unit/path_ind``) was written for the earlier scoring, in which a score
+above an absolute limit made a path SKIP and scores leaked at rotation ends,
+and it was not run against the present rules. Before that change the tests of
+this list and of the independent testbench passed on seeds 20 to 27 (240
+runs); an earlier sweep found one testbench fault, a model that kept a stale
+egress mark across a reset, which is fixed. The testbench built and ran in
+Verilator (small build) before the latency and timing changes and was not run
+there again. As a check on the checks, faults were put into copies of the RTL
+outside the repository before the scoring change: a missed rotation end at
+path 63, a SKIP threshold off by one, a loss limit off by one, a lost avoid
+rule, a SKIP recovery that ignores scores, a port status reply accepted with
+any sequence, forwarding of the path or meta row removed, a probe reply
+ignored while its QP is out of ready, and the input and output bypasses
+removed (against ``path_latency``). Each made at least one test fail. For
+the present scoring, four faults were put into copies of the RTL outside the
+repository, each caught by the test named: the plane minimum ignored
+(``path_plane_min``), the decay never applied (``path_decay``), the SKIP
+test without the score sum (``path_ecn_even``) and clean reports ignored
+(``path_random`` and ``path_decay``).
 
 Known limits
 ------------
@@ -690,6 +797,20 @@ Known limits
   on the scheduler taking gate events.
 - The path row is 512 bits per QP (2 Mbit in the large build). A 6-bit path
   record would fit 384 bits.
+- A SACK names one path, the latest marked one. With a fixed SACK phase in
+  a strict rotation the same marked path is named each time (path 1 in the
+  expected-share case above), and a second marked path is named only while
+  the first is SKIP. Under marks spread at random over every path, the named
+  path is random, and a path that happens to be named several times running
+  goes SKIP for its rotations, so paths leave the rotation briefly in turn
+  while the shares stay close to even. ``ecn_share.py`` with 20% of the
+  packets on every path marked at random gives shares of 0.992 to 1.008 of
+  the mean and 1,093 SKIP entries in 4,000 SACKs. This is a computation from
+  the rules, not a test.
+- The decay counts SACKs, not packets, so the same marks decay faster per
+  packet when SACKs are sent more often. With a SACK on every packet, a
+  marked path gains no more per rotation than the decay takes, and the
+  computation gives the marked paths their full share (1.000).
 - Loss counts never decay, because the tracker sends no ``PathEvtAcked``
   reports. A path with rare timeouts eventually becomes ASSUMED_BAD and is
   recovered by its probe.
@@ -703,7 +824,9 @@ Known limits
   cycles, which is ample for probe replies and port status traffic but not a
   general header path.
 - ``make synth`` of the large build (``SYNTH_TOPS=lug_path``) meets the
-  clock by 29 ps, because synthesis spends spare time on area, so the figure
-  says little about logic depth. Run with a copy of the constraints whose
-  period is 1,700 ps, the same estimate met that clock too (1 ps). The unit
-  has not been laid out.
+  clock by 5 ps (200,259 cells), on the path from the stage 2 operation
+  through the forwarded row and the score sum to the registered bound of the
+  SKIP test. Synthesis spends spare time on area, so the figure says little
+  about logic depth. Before the score sums were added, a run with a copy of
+  the constraints whose period is 1,700 ps met that clock too (1 ps); this
+  was not repeated. The unit has not been laid out.

@@ -6,6 +6,10 @@ module lug_path_cand
   import lug_path_pkg::*;
 (
     input path_op_e                     kind_i,
+    input logic         [    PathW-1:0] path_i,
+    input logic         [          7:0] weight_i,
+    input logic         [   ScoreW-1:0] score_limit_i,
+    input logic         [          3:0] min_good_i,
     input logic                         avoid_valid_i,
     input logic         [    PathW-1:0] avoid_path_i,
     input path_row_t                    row_i,
@@ -17,7 +21,13 @@ module lug_path_cand
     output logic [PathsPerProfile-1:0] usable_o,
     output logic [PathsPerProfile-1:0] selectable_o,
     output logic [PathsPerProfile-1:0] pick_mask_o,
-    output logic                       recover_o
+    output logic                       recover_o,
+
+    // the reported path's raised score and the two sides of its SKIP test
+    output logic [ScoreW-1:0] raised_o,
+    output logic [BoundW-1:0] skip_lhs_o,
+    output logic [BoundW-1:0] skip_bound_o,
+    output logic              plane_spare_o
 );
 
   localparam int unsigned ScoreValues = 1 << ScoreW;
@@ -114,6 +124,43 @@ module lug_path_cand
       recover_o   = 1'b1;
     end
   end
+
+  // mean of the good valid scores, and the good paths left on the reported path's plane
+  logic [PathsPerProfile-1:0] good_valid;
+  logic [PathsPerProfile-1:0] same_plane;
+  logic [ScoreSumW-1:0] score_sum;
+  logic [CountW-1:0] good_count;
+  logic [CountW-1:0] plane_good;
+  logic [ScoreW-1:0] score_old;
+  logic [2:0] raise;
+  logic [ScoreW:0] raise_sum;
+
+  assign good_valid = good & valid_o;
+
+  always_comb begin
+    same_plane = '0;
+    for (int unsigned k = 0; k < NumPlanes; k++) begin
+      if (masks_i[k][path_i]) begin
+        same_plane |= masks_i[k];
+      end
+    end
+  end
+
+  assign score_sum = score_total(row_i, good_valid);
+  assign good_count = count_ones(good_valid);
+  assign plane_good = count_ones(good_valid & same_plane);
+  assign plane_spare_o = plane_good > CountW'(min_good_i);
+
+  // the raise is the weight, at least 1 and at most RaiseMax
+  assign score_old = row_i[path_i].score;
+  assign raise = (weight_i == '0) ? 3'd1 : (weight_i > 8'(RaiseMax)) ? 3'(RaiseMax) : 3'(weight_i);
+  assign raise_sum = {1'b0, score_old} + (ScoreW + 1)'(raise);
+  assign raised_o = raise_sum[ScoreW] ? ScoreMax : raise_sum[ScoreW-1:0];
+
+  // raised * N > sum after the raise + limit * N, rewritten for the sum before
+  // it; the two sides are only meaningful for a good valid reported path
+  assign skip_lhs_o = BoundW'(raised_o) * BoundW'(good_count - 1'b1) + BoundW'(score_old);
+  assign skip_bound_o = BoundW'(score_sum) + BoundW'(score_limit_i) * BoundW'(good_count);
 
   `LUG_ASSERT_COMB(recover_only_without_good, $isunknown({row_i, masks_i, usable_i})
                    || !recover_o || good_usable == '0)

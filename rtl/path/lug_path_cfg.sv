@@ -82,7 +82,9 @@ module lug_path_cfg
   assign set_written = '{
           score_limit: req_i.wdata[3:0],
           skip_rotations: req_i.wdata[11:8],
-          loss_limit: req_i.wdata[17:16]
+          loss_limit: req_i.wdata[17:16],
+          min_good: req_i.wdata[27:24],
+          decay_sacks: req_i.wdata[31:28]
       };
 
   // request decode
@@ -212,6 +214,8 @@ module lug_path_cfg
         rsp_rdata_o[3:0]   = prof_set_i.score_limit;
         rsp_rdata_o[11:8]  = prof_set_i.skip_rotations;
         rsp_rdata_o[17:16] = prof_set_i.loss_limit;
+        rsp_rdata_o[27:24] = prof_set_i.min_good;
+        rsp_rdata_o[31:28] = prof_set_i.decay_sacks;
       end else if (is_unit_set) begin
         rsp_rdata_o[15:0]  = probe_interval_i;
         rsp_rdata_o[31:16] = ps_interval_i;

@@ -22,7 +22,14 @@ module lug_path_exec
     input logic          [PathsPerProfile-1:0] selectable_i,
     input logic          [PathsPerProfile-1:0] pick_mask_i,
     input logic                                recover_i,
+    input logic          [         ScoreW-1:0] raised_i,
+    input logic          [         BoundW-1:0] skip_lhs_i,
+    input logic          [         BoundW-1:0] skip_bound_i,
+    input logic                                plane_spare_i,
+    // the threshold and the plane minimum act in stage 2
+    /* verilator lint_off UNUSEDSIGNAL */
     input prof_set_t                           set_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // port status update received, and its sender's record
     input logic [NumPlanes-1:0] rx_mask_i,
@@ -139,20 +146,18 @@ module lug_path_exec
     end
   end
 
-  // one rotation ends: scores leak by one and expired skips return to good
-  path_row_t decayed;
+  // one rotation ends: skips count down and expired ones return to good
+  path_row_t rotated;
 
   always_comb begin
     for (int unsigned p = 0; p < PathsPerProfile; p++) begin
-      decayed[p] = row_i[p];
-      if (row_i[p].state == PathGood && row_i[p].score != '0) begin
-        decayed[p].score = row_i[p].score - 1'b1;
-      end else if (row_i[p].state == PathSkip) begin
+      rotated[p] = row_i[p];
+      if (row_i[p].state == PathSkip) begin
         if (row_i[p].score <= ScoreW'(1)) begin
-          decayed[p].state = PathGood;
-          decayed[p].score = '0;
+          rotated[p].state = PathGood;
+          rotated[p].score = '0;
         end else begin
-          decayed[p].score = row_i[p].score - 1'b1;
+          rotated[p].score = row_i[p].score - 1'b1;
         end
       end
     end
@@ -167,8 +172,13 @@ module lug_path_exec
   /* verilator lint_off UNUSEDSIGNAL */
   qpc_t qpc_written;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [ScoreW:0] score_sum;
-  logic [ScoreW-1:0] score_new;
+  logic [ScoreW-1:0] score_lower;
+  logic scored_path;
+  logic sack;
+  logic [DecayW-1:0] sacks_next;
+  logic decay_step;
+  path_row_t event_row;
+  path_row_t decayed;
   logic [LossW:0] loss_sum;
   logic [LossW-1:0] loss_new;
   logic score_skip;
@@ -180,9 +190,12 @@ module lug_path_exec
 
   assign entry = row_i[op_i.path];
   assign path_bit = PathsPerProfile'(1) << op_i.path;
-  assign score_sum = {1'b0, entry.score} + (ScoreW + 1)'(op_i.weight[7:6]) + 1'b1;
-  assign score_new = score_sum[ScoreW] ? ScoreMax : score_sum[ScoreW-1:0];
-  assign score_skip = score_new > set_i.score_limit;
+  // reports move only good paths that are valid entries of the profile
+  assign scored_path = entry.state == PathGood && valid_mask_i[op_i.path];
+  assign score_lower = (entry.score == '0) ? '0 : entry.score - 1'b1;
+
+  // raised score above the QP's mean by the threshold, summed in stage 2
+  assign score_skip = skip_lhs_i > skip_bound_i && plane_spare_i;
   assign loss_sum = {1'b0, entry.loss} + 1'b1;
   assign loss_new = loss_sum[LossW] ? '1 : loss_sum[LossW-1:0];
   assign loss_bad = set_i.loss_limit != '0 && loss_new >= set_i.loss_limit;
@@ -192,12 +205,12 @@ module lug_path_exec
 
   always_comb begin
     scored = entry;
-    if (entry.state == PathGood) begin
+    if (scored_path) begin
       if (score_skip) begin
         scored.state = PathSkip;
         scored.score = (set_i.skip_rotations == '0) ? ScoreW'(1) : set_i.skip_rotations;
       end else begin
-        scored.score = score_new;
+        scored.score = raised_i;
       end
     end
   end
@@ -209,6 +222,40 @@ module lug_path_exec
         lost = '{state: PathAssumedBad, loss: '0, score: '0};
       end else begin
         lost.loss = loss_new;
+      end
+    end
+  end
+
+  // every SACK counts toward the QP's next decay step
+  assign sack = op_i.evt_kind == PathEvtEcn || op_i.evt_kind == PathEvtClean;
+  assign sacks_next = meta_i.sacks + 1'b1;
+  assign decay_step = set_i.decay_sacks != '0 && sacks_next >= set_i.decay_sacks;
+
+  always_comb begin
+    event_row = row_i;
+    case (op_i.evt_kind)
+      PathEvtEcn, PathEvtTrim: begin
+        event_row[op_i.path] = scored;
+      end
+      PathEvtClean: begin
+        if (scored_path) begin
+          event_row[op_i.path].score = score_lower;
+        end
+      end
+      PathEvtTimeout: begin
+        event_row[op_i.path] = lost;
+      end
+      default: begin
+        event_row[op_i.path].loss = '0;
+      end
+    endcase
+  end
+
+  always_comb begin
+    for (int unsigned p = 0; p < PathsPerProfile; p++) begin
+      decayed[p] = event_row[p];
+      if (event_row[p].state == PathGood && event_row[p].score != '0) begin
+        decayed[p].score = event_row[p].score - 1'b1;
       end
     end
   end
@@ -263,7 +310,7 @@ module lug_path_exec
             ev_read_o = 1'b1;
             count_o[TotCmd] = 1'b1;
             if (wrap) begin
-              row_o = decayed;
+              row_o = rotated;
             end
             if (recover_i) begin
               for (int unsigned p = 0; p < PathsPerProfile; p++) begin
@@ -299,13 +346,16 @@ module lug_path_exec
         PopEvt: begin
           if (live_i) begin
             row_we_o = 1'b1;
+            row_o = (sack && decay_step) ? decayed : event_row;
+            if (sack) begin
+              meta_we_o = 1'b1;
+              meta_o.sacks = decay_step ? '0 : sacks_next;
+            end
             case (op_i.evt_kind)
               PathEvtEcn, PathEvtTrim: begin
-                row_o[op_i.path] = scored;
-                count_o[TotSkip] = entry.state == PathGood && score_skip;
+                count_o[TotSkip] = scored_path && score_skip;
               end
               PathEvtTimeout: begin
-                row_o[op_i.path] = lost;
                 if (lost.state == PathAssumedBad && entry.state != PathAssumedBad) begin
                   count_o[TotAssumedBad] = 1'b1;
                   evt_push_o = 1'b1;
@@ -313,7 +363,6 @@ module lug_path_exec
                 end
               end
               default: begin
-                row_o[op_i.path].loss = '0;
               end
             endcase
           end
@@ -378,6 +427,7 @@ module lug_path_exec
               meta_o.ptr = known_i ? op_i.qp[PathW-1:0] & start_span : '0;
               meta_o.probe_ptr = '0;
               meta_o.closed = 1'b0;
+              meta_o.sacks = '0;
               stats_we_o = 1'b1;
               stats_o = '0;
             end

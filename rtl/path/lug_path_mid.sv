@@ -183,6 +183,11 @@ module lug_path_mid
   logic [PathsPerProfile-1:0] s2_selectable;
   logic [PathsPerProfile-1:0] s2_pick_mask;
   logic s2_recover;
+  prof_set_t s2_prof_set;
+  logic [ScoreW-1:0] s2_raised;
+  logic [BoundW-1:0] s2_skip_lhs;
+  logic [BoundW-1:0] s2_skip_bound;
+  logic s2_plane_spare;
   logic [PeerW-1:0] s3_hit_peer_q;
 
   // the operation one slot ahead wrote its rows after this one read them
@@ -198,8 +203,14 @@ module lug_path_mid
     end
   end
 
+  assign s2_prof_set = prof_set_i[s2_meta.profile];
+
   lug_path_cand u_cand (
       .kind_i       (s2_q.kind),
+      .path_i       (s2_q.path),
+      .weight_i     (s2_q.weight),
+      .score_limit_i(s2_prof_set.score_limit),
+      .min_good_i   (s2_prof_set.min_good),
       .avoid_valid_i(s2_q.avoid_valid),
       .avoid_path_i (s2_q.avoid_path),
       .row_i        (s2_row),
@@ -210,7 +221,11 @@ module lug_path_mid
       .usable_o     (s2_usable_mask),
       .selectable_o (s2_selectable),
       .pick_mask_o  (s2_pick_mask),
-      .recover_o    (s2_recover)
+      .recover_o    (s2_recover),
+      .raised_o     (s2_raised),
+      .skip_lhs_o   (s2_skip_lhs),
+      .skip_bound_o (s2_skip_bound),
+      .plane_spare_o(s2_plane_spare)
   );
 
   assign seq_read = s2_valid_q && (s2_q.kind == PopPsRx || (s2_q.kind == PopCfg && cfg_peer_read_i));
@@ -241,6 +256,10 @@ module lug_path_mid
   logic [PathsPerProfile-1:0] s3_selectable_q;
   logic [PathsPerProfile-1:0] s3_pick_mask_q;
   logic s3_recover_q;
+  logic [ScoreW-1:0] s3_raised_q;
+  logic [BoundW-1:0] s3_skip_lhs_q;
+  logic [BoundW-1:0] s3_skip_bound_q;
+  logic s3_plane_spare_q;
   prof_set_t s3_prof_set_q;
   peer_set_t s3_set_rdata_q;
   logic s3_hit_q;
@@ -268,7 +287,11 @@ module lug_path_mid
       s3_selectable_q  <= s2_selectable;
       s3_pick_mask_q   <= s2_pick_mask;
       s3_recover_q     <= s2_recover;
-      s3_prof_set_q    <= prof_set_i[s2_meta.profile];
+      s3_raised_q      <= s2_raised;
+      s3_skip_lhs_q    <= s2_skip_lhs;
+      s3_skip_bound_q  <= s2_skip_bound;
+      s3_plane_spare_q <= s2_plane_spare;
+      s3_prof_set_q    <= s2_prof_set;
       s3_set_rdata_q   <= s2_set_rdata_q;
       s3_set_q         <= s2_set_q;
       s3_hit_q         <= s2_hit_q;
@@ -321,6 +344,10 @@ module lug_path_mid
   assign s3_o.selectable  = s3_selectable_q;
   assign s3_o.pick_mask   = s3_pick_mask_q;
   assign s3_o.recover     = s3_recover_q;
+  assign s3_o.raised      = s3_raised_q;
+  assign s3_o.skip_lhs    = s3_skip_lhs_q;
+  assign s3_o.skip_bound  = s3_skip_bound_q;
+  assign s3_o.plane_spare = s3_plane_spare_q;
   assign s3_o.prof_set    = s3_prof_set_q;
   assign s3_o.set_rdata   = s3_set_rdata_q;
   assign s3_o.peer_set    = s3_set_q;

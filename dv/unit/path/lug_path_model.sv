@@ -33,6 +33,8 @@ package lug_path_model_pkg;
     int score_limit[NumPathProfiles];
     int skip_rot[NumPathProfiles];
     int loss_limit[NumPathProfiles];
+    int min_good[NumPathProfiles];
+    int decay_sacks[NumPathProfiles];
 
     // QPs
     bit live[NumQp];
@@ -41,6 +43,7 @@ package lug_path_model_pkg;
     int peer[NumQp];
     int ptr[NumQp];
     int probe_ptr[NumQp];
+    int sacks[NumQp];
     bit closed[NumQp];
     path_state_e st[NumQp][Paths];
     int loss[NumQp][Paths];
@@ -68,9 +71,11 @@ package lug_path_model_pkg;
 
     function void reset();
       for (int p = 0; p < NumPathProfiles; p++) begin
-        score_limit[p] = 8;
+        score_limit[p] = 4;
         skip_rot[p] = 4;
         loss_limit[p] = 2;
+        min_good[p] = 2;
+        decay_sacks[p] = 8;
         for (int e = 0; e < Paths; e++) begin
           pvalid[p][e] = 0;
           pplane[p][e] = 0;
@@ -113,6 +118,7 @@ package lug_path_model_pkg;
       live[q] = 1;
       ptr[q] = start_ptr(q);
       probe_ptr[q] = 0;
+      sacks[q] = 0;
       closed[q] = 0;
       for (int e = 0; e < Paths; e++) begin
         st[q][e] = PathGood;
@@ -160,11 +166,10 @@ package lug_path_model_pkg;
       return -1;
     endfunction
 
-    function void decay(int q);
+    // end of a rotation
+    function void rotation_end(int q);
       for (int e = 0; e < Paths; e++) begin
-        if (st[q][e] == PathGood && score[q][e] > 0) begin
-          score[q][e]--;
-        end else if (st[q][e] == PathSkip) begin
+        if (st[q][e] == PathSkip) begin
           if (score[q][e] <= 1) begin
             st[q][e] = PathGood;
             score[q][e] = 0;
@@ -237,7 +242,7 @@ package lug_path_model_pkg;
         end
         return r;
       end
-      if (wrapped) decay(q);
+      if (wrapped) rotation_end(q);
       if (recover) begin
         st[q][e] = PathGood;
         score[q][e] = 0;
@@ -256,25 +261,45 @@ package lug_path_model_pkg;
       return r;
     endfunction
 
+    // mean test of a raised path: score * N > sum + limit * N over the good
+    // valid entries, and the path's plane keeps more than the minimum
+    function bit skip_due(int q, int e);
+      int pr = profile[q];
+      int n = 0;
+      int sum = 0;
+      int same = 0;
+      for (int p = 0; p < Paths; p++) begin
+        if (pvalid[pr][p] && st[q][p] == PathGood) begin
+          n++;
+          sum += score[q][p];
+          if (pplane[pr][p] == pplane[pr][e]) same++;
+        end
+      end
+      return score[q][e] * n > sum + score_limit[pr] * n && same > min_good[pr];
+    endfunction
+
     // returns 1 when the path became ASSUMED_BAD
     function bit path_event(int q, int e, path_evt_kind_e kind, bit [7:0] weight);
       int pr = profile[q];
-      int s;
       int l;
+      bit scored;
+      bit bad = 0;
       if (!live[q]) return 0;
+      scored = st[q][e] == PathGood && pvalid[pr][e];
       case (kind)
         PathEvtEcn, PathEvtTrim: begin
-          if (st[q][e] == PathGood) begin
-            s = score[q][e] + 1 + weight[7:6];
-            if (s > ScoreMax) s = ScoreMax;
-            if (s > score_limit[pr]) begin
+          if (scored) begin
+            int raise = (weight == 0) ? 1 : (weight > 4) ? 4 : int'(weight);
+            score[q][e] = (score[q][e] + raise > ScoreMax) ? ScoreMax : score[q][e] + raise;
+            if (skip_due(q, e)) begin
               st[q][e] = PathSkip;
               score[q][e] = (skip_rot[pr] == 0) ? 1 : skip_rot[pr];
               skips++;
-            end else begin
-              score[q][e] = s;
             end
           end
+        end
+        PathEvtClean: begin
+          if (scored && score[q][e] > 0) score[q][e]--;
         end
         PathEvtTimeout: begin
           if (st[q][e] == PathGood || st[q][e] == PathSkip) begin
@@ -285,14 +310,25 @@ package lug_path_model_pkg;
               loss[q][e] = 0;
               score[q][e] = 0;
               bads++;
-              return 1;
+              bad = 1;
+            end else begin
+              loss[q][e] = l;
             end
-            loss[q][e] = l;
           end
         end
         default: loss[q][e] = 0;
       endcase
-      return 0;
+      // every SACK counts toward the next decay step of the QP's good scores
+      if (kind == PathEvtEcn || kind == PathEvtClean) begin
+        sacks[q] = (sacks[q] + 1) % 16;
+        if (decay_sacks[pr] != 0 && sacks[q] >= decay_sacks[pr]) begin
+          sacks[q] = 0;
+          for (int p = 0; p < Paths; p++) begin
+            if (st[q][p] == PathGood && score[q][p] > 0) score[q][p]--;
+          end
+        end
+      end
+      return bad;
     endfunction
 
     function bit has_bad(int q);

@@ -174,6 +174,7 @@ module lug_path_tb;
   longint replies_seen = 0;
   longint evts_seen = 0;
   int path_count[NumQp][PathsPerProfile];
+  int pick_log[NumQp][$];
   int ps_count[NumPeers];
   bit [15:0] ps_last_seq[NumPeers];
   int ps_ack_ppm = 1_000_000;
@@ -306,15 +307,20 @@ module lug_path_tb;
     cfg_write(TblPathProfile, prof * PathsPerProfile + e, row);
   endtask
 
-  task automatic set_profile_settings(int prof, int limit, int skip, int loss);
+  task automatic set_profile_settings(int prof, int limit, int skip, int loss, int min_good = 2,
+                                      int decay = 8);
     bit [CfgRowW-1:0] row = '0;
     row[3:0]   = 4'(limit);
     row[11:8]  = 4'(skip);
     row[17:16] = 2'(loss);
+    row[27:24] = 4'(min_good);
+    row[31:28] = 4'(decay);
     cfg_write(TblPathProfile, ProfileSetRow + prof, row);
     m.score_limit[prof] = limit;
     m.skip_rot[prof] = skip;
     m.loss_limit[prof] = loss;
+    m.min_good[prof] = min_good;
+    m.decay_sacks[prof] = decay;
   endtask
 
   task automatic set_unit_settings(int probe_ticks, int ps_ticks);
@@ -700,6 +706,7 @@ module lug_path_tb;
           cmds_seen++;
           path_count[q][fetch_cmd.path]++;
           last_path[q] = fetch_cmd.path;
+          pick_log[q].push_back(int'(fetch_cmd.path));
         end
       end
       if (trk_valid && trk_ready) check_cmd("tracker", trk_cmd, exp_trk);
@@ -1068,9 +1075,9 @@ module lug_path_tb;
     @(negedge clk);
     rst_n <= 1'b1;
     // the block leaves reset with every plane coming up
-    m.local_mask = plane_up & glb.plane_enable;
+    m.local_mask  = plane_up & glb.plane_enable;
     m.egress_high = egress_high;
-    m.local_seq  = 16'd1;
+    m.local_seq   = 16'd1;
     for (int k = 0; k < NumPlanes; k++) begin
       if (m.local_mask[k]) begin
         evt_t e = '{code: EvtPlaneUp, info: 12'(m.local_mask), index: 16'(k)};
@@ -1102,10 +1109,12 @@ module lug_path_tb;
   task automatic random_event(int q);
     int e = rng.below(8);
     case (rng.below(
-        8
+        9
     ))
       0, 1, 2: send_evt(q, e, PathEvtEcn, 8'(rng.next()), 0);
-      3, 4: send_evt(q, e, PathEvtTrim, 8'd1, 1);
+      3: send_evt(q, e, PathEvtTrim, 8'd1, 1);
+      4: send_evt(q, e, PathEvtClean, 8'(rng.next()), 0);
+      8: send_evt(q, e, PathEvtTrim, 8'(rng.between(2, 5)), 1);
       5, 6: send_evt(q, e, PathEvtTimeout, 8'd1, 1);
       default: send_evt(q, e, PathEvtAcked, 8'd1, 1);
     endcase
@@ -1242,7 +1251,7 @@ module lug_path_tb;
     quiesce();
     egress_high <= '0;
     m.egress_high = '0;
-    // scores leak by one per rotation of 64 paths, and a SKIP path comes back
+    // scores stay over rotations of 64 paths, and a SKIP path comes back
     for (int e = 0; e < 8; e++) write_state(q3, e, PathGood, 0, 5 + e);
     write_state(q3, 9, PathSkip, 0, 2);
     for (int i = 0; i < 20; i++) send_cmd(q3, CmdData);
@@ -1254,7 +1263,8 @@ module lug_path_tb;
     for (int i = 0; i < 70; i++) send_cmd(q3, CmdData);
     quiesce();
     check_states(q3);
-    if (m.score[q3][7] != 12 - 2 || m.st[q3][9] != PathGood) fail("model: scores did not leak");
+    if (m.score[q3][7] != 12 || m.st[q3][9] != PathGood)
+      fail("model: a score moved over rotations or a SKIP path did not return");
     final_checks("rotation");
   endtask
 
@@ -1277,18 +1287,23 @@ module lug_path_tb;
   task automatic test_all_skip();
     int q = 1;
     configure(2, 1);
-    set_profile_settings(1, 2, 3, 2);
+    set_profile_settings(1, 2, 3, 2, 0);
     for (int i = 0; i < 10; i++) send_cmd(q, CmdData);
     quiesce();
     // two of five paths skip, the others carry the traffic
     send_evt(q, 0, PathEvtEcn, 8'hff, 0);
     send_evt(q, 2, PathEvtTrim, 8'hc0, 1);
     quiesce();
+    if (m.state_count(q, PathSkip) != 2) fail("setup: two marked paths are not in SKIP");
     for (int i = 0; i < 30; i++) send_cmd(q, CmdData);
     quiesce();
-    // every path skips: the lowest score returns at once
+    // marks on every path leave the last good one in rotation, since no
+    // path exceeds its own mean
     for (int e = 0; e < 5; e++) send_evt(q, e, PathEvtEcn, 8'hff, 0);
     quiesce();
+    if (m.state_count(q, PathGood) == 0) fail("model: marks took the last good path");
+    // every path skips: the lowest score returns at once
+    for (int e = 0; e < 5; e++) write_state(q, e, PathSkip, 0, 3);
     if (m.state_count(q, PathSkip) != 5) fail("setup: not every path is in SKIP");
     send_evt(q, 3, PathEvtEcn, 8'hff, 0);
     quiesce();
@@ -1301,17 +1316,20 @@ module lug_path_tb;
     if (m.st[q][1] != PathGood) fail("model: the lowest-scored SKIP path did not return first");
     if (no_path_seen != 0) fail("a QP whose paths are all SKIP found no path");
     if (m.recoveries == 0) fail("no SKIP path was recovered");
-    // a one-path profile whose only path is marked keeps sending
+    // a one-path profile whose only path is marked never skips it, and one
+    // put in SKIP by software keeps sending
     q = 2;
     make_profile(2, 1, 1);
-    set_profile_settings(2, 2, 3, 2);
+    set_profile_settings(2, 2, 3, 2, 0);
     setup_qp(q, 2, 0);
     configured_qps = 3;
     for (int i = 0; i < 4; i++) send_cmd(q, CmdData);
     quiesce();
-    send_evt(q, 0, PathEvtEcn, 8'hff, 0);
+    for (int i = 0; i < 6; i++) send_evt(q, 0, PathEvtEcn, 8'hff, 0);
     quiesce();
-    if (m.st[q][0] != PathSkip) fail("setup: the only path is not in SKIP");
+    if (m.st[q][0] != PathGood) fail("model: the only path went SKIP");
+    check_states(q);
+    write_state(q, 0, PathSkip, 0, 3);
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 5; i++) send_cmd(q, CmdData);
       quiesce();
@@ -1397,9 +1415,9 @@ module lug_path_tb;
     begin
       ctrl_req_t c = '0;
       erth_t req = '0;
-      c.psn = PsnW'(q * PathsPerProfile);
+      c.psn   = PsnW'(q * PathsPerProfile);
       c.plane = PlaneIdxW'(m.pplane[m.profile[q]][0]);
-      req.ev = m.pev[m.profile[q]][0];
+      req.ev  = m.pev[m.profile[q]][0];
       probe_answer(q, 0, c, req);
     end
     quiesce();
@@ -1535,8 +1553,13 @@ module lug_path_tb;
       if (ps_last_seq[r] != m.local_seq) fail("plane up: port status sequence is not the latest");
       cfg_read(TblPeerMask, r, row);
       if (row[9] || row[39:32] != 8'(all_planes()) || row[63:48] != m.local_seq)
-        fail($sformatf("peer %0d after plane up: pending %0d local mask %b seq %0d", r, row[9],
-                       row[39:32], row[63:48]));
+        fail($sformatf(
+             "peer %0d after plane up: pending %0d local mask %b seq %0d",
+             r,
+             row[9],
+             row[39:32],
+             row[63:48]
+             ));
     end
     // peer 1 (QP 1) reports plane 0 down
     q = 1;
@@ -1637,6 +1660,214 @@ module lug_path_tb;
   int latency_min;
   int latency_max;
 
+  // ---------------------------------------------------------------------
+  // scores under reflected marks
+
+  // n commands of one QP, then the SACK the responder would send for them:
+  // the path of the latest marked packet with the marked count, or the path
+  // of the last packet with the flag clear
+  task automatic sack_round(int q, int n, bit marked[PathsPerProfile], ref int sacks_marked);
+    int latest;
+    int marks;
+    int last;
+    pick_log[q].delete();
+    for (int i = 0; i < n; i++) send_cmd(q, CmdData);
+    quiesce();
+    latest = -1;
+    marks  = 0;
+    last   = 0;
+    foreach (pick_log[q][i]) begin
+      last = pick_log[q][i];
+      if (marked[last]) begin
+        latest = last;
+        marks++;
+      end
+    end
+    if (pick_log[q].size() != n) fail("sack round: a command found no path");
+    if (latest >= 0) begin
+      send_evt(q, latest, PathEvtEcn, 8'(marks), 0);
+      sacks_marked++;
+    end else begin
+      send_evt(q, last, PathEvtClean, 8'd0, 0);
+    end
+    quiesce();
+  endtask
+
+  function automatic bit below_plane_min(int q);
+    int pr = m.profile[q];
+    int good[NumPlanes];
+    int valid[NumPlanes];
+    for (int k = 0; k < NumPlanes; k++) begin
+      good[k]  = 0;
+      valid[k] = 0;
+    end
+    for (int e = 0; e < PathsPerProfile; e++) begin
+      if (m.pvalid[pr][e]) begin
+        valid[m.pplane[pr][e]]++;
+        if (m.st[q][e] == PathGood) good[m.pplane[pr][e]]++;
+      end
+    end
+    for (int k = 0; k < NumPlanes; k++) begin
+      if (good[k] < m.min_good[pr] && good[k] < valid[k]) return 1;
+    end
+    return 0;
+  endfunction
+
+  // paths 0 and 1 of eight marked on every packet, a SACK every 16 packets;
+  // the marked paths must carry clearly less, and return once marking stops
+  task automatic test_ecn_paths();
+    int q = 2;
+    int sacks_marked = 0;
+    bit marked[PathsPerProfile];
+    real marked_share;
+    real clean_share;
+    configure(4, 1);
+    // eight paths on two planes with the reset settings
+    make_profile(2, 8, NumPlanes'(2'b11));
+    set_profile_settings(2, 4, 4, 2, 2, 8);
+    setup_qp(q, 2, 0);
+    for (int e = 0; e < PathsPerProfile; e++) marked[e] = e < 2;
+    for (int i = 0; i < 16; i++) sack_round(q, 16, marked, sacks_marked);
+    for (int e = 0; e < PathsPerProfile; e++) path_count[q][e] = 0;
+    for (int i = 0; i < 200; i++) begin
+      sack_round(q, 16, marked, sacks_marked);
+      if (below_plane_min(q)) fail("a plane fell below its minimum of good paths");
+    end
+    check_states(q);
+    marked_share = real'(path_count[q][0] + path_count[q][1]) / 2.0;
+    clean_share  = 0.0;
+    for (int e = 2; e < 8; e++) clean_share += real'(path_count[q][e]) / 6.0;
+    $display("ecn_paths: frames per path %0d %0d | %0d %0d %0d %0d %0d %0d, marked share %.3f",
+             path_count[q][0], path_count[q][1], path_count[q][2], path_count[q][3],
+             path_count[q][4], path_count[q][5], path_count[q][6], path_count[q][7],
+             marked_share / clean_share);
+    if (marked_share >= 0.8 * clean_share)
+      fail($sformatf("marked paths carry %.1f commands each against %.1f", marked_share, clean_share
+           ));
+    if (m.skips == 0) fail("no marked path went SKIP");
+    for (int e = 0; e < PathsPerProfile; e++) marked[e] = 0;
+    for (int i = 0; i < 10; i++) sack_round(q, 16, marked, sacks_marked);
+    for (int e = 0; e < PathsPerProfile; e++) path_count[q][e] = 0;
+    for (int i = 0; i < 40; i++) sack_round(q, 16, marked, sacks_marked);
+    for (int e = 0; e < 8; e++) begin
+      if (path_count[q][e] != 80)
+        fail($sformatf("after marking path %0d carried %0d of 640", e, path_count[q][e]));
+    end
+    final_checks("ecn_paths");
+  endtask
+
+  // every path marked evenly, in turn and in bursts on one path, with the
+  // largest weight: no path leaves the rotation
+  task automatic test_ecn_even();
+    int q = 2;
+    configure(4, 1);
+    make_profile(2, 8, all_planes());
+    setup_qp(q, 2, 0);
+    for (int round = 0; round < 60; round++) begin
+      for (int i = 0; i < 8; i++) send_cmd(q, CmdData);
+      quiesce();
+      for (int e = 0; e < 8; e++)
+      send_evt(q, (e + round) % 8, PathEvtEcn, 8'(rng.between(4, 255)), 0);
+      quiesce();
+      if (m.state_count(q, PathGood) != 8)
+        fail($sformatf("round %0d: a path left the rotation", round));
+    end
+    check_states(q);
+    for (int e = 0; e < 8; e++) begin
+      if (path_count[q][e] != 60)
+        fail($sformatf("path %0d carried %0d of 480", e, path_count[q][e]));
+    end
+    if (m.skips != 0) fail("evenly marked paths went SKIP");
+    final_checks("ecn_even");
+  endtask
+
+  // trims spread evenly over 64 paths, interleaved with clean SACKs
+  task automatic test_trim_even();
+    int q = 3;
+    configure(4, 1);
+    for (int round = 0; round < 12; round++) begin
+      for (int i = 0; i < 16; i++) send_cmd(q, CmdData);
+      quiesce();
+      for (int i = 0; i < 32; i++) send_evt(q, ((round * 32 + i) * 13) % 64, PathEvtTrim, 8'd1, 1);
+      send_evt(q, last_path[q], PathEvtClean, 8'd0, 0);
+      quiesce();
+      if (m.state_count(q, PathGood) != 64)
+        fail($sformatf("round %0d: a path left the rotation", round));
+    end
+    check_states(q);
+    if (m.skips != 0) fail("evenly trimmed paths went SKIP");
+    final_checks("trim_even");
+  endtask
+
+  // a plane keeps its minimum of good paths however its paths are marked
+  task automatic test_plane_min();
+    int q = 2;
+    int per_plane = 8 / NumPlanes;
+    int expect_good;
+    configure(4, 1);
+    make_profile(2, 8, all_planes());
+    for (int min_good = 0; min_good < 5; min_good++) begin
+      set_profile_settings(2, 1, 15, 2, min_good);
+      setup_qp(q, 2, 0);
+      for (int round = 0; round < 3; round++) begin
+        for (int i = 0; i < 8; i++) send_cmd(q, CmdData);
+        quiesce();
+        // plane 0's paths in turn, each well above the mean
+        for (int e = 0; e < 8; e += NumPlanes) send_evt(q, e, PathEvtEcn, 8'd4, 0);
+        quiesce();
+        if (below_plane_min(q)) fail($sformatf("minimum %0d not kept", min_good));
+      end
+      check_states(q);
+      expect_good = 8 - ((per_plane > min_good) ? per_plane - min_good : 0);
+      if (m.state_count(q, PathGood) != expect_good)
+        fail($sformatf(
+             "minimum %0d: %0d good paths, expected %0d",
+             min_good,
+             m.state_count(
+                 q, PathGood
+             ),
+             expect_good
+             ));
+      qp_state(q, QpReset);
+    end
+    final_checks("plane_min");
+  endtask
+
+  // scores decay by one every decay period of SACKs, whatever path they
+  // name; trims do not count
+  task automatic test_decay();
+    int q = 3;
+    configure(4, 1);
+    for (int decay = 0; decay < 16; decay += 5) begin
+      set_profile_settings(3, 15, 8, 2, 2, decay);
+      setup_qp(q, 3, 0);
+      for (int e = 0; e < 64; e++) write_state(q, e, PathGood, 0, e % 16);
+      write_state(q, 5, PathSkip, 0, 9);
+      for (int i = 0; i < 240; i++) begin
+        case (i % 5)
+          0: send_evt(q, i % 64, PathEvtEcn, 8'(i % 7), 0);
+          1: send_evt(q, i % 64, PathEvtTrim, 8'd1, 1);
+          default: send_evt(q, i % 64, PathEvtClean, 8'd0, 0);
+        endcase
+        if (i % 40 == 0) begin
+          quiesce();
+          check_states(q);
+        end
+      end
+      // sixteen decay steps from SACKs that name the SKIP path
+      for (int i = 0; i < 16 * decay; i++) send_evt(q, 5, PathEvtClean, 8'd0, 0);
+      quiesce();
+      check_states(q);
+      for (int e = 0; e < 64; e++) begin
+        if (decay != 0 && e != 5 && m.score[q][e] != 0)
+          fail($sformatf("decay %0d: path %0d kept score %0d", decay, e, m.score[q][e]));
+      end
+      if (m.st[q][5] != PathSkip || m.score[q][5] != 9) fail("a SKIP path's count moved by SACKs");
+      qp_state(q, QpReset);
+    end
+    final_checks("decay");
+  endtask
+
   task automatic clear_latency();
     latency_min = 1 << 30;
     latency_max = 0;
@@ -1681,8 +1912,8 @@ module lug_path_tb;
     clear_latency();
     for (int i = 0; i < 64; i++) send_cmd(i % 2, CmdData);
     quiesce();
-    $display("command latency: alone %0d to %0d cycles, in a stream %0d to %0d cycles",
-             single_min, single_max, latency_min, latency_max);
+    $display("command latency: alone %0d to %0d cycles, in a stream %0d to %0d cycles", single_min,
+             single_max, latency_min, latency_max);
     if (limit > 0 && single_max > limit)
       fail($sformatf("a command alone took %0d cycles, limit %0d", single_max, limit));
     final_checks("latency");
@@ -1723,6 +1954,11 @@ module lug_path_tb;
       "port_status": test_port_status();
       "all_planes_down": test_all_planes_down();
       "latency": test_latency();
+      "ecn_paths": test_ecn_paths();
+      "ecn_even": test_ecn_even();
+      "trim_even": test_trim_even();
+      "plane_min": test_plane_min();
+      "decay": test_decay();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(

@@ -145,6 +145,9 @@ module lug_path_ind_tb;
   int score_limit[NumPathProfiles];
   int skip_rotations[NumPathProfiles];
   int loss_limit[NumPathProfiles];
+  int min_good[NumPathProfiles];
+  int decay_period[NumPathProfiles];
+  int qp_sacks[NumQp];
   int probe_interval;
   int ps_interval;
   int qp_profile[NumQp];
@@ -268,10 +271,10 @@ module lug_path_ind_tb;
     path_row[qp][p].score = score;
   endfunction
 
+  // only SKIP paths count down at a rotation's end
   function automatic void end_rotation(int qp);
     for (int p = 0; p < PathsPerProfile; p++) begin
       model_path_t r = path_row[qp][p];
-      if (r.state == PathGood && r.score > 0) path_row[qp][p].score = r.score - 1;
       if (r.state == PathSkip) begin
         if (r.score <= 1) begin
           set_state(qp, p, PathGood, r.loss, 0);
@@ -384,22 +387,41 @@ module lug_path_ind_tb;
   endfunction
 
   // path reports from the tracker and the congestion controller
+  // a scored path is GOOD and a valid entry of the QP's profile
+  function automatic bit scored(int qp, int p);
+    return path_row[qp][p].state == PathGood && entry[qp_profile[qp]][p].valid;
+  endfunction
+
   function automatic void model_report(path_evt_t r);
     int qp = r.qp, p = r.path, prof = qp_profile[qp];
     model_path_t row = path_row[qp][p];
     case (r.kind)
       PathEvtEcn, PathEvtTrim: begin
-        if (row.state == PathGood) begin
-          int score = row.score + 1 + r.weight[7:6];
+        if (scored(qp, p)) begin
+          int raise = r.weight == 0 ? 1 : r.weight > 4 ? 4 : int'(r.weight);
+          int score = row.score + raise;
+          int count = 0, sum = 0, plane_good = 0;
           if (score > 15) score = 15;
-          if (score > score_limit[prof]) begin
+          path_row[qp][p].score = score;
+          for (int q = 0; q < PathsPerProfile; q++) begin
+            if (scored(qp, q)) begin
+              count++;
+              sum += path_row[qp][q].score;
+            end
+            if (entry[prof][q].valid && entry[prof][q].plane == entry[prof][p].plane &&
+                path_row[qp][q].state == PathGood)
+              plane_good++;
+          end
+          // above the mean by more than the limit, and the plane keeps its minimum
+          if (score * count > sum + score_limit[prof] * count && plane_good > min_good[prof]) begin
             set_state(qp, p, PathSkip, row.loss,
                       skip_rotations[prof] == 0 ? 1 : skip_rotations[prof]);
             totals[TotSkip]++;
-          end else begin
-            path_row[qp][p].score = score;
           end
         end
+      end
+      PathEvtClean: begin
+        if (scored(qp, p) && row.score > 0) path_row[qp][p].score = row.score - 1;
       end
       PathEvtTimeout: begin
         if (row.state == PathGood || row.state == PathSkip) begin
@@ -416,6 +438,15 @@ module lug_path_ind_tb;
       end
       default: path_row[qp][p].loss = 0;
     endcase
+    if ((r.kind == PathEvtEcn || r.kind == PathEvtClean) && qp_live[qp]) begin
+      qp_sacks[qp] = (qp_sacks[qp] + 1) % 16;
+      if (decay_period[prof] != 0 && qp_sacks[qp] == decay_period[prof]) begin
+        qp_sacks[qp] = 0;
+        for (int q = 0; q < PathsPerProfile; q++)
+        if (path_row[qp][q].state == PathGood && path_row[qp][q].score > 0)
+          path_row[qp][q].score--;
+      end
+    end
   endfunction
 
   // QpReady starts the rotation at the QP index modulo the power of two above the
@@ -431,6 +462,7 @@ module lug_path_ind_tb;
 
   function automatic void qp_ready(int qp);
     qp_live[qp] = 1;
+    qp_sacks[qp] = 0;
     qp_ptr[qp]  = start_pointer(qp);
     for (int w = 0; w < NumPlanes; w++) plane_count[qp][w] = 0;
     for (int p = 0; p < PathsPerProfile; p++) set_state(qp, p, PathGood, 0, 0);
@@ -552,13 +584,18 @@ module lug_path_ind_tb;
         score_limit[prof] = r.wdata[3:0];
         skip_rotations[prof] = r.wdata[11:8];
         loss_limit[prof] = r.wdata[17:16];
+        min_good[prof] = r.wdata[27:24];
+        decay_period[prof] = r.wdata[31:28];
       end else begin
         rsp.rdata[3:0] = 4'(score_limit[prof]);
         rsp.rdata[11:8] = 4'(skip_rotations[prof]);
         rsp.rdata[17:16] = 2'(loss_limit[prof]);
+        rsp.rdata[27:24] = 4'(min_good[prof]);
+        rsp.rdata[31:28] = 4'(decay_period[prof]);
         mask[3:0] = '1;
         mask[11:8] = '1;
         mask[17:16] = '1;
+        mask[31:24] = '1;
       end
     end else if (r.table_id == TblPathProfile && index == UnitSetRow) begin
       if (r.write) begin
@@ -1309,11 +1346,14 @@ module lug_path_ind_tb;
     end
   endfunction
 
-  function automatic logic [CfgRowW-1:0] settings_row(int limit, int rotations, int losses);
+  function automatic logic [CfgRowW-1:0] settings_row(int limit, int rotations, int losses,
+                                                      int good = 2, int decay = 8);
     logic [CfgRowW-1:0] row = '0;
     row[3:0]   = 4'(limit);
     row[11:8]  = 4'(rotations);
     row[17:16] = 2'(losses);
+    row[27:24] = 4'(good);
+    row[31:28] = 4'(decay);
     return row;
   endfunction
 
@@ -1438,9 +1478,11 @@ module lug_path_ind_tb;
     end
     for (int prof = 0; prof < NumPathProfiles; prof++) begin
       for (int p = 0; p < PathsPerProfile; p++) entry[prof][p] = '{0, 0, 0};
-      score_limit[prof] = ProfSetReset.score_limit;
+      score_limit[prof] = 4;
       skip_rotations[prof] = ProfSetReset.skip_rotations;
       loss_limit[prof] = ProfSetReset.loss_limit;
+      min_good[prof] = 2;
+      decay_period[prof] = 8;
     end
     probe_interval = ProbeIntervalReset;
     ps_interval = PsIntervalReset;
@@ -1481,7 +1523,8 @@ module lug_path_ind_tb;
       int used = prof == 0 ? PathsPerProfile : prof == 1 ? 16 : prof == 2 ? 5 : 40;
       write_profile(prof, used, NumPlanes);
       cfg_write(TblPathProfile, ProfileSetBase + prof, settings_row(
-                $urandom_range(4, 9), $urandom_range(0, 4), $urandom_range(1, 3)));
+                $urandom_range(0, 5), $urandom_range(0, 4), $urandom_range(1, 3),
+                $urandom_range(0, 3), $urandom_range(0, 15)));
     end
     for (int q = 0; q < NumTestPeers; q++) write_peer(q, 1, make_gid(q));
     for (int i = 0; i < NumTestQps; i++) begin
@@ -1512,7 +1555,8 @@ module lug_path_ind_tb;
         if ($urandom_range(99) < 50) trk_q.push_back(random_report(qp, 1));
         else begin
           path_evt_t r = random_report(qp, 0);
-          r.kind = PathEvtEcn;
+          r.kind = $urandom_range(99) < 60 ? PathEvtEcn : PathEvtClean;
+          r.weight = $urandom_range(99) < 70 ? 8'($urandom_range(0, 6)) : 8'($urandom());
           cc_q.push_back(r);
         end
       end
@@ -1533,7 +1577,8 @@ module lug_path_ind_tb;
                 $urandom_range(99) < 80, $urandom_range(3), $urandom_range(16'hFFFF)));
     end else if (roll < 35) begin
       cfg_write(TblPathProfile, ProfileSetBase + $urandom_range(NumTestProfiles - 1), settings_row(
-                $urandom_range(2, 15), $urandom_range(0, 6), $urandom_range(0, 3)));
+                $urandom_range(0, 15), $urandom_range(0, 6), $urandom_range(0, 3),
+                $urandom_range(0, 4), $urandom_range(0, 15)));
       if ($urandom_range(99) < 50) begin
         cfg_write(TblPathProfile, UnitSetRow, {
                   16'($urandom_range(4, 16)), 16'($urandom_range(8, 40))});
@@ -1690,7 +1735,9 @@ module lug_path_ind_tb;
             "path %0d picked %0d times in %0d commands", p, fair_count[p], used * 4));
   endtask
 
-  // SKIP entry and expiry, and the all-SKIP rule with equal and different scores
+  // SKIP entry and expiry, and the all-SKIP rule with equal and different scores.
+  // Marks never take a QP's last scored path, so SKIP states written with
+  // different scores bring the QP to the all-SKIP rule.
   task automatic directed_skip();
     int prof = 5;
     int qp = test_qps[3];
@@ -1700,7 +1747,7 @@ module lug_path_ind_tb;
     for (int p = 0; p < PathsPerProfile; p++)
       cfg_write(TblPathProfile, prof * PathsPerProfile + p, entry_row(p < 8, p % NumPlanes, 100 + p
                 ));
-    cfg_write(TblPathProfile, ProfileSetBase + prof, settings_row(2, 6, 0));
+    cfg_write(TblPathProfile, ProfileSetBase + prof, settings_row(2, 6, 0, 0, 8));
     drain(40);
     qp_evt_q.push_back('{qp: QpW'(qp), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
     drain(10);
@@ -1718,17 +1765,22 @@ module lug_path_ind_tb;
           c.avoid_valid = 0;
           cmd_q.push_back(c);
         end
-      end else begin
+      end else if ($urandom_range(99) < 80) begin
         repeat ($urandom_range(
             3, 10
         )) begin
           path_evt_t r;
           r.qp = QpW'(qp);
           r.path = PathW'($urandom_range(7));
-          r.kind = PathEvtEcn;
-          r.weight = 8'($urandom_range(3) << 6);
+          r.kind = $urandom_range(99) < 75 ? PathEvtEcn : PathEvtClean;
+          r.weight = 8'($urandom_range(6));
           cc_q.push_back(r);
         end
+      end else begin
+        for (int p = 0; p < 8; p++)
+        if (path_row[qp][p].state == PathGood)
+          cfg_write(TblPathState, qp * PathsPerProfile + p, CfgRowW'({
+                    2'(PathSkip), 2'b00, 4'($urandom_range(1, 6))}));
       end
       drain(10);
     end
