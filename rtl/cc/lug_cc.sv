@@ -188,7 +188,6 @@ module lug_cc
   logic s5_decreased_q;
   logic s5_increased_q;
   logic [TsW-1:0] s5_next_send_q;
-  logic [FracW-1:0] s5_ecn_frac_q;
 
   assign row1  = s1_row_valid_q ? cc_row_t'(row_rdata) : '0;
   assign prof1 = profiles[row1.profile];
@@ -210,8 +209,7 @@ module lug_cc
       .s5_window_o     (s5_window_q),
       .s5_decreased_o  (s5_decreased_q),
       .s5_increased_o  (s5_increased_q),
-      .s5_next_send_o  (s5_next_send_q),
-      .s5_ecn_frac_o   (s5_ecn_frac_q)
+      .s5_next_send_o  (s5_next_send_q)
   );
 
   // stage 5: clamp, gates, write-back and events
@@ -241,7 +239,6 @@ module lug_cc
       .window_i        (s5_window_q),
       .decreased_i     (s5_decreased_q),
       .next_send_i     (s5_next_send_q),
-      .ecn_frac_i      (s5_ecn_frac_q),
       .row_we_o        (row_we),
       .row_o           (row_write),
       .wheel_insert_o  (wheel_insert),

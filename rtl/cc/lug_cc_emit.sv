@@ -27,7 +27,6 @@ module lug_cc_emit
     input logic    [WindowW-1:0] window_i,
     input logic                  decreased_i,
     input logic    [    TsW-1:0] next_send_i,
-    input logic    [  FracW-1:0] ecn_frac_i,
 
     output logic                  row_we_o,
     output cc_row_t               row_o,
@@ -63,7 +62,7 @@ module lug_cc_emit
   gate_evt_t gate_window;
   gate_evt_t gate_pacer;
   logic path_push;
-  ecn_report_t report;
+  path_evt_t path_evt;
   qpc_t qpc_read;
 
   assign window_min = WindowW'(min_kb_i) << 10;
@@ -102,10 +101,11 @@ module lug_cc_emit
     wheel_insert_o = 1'b0;
     wheel_time_o = next_send_i;
     path_push = 1'b0;
-    report = '{
+    path_evt = '{
         qp: op_i.qp,
-        paths: op_i.ack.paths,
-        weight: (ecn_frac_i > FracW'(255)) ? 8'd255 : 8'(ecn_frac_i)
+        path: op_i.ack.refl_path,
+        kind: op_i.ack.refl_marked ? PathEvtEcn : PathEvtClean,
+        weight: op_i.ack.refl_marked ? ecn_weight(op_i.ack.ecn_count) : 8'd0
     };
     cfg_done_o = 1'b0;
     cfg_done_rdata_o = '0;
@@ -125,7 +125,7 @@ module lug_cc_emit
             if (decreased_i) begin
               row_o.last_decrease = op_i.now;
             end
-            path_push = op_i.ack.paths != '0 && op_i.ack.ecn_count != '0;
+            path_push = op_i.ack.refl_valid;
           end
         end
         CcOpCmd: begin
@@ -254,71 +254,30 @@ module lug_cc_emit
       .count_o     (gate_count_o)
   );
 
-  // ECN reports wait whole and leave one path at a time, lowest path first
+  // one path event per SACK, for its reflected path
   logic path_push_ready;
-  logic report_valid;
-  logic report_pop;
-  ecn_report_t report_head;
-  logic [PathsPerProfile-1:0] sent_q;
-  logic [PathsPerProfile-1:0] unsent;
-  logic [PathsPerProfile-1:0] next_bit;
-  logic path_found;
-  logic [PathW-1:0] next_path;
-  logic path_sent;
 
   lug_fifo #(
       .Depth(PathDepth),
-      .Width($bits(ecn_report_t))
+      .Width($bits(path_evt_t))
   ) u_path_queue (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
       .push_valid_i(path_push),
       .push_ready_o(path_push_ready),
-      .push_data_i (report),
-      .pop_valid_o (report_valid),
-      .pop_ready_i (report_pop),
-      .pop_data_o  (report_head),
+      .push_data_i (path_evt),
+      .pop_valid_o (path_evt_valid_o),
+      .pop_ready_i (path_evt_ready_i),
+      .pop_data_o  (path_evt_o),
       .count_o     (path_count_o)
   );
 
-  assign unsent = report_head.paths & ~sent_q;
-
-  lug_lowest_set #(
-      .Width(PathsPerProfile)
-  ) u_next_path (
-      .in_i   (unsent),
-      .found_o(path_found),
-      .idx_o  (next_path)
-  );
-
-  assign next_bit = PathsPerProfile'(1) << next_path;
-  assign path_evt_valid_o = report_valid;
-  assign path_evt_o = '{
-          qp: report_head.qp,
-          path: next_path,
-          kind: PathEvtEcn,
-          weight: report_head.weight
-      };
-  assign path_sent = path_evt_valid_o && path_evt_ready_i;
-  assign report_pop = path_sent && (unsent & ~next_bit) == '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sent_q <= '0;
-    end else if (report_pop) begin
-      sent_q <= '0;
-    end else if (path_sent) begin
-      sent_q <= sent_q | next_bit;
-    end
-  end
-
   assign count_gate_o = gate_push;
-  assign count_path_o = path_sent;
+  assign count_path_o = path_evt_valid_o && path_evt_ready_i;
 
   `LUG_ASSERT(gate_taken, !gate_push || gate_push_ready)
   `LUG_ASSERT(path_taken, !path_push || path_push_ready)
-  `LUG_ASSERT(report_has_path, !report_valid || path_found)
   `LUG_ASSERT(no_second_gate_clash, !(gate_second_q && (gate_push_window || gate_push_pacer)))
   `LUG_ASSERT(acked_within_flight,
               !(valid_i && op_i.kind == CcOpAck && ready) || in_flight_i <= row_i.in_flight)

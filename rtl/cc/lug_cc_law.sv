@@ -26,8 +26,7 @@ module lug_cc_law
     output logic    [WindowW-1:0] s5_window_o,
     output logic                  s5_decreased_o,
     output logic                  s5_increased_o,
-    output logic    [    TsW-1:0] s5_next_send_o,
-    output logic    [  FracW-1:0] s5_ecn_frac_o
+    output logic    [    TsW-1:0] s5_next_send_o
 );
 
   localparam logic [19:0] PaceBytesMax = '1;
@@ -240,7 +239,6 @@ module lug_cc_law
   logic s5_decreased_q;
   logic s5_increased_q;
   logic [TsW-1:0] s5_next_send_q;
-  logic [FracW-1:0] s5_ecn_frac_q;
 
   assign increase4 = s4_increase_product_q >> (s4_window_exp_q + 10);
   assign interval4 = s4_interval_product_q >> (s4_window_exp_q + 10);
@@ -276,7 +274,6 @@ module lug_cc_law
     end
     s5_next_send_q <= pace_base4 + ((interval4 > 55'({TsW{1'b1}} >> 1)) ? ({TsW{1'b1}} >> 1) :
                                     TsW'(interval4));
-    s5_ecn_frac_q <= s4_ecn_frac_q;
   end
 
 
@@ -293,7 +290,6 @@ module lug_cc_law
   assign s5_decreased_o = s5_decreased_q;
   assign s5_increased_o = s5_increased_q;
   assign s5_next_send_o = s5_next_send_q;
-  assign s5_ecn_frac_o = s5_ecn_frac_q;
 
   `LUG_ASSERT(one_window_change, !(s5_decreased_q && s5_increased_q))
 

@@ -267,14 +267,12 @@ module lug_cc_tb;
     q_srtt[i] = srtt;
     q_min[i] = mn;
     window_gate(i);
-    // one event per path of the acknowledgment, lowest path first
-    if (a.ecn_count != 0) begin
-      for (int p = 0; p < PathsPerProfile; p++) begin
-        if (a.paths[p]) begin
-          expect_path.push_back('{qp: QpW'(qps[i]), path: PathW'(p), kind: PathEvtEcn,
-                                weight: (fe > 255) ? 8'd255 : 8'(fe)});
-        end
-      end
+    // one event for the SACK's reflected path; the freed paths are ignored
+    if (a.refl_valid) begin
+      expect_path.push_back('{qp: QpW'(qps[i]), path: a.refl_path,
+                            kind: a.refl_marked ? PathEvtEcn : PathEvtClean,
+                            weight: !a.refl_marked ? 8'd0 :
+                                    (a.ecn_count > 255) ? 8'd255 : 8'(a.ecn_count)});
     end
   endtask
 
@@ -452,14 +450,15 @@ module lug_cc_tb;
     a.rtt_valid = $urandom_range(0, 3) != 0;
     // out-of-range samples only where no profile paces, since they hold a pacer shut for long
     a.rtt = (law_mode && $urandom_range(0, 9) == 0) ? $urandom() : $urandom_range(200, 6000);
-    a.pkt_count = 16'($urandom_range(0, 40));
+    a.pkt_count = ($urandom_range(0, 9) == 0) ? 16'($urandom_range(256, 65535)) :
+        16'($urandom_range(0, 40));
     a.ecn_count = ($urandom_range(0, 2) == 0 && a.pkt_count != 0) ?
         16'($urandom_range(0, a.pkt_count)) : '0;
     a.bp_level = ($urandom_range(0, 5) == 0) ? 8'($urandom_range(1, 10)) : '0;
-    a.paths = '0;
-    if ($urandom_range(0, 3) != 0) begin
-      repeat ($urandom_range(1, 5)) a.paths[$urandom_range(0, PathsPerProfile - 1)] = 1'b1;
-    end
+    a.refl_valid = $urandom_range(0, 3) != 0;
+    a.refl_path = PathW'($urandom_range(0, PathsPerProfile - 1));
+    // a marked flag with a zero count, as a faulty peer may send, now and then
+    a.refl_marked = a.ecn_count != '0 || $urandom_range(0, 19) == 0;
     return a;
   endfunction
 
