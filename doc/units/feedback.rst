@@ -36,8 +36,13 @@ Coalescing
 
 Each QP has a row with the counts since its last SACK (data packets, ECN-marked
 packets, payload bytes), the cumulative received bytes, the next SACK sequence
-number, the entropy value, transmit timestamp and arrival timestamp of the
-newest data packet, and its SACK and NACK counters. The data packet and
+number, the transmit timestamp and arrival timestamp of the newest data
+packet, a reflected entropy value and path index with a marked bit, and its
+SACK and NACK counters. A data packet with ``ecn_ce`` set writes its entropy
+value and path into the reflected pair and sets the marked bit. One without
+writes them only while the marked bit is clear. A SACK carries the pair and
+the bit and clears the bit, so the SACK names the latest marked packet since
+the previous SACK, or, when none was marked, the newest data packet. The data packet and
 ECN-marked counts saturate at 65,535, the limit of their CC_STATE fields.
 Three flops per QP hold
 whether a change is waiting to be reported (dirty), whether the QP has an
@@ -158,9 +163,9 @@ when the oldest job and the oldest snapshot are both present.
        and WriteIMM limit from the snapshot, reserved bytes zero, the job's
        sequence number
    * - CC_STATE
-     - ECN and packet counts and received bytes of the job, the newest data
-       packet's entropy value and transmit timestamp, the snapshot's
-       backpressure level,
+     - ECN and packet counts and received bytes of the job, the reflected
+       entropy value, path index and marked bit, the newest data packet's
+       transmit timestamp, the snapshot's backpressure level,
        service time, the registered time minus the newest data packet's
        arrival timestamp when the frame is built (0 when the QP has received
        no data packet since ``QpReady``)
@@ -353,7 +358,8 @@ total counters must match.
        timeout
    * - ``feedback_random``, ``feedback_random_small``
      - random traffic in both builds, with plane and egress changes between
-       phases
+       phases; the testbench predicts the reflected entropy value, path index
+       and marked bit of every SACK
    * - ``feedback_backpressure``
      - 60% backpressure
    * - ``feedback_reset``

@@ -192,6 +192,8 @@ module lug_feedback_out
     cc.pkt_count = job.pkt_count;
     cc.rx_bytes = job.rx_bytes;
     cc.ev = job.ev;
+    cc.ev_marked = job.marked;
+    cc.path = job.path;
     cc.bp_level = snap.bp_level;
     cc.ts = job.tx_ts;
     cc.service_time = job.seen ? now_i - job.arrival_ts : '0;

@@ -48,6 +48,8 @@ module lug_feedback_update
   logic [31:0] byte_limit;
   logic over_pkt;
   logic over_byte;
+  logic reflect;
+  logic marked_new;
 
   assign is_data = op_i.arr.kind == ArrNew || op_i.arr.kind == ArrDup;
   assign pkt_sum = {1'b0, row_i.pkt_count} + 17'd1;
@@ -59,6 +61,11 @@ module lug_feedback_update
   assign byte_limit = {6'd0, byte_thresh_kb_i, 10'd0};
   assign over_pkt = pkt_thresh_i != '0 && pkt_new >= 16'(pkt_thresh_i);
   assign over_byte = byte_thresh_kb_i != '0 && bytes_new >= byte_limit;
+
+  // a marked arrival replaces any reflected one, an unmarked one only an unmarked one
+  assign reflect = op_i.arr.ecn_ce || !row_i.marked;
+  assign marked_new = (op_i.kind == FopArr && is_data) ? row_i.marked || op_i.arr.ecn_ce :
+      row_i.marked;
 
   // decisions
   fb_row_t next;
@@ -85,7 +92,11 @@ module lug_feedback_update
           if (is_data) begin
             next.pkt_count = pkt_new;
             next.ecn_count = ecn_new;
-            next.ev = op_i.arr.ev;
+            next.marked = marked_new;
+            if (reflect) begin
+              next.ev   = op_i.arr.ev;
+              next.path = op_i.arr.path;
+            end
             next.tx_ts = op_i.arr.tx_ts;
             next.arrival_ts = op_i.arr.arrival_ts;
             next.seen = 1'b1;
@@ -188,6 +199,7 @@ module lug_feedback_update
         next.pkt_count = '0;
         next.ecn_count = '0;
         next.byte_count = '0;
+        next.marked = 1'b0;
         next.sack_seq = row_i.sack_seq + 1'b1;
         next.sacks = row_i.sacks + 32'd1;
         count_o[FbTotSack] = 1'b1;
@@ -216,6 +228,8 @@ module lug_feedback_update
         pkt_count: is_data && op_i.kind == FopArr ? pkt_new : row_i.pkt_count,
         rx_bytes: next.rx_bytes,
         seen: next.seen,
+        marked: marked_new,
+        path: next.path,
         ev: next.ev,
         tx_ts: next.tx_ts,
         arrival_ts: next.arrival_ts,

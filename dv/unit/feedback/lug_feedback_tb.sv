@@ -135,6 +135,7 @@ module lug_feedback_tb;
   bit [31:0] rx_bytes[NumQp];
   bit seen[NumQp];
   bit [EvW-1:0] last_ev[NumQp];
+  bit [PathW-1:0] last_path[NumQp];
   bit [TsW-1:0] last_tx_ts[NumQp];
   bit [TsW-1:0] last_arrival_ts[NumQp];
   longint last_arrival_at[NumQp];
@@ -217,6 +218,7 @@ module lug_feedback_tb;
       rx_bytes[q] = '0;
       seen[q] = 0;
       last_ev[q] = '0;
+      last_path[q] = '0;
       last_tx_ts[q] = '0;
       last_arrival_ts[q] = '0;
       sacks[q] = 0;
@@ -236,10 +238,12 @@ module lug_feedback_tb;
     a.psn = PsnW'(rng.next());
     a.hole = kind == ArrNew && rng.chance(60_000);
     a.reason = nack_reason_e'(rng.between(1, 4));
+    // one new packet in ten is a retransmission, which makes the next placed-through move immediate
     a.attempt = AttemptW'(rng.next());
     a.len = PktLenW'(rng.between(64, 4096));
     a.ecn_ce = rng.chance(250_000);
     a.ev = EvW'(rng.next());
+    a.path = PathW'(rng.next());
     a.plane = PlaneIdxW'(rng.below(NumPlanes));
     a.tx_ts = rng.next();
     a.arrival_ts = now - TsW'(rng.below(8));
@@ -463,6 +467,8 @@ module lug_feedback_tb;
     int ecn = 0;
     bit [31:0] bytes = rx_bytes[q];
     bit [EvW-1:0] ev = last_ev[q];
+    bit [PathW-1:0] path = last_path[q];
+    bit marked = 0;
     bit [TsW-1:0] ts = last_tx_ts[q];
     bit [TsW-1:0] ats = last_arrival_ts[q];
     bit data_seen = seen[q];
@@ -490,7 +496,7 @@ module lug_feedback_tb;
     if (s.sack_seq != seq[q])
       fail($sformatf("SACK QP %0d sequence %0d, expected %0d", q, s.sack_seq, seq[q]));
     seq[q] = s.sack_seq + 1'b1;
-    if (st.bp_level != sn.bp_level || st.resv8 != 0)
+    if (st.bp_level != sn.bp_level || st.resv1 != 0)
       fail("CC_STATE backpressure level differs from the snapshot or reserved field set");
 
     // the SACK covers a prefix of the arrivals not yet reported
@@ -543,6 +549,8 @@ module lug_feedback_tb;
     pkt = 0;
     bytes = rx_bytes[q];
     ev = last_ev[q];
+    path = last_path[q];
+    marked = 0;
     ts = last_tx_ts[q];
     ats = last_arrival_ts[q];
     data_seen = seen[q];
@@ -554,7 +562,12 @@ module lug_feedback_tb;
       if (trig[i] && i != k - 1) fail($sformatf("QP %0d: a trigger did not cut a SACK", q));
       if (pend[q][i].probe) continue;
       if (a.kind == ArrNew || a.kind == ArrDup) begin
-        ev = a.ev;
+        // the latest marked arrival, else the latest arrival
+        if (a.ecn_ce || !marked) begin
+          ev   = a.ev;
+          path = a.path;
+        end
+        marked = marked || a.ecn_ce;
         ts = a.tx_ts;
         ats = a.arrival_ts;
         data_seen = 1;
@@ -563,8 +576,19 @@ module lug_feedback_tb;
       if ((a.kind == ArrNew || a.kind == ArrPlaced) && first_change < 0)
         first_change = pend[q][i].at;
     end
-    if (st.ev != ev || st.ts != ts)
-      fail($sformatf("SACK QP %0d reflects ev %h ts %h, expected %h %h", q, st.ev, st.ts, ev, ts));
+    if (st.ev != ev || st.path != path || st.ev_marked != marked || st.ts != ts)
+      fail($sformatf(
+           "SACK QP %0d reflects ev %h path %0d marked %0d ts %h, expected %h %0d %0d %h",
+           q,
+           st.ev,
+           st.path,
+           st.ev_marked,
+           st.ts,
+           ev,
+           path,
+           marked,
+           ts
+           ));
     if (data_seen && (st.service_time > now - ats || st.service_time + 400 < now - ats)) begin
       fail($sformatf("SACK QP %0d service time %0d, packet held %0d", q, st.service_time, now - ats
            ));
@@ -591,6 +615,7 @@ module lug_feedback_tb;
     last_first_change[q] = first_change;
     rx_bytes[q] = bytes;
     last_ev[q] = ev;
+    last_path[q] = path;
     last_tx_ts[q] = ts;
     last_arrival_ts[q] = ats;
     seen[q] = data_seen;
