@@ -291,11 +291,19 @@ A snapshot request is issued ahead of data headers and answered in its S5
 with the QP's cumulative ack, placed-through PSN, advertised MPR, WriteIMM
 limit (``2^imm_ring_log2``), the bitmap of one block of the run, ``more``
 and the backpressure level. The block is the lowest pending slot of the run
-counted from the cumulative ack's slot. When no slot is pending it is the
-rotation slot if that lies in the run, else the cumulative ack's slot, and
-the rotation slot then moves to the slot after the one reported. The
+counted from the cumulative ack's slot. When no slot is pending, and on every
+fourth snapshot of the QP even when slots are pending, it is the rotation
+slot if that lies in the run, else the cumulative ack's slot, and the
+rotation slot then moves to the slot after the one reported. A 2-bit count
+in the QP row, cleared by ``QpReady``, picks the fourth snapshot. The
 snapshot clears the reported slot's pending bit and writes the row back, and
 ``more`` is set when other slots of the run are still pending.
+
+The rotation visits every block of the run within as many rotation
+snapshots as the run has blocks, so a block whose SACK was lost is reported
+again within 4 x 16 = 64 SACKs of the QP while blocks stay pending, and within
+16 when none is (interface chapter, Timer defaults). A later SACK of the
+same block carries its whole bitmap, so the lost bits are all sent again.
 ``bitmap_base`` is the start of the reported block, bit ``i`` is set when PSN
 ``bitmap_base + i`` was received, and in the cumulative ack's block the bits
 below the cumulative ack are set. A QP with an empty run reports the
@@ -355,8 +363,8 @@ Arrivals
      - Fields
    * - ``ArrNew``
      - a new packet
-     - PSN, ``hole``, attempt, length, ``ecn_ce``, entropy value, plane,
-       transmit and arrival timestamps
+     - PSN, ``hole``, attempt, length, ``ecn_ce``, entropy value, METH path
+       index, plane, transmit and arrival timestamps
    * - ``ArrDup``
      - a duplicate
      - as ``ArrNew``, ``hole`` clear
@@ -577,6 +585,11 @@ timeout.
      - the SACK that reported block 2 above the hole is discarded; a later
        arrival in block 0 is reported, and probes report block 2 again with
        the same bits
+   * - ``deliver_sack_dropped_busy``
+     - the SACK that reported block 2 is discarded while duplicates keep
+       block 1 pending; block 2 is reported again with the same bits within
+       four SACKs per block of the three-block run. Every arrival and SACK
+       must carry the METH path index that the test ties to the entropy value
    * - ``deliver_sack_dup``
      - after the pending blocks are reported, a duplicate in block 1 gets an
        immediate SACK for block 1 while the rotation points at block 0

@@ -145,7 +145,10 @@ module lug_deliver_class
   assign release_all_o = row_i.run_len != '0 && live_i &&
       ((op_i == DlSweep && idle && row_i.high == cum) || op_i == DlClose || op_i == DlReset);
 
-  // snapshot block: the lowest pending block of the run, else the next in rotation
+  // Snapshot block: the lowest pending block of the run, else the next in
+  // rotation. Every fourth snapshot takes the rotation block even while blocks
+  // are pending, so the bits of a lost SACK are sent again within four
+  // rotations of the run.
   logic [WinSlots-1:0] in_run;
   logic [WinSlots-1:0] cand;
   logic [WinSlots-1:0] cand_up;
@@ -156,6 +159,7 @@ module lug_deliver_class
   logic [WinSlotW-1:0] snap_slot;
   logic [WinSlotW-1:0] snap_rel;
   logic snap_read;
+  logic rotate;
 
   logic [WinSlots-1:0][WinSlotW-1:0] slot_rel;
 
@@ -184,9 +188,11 @@ module lug_deliver_class
       .idx_o  (any_idx)
   );
 
+  assign rotate = !snap_found || row_i.turn == 2'd3;
+
   always_comb begin
     snap_slot = cum_slot;
-    if (snap_found) begin
+    if (!rotate) begin
       snap_slot = up_found ? up_idx : any_idx;
     end else if (in_run[row_i.rot]) begin
       snap_slot = row_i.rot;
@@ -258,7 +264,8 @@ module lug_deliver_class
       DlSnap: begin
         if (snap_read) begin
           row_o.pend[snap_slot] = 1'b0;
-          if (!snap_found) begin
+          row_o.turn = row_i.turn + 1'b1;
+          if (rotate) begin
             row_o.rot = snap_slot + 1'b1;
           end
         end

@@ -244,6 +244,7 @@ module lug_deliver_issue
           imm: hdr_i.opcode == OpWriteImm,
           psn: hdr_i.psn,
           ev: hdr_i.ev,
+          path: meth.path,
           ecn_ce: hdr_i.ecn == 2'b11,
           len: hdr_i.len,
           buf_line: hdr_i.buf_line,

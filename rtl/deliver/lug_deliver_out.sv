@@ -105,6 +105,7 @@ module lug_deliver_out
     arr_pkt.len = op_i.pkt.len;
     arr_pkt.ecn_ce = op_i.pkt.ecn_ce;
     arr_pkt.ev = op_i.pkt.ev;
+    arr_pkt.path = op_i.pkt.path;
     arr_pkt.plane = op_i.pkt.plane;
     arr_pkt.tx_ts = op_i.pkt.tx_ts;
     arr_pkt.arrival_ts = op_i.pkt.arrival_ts;

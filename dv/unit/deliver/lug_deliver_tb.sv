@@ -222,9 +222,16 @@ module lug_deliver_tb;
       s.qp = int'(ctrl.qp);
       s.seth = seth_t'(ctrl.ext[ExtHdrW-1-:SethBytes*8]);
       s.cc = cc_state_t'(ctrl.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
+      // a QP's row reflects entropy value 0 and path 0 until its first packet
+      if ((s.cc.ev != '0 || s.cc.path != '0) && s.cc.path != path_of(s.cc.ev))
+        fail($sformatf("SACK QP %0d reflects path %0d with entropy value %h", s.qp, s.cc.path,
+                       s.cc.ev));
       sacks.push_back(s);
     end
     if (rst_n && ctrl_valid && ctrl_ready && ctrl.kind == CtrlNack) nacks++;
+    if (rst_n && arr_valid && arr_ready && arr.kind inside {ArrNew, ArrDup, ArrNack} &&
+        arr.path != path_of(EvW'(arr.psn)))
+      fail($sformatf("arrival of PSN %h carries path %0d", arr.psn, arr.path));
     if (rst_n && arr_valid && arr_ready) arrivals.push_back(arr);
     if (rst_n && resp_cpl_valid && resp_cpl_ready) cpls.push_back(resp_cpl);
     if (rst_n && err_valid) fail($sformatf("placement error raised for QP %0d", err.qp));
@@ -264,6 +271,11 @@ module lug_deliver_tb;
     qp_event(q, QpReady, rx_psn);
   endtask
 
+  // the path index each test packet carries, tied to its entropy value
+  function automatic bit [PathW-1:0] path_of(bit [EvW-1:0] ev);
+    return PathW'(ev) ^ PathW'(6'h15);
+  endfunction
+
   // one data packet; a WriteIMM message of one packet when msn is given
   task automatic send(int q, bit [PsnW-1:0] psn, int len = 0, int msn = -1, bit no_buf = 0);
     meth_t meth = '0;
@@ -273,6 +285,7 @@ module lug_deliver_tb;
     meth.first = 1;
     meth.last = 1;
     meth.imm_msn = (msn >= 0) ? ImmMsnW'(msn) : '0;
+    meth.path = path_of(psn);
     reth.va = 64'h1000_0000 * (q + 1) + 64'(psn[11:0]) * 64;
     reth.rkey = 32'hA000 + q;
     reth.dma_len = 32'(len);
@@ -428,6 +441,44 @@ module lug_deliver_tb;
       end
     end
     if (!seen) fail("the bits of the lost SACK were not reported again");
+  endtask
+
+  // A SACK that reported block 2 is lost while duplicates keep block 1
+  // pending. Every fourth SACK takes the rotation block, so block 2 comes
+  // again within four SACKs per block of the run.
+  task automatic test_dropped_busy();
+    bit [PsnW-1:0] b2[$];
+    sack_t s;
+    bit got;
+    int count = 0;
+    int run_blocks = 3;
+    open_qp(4, '0);
+    for (int p = 130; p <= 135; p++) b2.push_back(PsnW'(p));
+    foreach (b2[i]) send(4, b2[i]);
+    next_sack(4, 2 * timeout + 200, s, got);
+    if (!got || s.seth.bitmap_base != 128) fail("the first SACK did not report block 2");
+    send(4, 70);
+    next_sack(4, 2 * timeout + 200, s, got);
+    if (!got || s.seth.bitmap_base != 64) fail("the arrival in block 1 was not reported");
+    count = 1;
+    forever begin
+      send(4, 70);
+      next_sack(4, 400, s, got);
+      if (!got) begin
+        fail("no SACK for a duplicate");
+        break;
+      end
+      count++;
+      if (s.seth.bitmap_base == 128) begin
+        if (s.seth.bitmap != bits_of(128, b2, 0)) fail("block 2 reported again with other bits");
+        break;
+      end
+      if (count >= 4 * run_blocks) begin
+        fail($sformatf("block 2 not reported again in %0d SACKs with block 1 pending", count));
+        break;
+      end
+    end
+    $display("block 2 reported again by SACK %0d after the lost one", count);
   endtask
 
   // a duplicate makes its own block the next one reported
@@ -764,6 +815,7 @@ module lug_deliver_tb;
       "blocks": test_blocks();
       "dropped": test_dropped();
       "dup": test_dup();
+      "dropped_busy": test_dropped_busy();
       "repaired": test_repaired();
       "error_reset": test_error_reset();
       "coalesce": test_coalesce();
