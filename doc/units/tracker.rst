@@ -24,7 +24,8 @@ output.
    * - ``lug_tracker``
      - input registers, retransmit-done queue, wiring
    * - ``lug_tracker_engine``
-     - engine pipeline registers, recirculation queue, wiring of the stages
+     - engine pipeline registers, recirculation queue, dirty queue of
+       placed-through moves, wiring of the stages
    * - ``lug_tracker_rows``
      - QP table, its write log for E2, QP valid bits
    * - ``lug_tracker_stats``
@@ -48,14 +49,14 @@ output.
    * - ``lug_tracker_pool``
      - block free list, block bits, PSN slots
    * - ``lug_tracker_ift``
-     - entry free list, live bits, dynamic and static entry fields, the copy
-       of the entry paths, the scheduler's read port
+     - entry free list, live bits, dynamic and static entry fields, the
+       scheduler's read port
    * - ``lug_tracker_walk``
      - SACK, error and release jobs, block sequencer, block queue, free
        generator
    * - ``lug_tracker_retx``
-     - QP retransmit queue, offer search control, trimmed-NACK queue, output
-       register
+     - QP retransmit queue, offer search control, trimmed-NACK queue,
+       declined-offer queue, output register
    * - ``lug_tracker_wheel``
      - tick counter, timer nodes, wheel slots
    * - ``lug_tracker_pkg``
@@ -77,41 +78,57 @@ cycle, so their credits wait in a counter that returns one per cycle, and a
 burst of frees is returned as many cycles later as it held entries beyond one
 per cycle.
 
-A SACK moves the cumulative ack and the placed-through PSN forward only, and
-applies MPR, WriteIMM limit and congestion fields only when its 16-bit
-sequence number is newer than the last applied one. The engine clears the
-window slots of blocks the cumulative ack has passed, sends ``edge_evt_o``
-when the edge or the WriteIMM limit changed and ``placed_evt_o`` when the
-placed-through PSN moved (unless a retransmit holds it, see `Retransmit
-safety`_), and starts a SACK job. The bitmask may cover any
+A SACK whose cumulative ack or placed-through PSN lies past the QP's next PSN
+(24-bit serial arithmetic) acknowledges packets never sent on this
+connection. It is dropped whole, MPR and congestion fields included, and
+counted in the drop statistics row. Every other SACK moves the cumulative ack
+and the placed-through PSN forward only, and applies MPR, WriteIMM limit and
+congestion fields only when its 16-bit sequence number is newer than the last
+applied one. The engine clears the window slots of blocks the cumulative ack
+has passed, sends ``edge_evt_o`` when the edge or the WriteIMM limit changed,
+hands a move of the placed-through PSN to the placed-through output (unless a
+retransmit holds it, see `Retransmit safety`_), and starts a SACK job. The bitmask may cover any
 window block (``bitmap_base`` is that block's start), and its bits at or
 above the new cumulative ack apply whatever the SACK's age. The walk finds,
 in the cycle after a job reaches it, the window blocks the job touches: those
 the cumulative ack moved over and the one or two the bitmask covers, each
 only if the QP holds it. It sends one operation per such block, lowest
 first. The operation frees the PSNs newly covered by the cumulative ack or by
-bitmask bits at or above the new cumulative ack that were not yet SACKed,
-sets the SACKed bits of the bitmask, and returns the block to the pool when
+bitmask bits at or above the new cumulative ack and below the next PSN that
+were not yet SACKed, sets the SACKed bits of the bitmask (bits at or past the
+next PSN are ignored), and returns the block to the pool when
 the cumulative ack has passed it. The frees of up to four blocks wait in the
 walk's block queue, so the walk runs ahead of them and starts the next job
 before the last one's frees are done. The free generator takes the PSNs of a
 block two at a time, an even and an odd one, which sit in different slot
 banks and are read together. The last free of the job sends ``ack_evt_o``
-with the bytes of the freed entries, their paths (``paths``, one bit per
-path) and, for the newest SACK, RTT (now minus reflected timestamp minus
-service time), ECN and packet counts and the backpressure level. The ECN echo
-counts marks over the packets the responder received since its previous SACK
-without naming them, so the congestion controller reports the SACK's ECN
-fraction on every path in ``paths``. Each path is the entry's own, so a
-retransmitted packet counts on the path of its latest transmission. A pair
-free reads the dynamic fields of its odd entry only, and the even entry's path
-comes from a copy of the path field with its own read port. If the QP is then
+with the bytes of the freed entries and, for the newest SACK, RTT (now minus
+reflected timestamp minus service time), ECN and packet counts, the
+backpressure level and the reflected path of CC_STATE (``refl_valid`` set,
+``refl_marked`` from ``ev_marked`` and ``refl_path`` from ``path``). An older
+SACK that frees entries sends the bytes with ``refl_valid`` clear. The
+``paths`` bitmask is left at zero. If the QP is then
 idle (cumulative ack equal to
 next PSN) and still holds its last block, the same operation sends
 ``release_o``. The release queue holds one request per QP and frees never wait
 for it, because the scheduler takes releases only in admission slots that can
 wait on other units. A release that finds the queue full is not sent and is
 counted, and a later SACK job of the idle QP sends it.
+
+Moves of the placed-through PSN are coalesced per QP, so the placed-through
+output never holds the engine. A move goes straight to the output queue when
+the QP has nothing waiting and the queue holds at most one event. Otherwise
+the QP row keeps the newest placed-through PSN as pending and the QP joins a
+dirty queue of QPs, at most once, which is as deep as the QP table. The
+dirty queue is an engine source that sends one event per QP when the output
+has room, with the PSN the row holds at that time, so every move reaches the
+work engine in order and intermediate moves of a held output are merged. An
+error job's flush follows the same path behind the QP's pending move, so a
+flush never overtakes a move of its QP. A QP ready event waits at the input
+while any flush has not yet left, so the moves of a new connection never meet
+a flush of the previous one in the queue. With ``placed_evt_ready_i`` held
+low, SACKs, commands and packet-done events keep being taken
+(``tracker_placed_stall_long``).
 
 The edge follows the shared rule, the larger of the previous edge and the
 start of the cumulative ack's block plus MPR times 64, so it never moves
@@ -123,7 +140,8 @@ Loss and retransmission
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A lost PSN sets its pending bit, the summary bit of its window slot and, once
-per QP, puts the QP on the retransmit queue. The offer search takes the QP at
+per QP, puts the QP on the retransmit queue, unless the QP is held (`Held and
+declined QPs`_). The offer search takes the QP at
 the queue head, picks the oldest pending window slot counting from the
 cumulative ack's slot, then the lowest pending and not SACKed PSN of that
 block, checks that the entry is live and still holds that QP and PSN, and
@@ -147,12 +165,15 @@ One search runs at a time.
      - attempt equals the entry's attempt, PSN live and not SACKed
      - ``path_evt_o`` trim, entry offered at once through the trimmed-NACK
        queue, which goes ahead of the search, and the PSN's pending bit
-       cleared so that the search does not offer it again
+       cleared so that the search does not offer it again; a held QP keeps
+       the PSN pending instead
    * - resource NACK
      - as above
-     - resource retry count plus one, or ``ErrRnrExc`` past the context's
-       resource retry limit; the entry's timer node is re-armed for a
-       quarter of the ACK timeout and its expiry marks the PSN pending
+     - outside a backoff round of the QP, resource retry count plus one and
+       a new round, or ``ErrRnrExc`` at the context's resource retry limit;
+       inside a round, no count; in both cases the entry's timer node is
+       re-armed for a quarter of the ACK timeout and its expiry marks the
+       PSN pending
    * - access NACK
      - as above
      - ``ErrRemAccess``
@@ -198,11 +219,15 @@ placed-through PSN both at the next PSN) disarms it and changes the ACK
 generation, so the old node is dropped and the next data commit arms a full
 timeout from its own time.
 
-A resource NACK that finds the resource retry count already at the limit
-raises ``ErrRnrExc``, so the limit counts the NACKs that are retried. Its
-backoff *Q* is a quarter of the context's ACK timeout in ticks (at least 1),
-never of the grown interval, and counts from the tick in which the engine
-applies the NACK. Expiries come at or after their deadline tick, later by the
+Resource NACKs count in backoff rounds. A resource NACK that finds no round
+of its QP running starts one, which ends *Q* ticks after the tick in which
+the engine applies it, and adds one to the resource retry count, or raises
+``ErrRnrExc`` when the count is already at the limit. Resource NACKs of the
+QP that arrive while the round runs do not count, so one refused burst costs
+one count (``tracker_rnr_round`` sends 64 in one round with a limit of 1).
+Progress clears the count but not the round. Each NACK's own PSN becomes
+pending *Q* ticks after that NACK is applied. The backoff *Q* is a quarter of
+the context's ACK timeout in ticks (at least 1), never of the grown interval. Expiries come at or after their deadline tick, later by the
 wheel's walk of the slot (`Port timing`_).
 
 A probe is a ``CtrlRprobe`` request whose ``ext`` holds PETH (probe sequence,
@@ -216,13 +241,63 @@ A retransmit commit (``CmdRtx``) updates the entry's path, plane, entropy
 value, timestamp, attempt, line and lap only when its generation still
 matches, and re-arms the per-packet timer. With ``no_path`` set, a data or
 retransmit commit marks its PSN pending again with the attempt it had before
-the offer (a retransmit gives its attempt back) and parks the QP: the offer search stops at a parked QP and does not queue it
-again, so its pending PSNs wait while its path gate is closed instead of
-being offered in a loop. The next loss of the QP (a NACK, a per-packet timer
-or an ACK timeout) clears the parked bit and queues the QP, and its pending
-PSNs are then offered oldest first. The ACK timer keeps running while PSNs
-are unacknowledged, so a QP whose path gate opens again is served within one
-ACK timeout, and one that never gets a path reaches the retry limit.
+the offer (a retransmit gives its attempt back) and holds the QP until its
+path gate opens or its next loss.
+
+Held and declined QPs
+~~~~~~~~~~~~~~~~~~~~~
+
+A QP that may not retransmit now is held out of the retransmit queue, so it
+never stands in front of other QPs' retransmits. The tracker takes the path
+manager's gate events on ``path_gate_i`` (the same ``gate_evt_t`` stream as
+the scheduler's, of which only ``GatePath`` acts) and keeps a path-closed bit
+per QP in the QP row. A QP is held while its path gate is closed, while a
+resource backoff round of the QP runs, and after a commit found no path. The
+expiry of a resource NACK whose own backoff has ended queues its QP even
+inside a later round of the QP, so every such PSN keeps the resource NACK
+bound of `Port timing`_, and the QP's other pending PSNs are offered with it. A
+loss of a held QP sets the PSN's pending bit without queueing the QP, a
+trimmed NACK of a held QP keeps its PSN pending instead of offering it, and
+an offer search that meets a held QP ends without an offer and takes the QP
+out of the queue. The QP is queued again when its path gate opens, when the
+expiry of its round's resource NACK marks a PSN pending after the round, or
+at its next loss while it is not held otherwise. The ACK timer runs on while
+the QP is held, and each expiry counts toward the retry limit, so a QP whose
+paths stay closed ends in ``ErrRetryExc`` (``tracker_gate_dead``).
+
+The scheduler declines an offer by asserting ``retx_decline_i`` in a cycle
+with ``retx_valid_o``, never together with ``retx_ready_i``. The declined
+offer leaves the output register and goes through a two-entry queue to the
+engine, which gives the entry its attempt back and marks the PSN pending
+again, so the QP goes to the queue tail. An offer is loaded into the output
+register only while that queue has room for it. A declined QP is in the
+retransmit queue at most once, so between two offers of other QPs at most one
+search of the declined QP runs. While one QP is declined, every other QP's
+retransmit therefore leaves the tracker within two offer searches of the one
+before it (about ten engine cycles each on an idle engine) plus the engine's
+other work. ``tracker_decline_tail`` declines 176 offers of one QP while seven
+others retransmit 56 PSNs, and measures at most 29 cycles between offers of
+the other QPs against a limit of 64. A held QP costs no search at all.
+
+.. list-table:: Retransmit queue ports
+   :header-rows: 1
+
+   * - port
+     - direction
+     - type
+     - meaning
+   * - ``retx_decline_i``
+     - in
+     - ``logic``
+     - the scheduler returns the offer on ``retx_o`` untaken
+   * - ``path_gate_valid_i``, ``path_gate_ready_o``
+     - in, out
+     - ``logic``
+     - handshake of the gate event input
+   * - ``path_gate_i``
+     - in
+     - ``gate_evt_t``
+     - a QP's path gate opened or closed
 
 Port timing
 ~~~~~~~~~~~
@@ -267,13 +342,13 @@ Progress restarts the ACK timer in the cycle in which the SACK's row
 operation issues, not when the header port takes the SACK. An ACK expiry
 whose operation issues first is applied in full: it counts, marks the
 cumulative ack PSN pending and sends its probe, which can therefore follow
-the port's take of a SACK that makes progress. A SACK issues within 8 cycles
+the port's take of a SACK that makes progress. A SACK issues within 10 cycles
 of the take, the round robin over the other inputs included. It waits one
 cycle more for each cycle in which the engine issues internal work
 (recirculated passes, block operations, frees and packet-done events, which
 go ahead of headers) and for each cycle in which the walk's job queue or the
-edge, placed-through or ACK arm queue is full, which happens when
-``ack_evt_o``, ``edge_evt_o`` or ``placed_evt_o`` is held.
+edge or ACK arm queue is full, which happens when
+``ack_evt_o`` or ``edge_evt_o`` is held.
 
 A SACK's cumulative ack applies in its row operation, so from then on no NACK,
 timer or offer acts on a PSN below it. Its bitmask bits above the cumulative
@@ -328,17 +403,17 @@ ready has set, so the first connection of a QP after reset starts at zero.
 
 Packet-done events without ``rtx`` are ignored, and those with ``rtx`` wait in
 a 16-entry queue that the engine serves ahead of every other source but
-recirculated operations. The engine takes an event only while the
-placed-through output has room, so the queue is kept from overflowing by a
-credit at the command input. The input counts every retransmit copy it takes
+recirculated operations. The engine takes an event whatever the state of the
+placed-through output, because a released move goes through the dirty queue
+when the output is busy. The queue is kept from overflowing by a credit at
+the command input. The input counts every retransmit copy it takes
 that will bring a packet-done event and releases the count when the engine
 takes an event, and it takes no command while the count is above 14. The path
 manager offers the next command only when every consumer has taken the last
 one, so the framer can finish at most one counted retransmit that the tracker
-has not taken, and the queue never holds more than 16 events. A work engine
-that stops taking placed-through events therefore stalls the command path
-through the tracker instead of losing events, and the taking of
-placed-through events must not wait on the command path.
+has not taken, and the queue never holds more than 16 events. A placed-through
+emit from the dirty queue checks the count again, so a retransmit committed
+after the move was queued holds it until its own packet-done event.
 
 .. list-table:: Retransmit safety ports
    :header-rows: 1
@@ -407,10 +482,11 @@ Engine pipeline
      - forwarding, the operation's update, writes of the QP row, block bits,
        entry fields and slot, pushes to the output and work queues
 
-The sources are, in order of priority, recirculated operations, the block
-sequencer, the free generator, and then in round robin commits, headers,
-timer expiries, the offer search, QP events, configuration requests and
-retransmit-done events. While no walk job is queued, the free generator and
+The sources are, in order of priority, recirculated operations,
+retransmit-done events, declined offers, the block sequencer, the free
+generator, and then in round robin commits, headers, timer expiries, the
+offer search, QP events, configuration requests, path gate events and the
+dirty queue of placed-through moves. While no walk job is queued, the free generator and
 the round robin take turns, so a SACK that would feed the walk does not wait
 behind the frees of the jobs before it. An
 operation issues only if every queue it may write has room for it and for
@@ -453,6 +529,12 @@ block and PSN, and a pending mark from a command with no path.
    * - retransmit done
      - row
      -
+   * - declined offer
+     - row, entry
+     - pending mark
+   * - path gate event, placed-through emit
+     - row
+     -
    * - QP init, QP reset, configuration
      - row
      -
@@ -479,7 +561,7 @@ entry never stall.
      - E0
      - E2
      - forward the writes of the two previous cycles by block
-   * - entry dynamic fields, entry path copy
+   * - entry dynamic fields
      - E1
      - E2
      - forward the write of the previous cycle by entry
@@ -541,8 +623,8 @@ RAMs
      - accesses per packet
      - implementation
    * - QP rows
-     - 4,096 x 585
-     - 256 x 553
+     - 4,096 x 629
+     - 256 x 595
      - one read and one write per engine operation, two to three operations
        per packet
      - one-read-one-write register files, read and written every cycle
@@ -561,11 +643,6 @@ RAMs
      - 1,024 x 81
      - about 2 read and 1 write
      - one-read-one-write register files
-   * - entry paths (copy)
-     - 4,096 x 6
-     - 1,024 x 6
-     - 1 write with the dynamic fields, 1 read per pair free of two entries
-     - one-read-one-write register files
    * - entry static fields
      - 4,096 x 145
      - 1,024 x 137
@@ -581,9 +658,9 @@ RAMs
      - 512 x 20
      - at most 1 push and 1 pop
      - FIFO wrapper
-   * - block free list, QP queue, release queue
-     - 512 x 9, 4,096 x 12, 4,096 x 36
-     - 128 x 7, 256 x 8, 256 x 32
+   * - block free list, QP queue, release queue, dirty queue
+     - 512 x 9, 4,096 x 12, 4,096 x 36, 4,096 x 12
+     - 128 x 7, 256 x 8, 256 x 32, 256 x 8
      - at most 1 push and 1 pop
      - FIFO wrapper
    * - entry generation and PSN (read port)
@@ -592,7 +669,7 @@ RAMs
      - 1 write per commit, 1 read per scheduler request
      - one-read-one-write register files
 
-The QP rows, entry dynamic fields, the entry path copy and timer nodes are
+The QP rows, entry dynamic fields and timer nodes are
 read and written in the same cycle, so they use register-file tiles (the
 wrapper's register-file limit is raised to their depth). Live bits (one per entry), node linked bits
 (one per node) and QP valid bits sit in flops, because they are read before
@@ -704,7 +781,7 @@ the last word counts the cycles it waited.
    * - 31:0
      - SACKs for a QP that is not ready or is closed
    * - 63:32
-     - SACKs whose cumulative ack is past the next PSN
+     - SACKs whose cumulative ack or placed-through PSN is past the next PSN
    * - 95:64
      - NACKs dropped at lookup (QP not ready or closed, PSN not below the next
        PSN, or below the cumulative ack, or in a block the QP does not hold)
@@ -743,7 +820,8 @@ Verification
 The unit testbench (``dv/unit/tracker``) models the scheduler (commits in PSN
 order below the edge from ``edge_evt_o``, in-flight and block credits,
 release confirmation, retransmit commits with a changed path and sometimes no
-path, error markers after ``err_o``), the framer (a packet-done event with
+path, error markers after ``err_o``, declines of the offers of chosen QPs,
+path gate events), the framer (a packet-done event with
 ``rtx`` for each retransmit commit without ``no_path``, 4 to 80 cycles later,
 in commit order and at least two cycles apart) and the responder (per-QP
 received state, coalesced SACKs whose bitmask covers the lowest block with
@@ -753,8 +831,8 @@ reordering, probe answers). It checks
 that no edge moves back, no retransmit is offered for an unsent PSN or past
 the edge, credits never exceed the table sizes and return to full at rest,
 acknowledged bytes equal committed bytes per QP, the placed-through PSN
-reaches the next PSN, each errored QP is flushed once with the raised code,
-no PSN is offered for retransmit more than 1,000 cycles after a SACK taken by
+reaches the next PSN, each errored QP is flushed once with the raised code
+and gets no placed-through event after its flush, no PSN is offered for retransmit more than 1,000 cycles after a SACK taken by
 the unit reported it received, no placed-through move leaves E2 while a
 retransmit counted there is not finished, and the context and statistics read
 back. Every cycle it reads one entry through the read port (the entry in E1,
@@ -831,15 +909,19 @@ including those of the read's cycle. Outputs see random backpressure.
        connection must then still hold a SACK's placed-through move until its
        own event
    * - ``tracker_ecn_paths``
-     - 16 PSNs of one QP on distinct paths; a SACK that frees whole pairs, an
-       odd PSN alone and an even PSN alone, then a retransmit on a new path
-       and a SACK that frees the rest; each acknowledgment must name exactly
-       the paths of the entries it freed, the retransmitted one on its new
-       path, with the SACK's ECN count
-   * - ``tracker_placed_stall``
-     - 30% trims with the placed-through output held for 6,000 cycles; the
-       command input must be held by the packet-done credit and no event may
-       be lost
+     - 16 PSNs of one QP; a marked SACK that frees whole pairs, an odd PSN
+       alone and an even PSN alone, an older SACK that frees one PSN, then a
+       retransmit and an unmarked SACK that frees the rest; each
+       acknowledgment must carry exactly the bytes freed and the SACK's ECN
+       count, the newer SACKs their reflected path and marked flag, the older
+       one no reflected path, and none a path bitmask
+   * - ``tracker_placed_stall``, ``tracker_placed_stall_long``
+     - 30% trims with the placed-through output held for 6,000 cycles, and
+       32 QPs with 10% trims and a retry limit of 3 with the output held for
+       50,000 cycles; commands and headers must keep being taken, no input
+       may wait more than 200 cycles, moves must wait in the dirty queue, and
+       every move and flush must arrive afterwards, no move after its QP's
+       flush
    * - ``tracker_resource_backoff``
      - resource NACKs of eight PSNs, four in one cycle and four spread over
        two ticks, then a stale one and eight for the retransmits, with 64-cycle
@@ -871,12 +953,52 @@ including those of the read's cycle. Outputs see random backpressure.
      - one QP's peer answers nothing, with the per-packet timer at 10 ticks
        and the ACK timer at 2,000; the per-packet losses must reach
        ``ErrRetryExc``
+   * - ``tracker_sack_beyond``, ``tracker_sack_beyond_wrap``
+     - ten PSNs sent from PSN 0 and from 20 below 2^24; SACKs with the
+       cumulative ack 0x2C0 ahead, the placed-through PSN 0x2C0 ahead, the
+       cumulative ack one past the next PSN and the placed-through PSN one
+       past it must each be dropped and counted, with no bytes acknowledged
+       and no WriteIMM limit applied; then SACKs whose bitmask is all ones
+       over the next PSN's block and the block after it must acknowledge the
+       ten PSNs only, and a PSN sent later must still be offered after a
+       trimmed NACK
+   * - ``tracker_old_connection``
+     - a fresh QP's peer answers every probe with cumulative ack 0x2C0 of an
+       earlier connection; the QP must reach ``ErrRetryExc`` with nothing
+       acknowledged or placed, and every such SACK must be counted
+   * - ``tracker_rnr_round``
+     - resource retry limit 1; 64 resource NACKs inside one backoff must
+       raise no error and bring 64 offers, NACKs after progress must raise
+       none, and one NACK in the next round without progress must raise
+       ``ErrRnrExc``
+   * - ``tracker_backoff_join``
+     - a resource NACK of QP 0, then trimmed NACKs of QPs 0 and 1 inside its
+       backoff; QP 1 must be offered at once, QP 0 not before *Q* - 1 ticks,
+       and both QP 0 PSNs after the backoff; then resource NACKs of PSN 6,
+       of PSN 7 half a backoff later and of PSN 8 after the first round has
+       ended; PSN 7 must be offered within *Q* ticks and 100 cycles of its
+       NACK, inside the second round
+   * - ``tracker_gate_hold``
+     - QP 0's path gate closes while its PSNs wait in the queue behind a
+       held output; no offer of QP 0 may be taken while it is closed and at
+       most two built earlier may be declined, QP 1 must be served, and after
+       the gate opens each of QP 0's four PSNs must be taken once with
+       attempt 1
+   * - ``tracker_decline_tail``
+     - every offer of QP 0 declined while QPs 1 to 7 retransmit eight PSNs
+       each; QP 0 must never be offered twice in a row while others wait,
+       other QPs' offers must be at most 64 cycles apart, and after the
+       declines stop QP 0's four PSNs must be taken with attempt 1
+   * - ``tracker_gate_dead``
+     - QP 0's path gate closed from the start and its peer silent; no offer
+       of QP 0 may be taken and it must reach ``ErrRetryExc`` within the sum
+       of the ACK timer intervals
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 35 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 44 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
@@ -890,10 +1012,9 @@ also passed by hand from two random initial states of the unit
 is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
 for both builds, apart from unused parameters of the shared packages.
 Synthesis of the large build (``make synth`` with ``SYNTH_TOPS=lug_tracker``)
-meets the 2,350 ps clock with 100 ps of slack, on a path from the walk's job
-queue to the entry free list. The unit has 177,230 cells (34,211 registers),
-267,052 um2 and 560 macros, of which 32 hold the entry path copy. The small
-build was not synthesized. The allocator proof (``make formal``, tasks
+meets the 2,350 ps clock with 67 ps of slack, on a path from the walk's job
+queue to the block free list. The unit has 178,940 cells (34,350 registers),
+265,076 um2 and 530 macros. The small build was not synthesized. The allocator proof (``make formal``, tasks
 ``tracker_alloc_entries`` and ``tracker_alloc_blocks``) covers the entry and
 block free lists and passes; no other proof covers the unit.
 
@@ -931,12 +1052,25 @@ Known limits
 - The ACK timer generation restarts at 0 when a QP becomes ready, so a stale
   expiry from the QP's previous life that happens to carry the same
   generation is taken for a real one.
-- Any output queue that stays full holds the whole engine, including
+- Any output queue but the placed-through output that stays full holds the
+  whole engine, including
   configuration requests, so the 64-cycle response bound assumes the other
   units drain the tracker's outputs. The edge queue, like the release queue
   before it was made one request per QP deep, drains only through the
   scheduler's admission slots, so a scheduler that waits on the work engine
   can still hold SACK operations.
-- The QP table (2.4 Mbit in the large build) uses register files, which cost
+- A QP held by a resource backoff round is queued again by the expiry of
+  the NACK that started the round. If that entry is acknowledged or reused
+  before the round ends, the QP's other pending PSNs wait for its next loss
+  or ACK timeout. A round is taken as running only while its end lies at
+  most *Q* ticks ahead, and an ACK expiry clears a finished round, so a
+  round left from long ago can hold a QP for at most *Q* ticks after the
+  20-bit tick wraps onto it.
+- A path gate event for a QP that has never been made ready since reset is
+  lost at its first QP ready, which starts with the gate open.
+- A QP ready event waits at the input while any error job's flush has not
+  left the tracker, so a held placed-through output also holds the QP ready
+  events behind an error.
+- The QP table (2.6 Mbit in the large build) uses register files, which cost
   more area than single-port SRAM; a two-bank or double-width single-port
   table was not tried.

@@ -60,10 +60,7 @@ module lug_tracker_alloc_formal
         .dyn_wdata_i   ('0),
         .static_we_i   (1'b0),
         .static_waddr_i('0),
-        .static_wdata_i('0),
-        .path_re_i     (1'b0),
-        .path_raddr_i  ('0),
-        .path_rdata_o  ()
+        .static_wdata_i('0)
     );
   end else begin : g_pool
     lug_tracker_pool u_pool (

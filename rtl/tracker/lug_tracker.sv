@@ -32,7 +32,12 @@ module lug_tracker
 
     output logic  retx_valid_o,
     input  logic  retx_ready_i,
+    input  logic  retx_decline_i = 1'b0,
     output retx_t retx_o,
+
+    input  logic      path_gate_valid_i = 1'b0,
+    output logic      path_gate_ready_o,
+    input  gate_evt_t path_gate_i = '0,
 
     // left open, the read port is idle and no packet-done event arrives
     input  logic                  ift_rd_en_i = 1'b0,
@@ -162,6 +167,23 @@ module lug_tracker
       .out_data_o (qp_evt)
   );
 
+  logic gate_valid;
+  logic gate_take;
+  gate_evt_t gate;
+
+  lug_skid #(
+      .Width($bits(gate_evt_t))
+  ) u_gate_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (path_gate_valid_i),
+      .in_ready_o (path_gate_ready_o),
+      .in_data_i  (path_gate_i),
+      .out_valid_o(gate_valid),
+      .out_ready_i(gate_take),
+      .out_data_o (gate)
+  );
+
   lug_skid #(
       .Width($bits(cfg_req_t))
   ) u_cfg_skid (
@@ -239,9 +261,6 @@ module lug_tracker
   logic ift_re;
   logic static_re;
   logic [IftW-1:0] ift_raddr;
-  logic path_re;
-  logic [IftW-1:0] path_raddr;
-  logic [PathW-1:0] low_path;
   ift_dyn_t dyn_rdata;
   ift_static_t static_rdata;
   logic dyn_we;
@@ -282,10 +301,7 @@ module lug_tracker
       .dyn_wdata_i   (dyn_wdata),
       .static_we_i   (static_we),
       .static_waddr_i(static_waddr),
-      .static_wdata_i(static_wdata),
-      .path_re_i     (path_re),
-      .path_raddr_i  (path_raddr),
-      .path_rdata_o  (low_path)
+      .static_wdata_i(static_wdata)
   );
 
   // timer wheel
@@ -372,24 +388,31 @@ module lug_tracker
   logic fast_valid;
   retx_t retx;
   logic [2:0] fast_count;
+  logic decline_valid;
+  logic decline_take;
+  retx_t decline;
 
   lug_tracker_retx u_retx (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .join_i       (join_valid),
-      .join_qp_i    (join_qp),
-      .offer_valid_o(offer_valid),
-      .offer_op_o   (offer_op),
-      .offer_take_i (offer_take),
-      .offer_done_i (offer_done),
-      .found_valid_i(found_valid),
-      .found_i      (retx),
-      .fast_valid_i (fast_valid),
-      .fast_i       (retx),
-      .fast_count_o (fast_count),
-      .retx_valid_o (retx_valid_o),
-      .retx_ready_i (retx_ready_i),
-      .retx_o       (retx_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .join_i         (join_valid),
+      .join_qp_i      (join_qp),
+      .offer_valid_o  (offer_valid),
+      .offer_op_o     (offer_op),
+      .offer_take_i   (offer_take),
+      .offer_done_i   (offer_done),
+      .found_valid_i  (found_valid),
+      .found_i        (retx),
+      .fast_valid_i   (fast_valid),
+      .fast_i         (retx),
+      .fast_count_o   (fast_count),
+      .retx_valid_o   (retx_valid_o),
+      .retx_ready_i   (retx_ready_i),
+      .retx_decline_i (retx_decline_i),
+      .retx_o         (retx_o),
+      .decline_valid_o(decline_valid),
+      .decline_take_i (decline_take),
+      .decline_o      (decline)
   );
 
   // Retransmits whose packet the framer has finished. Only these events are
@@ -446,6 +469,12 @@ module lug_tracker
       .tag_qp_i         (tag_qp),
       .tag_drop_i       (tag_drop),
       .rtx_hold_i       (RtxHold),
+      .decline_valid_i  (decline_valid),
+      .decline_take_o   (decline_take),
+      .decline_i        (decline),
+      .gate_valid_i     (gate_valid),
+      .gate_take_o      (gate_take),
+      .gate_i           (gate),
       .exp_valid_i      (exp_valid),
       .exp_take_o       (exp_take),
       .exp_i            (expiry),
@@ -518,9 +547,6 @@ module lug_tracker
       .ift_re_o         (ift_re),
       .static_re_o      (static_re),
       .ift_raddr_o      (ift_raddr),
-      .path_re_o        (path_re),
-      .path_raddr_o     (path_raddr),
-      .low_path_i       (low_path),
       .dyn_rdata_i      (dyn_rdata),
       .static_rdata_i   (static_rdata),
       .dyn_we_o         (dyn_we),
@@ -558,7 +584,7 @@ module lug_tracker
 
   `LUG_ASSERT_KNOWN(cmd_valid_known, cmd_valid_i)
   `LUG_ASSERT_KNOWN(hdr_valid_known, hdr_valid_i)
-  `LUG_ASSERT_HANDSHAKE(retx_hold, retx_valid_o, retx_ready_i, retx_o)
+  `LUG_ASSERT_HANDSHAKE(retx_hold, retx_valid_o, retx_ready_i || retx_decline_i, retx_o)
   `LUG_ASSERT_HANDSHAKE(edge_hold, edge_evt_valid_o, edge_evt_ready_i, edge_evt_o)
   `LUG_ASSERT_HANDSHAKE(release_hold, release_valid_o, release_ready_i, release_o)
   `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
@@ -569,5 +595,7 @@ module lug_tracker
   `LUG_ASSERT(credits_one_per_cycle, ift_ret_o <= 2'd1 && blk_ret_o <= 2'd1)
   `LUG_ASSERT(tag_never_dropped, !tag_drop)
   `LUG_ASSERT(tag_credit_bounded, tag_credit_q >= TagCreditLow && tag_credit_q <= TagCreditHigh)
+  `LUG_ASSERT(decline_only_of_offer, !retx_decline_i || retx_valid_o)
+  `LUG_ASSERT(decline_not_taken, !(retx_decline_i && retx_ready_i))
 
 endmodule

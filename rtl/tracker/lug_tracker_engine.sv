@@ -30,6 +30,12 @@ module lug_tracker_engine
     input  logic          [QpW-1:0] tag_qp_i,
     input  logic                    tag_drop_i,
     input  logic                    rtx_hold_i,
+    input  logic                    decline_valid_i,
+    output logic                    decline_take_o,
+    input  retx_t                   decline_i,
+    input  logic                    gate_valid_i,
+    output logic                    gate_take_o,
+    input  gate_evt_t               gate_i,
 
     // internal sources
     input  logic    exp_valid_i,
@@ -100,31 +106,28 @@ module lug_tracker_engine
     output slot_t                     slot_wdata_o,
 
     // in-flight table
-    input  logic                              ift_alloc_valid_i,
-    input  logic        [ IftW-1:0]           ift_alloc_i,
-    input  logic                              ift_alloc_fresh_i,
-    output logic                              ift_alloc_o,
-    output logic        [      1:0]           ift_free_o,
-    output logic        [      1:0][IftW-1:0] ift_free_ift_o,
-    input  logic        [     15:0]           entries_used_i,
-    output logic                              live_set_o,
-    output logic        [ IftW-1:0]           live_set_ift_o,
-    output logic        [      1:0][IftW-1:0] live_ift_o,
-    input  logic        [      1:0]           live_i,
-    output logic                              ift_re_o,
-    output logic                              static_re_o,
-    output logic        [ IftW-1:0]           ift_raddr_o,
-    output logic                              path_re_o,
-    output logic        [ IftW-1:0]           path_raddr_o,
-    input  logic        [PathW-1:0]           low_path_i,
-    input  ift_dyn_t                          dyn_rdata_i,
-    input  ift_static_t                       static_rdata_i,
-    output logic                              dyn_we_o,
-    output logic        [ IftW-1:0]           dyn_waddr_o,
-    output ift_dyn_t                          dyn_wdata_o,
-    output logic                              static_we_o,
-    output logic        [ IftW-1:0]           static_waddr_o,
-    output ift_static_t                       static_wdata_o,
+    input  logic                             ift_alloc_valid_i,
+    input  logic        [IftW-1:0]           ift_alloc_i,
+    input  logic                             ift_alloc_fresh_i,
+    output logic                             ift_alloc_o,
+    output logic        [     1:0]           ift_free_o,
+    output logic        [     1:0][IftW-1:0] ift_free_ift_o,
+    input  logic        [    15:0]           entries_used_i,
+    output logic                             live_set_o,
+    output logic        [IftW-1:0]           live_set_ift_o,
+    output logic        [     1:0][IftW-1:0] live_ift_o,
+    input  logic        [     1:0]           live_i,
+    output logic                             ift_re_o,
+    output logic                             static_re_o,
+    output logic        [IftW-1:0]           ift_raddr_o,
+    input  ift_dyn_t                         dyn_rdata_i,
+    input  ift_static_t                      static_rdata_i,
+    output logic                             dyn_we_o,
+    output logic        [IftW-1:0]           dyn_waddr_o,
+    output ift_dyn_t                         dyn_wdata_o,
+    output logic                             static_we_o,
+    output logic        [IftW-1:0]           static_waddr_o,
+    output ift_static_t                      static_wdata_o,
 
     // unit outputs
     output logic               edge_valid_o,
@@ -180,6 +183,12 @@ module lug_tracker_engine
   assign e2_queues = e2_valid_q ? queues_of(e2_q.kind) : '0;
 
   // E0: arbitration and issue checks
+  logic dirty_push;
+  logic dirty_valid;
+  logic dirty_take;
+  logic [QpW-1:0] dirty_qp;
+  logic [$clog2(NumQp+1)-1:0] flush_owed_q;
+  logic placed_room;
   logic recirc_valid;
   op_t recirc_head;
   logic recirc_pop;
@@ -218,6 +227,16 @@ module lug_tracker_engine
       .tag_valid_i      (tag_valid_i),
       .tag_take_o       (tag_take_o),
       .tag_qp_i         (tag_qp_i),
+      .decline_valid_i  (decline_valid_i),
+      .decline_take_o   (decline_take_o),
+      .decline_i        (decline_i),
+      .gate_valid_i     (gate_valid_i),
+      .gate_take_o      (gate_take_o),
+      .gate_i           (gate_i),
+      .dirty_valid_i    (dirty_valid),
+      .dirty_take_o     (dirty_take),
+      .dirty_qp_i       (dirty_qp),
+      .flush_owed_i     (flush_owed_q != '0),
       .free_valid_i     (free_valid_i),
       .free_take_o      (free_take_o),
       .free_op_i        (free_op_i),
@@ -320,10 +339,6 @@ module lug_tracker_engine
   assign static_re_o = e1_valid_q && reads_static(e1_q.kind);
   assign ift_raddr_o = e1_op.ift;
 
-  // the copy is needed only when both entries of the pair are freed
-  assign path_re_o = e1_valid_q && reads_pair(e1_q.kind) && e1_q.data[1:0] == 2'b11;
-  assign path_raddr_o = slot_pair_rdata_i[0].ift;
-
   always_ff @(posedge clk_i) begin
     if (e1_valid_q) begin
       e2_q      <= e1_op;
@@ -384,7 +399,6 @@ module lug_tracker_engine
       .slot_i            (e2_slot_q),
       .pair_i            (e2_pair_q),
       .dyn_i             (dyn_rdata_i),
-      .low_path_i        (low_path_i),
       .static_i          (static_rdata_i),
       .live_i            (live_i),
       .tick_i            (tick_i),
@@ -436,6 +450,7 @@ module lug_tracker_engine
       .ctrl_valid_o      (push[QCtrl]),
       .ctrl_o            (ctrl_push),
       .placed_valid_o    (push[QPlaced]),
+      .placed_dirty_o    (dirty_push),
       .placed_o          (placed_push),
       .ack_valid_o       (push[QAck]),
       .ack_o             (ack_push),
@@ -455,7 +470,8 @@ module lug_tracker_engine
       .inc_stale_wb_o    (inc_stale_wb),
       .inc_drop_o        (inc_drop),
       .inc_release_drop_o(inc_release_drop),
-      .release_room_i    (out_ready[QRelease])
+      .release_room_i    (out_ready[QRelease]),
+      .placed_room_i     (placed_room)
   );
 
   assign push[QRecirc] = recirc_push_valid;
@@ -476,6 +492,50 @@ module lug_tracker_engine
   assign bits_waddr_o = e2_q.blk;
   assign dyn_waddr_o = e2_q.ift;
   assign static_waddr_o = e2_q.ift;
+
+  // A move or flush goes straight to the output while the QP has none queued and the
+  // output keeps room for it beside a placed emit in E1 and one issuing in E0, which
+  // reserved their room without counting it.
+  assign placed_room = 32'(out_count[QPlaced]) + 3 <= OutDepth;
+
+  // QPs with a placed-through move or flush to send, each queued at most once
+  logic [$clog2(NumQp+1)-1:0] dirty_count;
+  logic dirty_push_ready;
+  logic flush_owed_up;
+  logic flush_owed_down;
+
+  lug_fifo_ram #(
+      .Depth(NumQp),
+      .Width(QpW)
+  ) u_dirty (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(dirty_push),
+      .push_ready_o(dirty_push_ready),
+      .push_data_i (e2_q.qp),
+      .pop_valid_o (dirty_valid),
+      .pop_ready_i (dirty_take),
+      .pop_data_o  (dirty_qp),
+      .count_o     (dirty_count)
+  );
+
+  // error jobs whose flush has not left yet
+  assign flush_owed_up   = job_valid_o && job_o.kind == JobErr;
+  assign flush_owed_down = push[QPlaced] && placed_push.flush;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_owed_q <= '0;
+    end else begin
+      flush_owed_q <= flush_owed_q + ($clog2(NumQp + 1))'(flush_owed_up) -
+          ($clog2(NumQp + 1))'(flush_owed_down);
+    end
+  end
+
+  `LUG_ASSERT(dirty_has_room, !dirty_push || dirty_push_ready)
+  `LUG_ASSERT(dirty_bounded, 32'(dirty_count) <= NumQp)
+  `LUG_ASSERT(flush_owed_bounded, !(flush_owed_down && flush_owed_q == '0 && !flush_owed_up))
 
   // recirculated operations
   lug_fifo #(

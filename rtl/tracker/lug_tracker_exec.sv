@@ -18,7 +18,6 @@ module lug_tracker_exec
     input slot_t                   slot_i,
     input slot_t       [      1:0] pair_i,
     input ift_dyn_t                dyn_i,
-    input logic        [PathW-1:0] low_path_i,
     input ift_static_t             static_i,
     input logic        [      1:0] live_i,
     input logic        [TickW-1:0] tick_i,
@@ -77,6 +76,7 @@ module lug_tracker_exec
     output logic         ctrl_valid_o,
     output ctrl_req_t    ctrl_o,
     output logic         placed_valid_o,
+    output logic         placed_dirty_o,
     output placed_evt_t  placed_o,
     output logic         ack_valid_o,
     output ack_evt_t     ack_o,
@@ -99,7 +99,8 @@ module lug_tracker_exec
     output logic [3:0] inc_drop_o,
     output logic       inc_release_drop_o,
 
-    input logic release_room_i
+    input logic release_room_i,
+    input logic placed_room_i
 );
 
   // views of the operation data
@@ -121,6 +122,7 @@ module lug_tracker_exec
   logic [TickW-1:0] pkt_deadline;
   logic [TickW-1:0] ack_deadline;
   logic [TickW-1:0] backoff_deadline;
+  logic backoff_running;
   logic [15:0] next_interval;
   logic [WinSlotW-1:0] cum_slot;
   logic sum_found;
@@ -152,6 +154,7 @@ module lug_tracker_exec
       .pkt_deadline_o    (pkt_deadline),
       .ack_deadline_o    (ack_deadline),
       .backoff_deadline_o(backoff_deadline),
+      .backoff_running_o (backoff_running),
       .next_interval_o   (next_interval),
       .cum_slot_o        (cum_slot),
       .sum_found_o       (sum_found),
@@ -177,6 +180,7 @@ module lug_tracker_exec
     terms.pkt_deadline = pkt_deadline;
     terms.ack_deadline = ack_deadline;
     terms.backoff_deadline = backoff_deadline;
+    terms.backoff_running = backoff_running;
     terms.next_interval = next_interval;
     terms.cum_slot = cum_slot;
     terms.sum_found = sum_found;
@@ -204,7 +208,6 @@ module lug_tracker_exec
       .slot_i        (slot_i),
       .pair_i        (pair_i),
       .dyn_i         (dyn_i),
-      .low_path_i    (low_path_i),
       .static_i      (static_i),
       .live_i        (live_i),
       .tick_i        (tick_i),
@@ -216,6 +219,7 @@ module lug_tracker_exec
       .drops_i       (drops_i),
       .rtx_hold_i    (rtx_hold_i),
       .release_room_i(release_room_i),
+      .placed_room_i (placed_room_i),
       .terms_i       (terms),
       .out_o         (window_out)
   );
@@ -244,7 +248,8 @@ module lug_tracker_exec
   );
 
   assign loss_op = op_i.kind inside {ActNackLookup, ActNackApply, ActTimerEntry, ActAckTimer,
-                                     ActLoss, ActPend, ActOfferQp, ActOfferBlk, ActOfferPsn};
+                                     ActLoss, ActPend, ActOfferQp, ActOfferBlk, ActOfferPsn,
+                                     ActDecline, ActGate};
   assign out = loss_op ? loss_out : window_out;
 
   always_comb begin
@@ -289,6 +294,7 @@ module lug_tracker_exec
     ctrl_valid_o = out.ctrl_valid;
     ctrl_o = out.ctrl;
     placed_valid_o = out.placed_valid;
+    placed_dirty_o = out.placed_dirty;
     placed_o = out.placed;
     ack_valid_o = out.ack_valid;
     ack_o = out.ack;

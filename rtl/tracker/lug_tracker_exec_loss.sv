@@ -52,6 +52,7 @@ module lug_tracker_exec_loss
     err_code_e raise_code;
     logic raise;
     logic [BlockPsns-1:0] remaining;
+    logic rnr_hold;
 
     row = row_i;
     bits = bits_i;
@@ -63,6 +64,8 @@ module lug_tracker_exec_loss
     raise = 1'b0;
     raise_code = ErrNone;
     remaining = '0;
+    // a QP already due for a PSN whose own backoff has ended is not held by a later round
+    rnr_hold = terms_i.backoff_running && !row_i.rnr_due;
 
     out = exec_idle(
       op_i.qp,
@@ -131,19 +134,29 @@ module lug_tracker_exec_loss
                 end else begin
                   out.dyn_we = 1'b1;
                   dyn.losses = dyn_i.losses + 1'b1;
-                  out.fast_valid = 1'b1;
-                  // a PSN already pending would otherwise be offered again by the search
-                  out.bits_we = 1'b1;
-                  bits.pending[terms_i.offset] = 1'b0;
+                  // a QP that may not retransmit now keeps the PSN pending instead
+                  if (row_i.path_closed || rnr_hold) begin
+                    pend = 1'b1;
+                  end else begin
+                    out.fast_valid = 1'b1;
+                    // a PSN already pending would otherwise be offered again by the search
+                    out.bits_we = 1'b1;
+                    bits.pending[terms_i.offset] = 1'b0;
+                  end
                 end
               end
+              // one count per backoff round, however many NACKs the round meets
               NackResource: begin
                 out.row_we = 1'b1;
-                if (row_i.rnr_count >= row_i.rnr_limit) begin
+                if (!terms_i.backoff_running && row_i.rnr_count >= row_i.rnr_limit) begin
                   raise = 1'b1;
                   raise_code = ErrRnrExc;
                 end else begin
-                  row.rnr_count = row_i.rnr_count + 1'b1;
+                  if (!terms_i.backoff_running) begin
+                    row.rnr_count = row_i.rnr_count + 1'b1;
+                    row.rnr_run   = 1'b1;
+                    row.rnr_end   = terms_i.backoff_deadline;
+                  end
                   out.pkt_arm_valid = 1'b1;
                   out.pkt_arm.deadline = terms_i.backoff_deadline;
                   out.pkt_arm.backoff = 1'b1;
@@ -171,7 +184,8 @@ module lug_tracker_exec_loss
 
         ActAckTimer: begin
           if (terms_i.active && !row_i.err_raised && row_i.ack_armed && op_i.tag == row_i.ack_gen) begin
-            out.row_we = 1'b1;
+            out.row_we  = 1'b1;
+            row.rnr_run = terms_i.backoff_running;
             if (!terms_i.outstanding) begin
               row.ack_armed = 1'b0;
             end else if (row_i.expiries >= 8'(row_i.retry_limit)) begin
@@ -242,8 +256,12 @@ module lug_tracker_exec_loss
 
         ActOfferQp: begin
           out.row_we = 1'b1;
-          if (!terms_i.active || row_i.err_raised || !terms_i.sum_found || row_i.parked) begin
+          if (!terms_i.active || row_i.err_raised || !terms_i.sum_found) begin
             row.queued = 1'b0;
+            out.offer_done = 1'b1;
+          end else if (row_i.held || row_i.path_closed || rnr_hold) begin
+            row.queued = 1'b0;
+            row.held = 1'b1;
             out.offer_done = 1'b1;
           end else if (!row_i.blk_valid[terms_i.pick_slot]) begin
             row.pend_sum[terms_i.pick_slot] = 1'b0;
@@ -300,10 +318,11 @@ module lug_tracker_exec_loss
                        !bits_i.sacked[terms_i.offset]) begin
             out.found_valid = 1'b1;
             out.offer_done  = 1'b1;
-            if (row.pend_sum != '0 && !row_i.parked) begin
+            if (row.pend_sum != '0 && !row_i.held && !row_i.path_closed && !rnr_hold) begin
               out.join_queue = 1'b1;
             end else begin
               row.queued = 1'b0;
+              row.held   = row.pend_sum != '0;
             end
           end else if (row.pend_sum != '0) begin
             out.recirc_valid = 1'b1;
@@ -314,28 +333,67 @@ module lug_tracker_exec_loss
           end
         end
 
+        // an offer the scheduler declined gives its attempt back and goes to the queue tail
+        ActDecline: begin
+          if (live_i[0] && dyn_i.gen == view.cmd.gen) begin
+            if (dyn_i.attempt == view.cmd.attempt) begin
+              out.dyn_we  = 1'b1;
+              dyn.attempt = view.cmd.attempt - 1'b1;
+            end
+            if (row_i.blk_valid[terms_i.slot]) begin
+              out.recirc_valid = 1'b1;
+              out.recirc.kind = ActPend;
+              out.recirc.psn = op_i.psn;
+              out.recirc.blk_valid = 1'b1;
+              out.recirc.blk = row_i.blk_map[terms_i.slot];
+              out.recirc.sub = 2'd1;
+            end
+          end
+        end
+
+        // path gate of the QP, whose held PSNs join again when it opens
+        ActGate: begin
+          out.row_we = 1'b1;
+          row.path_closed = !op_i.sub[0];
+          if (op_i.sub[0] && row_i.held && terms_i.active && !row_i.err_raised && !rnr_hold) begin
+            row.held = 1'b0;
+            if (!row_i.queued && row_i.pend_sum != '0) begin
+              row.queued = 1'b1;
+              out.join_queue = 1'b1;
+            end
+          end
+        end
+
         default: ;
       endcase
 
-      // a lost PSN sets its pending bit and its block's summary bit, and the
-      // QP joins the retransmit queue once
-      // A PSN that found no path stays pending but parks the QP, which leaves the retransmit
-      // queue until its next loss or ACK timeout. Queueing it again at once would offer it in a
-      // loop while the path gate is closed.
+      // A lost PSN sets its pending bit and its block's summary bit, and the QP joins the
+      // retransmit queue once. A QP whose path gate is closed or whose resource backoff runs
+      // is held out of the queue instead, and so is one whose command found no path. The
+      // gate opening, the backoff's expiry or the next loss brings it back.
       if (pend) begin
         out.row_we = 1'b1;
         out.bits_we = 1'b1;
         bits.pending[terms_i.offset] = 1'b1;
         row.pend_sum[terms_i.slot] = 1'b1;
-        if (op_i.kind == ActPend) begin
-          row.parked = 1'b1;
+        if (op_i.kind == ActLoss && op_i.sub == LossBackoff) begin
+          row.rnr_due = 1'b1;
+        end
+        if ((op_i.kind == ActPend && op_i.sub == 2'd0) || row_i.path_closed ||
+            (rnr_hold && !row.rnr_due)) begin
+          row.held = 1'b1;
         end else begin
-          row.parked = 1'b0;
+          row.held = 1'b0;
           if (!row_i.queued) begin
             row.queued = 1'b1;
             out.join_queue = 1'b1;
           end
         end
+      end
+
+      // a QP out of the queue is due again only through a new backoff expiry
+      if (!row.queued) begin
+        row.rnr_due = 1'b0;
       end
 
       // probe on the plane of the oldest unacknowledged packet

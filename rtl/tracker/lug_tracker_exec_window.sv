@@ -15,7 +15,6 @@ module lug_tracker_exec_window
     input slot_t slot_i,
     input slot_t [1:0] pair_i,
     input ift_dyn_t dyn_i,
-    input logic [PathW-1:0] low_path_i,
     input ift_static_t static_i,
     input logic [1:0] live_i,
     input logic [TickW-1:0] tick_i,
@@ -28,6 +27,7 @@ module lug_tracker_exec_window
     input logic rtx_hold_i,
     input exec_terms_t terms_i,
     input logic release_room_i,
+    input logic placed_room_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     output exec_out_t out_o
@@ -227,7 +227,12 @@ module lug_tracker_exec_window
 
         ActSack: begin
           out.inc_sack = 1'b1;
-          if (!terms_i.active || psn_lt(row_i.next_psn, view.seth.cum_ack)) begin
+          // a SACK of an earlier connection acknowledges PSNs never sent on this one
+          if (!terms_i.active || psn_lt(
+                  row_i.next_psn, view.seth.cum_ack
+              ) || psn_lt(
+                  row_i.next_psn, view.seth.placed_psn
+              )) begin
             out.inc_stale_sack = 1'b1;
             out.inc_drop[0] = !terms_i.active;
             out.inc_drop[1] = terms_i.active;
@@ -250,8 +255,7 @@ module lug_tracker_exec_window
             row.edge_psn = new_edge;
             row.blk_valid = row_i.blk_valid & ~terms_i.pass_mask;
             row.pend_sum = row_i.pend_sum & ~terms_i.pass_mask;
-            placed_move = psn_lt(row_i.placed, view.seth.placed_psn) &&
-                psn_le(view.seth.placed_psn, row_i.next_psn);
+            placed_move = psn_lt(row_i.placed, view.seth.placed_psn);
             if (placed_move) begin
               row.placed = view.seth.placed_psn;
             end
@@ -260,10 +264,18 @@ module lug_tracker_exec_window
             out.edge_evt.imm_limit = new_imm;
             // While a retransmit of the QP may still read host memory, its
             // placed-through moves wait, so no completion frees that buffer.
-            out.placed_valid = placed_move && !rtx_holding(row_i.rtx_busy);
             out.placed.placed_psn = view.seth.placed_psn;
             if (placed_move) begin
               row.placed_held = rtx_holding(row_i.rtx_busy);
+              if (!rtx_holding(row_i.rtx_busy)) begin
+                if (!row_i.placed_dirty && placed_room_i) begin
+                  out.placed_valid = 1'b1;
+                end else begin
+                  row.placed_pend  = 1'b1;
+                  row.placed_dirty = 1'b1;
+                  out.placed_dirty = !row_i.placed_dirty;
+                end
+              end
             end
 
             // Progress restarts the ACK timer and the retry counts. A QP left idle disarms it and
@@ -289,6 +301,8 @@ module lug_tracker_exec_window
             out.job.ecn_count = view.cc.ecn_count;
             out.job.pkt_count = view.cc.pkt_count;
             out.job.bp_level = newest ? view.cc.bp_level : row_i.bp_level;
+            out.job.refl_marked = view.cc.ev_marked;
+            out.job.refl_path = view.cc.path;
           end
         end
 
@@ -319,13 +333,6 @@ module lug_tracker_exec_window
           freed_bytes = acc_i.bytes + (freed[0] ? 32'(pair_i[0].len) : '0) +
               (freed[1] ? 32'(pair_i[1].len) : '0);
           out.acc.bytes = freed_bytes;
-          // the entry read is the higher PSN's of the pair, and the copy holds the lower one's path
-          if (freed[1]) begin
-            out.acc.paths[dyn_i.path] = 1'b1;
-          end
-          if (freed[0]) begin
-            out.acc.paths[view.free.has_entry[1]?low_path_i : dyn_i.path] = 1'b1;
-          end
           out.blk_free = view.free.release_blk;
           if (view.free.done) begin
             out.retire = 1'b1;
@@ -337,7 +344,9 @@ module lug_tracker_exec_window
                 out.ack.ecn_count = job_i.newest ? job_i.ecn_count : '0;
                 out.ack.pkt_count = job_i.newest ? job_i.pkt_count : '0;
                 out.ack.bp_level = job_i.bp_level;
-                out.ack.paths = out.acc.paths;
+                out.ack.refl_valid = job_i.newest;
+                out.ack.refl_marked = job_i.newest && job_i.refl_marked;
+                out.ack.refl_path = job_i.newest ? job_i.refl_path : '0;
                 out.ack_valid = job_i.newest || freed_bytes != '0;
                 if (terms_i.active && row_i.cum_ack == row_i.next_psn && row_i.blk_valid != '0 &&
                     !row_i.release_sent) begin
@@ -348,10 +357,18 @@ module lug_tracker_exec_window
                 end
               end
               JobErr: begin
-                out.placed_valid = 1'b1;
                 out.placed.flush = 1'b1;
                 out.placed.code = job_i.code;
                 out.placed.placed_psn = row_i.placed;
+                if (!row_i.placed_dirty && placed_room_i) begin
+                  out.placed_valid = 1'b1;
+                end else begin
+                  out.row_we = 1'b1;
+                  row.flush_pend = 1'b1;
+                  row.flush_code = job_i.code;
+                  row.placed_dirty = 1'b1;
+                  out.placed_dirty = !row_i.placed_dirty;
+                end
               end
               default: ;
             endcase
@@ -366,8 +383,38 @@ module lug_tracker_exec_window
           row.rtx_busy = row_i.rtx_busy - 1'b1;
           if (!rtx_holding(row.rtx_busy) && row_i.placed_held) begin
             row.placed_held = 1'b0;
-            out.placed_valid = terms_i.active;
             out.placed.placed_psn = row_i.placed;
+            if (terms_i.active && !row_i.placed_dirty && placed_room_i) begin
+              out.placed_valid = 1'b1;
+            end else if (terms_i.active) begin
+              row.placed_pend  = 1'b1;
+              row.placed_dirty = 1'b1;
+              out.placed_dirty = !row_i.placed_dirty;
+            end
+          end
+        end
+
+        // The QP's newest placed-through PSN leaves, then its flush. A retransmit committed
+        // since the move was queued holds the move again, and a flush drops a held move.
+        ActPlacedEmit: begin
+          out.row_we = 1'b1;
+          out.placed.placed_psn = row_i.placed;
+          if (row_i.placed_pend && !rtx_holding(row_i.rtx_busy)) begin
+            out.placed_valid = 1'b1;
+            row.placed_pend  = 1'b0;
+            row.placed_dirty = row_i.flush_pend;
+            out.placed_dirty = row_i.flush_pend;
+          end else if (row_i.flush_pend) begin
+            out.placed_valid = 1'b1;
+            out.placed.flush = 1'b1;
+            out.placed.code  = row_i.flush_code;
+            row.placed_pend  = 1'b0;
+            row.flush_pend   = 1'b0;
+            row.placed_dirty = 1'b0;
+          end else begin
+            row.placed_held  = row_i.placed_held || row_i.placed_pend;
+            row.placed_pend  = 1'b0;
+            row.placed_dirty = 1'b0;
           end
         end
 
@@ -384,6 +431,13 @@ module lug_tracker_exec_window
           row.imm_ring_log2 = row_i.imm_ring_log2;
           // retransmits of the previous connection still finish against the count
           row.rtx_busy = qp_valid_i ? row_i.rtx_busy : '0;
+          // the QP may still wait in the retransmit and dirty queues, and its path gate
+          // stays as it was
+          row.queued = qp_valid_i && row_i.queued;
+          row.path_closed = qp_valid_i && row_i.path_closed;
+          row.placed_dirty = qp_valid_i && row_i.placed_dirty;
+          row.flush_pend = qp_valid_i && row_i.flush_pend;
+          row.flush_code = qp_valid_i ? row_i.flush_code : ErrNone;
           row.mpr = clamp_mpr(8'(row_i.mpr_max));
           // a new connection starts at its own PSN, with the edge set directly
           row.next_psn = op_i.psn;

@@ -43,12 +43,7 @@ module lug_tracker_ift
     input  ift_dyn_t               dyn_wdata_i,
     input  logic                   static_we_i,
     input  logic        [IftW-1:0] static_waddr_i,
-    input  ift_static_t            static_wdata_i,
-
-    // path of the even entry of a freed pair, read in E1 and delivered in E2
-    input  logic             path_re_i,
-    input  logic [ IftW-1:0] path_raddr_i,
-    output logic [PathW-1:0] path_rdata_o
+    input  ift_static_t            static_wdata_i
 );
 
   localparam int unsigned CountW = $clog2(IftEntries + 1);
@@ -290,33 +285,6 @@ module lug_tracker_ift
   end
 
   assign dyn_rdata_o = (log_valid_q && log_addr_q == rd_addr_q) ? log_data_q : dyn_ram_rdata;
-
-  // A pair free reads the dynamic fields of one entry only, so the path of the
-  // other is kept in a copy with its own read port, written with the fields.
-  logic [PathW-1:0] path_ram_rdata;
-  logic [ IftW-1:0] path_rd_addr_q;
-
-  lug_ram_1r1w #(
-      .Depth          (IftEntries),
-      .Width          (PathW),
-      .RegfileMaxDepth(IftEntries)
-  ) u_path (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .we_i   (dyn_we_i),
-      .waddr_i(dyn_waddr_i),
-      .wdata_i(dyn_wdata_i.path),
-      .re_i   (path_re_i),
-      .raddr_i(path_raddr_i),
-      .rdata_o(path_ram_rdata)
-  );
-
-  always_ff @(posedge clk_i) begin
-    path_rd_addr_q <= path_raddr_i;
-  end
-
-  assign path_rdata_o = (log_valid_q && log_addr_q == path_rd_addr_q) ? log_data_q.path :
-      path_ram_rdata;
 
   // Static fields are written once per packet by the commit and read only
   // by retransmit, NACK and timer work, so one single-port array serves. The

@@ -25,24 +25,36 @@ module lug_tracker_issue
     /* verilator lint_on UNUSEDSIGNAL */
 
     // internal sources
-    input  logic              recirc_valid_i,
-    output logic              recirc_take_o,
-    input  op_t               recirc_op_i,
-    input  logic              tag_valid_i,
-    output logic              tag_take_o,
-    input  logic    [QpW-1:0] tag_qp_i,
-    input  logic              free_valid_i,
-    output logic              free_take_o,
-    input  op_t               free_op_i,
-    input  logic              walk_valid_i,
-    output logic              walk_take_o,
-    input  op_t               walk_op_i,
-    input  logic              exp_valid_i,
-    output logic              exp_take_o,
-    input  expiry_t           exp_i,
-    input  logic              offer_valid_i,
-    output logic              offer_take_o,
-    input  op_t               offer_op_i,
+    input  logic                recirc_valid_i,
+    output logic                recirc_take_o,
+    input  op_t                 recirc_op_i,
+    input  logic                tag_valid_i,
+    output logic                tag_take_o,
+    input  logic      [QpW-1:0] tag_qp_i,
+    input  logic                decline_valid_i,
+    output logic                decline_take_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  retx_t               decline_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                gate_valid_i,
+    output logic                gate_take_o,
+    input  gate_evt_t           gate_i,
+    input  logic                dirty_valid_i,
+    output logic                dirty_take_o,
+    input  logic      [QpW-1:0] dirty_qp_i,
+    input  logic                flush_owed_i,
+    input  logic                free_valid_i,
+    output logic                free_take_o,
+    input  op_t                 free_op_i,
+    input  logic                walk_valid_i,
+    output logic                walk_take_o,
+    input  op_t                 walk_op_i,
+    input  logic                exp_valid_i,
+    output logic                exp_take_o,
+    input  expiry_t             exp_i,
+    input  logic                offer_valid_i,
+    output logic                offer_take_o,
+    input  op_t                 offer_op_i,
 
     // room in the queues and the operations ahead in E1 and E2
     input logic     [NumQueues-1:0][QueueCountW-1:0] queue_count_i,
@@ -67,6 +79,7 @@ module lug_tracker_issue
   typedef enum int unsigned {
     SrcRecirc,
     SrcTag,
+    SrcDecline,
     SrcFree,
     SrcWalk,
     SrcCmd,
@@ -75,6 +88,8 @@ module lug_tracker_issue
     SrcOffer,
     SrcQpEvt,
     SrcCfg,
+    SrcGate,
+    SrcDirty,
     NumSrcs
   } src_e;
 
@@ -201,6 +216,30 @@ module lug_tracker_issue
     src_op[SrcTag].qp = tag_qp_i;
   end
 
+  // offers the scheduler declined, and path gate events, of which only the path gate acts
+  always_comb begin
+    cmd_data_t data;
+    data = '0;
+    data.attempt = decline_i.attempt;
+    data.gen = decline_i.gen;
+    src_op[SrcDecline] = '0;
+    src_op[SrcDecline].kind = ActDecline;
+    src_op[SrcDecline].qp = decline_i.qp;
+    src_op[SrcDecline].psn = decline_i.psn;
+    src_op[SrcDecline].ift_valid = 1'b1;
+    src_op[SrcDecline].ift = decline_i.ift;
+    src_op[SrcDecline].data = OpDataW'(data);
+
+    src_op[SrcDirty] = '0;
+    src_op[SrcDirty].kind = ActPlacedEmit;
+    src_op[SrcDirty].qp = dirty_qp_i;
+
+    src_op[SrcGate] = '0;
+    src_op[SrcGate].kind = (gate_i.gate == GatePath) ? ActGate : ActNone;
+    src_op[SrcGate].qp = gate_i.qp;
+    src_op[SrcGate].sub = {1'b0, gate_i.open};
+  end
+
   assign src_valid[SrcRecirc] = recirc_valid_i;
   assign src_valid[SrcFree] = free_valid_i;
   assign src_valid[SrcWalk] = walk_valid_i;
@@ -211,6 +250,9 @@ module lug_tracker_issue
   assign src_valid[SrcQpEvt] = qp_evt_valid_i;
   assign src_valid[SrcCfg] = cfg_valid_i;
   assign src_valid[SrcTag] = tag_valid_i;
+  assign src_valid[SrcDecline] = decline_valid_i;
+  assign src_valid[SrcGate] = gate_valid_i;
+  assign src_valid[SrcDirty] = dirty_valid_i;
 
   // issue checks: queue room, single-port hazards and allocation
   /* verilator lint_off UNUSEDSIGNAL */
@@ -235,6 +277,12 @@ module lug_tracker_issue
         ok = 1'b0;
       end
       if (reads_static(src_op[s].kind) && e1_valid_i && e1_kind_i == ActCmdData) begin
+        ok = 1'b0;
+      end
+      // a QP becomes ready only once every flush of an error marker has left, so no
+      // placed-through move of a new connection reaches the dirty queue ahead of one
+      if (src_op[s].kind == ActQpInit && (flush_owed_i || (e1_valid_i && e1_kind_i == ActCmdErr) ||
+                                          (e2_valid_i && e2_kind_i == ActCmdErr))) begin
         ok = 1'b0;
       end
       cmd = op_cmd(src_op[s].data);
@@ -295,6 +343,8 @@ module lug_tracker_issue
       src_grant[SrcRecirc] = 1'b1;
     end else if (src_ok[SrcTag]) begin
       src_grant[SrcTag] = 1'b1;
+    end else if (src_ok[SrcDecline]) begin
+      src_grant[SrcDecline] = 1'b1;
     end else if (src_ok[SrcWalk]) begin
       src_grant[SrcWalk] = 1'b1;
     end else if (src_ok[SrcFree] && !(shared_first && shared_valid)) begin
@@ -326,6 +376,9 @@ module lug_tracker_issue
   assign qp_evt_take_o = src_grant[SrcQpEvt];
   assign cfg_take_o = src_grant[SrcCfg];
   assign tag_take_o = src_grant[SrcTag];
+  assign decline_take_o = src_grant[SrcDecline];
+  assign gate_take_o = src_grant[SrcGate];
+  assign dirty_take_o = src_grant[SrcDirty];
 
   `LUG_ASSERT(one_grant, $onehot0(src_grant))
 

@@ -27,7 +27,13 @@ module lug_tracker_retx
 
     output logic  retx_valid_o,
     input  logic  retx_ready_i,
-    output retx_t retx_o
+    input  logic  retx_decline_i,
+    output retx_t retx_o,
+
+    // declined offers, returned to the engine
+    output logic  decline_valid_o,
+    input  logic  decline_take_i,
+    output retx_t decline_o
 );
 
   // qp queue
@@ -116,20 +122,48 @@ module lug_tracker_retx
       .count_o     (fast_count_o)
   );
 
-  // output register, fast queue first
+  // declined offers
+  localparam int unsigned DeclineDepth = 2;
+
+  logic decline_push;
+  logic decline_push_ready;
+  logic [$clog2(DeclineDepth+1)-1:0] decline_count;
+
+  assign decline_push = retx_valid_o && retx_decline_i;
+
+  lug_fifo #(
+      .Depth(DeclineDepth),
+      .Width($bits(retx_t))
+  ) u_declined (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clr_i       (1'b0),
+      .push_valid_i(decline_push),
+      .push_ready_o(decline_push_ready),
+      .push_data_i (retx_o),
+      .pop_valid_o (decline_valid_o),
+      .pop_ready_i (decline_take_i),
+      .pop_data_o  (decline_o),
+      .count_o     (decline_count)
+  );
+
+  // Output register, fast queue first. An offer is loaded only while the declined
+  // queue has room for it, so a decline never waits.
   logic  out_valid_q;
   retx_t out_q;
+  logic  out_free;
   logic  load;
 
-  assign load = !out_valid_q || retx_ready_i;
+  assign out_free = !out_valid_q || retx_ready_i || retx_decline_i;
+  assign load = out_free && 32'(decline_count) + 32'(decline_push) < DeclineDepth;
   assign fast_pop = load && fast_valid;
   assign found_pop = load && !fast_valid && found_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       out_valid_q <= 1'b0;
-    end else if (load) begin
-      out_valid_q <= fast_valid || found_valid;
+    end else if (out_free) begin
+      out_valid_q <= load && (fast_valid || found_valid);
     end
   end
 
@@ -149,6 +183,7 @@ module lug_tracker_retx
   `LUG_ASSERT(one_found_waits, found_count <= 2'd1)
   `LUG_ASSERT(six_offers_built, 32'(out_valid_q) + 32'(found_count) + 32'(fast_count_o) <= 6)
   `LUG_ASSERT(queue_bounded, 32'(qp_count) <= NumQp)
-  `LUG_ASSERT_HANDSHAKE(retx_hold, retx_valid_o, retx_ready_i, retx_o)
+  `LUG_ASSERT(decline_has_room, !decline_push || decline_push_ready)
+  `LUG_ASSERT_HANDSHAKE(retx_hold, retx_valid_o, retx_ready_i || retx_decline_i, retx_o)
 
 endmodule

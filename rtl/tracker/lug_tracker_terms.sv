@@ -29,6 +29,7 @@ module lug_tracker_terms
     output logic [       TickW-1:0] pkt_deadline_o,
     output logic [       TickW-1:0] ack_deadline_o,
     output logic [       TickW-1:0] backoff_deadline_o,
+    output logic                    backoff_running_o,
     output logic [            15:0] next_interval_o,
     output logic [    WinSlotW-1:0] cum_slot_o,
     output logic                    sum_found_o,
@@ -59,6 +60,14 @@ module lug_tracker_terms
   assign ack_deadline_o = deadline(tick_i, row_i.ack_timeout);
   // a resource NACK waits a quarter of the ACK timeout
   assign backoff_deadline_o = deadline(tick_i, {2'b00, row_i.ack_timeout[15:2]});
+
+  // The round runs while its end lies at most one backoff ahead of the tick, so a
+  // round left behind by a long idle time does not come back when the tick wraps.
+  logic [TickW-1:0] round_left;
+
+  assign round_left = row_i.rnr_end - tick_i;
+  assign backoff_running_o = row_i.rnr_run && round_left != '0 &&
+      round_left <= TickW'((row_i.ack_timeout[15:2] == '0) ? 14'd1 : row_i.ack_timeout[15:2]);
 
   // ACK timeout growth: linear for the set number of expiries, then doubling
   logic [16:0] grown;

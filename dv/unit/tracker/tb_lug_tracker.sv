@@ -58,7 +58,35 @@ module tb_lug_tracker;
   int placed_stall_at;
   int placed_stall_len;
   int credit_full_cycles;
+  // inputs taken and waits while the placed-through output is held
+  int stall_cmds;
+  int stall_hdrs;
+  int stall_cmd_wait;
+  int stall_hdr_wait;
+  int stall_cmd_wait_max;
+  int stall_hdr_wait_max;
+  int dirty_max;
   bit hold_tags = 1'b0;
+  bit stale_reply = 1'b0;
+  // the scheduler model declines every offer of these QPs
+  bit decline_on[MaxQps];
+  int declines;
+  int decline_run;
+  int other_pending;
+  longint other_last;
+  longint other_gap_max;
+  int gate_closed_qp;
+  gate_evt_t gate_q[$];
+  typedef struct {
+    longint at;
+    int qp;
+    int psn;
+    int attempt;
+    bit taken;
+  } offer_t;
+  offer_t offer_log[$];
+  int stale_seq = 0;
+  int sacks_taken = 0;
   bit responder_off = 1'b0;
   lug_tb_rng rng;
 
@@ -80,6 +108,11 @@ module tb_lug_tracker;
   rx_hdr_t hdr;
   logic retx_valid;
   logic retx_ready;
+  logic retx_take_ready;
+  logic retx_decline;
+  logic gate_valid;
+  logic gate_ready;
+  gate_evt_t gate_evt;
   retx_t retx;
   logic edge_valid;
   logic edge_ready;
@@ -133,7 +166,11 @@ module tb_lug_tracker;
       .hdr_ready_o       (hdr_ready),
       .hdr_i             (hdr),
       .retx_valid_o      (retx_valid),
-      .retx_ready_i      (retx_ready),
+      .retx_ready_i      (retx_take_ready),
+      .retx_decline_i    (retx_decline),
+      .path_gate_valid_i (gate_valid),
+      .path_gate_ready_o (gate_ready),
+      .path_gate_i       (gate_evt),
       .retx_o            (retx),
       .ift_rd_en_i       (ift_rd_en),
       .ift_rd_idx_i      (ift_rd_idx),
@@ -510,25 +547,35 @@ module tb_lug_tracker;
     return h;
   endfunction
 
-  // the acknowledgments since the log was cleared must name exactly the paths of the given PSNs
-  task automatic check_ack_paths(int q, int psns[$], int ecn);
-    logic [PathsPerProfile-1:0] want;
-    logic [PathsPerProfile-1:0] seen;
+  function automatic rx_hdr_t with_refl(rx_hdr_t h, bit marked, int path);
+    cc_state_t cc;
+    cc = cc_state_t'(h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+    cc.ev_marked = marked;
+    cc.path = PathW'(path);
+    h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)] = cc;
+    return h;
+  endfunction
+
+  // The one acknowledgment since the log was cleared must hold the bytes of the given
+  // PSNs, the SACK's ECN count, and its reflected path when refl is set, and no path bitmask.
+  task automatic check_ack_refl(int q, int psns[$], int ecn, bit refl, bit marked, int path);
     longint bytes;
-    want = '0;
-    seen = '0;
     bytes = 0;
-    foreach (psns[i]) want[s_path[q][psns[i]]] = 1'b1;
     foreach (psns[i]) bytes += longint'(s_len[q][psns[i]]);
     if (ack_log.size() != 1) fail($sformatf("%0d acknowledgments for one SACK", ack_log.size()));
     foreach (ack_log[i]) begin
       if (int'(ack_log[i].qp) != q) fail($sformatf("acknowledgment for qp %0d", ack_log[i].qp));
-      seen |= ack_log[i].paths;
       bytes -= longint'(ack_log[i].acked_bytes);
       if (int'(ack_log[i].ecn_count) != ecn) fail("acknowledgment lost the SACK's ECN count");
+      if (ack_log[i].refl_valid != refl) fail($sformatf("reflected path valid %0d", ack_log[i].refl_valid));
+      if (refl && (ack_log[i].refl_marked != marked || int'(ack_log[i].refl_path) != path)) begin
+        fail($sformatf("reflected path %0d marked %0d, expected %0d %0d", ack_log[i].refl_path,
+                       ack_log[i].refl_marked, path, marked));
+      end
+      $display("acknowledgment: %0d bytes, ECN %0d, reflected %0d path %0d marked %0d",
+               ack_log[i].acked_bytes, ack_log[i].ecn_count, ack_log[i].refl_valid,
+               ack_log[i].refl_path, ack_log[i].refl_marked);
     end
-    $display("acknowledged paths %h, expected %h", seen, want);
-    if (seen != want) fail($sformatf("acknowledged paths %h, expected %h", seen, want));
     if (bytes != 0) fail($sformatf("acknowledged bytes differ by %0d", bytes));
     ack_log.delete();
   endtask
@@ -787,6 +834,9 @@ module tb_lug_tracker;
     int q;
     q = int'(h.qp);
     seth = seth_t'(h.ext[ExtHdrW-1-:$bits(seth_t)]);
+    // a SACK past the next PSN is dropped whole
+    if (psn_before(s_next[q], int'(seth.cum_ack)) || psn_before(s_next[q], int'(seth.placed_psn)))
+      return;
     while (psn_before(taken_cum[q], int'(seth.cum_ack))) begin
       if (!reported_at[q].exists(taken_cum[q])) reported_at[q][taken_cum[q]] = cycle;
       taken_cum[q] = step(taken_cum[q], 1);
@@ -927,6 +977,16 @@ module tb_lug_tracker;
                      dut.u_engine.e2_q.qp, rtx_open[int'(dut.u_engine.e2_q.qp)]));
     end
     if (!dut.cmd_room) credit_full_cycles++;
+    if (placed_stall_len > 0 && cycle >= placed_stall_at &&
+        cycle < placed_stall_at + placed_stall_len) begin
+      if (cmd_valid && cmd_ready) stall_cmds++;
+      if (hdr_valid && hdr_ready) stall_hdrs++;
+      stall_cmd_wait = (cmd_valid && !cmd_ready) ? stall_cmd_wait + 1 : 0;
+      stall_hdr_wait = (hdr_valid && !hdr_ready) ? stall_hdr_wait + 1 : 0;
+      if (stall_cmd_wait > stall_cmd_wait_max) stall_cmd_wait_max = stall_cmd_wait;
+      if (stall_hdr_wait > stall_hdr_wait_max) stall_hdr_wait_max = stall_hdr_wait;
+      if (int'(dut.u_engine.dirty_count) > dirty_max) dirty_max = int'(dut.u_engine.dirty_count);
+    end
     ift_credit += int'(ift_ret);
     blk_credit += int'(blk_ret);
     if (ift_credit > IftEntries) fail("in-flight credits above the table size");
@@ -942,7 +1002,21 @@ module tb_lug_tracker;
       if (verbose) $display("%0d edge qp %0d psn %0d", cycle, q, edge_evt.edge_psn);
     end
 
-    if (retx_valid && retx_ready) begin
+    if (retx_valid && (retx_take_ready || retx_decline)) begin
+      offer_t o;
+      o.at = cycle;
+      o.qp = int'(retx.qp);
+      o.psn = int'(retx.psn);
+      o.attempt = int'(retx.attempt);
+      o.taken = retx_take_ready;
+      offer_log.push_back(o);
+    end
+    if (retx_valid && retx_decline) declines++;
+    if (retx_valid && retx_take_ready && int'(retx.qp) == gate_closed_qp) begin
+      fail($sformatf("qp %0d retransmit taken while its path gate is closed", gate_closed_qp));
+    end
+
+    if (retx_valid && retx_take_ready) begin
       int q = int'(retx.qp);
       if (!psn_before(int'(retx.psn), s_next[q])) begin
         fail($sformatf("qp %0d retransmit of psn %0d never sent", q, retx.psn));
@@ -991,6 +1065,10 @@ module tb_lug_tracker;
       int q = int'(ctrl.qp);
       if (ctrl.kind != CtrlRprobe) fail("control request other than a reliability probe");
       probes++;
+      if (stale_reply && q == 0) begin
+        inject_q.push_back(make_sack_at(0, 'h2C0, 'h2C0, 'h280, '1, stale_seq, 4, 64));
+        stale_seq++;
+      end
       if (dead_qp != q) begin
         r_placed[q] = r_cum[q];
         responder_sack(q, 1'b1);
@@ -999,6 +1077,7 @@ module tb_lug_tracker;
 
     if (placed_valid && placed_ready) begin
       int q = int'(placed.qp);
+      if (s_flushes[q] > 0) fail($sformatf("qp %0d placed-through event after its flush", q));
       if (placed.flush) begin
         s_flushes[q]++;
         if (!s_closed[q]) fail($sformatf("qp %0d flushed without an error marker", q));
@@ -1046,7 +1125,10 @@ module tb_lug_tracker;
     if (verbose && qp_evt_valid && qp_evt_ready) $display("%0d qp_evt %0d", cycle, qp_evt.qp);
     if (verbose && cfg_req_valid && cfg_req_ready) $display("%0d cfg %0d", cycle, cfg_req.index);
     if (verbose && cfg_rsp_valid) $display("%0d cfg rsp", cycle);
-    if (hdr_valid && hdr_ready && hdr.opcode == OpSack) note_sack(hdr);
+    if (hdr_valid && hdr_ready && hdr.opcode == OpSack) begin
+      note_sack(hdr);
+      sacks_taken++;
+    end
     if (hdr_valid && hdr_ready && hdr.opcode == OpNack) begin
       neth_t neth;
       nack_taken_cycle = cycle;
@@ -1193,6 +1275,11 @@ module tb_lug_tracker;
     end
 
     retx_ready <= !hold_retx && !rng.chance(bp_ppm);
+    if (gate_valid && gate_ready) gate_valid <= 1'b0;
+    if ((!gate_valid || gate_ready) && gate_q.size() > 0) begin
+      gate_evt <= gate_q.pop_front();
+      gate_valid <= 1'b1;
+    end
     edge_ready <= !rng.chance(bp_ppm);
     release_ready <= !rng.chance(bp_ppm);
     ctrl_ready <= !rng.chance(bp_ppm);
@@ -1205,10 +1292,16 @@ module tb_lug_tracker;
 
   bit traffic_on = 1'b0;
 
+  always_comb begin
+    retx_decline = retx_valid && decline_on[int'(retx.qp)];
+    retx_take_ready = retx_ready && !retx_decline;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       cmd_valid <= 1'b0;
       hdr_valid <= 1'b0;
+      gate_valid <= 1'b0;
     end else if (traffic_on) begin
       observe();
       read_port_step();
@@ -1332,6 +1425,89 @@ module tb_lug_tracker;
     repeat (30) @(posedge clk);
   endtask
 
+  // QP 0 sends this many more packets, with the same settings as send_quiet
+  task automatic send_more(int packets);
+    automatic int target = step(s_next[0], packets);
+    bp_ppm = 0;
+    drop_ppm = 0;
+    trim_ppm = 0;
+    nopath_ppm = 0;
+    dup_ppm = 0;
+    stale_ppm = 0;
+    s_left[0] = packets;
+    for (int q = 1; q < qps; q++) s_left[q] = 0;
+    dead_qp = 0;
+    traffic_on = 1'b1;
+    while (s_next[0] != target || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+    repeat (30) @(posedge clk);
+  endtask
+
+  // every QP sends this many more packets with every fault off and no responder
+  task automatic send_all(int packets);
+    automatic int target[MaxQps];
+    automatic bit sent;
+    bp_ppm = 0;
+    drop_ppm = 0;
+    trim_ppm = 0;
+    nopath_ppm = 0;
+    dup_ppm = 0;
+    stale_ppm = 0;
+    responder_off = 1'b1;
+    for (int q = 0; q < qps; q++) begin
+      target[q] = step(s_next[q], packets);
+      s_left[q] = packets;
+    end
+    traffic_on = 1'b1;
+    do begin
+      @(posedge clk);
+      sent = cmd_q.size() == 0 && !cmd_valid;
+      for (int q = 0; q < qps; q++) if (s_next[q] != target[q]) sent = 1'b0;
+    end while (!sent);
+    repeat (30) @(posedge clk);
+  endtask
+
+  task automatic send_gate(int q, bit open);
+    gate_evt_t g;
+    g = '0;
+    g.qp = QpW'(q);
+    g.gate = GatePath;
+    g.open = open;
+    gate_q.push_back(g);
+  endtask
+
+  // every QP's packets acknowledged by one SACK each, and the responder back on
+  task automatic ack_everything();
+    for (int q = 0; q < qps; q++) begin
+      if (s_closed[q]) continue;
+      inject_q.push_back(make_sack_at(q, s_next[q], s_next[q], block_of(s_next[q]), '0, 100, mpr_max,
+                                      64));
+      r_cum[q] = s_next[q];
+      r_placed[q] = s_next[q];
+      r_rot[q] = block_of(s_next[q]);
+      r_high[q] = s_next[q];
+      r_rx[q].delete();
+      r_unrep[q].delete();
+    end
+    repeat (300) @(posedge clk);
+    responder_off = 1'b0;
+    dead_qp = -1;
+  endtask
+
+  function automatic int offers_of(int q, bit taken_only, longint from);
+    int n = 0;
+    foreach (offer_log[i]) begin
+      if (offer_log[i].qp == q && offer_log[i].at >= from && (offer_log[i].taken || !taken_only)) n++;
+    end
+    return n;
+  endfunction
+
+  task automatic read_drops(output drop_stats_t drops);
+    cfg_rsp_t rsp;
+    cfg_read(TblStats, int'(StatsDropRow), rsp);
+    if (rsp.err) fail("drop statistics row answered with an error");
+    drops = drop_stats_t'(rsp.rdata[$bits(drop_stats_t)-1:0]);
+  endtask
+
   task automatic run_traffic(longint limit);
     longint stop;
     stop = cycle + limit;
@@ -1397,12 +1573,19 @@ module tb_lug_tracker;
     tag_valid = 1'b0;
     tag = '0;
     {retx_ready, edge_ready, release_ready, ctrl_ready} = '1;
+    decline_on = '{default: 0};
+    gate_evt = '0;
+    gate_closed_qp = plusarg_int("gate_closed_qp", -1);
     {placed_ready, ack_ready, path_ready, err_ready} = '1;
     measure_nack = 1'b0;
     nack_latency = -1;
 
     do_reset(5);
     bring_up();
+    if (gate_closed_qp >= 0) begin
+      send_gate(gate_closed_qp, 1'b0);
+      decline_on[gate_closed_qp] = 1'b1;
+    end
     if (wrap_at > 0) begin
       repeat (10) @(posedge clk);
       for (int q = 0; q < qps; q++) start_near_wrap(q, (1 << 24) - wrap_at - 7 * q);
@@ -1481,6 +1664,262 @@ module tb_lug_tracker;
       dead_qp = -1;
       r_cum[0] = 130;
       r_placed[0] = 130;
+      run_traffic(run_limit);
+    end else if (test_name == "sack_beyond") begin
+      // SACKs whose cumulative ack or placed-through PSN lie past the next PSN are
+      // dropped whole and counted, and bitmask bits past it are ignored
+      automatic int b = s_next[0];
+      automatic longint all_bytes = 0;
+      drop_stats_t drops;
+      int beyond_before;
+      send_more(10);
+      for (int i = 0; i < 10; i++) all_bytes += s_len[0][step(b, i)];
+      read_drops(drops);
+      beyond_before = int'(drops.sack_beyond);
+      inject_q.push_back(make_sack_at(0, step(b, 'h2C0), step(b, 'h2C0), block_of(step(b, 'h2C0)),
+                                      '1, 0, 1, 5));
+      inject_q.push_back(make_sack_at(0, step(b, 5), step(b, 'h2C0), block_of(b), '1, 1, 1, 5));
+      inject_q.push_back(make_sack_at(0, step(b, 11), step(b, 4), block_of(b), '1, 2, 1, 5));
+      inject_q.push_back(make_sack_at(0, step(b, 4), step(b, 11), block_of(b), '1, 3, 1, 5));
+      repeat (300) @(posedge clk);
+      check_acked(0, 0, IftEntries - 10, "SACKs past the next PSN");
+      read_drops(drops);
+      if (int'(drops.sack_beyond) - beyond_before != 4) begin
+        fail($sformatf("%0d SACKs counted past the next PSN, 4 expected",
+                       int'(drops.sack_beyond) - beyond_before));
+      end
+      if (s_placed[0] != b) fail("a dropped SACK moved the placed-through PSN");
+      if (s_imm[0] == 5) fail("a dropped SACK applied its WriteIMM limit");
+
+      // every bitmask bit set, in the block of the next PSN and the block after it
+      inject_q.push_back(make_sack_at(0, step(b, 4), step(b, 4), block_of(b), '1, 4, 4, 64));
+      inject_q.push_back(make_sack_at(0, step(b, 4), step(b, 4), block_of(step(b, 64)), '1, 5, 4,
+                                      64));
+      repeat (300) @(posedge clk);
+      check_acked(0, all_bytes, IftEntries, "bitmask past the next PSN");
+      read_drops(drops);
+      if (int'(drops.sack_beyond) - beyond_before != 4) fail("a SACK at the next PSN was dropped");
+      if (s_placed[0] != step(b, 4)) fail("placed-through PSN not applied");
+
+      // the PSNs sent next were never acknowledged by those bits
+      send_more(6);
+      repeat (100) @(posedge clk);
+      check_acked(0, all_bytes, IftEntries - 6, "packets after the bitmask");
+      retx_log_psn.delete();
+      inject_q.push_back(make_nack(0, step(b, 12), NackTrimmed, 0));
+      repeat (100) @(posedge clk);
+      if (retx_log_psn.size() != 1 || retx_log_psn[0] != step(b, 12)) begin
+        fail("a PSN sent after the bitmask was taken as acknowledged");
+      end
+      for (int i = 10; i < 16; i++) all_bytes += s_len[0][step(b, i)];
+      inject_q.push_back(make_sack_at(0, step(b, 16), step(b, 16), block_of(step(b, 16)), '0, 6, 4,
+                                      64));
+      repeat (300) @(posedge clk);
+      check_acked(0, all_bytes, IftEntries, "final SACK");
+      $display("SACKs past the next PSN: %0d dropped and counted", int'(drops.sack_beyond) -
+               beyond_before);
+      dead_qp = -1;
+      r_cum[0] = step(b, 16);
+      r_placed[0] = step(b, 16);
+      r_rot[0] = block_of(step(b, 16));
+      r_high[0] = step(b, 16);
+      s_left[0] = 40;
+      run_traffic(run_limit);
+    end else if (test_name == "old_connection") begin
+      // the peer's responder kept cumulative ack 0x2C0 of the earlier connection and
+      // answers every probe with it; the QP must end by its retry limit with nothing
+      // acknowledged or placed
+      drop_stats_t drops;
+      send_more(16);
+      sacks_taken = 0;
+      stale_reply = 1'b1;
+      inject_q.push_back(make_sack_at(0, 'h2C0, 'h2C0, 'h280, '1, stale_seq, 4, 64));
+      stale_seq++;
+      bound_from[0] = cycle;
+      while (!s_closed[0] && cycle - bound_from[0] < 200_000) @(posedge clk);
+      repeat (100) @(posedge clk);
+      stale_reply = 1'b0;
+      read_drops(drops);
+      if (!s_closed[0] || s_code[0] != ErrRetryExc) fail("qp 0 did not reach its retry limit");
+      if (s_acked[0] != 0 || s_placed[0] != 0) fail("a SACK of the earlier connection was applied");
+      if (int'(drops.sack_beyond) != sacks_taken || sacks_taken < retry_limit) begin
+        fail($sformatf("%0d SACKs counted past the next PSN, %0d taken", drops.sack_beyond,
+                       sacks_taken));
+      end
+      $display("earlier connection: %0d SACKs dropped and counted, %0d probes", sacks_taken, probes);
+      run_traffic(run_limit);
+    end else if (test_name == "rnr_round") begin
+      // with a resource retry limit of 1, 64 resource NACKs inside one backoff cost one
+      // count, progress clears it, and a NACK of a later round without progress errors
+      automatic int b = s_next[0];
+      automatic int quarter = ack_timeout / 4;
+      send_more(64);
+      retx_log_psn.delete();
+      for (int p = 0; p < 64; p++) inject_q.push_back(make_nack(0, step(b, p), NackResource, 0));
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      repeat ((quarter + 4) * tick_cycles) @(posedge clk);
+      while (retx_log_psn.size() < 64 && !s_closed[0] && cycle < 100_000) @(posedge clk);
+      repeat (100) @(posedge clk);
+      if (s_closed[0]) fail("64 resource NACKs of one backoff round raised an error");
+      if (retx_log_psn.size() != 64) begin
+        fail($sformatf("%0d offers after 64 resource NACKs", retx_log_psn.size()));
+      end
+      inject_q.push_back(make_sack_at(0, step(b, 1), step(b, 1), block_of(b), 64'd1, 1, mpr_max, 64));
+      repeat (100) @(posedge clk);
+      for (int p = 1; p < 4; p++) inject_q.push_back(make_nack(0, step(b, p), NackResource, 1));
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      repeat ((quarter + 4) * tick_cycles + 200) @(posedge clk);
+      if (s_closed[0]) fail("a resource NACK after progress raised an error");
+      inject_q.push_back(make_nack(0, step(b, 1), NackResource, 2));
+      repeat (200) @(posedge clk);
+      if (!s_closed[0] || s_code[0] != ErrRnrExc) begin
+        fail("a second backoff round without progress did not reach the resource retry limit");
+      end
+      $display("resource rounds: 64 NACKs in one round counted once, limit reached in the next");
+      dead_qp = -1;
+      run_traffic(run_limit);
+    end else if (test_name == "backoff_join") begin
+      // QP 0 is out of the retransmit queue while its resource backoff runs; a trimmed
+      // NACK of QP 0 in that time waits for the backoff's end, one of QP 1 does not
+      automatic int quarter = ack_timeout / 4;
+      automatic longint t0;
+      automatic longint t_end;
+      send_all(10);
+      offer_log.delete();
+      inject_q.push_back(make_nack(0, 5, NackResource, 0));
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      t0 = cycle;
+      repeat (2 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_nack(0, 2, NackTrimmed, 0));
+      inject_q.push_back(make_nack(1, 2, NackTrimmed, 0));
+      repeat (100) @(posedge clk);
+      if (offers_of(1, 1'b1, 0) != 1) fail("the trimmed NACK of qp 1 was not offered at once");
+      while (cycle < t0 + longint'(quarter - 1) * tick_cycles) begin
+        if (offers_of(0, 1'b0, 0) != 0) fail("qp 0 offered while its resource backoff ran");
+        @(posedge clk);
+      end
+      t_end = t0 + longint'(quarter) * tick_cycles + 200;
+      while (cycle < t_end && offers_of(0, 1'b1, 0) < 2) @(posedge clk);
+      if (offers_of(0, 1'b1, 0) != 2) begin
+        fail($sformatf("%0d offers of qp 0 after its backoff, 2 expected", offers_of(0, 1'b1, 0)));
+      end
+      foreach (offer_log[i]) begin
+        if (offer_log[i].qp == 0) begin
+          $display("qp 0 offered psn %0d %0d cycles after its resource NACK", offer_log[i].psn,
+                   offer_log[i].at - t0);
+        end
+      end
+
+      // a PSN whose own backoff ends inside a later round of its QP is offered then
+      begin
+        automatic longint t1;
+        offer_log.delete();
+        inject_q.push_back(make_nack(0, 6, NackResource, 0));
+        repeat (quarter / 2 * tick_cycles) @(posedge clk);
+        inject_q.push_back(make_nack(0, 7, NackResource, 0));
+        while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+        t1 = cycle;
+        while (offers_of(0, 1'b1, 0) == 0 && cycle < t1 + longint'(quarter) * tick_cycles) @(posedge clk);
+        repeat (4 * tick_cycles) @(posedge clk);
+        inject_q.push_back(make_nack(0, 8, NackResource, 0));
+        while (cycle < t1 + longint'(quarter) * tick_cycles + 100 && offers_of(0, 1'b1, 0) < 2)
+          @(posedge clk);
+        if (offers_of(0, 1'b1, 0) != 2 || offer_log[offer_log.size()-1].psn != 7) begin
+          fail("psn 7 was held by the backoff round that began after its own NACK");
+        end else begin
+          $display("psn 7 offered %0d cycles after its resource NACK, inside a later round",
+                   offer_log[offer_log.size()-1].at - t1);
+        end
+        repeat ((quarter + 4) * tick_cycles) @(posedge clk);
+      end
+      ack_everything();
+      run_traffic(run_limit);
+    end else if (test_name == "gate_hold") begin
+      // QP 0's gate closes while it waits in the retransmit queue; it leaves the queue,
+      // its declined offers come back, and every PSN is offered once after the gate opens
+      automatic int quarter = ack_timeout / 4;
+      automatic longint t_open;
+      send_all(10);
+      offer_log.delete();
+      hold_retx = 1'b1;
+      for (int p = 1; p < 4; p++) inject_q.push_back(make_nack(0, p, NackResource, 0));
+      inject_q.push_back(make_nack(1, 1, NackResource, 0));
+      inject_q.push_back(make_nack(1, 2, NackResource, 0));
+      repeat ((quarter + 2) * tick_cycles + 200) @(posedge clk);
+      send_gate(0, 1'b0);
+      decline_on[0] = 1'b1;
+      repeat (20) @(posedge clk);
+      inject_q.push_back(make_nack(0, 6, NackTrimmed, 0));
+      repeat (20) @(posedge clk);
+      hold_retx = 1'b0;
+      repeat (2000) @(posedge clk);
+      if (offers_of(0, 1'b1, 0) != 0) fail("qp 0 offer taken while its gate was closed");
+      if (offers_of(1, 1'b1, 0) != 2) fail($sformatf("%0d offers of qp 1, 2 expected", offers_of(1, 1'b1, 0)));
+      $display("gate closed: %0d offers of qp 0 declined, built before the gate closed", declines);
+      if (declines > 2) fail($sformatf("%0d offers of qp 0 built after its gate closed", declines));
+      send_gate(0, 1'b1);
+      decline_on[0] = 1'b0;
+      t_open = cycle;
+      repeat (300) @(posedge clk);
+      if (offers_of(0, 1'b1, t_open) != 4) begin
+        fail($sformatf("%0d offers of qp 0 after its gate opened, 4 expected", offers_of(0, 1'b1, t_open)));
+      end
+      foreach (offer_log[i]) begin
+        if (offer_log[i].qp == 0 && offer_log[i].taken && offer_log[i].attempt != 1) begin
+          fail($sformatf("psn %0d offered with attempt %0d after declines", offer_log[i].psn,
+                         offer_log[i].attempt));
+        end
+      end
+      ack_everything();
+      run_traffic(run_limit);
+    end else if (test_name == "decline_tail") begin
+      // QP 0's offers are all declined while seven other QPs retransmit eight PSNs each;
+      // QP 0 never takes two offers in a row while others wait, and its attempt is given back
+      automatic int quarter = ack_timeout / 4;
+      automatic int others_left = 0;
+      automatic int back_to_back = 0;
+      automatic longint gap_max = 0;
+      automatic longint last_other = -1;
+      automatic longint t_start;
+      send_all(8);
+      offer_log.delete();
+      decline_on[0] = 1'b1;
+      for (int p = 0; p < 4; p++) inject_q.push_back(make_nack(0, p, NackTrimmed, 0));
+      for (int q = 1; q < qps; q++) begin
+        for (int p = 0; p < 8; p++) inject_q.push_back(make_nack(q, p, NackResource, 0));
+      end
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      t_start = cycle + longint'(quarter) * tick_cycles;
+      while (cycle < t_start + 4000 && offers_of(1, 1'b1, 0) + offers_of(2, 1'b1, 0) +
+             offers_of(3, 1'b1, 0) + offers_of(4, 1'b1, 0) + offers_of(5, 1'b1, 0) +
+             offers_of(6, 1'b1, 0) + offers_of(7, 1'b1, 0) < 8 * (qps - 1))
+        @(posedge clk);
+      others_left = 8 * (qps - 1);
+      for (int i = 0; i < offer_log.size(); i++) begin
+        if (offer_log[i].qp != 0) begin
+          others_left--;
+          if (last_other >= 0 && offer_log[i].at - last_other > gap_max) gap_max = offer_log[i].at - last_other;
+          last_other = offer_log[i].at;
+        end else if (i > 0 && offer_log[i-1].qp == 0 && offer_log[i].at > t_start && others_left > 0) begin
+          back_to_back++;
+        end
+      end
+      $display("declined: %0d offers of qp 0 declined, other QPs' offers at most %0d cycles apart",
+               declines, gap_max);
+      if (others_left != 0) fail($sformatf("%0d offers of other QPs missing", others_left));
+      if (back_to_back != 0) fail($sformatf("qp 0 offered twice in a row %0d times", back_to_back));
+      if (declines < 4) fail("qp 0 was not declined");
+      if (gap_max > 64) fail($sformatf("other QPs' offers %0d cycles apart", gap_max));
+      decline_on[0] = 1'b0;
+      t_start = cycle;
+      repeat (300) @(posedge clk);
+      if (offers_of(0, 1'b1, t_start) != 4) fail($sformatf("%0d offers of qp 0 taken after the declines", offers_of(0, 1'b1, t_start)));
+      foreach (offer_log[i]) begin
+        if (offer_log[i].qp == 0 && offer_log[i].attempt != 1) begin
+          fail($sformatf("qp 0 psn %0d offered with attempt %0d", offer_log[i].psn, offer_log[i].attempt));
+        end
+      end
+      ack_everything();
       run_traffic(run_limit);
     end else if (test_name == "placed_behind") begin
       // every packet acknowledged, placed-through behind, and no reply to any probe
@@ -1655,17 +2094,24 @@ module tb_lug_tracker;
       ack_log.delete();
 
       // whole pairs below the cumulative ack, an odd PSN alone and an even PSN alone
-      inject_q.push_back(with_ecn(make_sack_at(0, 4, 0, 0, 64'h120F, 1, mpr_max, 64), 3, 6));
+      inject_q.push_back(with_refl(with_ecn(make_sack_at(0, 4, 0, 0, 64'h120F, 1, mpr_max, 64), 3, 6),
+                                   1'b1, 9));
       repeat (100) @(posedge clk);
-      check_ack_paths(0, '{0, 1, 2, 3, 9, 12}, 3);
+      check_ack_refl(0, '{0, 1, 2, 3, 9, 12}, 3, 1'b1, 1'b1, 9);
 
-      // a retransmit moves its entry to another path
+      // an older SACK frees PSN 15 and reflects nothing
+      inject_q.push_back(with_refl(make_sack_at(0, 4, 0, 0, 64'h8000, 0, mpr_max, 64), 1'b1, 20));
+      repeat (100) @(posedge clk);
+      check_ack_refl(0, '{15}, 0, 1'b0, 1'b0, 0);
+
+      // a retransmit, then a newer SACK with the flag clear
       inject_q.push_back(make_nack(0, 5, NackTrimmed, 0));
       while (s_path[0][5] == 15) @(posedge clk);
       repeat (30) @(posedge clk);
-      inject_q.push_back(with_ecn(make_sack_at(0, 16, 16, 0, 64'hFFFF, 2, mpr_max, 64), 1, 10));
+      inject_q.push_back(with_refl(with_ecn(make_sack_at(0, 16, 16, 0, 64'hFFFF, 2, mpr_max, 64), 1,
+                                            10), 1'b0, 33));
       repeat (100) @(posedge clk);
-      check_ack_paths(0, '{4, 5, 6, 7, 8, 10, 11, 13, 14, 15}, 1);
+      check_ack_refl(0, '{4, 5, 6, 7, 8, 10, 11, 13, 14}, 1, 1'b1, 1'b0, 33);
       if (s_path[0][5] != 16) fail("the retransmit of psn 5 did not move to path 16");
       fixed_paths = 0;
       dead_qp = -1;
@@ -1927,8 +2373,14 @@ module tb_lug_tracker;
     end
     if (lose_final && probes == 0) fail("no reliability probe with the final SACK lost");
     if (placed_stall_len > 0) begin
-      $display("command port held by the packet-done credit for %0d cycles", credit_full_cycles);
-      if (credit_full_cycles == 0) fail("the placed-through stall never used up the credit");
+      $display("placed-through output held %0d cycles: %0d commands and %0d headers taken, longest waits %0d and %0d cycles, up to %0d QPs with a move queued",
+               placed_stall_len, stall_cmds, stall_hdrs, stall_cmd_wait_max, stall_hdr_wait_max,
+               dirty_max);
+      if (stall_cmds == 0 || stall_hdrs == 0) fail("an input stopped while the placed-through output was held");
+      if (stall_cmd_wait_max > 200 || stall_hdr_wait_max > 200) begin
+        fail("an input waited more than 200 cycles while the placed-through output was held");
+      end
+      if (dirty_max < 2) fail("no placed-through moves waited for the output");
     end
     if (rd_check) begin
       $display("read port: %0d reads checked, %0d met an event of their own cycle", rd_checks,

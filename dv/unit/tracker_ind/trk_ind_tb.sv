@@ -16,13 +16,16 @@ module trk_ind_tb;
   localparam longint TrimAnswerCycles = 2000;
   localparam longint RtxRaceCycles = 32;
   localparam longint AckLateCycles = 400;
+  localparam longint RnrEndCycles = 100;
+  localparam longint GateGraceCycles = 200;
 
   typedef enum int {
     FateDeliver,
     FateDrop,
     FateTrim,
     FateResource,
-    FateAccess
+    FateAccess,
+    FateTrimOnce
   } fate_e;
 
   typedef enum int {
@@ -97,6 +100,11 @@ module trk_ind_tb;
   } rtt_exp_t;
 
   typedef struct {
+    bit               marked;
+    logic [PathW-1:0] path;
+  } refl_exp_t;
+
+  typedef struct {
     longint due;
     retx_t  offer;
     int     slot;
@@ -129,7 +137,12 @@ module trk_ind_tb;
   rx_hdr_t hdr;
   logic retx_valid;
   logic retx_ready;
+  logic retx_decline;
+  logic retx_decline_want;
   retx_t retx;
+  logic path_gate_valid;
+  logic path_gate_ready;
+  gate_evt_t path_gate;
   logic edge_valid;
   logic edge_ready;
   edge_evt_t edge_evt;
@@ -154,6 +167,9 @@ module trk_ind_tb;
   logic err_ready;
   err_req_t err;
 
+  // the scheduler declines only an offer it is shown
+  assign retx_decline = retx_valid && retx_decline_want;
+
   lug_tracker u_dut (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -175,7 +191,11 @@ module trk_ind_tb;
       .hdr_i             (hdr),
       .retx_valid_o      (retx_valid),
       .retx_ready_i      (retx_ready),
+      .retx_decline_i    (retx_decline),
       .retx_o            (retx),
+      .path_gate_valid_i (path_gate_valid),
+      .path_gate_ready_o (path_gate_ready),
+      .path_gate_i       (path_gate),
       .edge_evt_valid_o  (edge_valid),
       .edge_evt_ready_i  (edge_ready),
       .edge_evt_o        (edge_evt),
@@ -204,7 +224,8 @@ module trk_ind_tb;
   lug_tb_watchdog #(.DefaultCycles(400_000)) u_watchdog (.clk_i(clk_i));
 
   // output handshakes
-  `LUG_ASSERT(retx_stable, retx_valid && !retx_ready |=> retx_valid && $stable(retx))
+  `LUG_ASSERT(retx_stable, retx_valid && !retx_ready && !retx_decline |=> retx_valid && $stable
+                           (retx))
   `LUG_ASSERT(edge_stable, edge_valid && !edge_ready |=> edge_valid && $stable(edge_evt))
   `LUG_ASSERT(release_stable, release_valid && !release_ready |=> release_valid && $stable
                               (release_req))
@@ -248,6 +269,11 @@ module trk_ind_tb;
   bit retx_hold_used;
   logic [PsnW-1:0] offer_order[$];
   int trace_qp;
+  int forge_ppm;
+  bit check_refl;
+  int decline_ppm;
+  int gate_ppm;
+  bit gate_hold;
 
   // directed races
   int placed_cap[MaxQps];
@@ -311,6 +337,9 @@ module trk_ind_tb;
   edge_exp_t exp_edge[MaxQps][$];
   logic [PsnW-1:0] exp_placed[MaxQps][$];
   rtt_exp_t exp_rtt[MaxQps][$];
+  refl_exp_t exp_refl[MaxQps][$];
+  longint refl_seen[MaxQps];
+  longint refl_newest[MaxQps];
   logic [PsnW-1:0] blocks[MaxQps][$];
   longint acked_bytes_model[MaxQps];
   longint acked_bytes_seen[MaxQps];
@@ -329,6 +358,17 @@ module trk_ind_tb;
   int trims_racy[MaxQps];
   int trims_maybe[MaxQps];
   int rnr_racy[MaxQps];
+  longint rnr_round_at[MaxQps];
+  bit gate_closed[MaxQps];
+  longint gate_changed_at[MaxQps];
+  longint gate_open_due[MaxQps];
+  int declines[MaxQps];
+  longint declined_at;
+  retx_t declined;
+  int gate_closes;
+  int offers_closed;
+  gate_evt_t gate_q[$];
+  int rnr_band[MaxQps];
   longint last_progress[MaxQps];
   bit ack_armed[MaxQps];
   longint ack_ref[MaxQps][$];
@@ -378,6 +418,10 @@ module trk_ind_tb;
   longint latency_start;
   bit latency_armed;
   int retx_drops;
+  longint forged_sent;
+  longint placed_merged;
+  longint beyond_model;
+  longint beyond_maybe;
 
   // channel queues
   tx_cmd_t cmd_q[$];
@@ -396,6 +440,7 @@ module trk_ind_tb;
   localparam int CfgStatsQp = 2;
   localparam int CfgStatsUnit = 3;
   localparam int CfgExpectErr = 4;
+  localparam int CfgStatsDrops = 5;
 
   // helpers
   function automatic longint key(int slot, logic [PsnW-1:0] psn);
@@ -505,6 +550,9 @@ module trk_ind_tb;
     exp_edge[slot].push_back('{edge_psn: m_edge[slot], imm: m_imm[slot]});
     exp_placed[slot].delete();
     exp_rtt[slot].delete();
+    exp_refl[slot].delete();
+    refl_seen[slot] = 0;
+    refl_newest[slot] = 0;
     blocks[slot].delete();
     acked_bytes_model[slot] = 0;
     acked_bytes_seen[slot] = 0;
@@ -525,6 +573,12 @@ module trk_ind_tb;
     trims_racy[slot] = 0;
     trims_maybe[slot] = 0;
     rnr_racy[slot] = 0;
+    rnr_band[slot] = 0;
+    rnr_round_at[slot] = -1;
+    gate_closed[slot] = 0;
+    gate_changed_at[slot] = cycle;
+    gate_open_due[slot] = -1;
+    declines[slot] = 0;
     last_progress[slot] = cycle;
     ack_armed[slot] = 0;
     last_plane[slot] = '0;
@@ -621,8 +675,14 @@ module trk_ind_tb;
     end
   endfunction
 
+  function automatic longint rnr_backoff(int slot);
+    return longint'(ctx[slot].ack_timeout / 4 == 0 ? 1 : ctx[slot].ack_timeout / 4) * tick_len();
+  endfunction
+
+  // progress clears the resource count but not a running round
   function automatic void progress(int slot);
     m_rnr[slot] = 0;
+    rnr_band[slot] = 0;
     last_progress[slot] = cycle;
     ack_restart(slot, 0);
     if (m_placed[slot] == m_next[slot]) ack_armed[slot] = 0;
@@ -636,6 +696,11 @@ module trk_ind_tb;
     logic [15:0] old_imm;
     logic [PsnW-1:0] p;
     bit newest;
+    // a SACK past the next PSN acknowledges packets never sent on this connection
+    if (psn_lt(m_next[slot], seth.cum_ack) || psn_lt(m_next[slot], seth.placed_psn)) begin
+      beyond_model++;
+      return;
+    end
     old_cum = m_cum[slot];
     old_placed = m_placed[slot];
     old_imm = m_imm[slot];
@@ -650,6 +715,9 @@ module trk_ind_tb;
       exp_rtt[slot].push_back('{now: cycle, base: cc.ts + cc.service_time, ecn: cc.ecn_count,
                               pkts: cc.pkt_count, bp: cc.bp_level});
       if (exp_rtt[slot].size() > 64) void'(exp_rtt[slot].pop_front());
+      exp_refl[slot].push_back('{marked: cc.ev_marked, path: cc.path});
+      if (exp_refl[slot].size() > 64) void'(exp_refl[slot].pop_front());
+      refl_newest[slot]++;
     end
     new_edge = edge_tb(m_edge[slot], m_cum[slot], m_mpr[slot]);
     if (new_edge != m_edge[slot] || m_imm[slot] != old_imm)
@@ -668,7 +736,8 @@ module trk_ind_tb;
     end
     for (int i = 0; i < 64; i++) begin
       p = seth.bitmap_base + PsnW'(i);
-      if (seth.bitmap[i] && !psn_lt(p, m_cum[slot])) free_entry(slot, p, 1);
+      if (seth.bitmap[i] && !psn_lt(p, m_cum[slot]) && psn_lt(p, m_next[slot]))
+        free_entry(slot, p, 1);
     end
     foreach (freed_now[i]) pkts[freed_now[i]].ret_mark = ift_freeable;
     while (blocks[slot].size() > 0 && psn_le(
@@ -752,10 +821,22 @@ module trk_ind_tb;
         end
       end
       NackResource: begin
-        m_rnr[slot]++;
+        longint backoff;
+        backoff = rnr_backoff(slot);
         rnr_at[k] = cycle;
+        // one count per backoff round; a NACK near the round's end may open the next
+        if (rnr_round_at[slot] < 0 || cycle - rnr_round_at[slot] > backoff + RnrEndCycles) begin
+          m_rnr[slot]++;
+          rnr_round_at[slot] = cycle;
+        end else if (cycle - rnr_round_at[slot] >= backoff - tick_len() - RnrEndCycles) begin
+          rnr_band[slot]++;
+        end
         if (m_rnr[slot] > int'(ctx[slot].resource_retry_limit)) expect_error(slot, ErrRnrExc);
-        else nack_at[k] = cycle;
+        else begin
+          if (m_rnr[slot] + rnr_band[slot] > int'(ctx[slot].resource_retry_limit))
+            allowed_err[slot] |= 1 << int'(ErrRnrExc);
+          nack_at[k] = cycle;
+        end
       end
       NackAccess: expect_error(slot, ErrRemAccess);
       default: ;
@@ -792,11 +873,11 @@ module trk_ind_tb;
             losses: 0,
             paths: 64'(1) << c.path,
             line: c.line,
-            lap: c.lap,
+            lap: c.no_path ? c.lap - 1'b1 : c.lap,
             plane: c.no_path ? last_plane[slot] : c.plane,
             ev: c.no_path ? last_ev[slot] : c.ev,
             prev_line: c.line,
-            prev_lap: c.lap,
+            prev_lap: c.no_path ? c.lap - 1'b1 : c.lap,
             prev_plane: c.no_path ? last_plane[slot] : c.plane,
             prev_ev: c.no_path ? last_ev[slot] : c.ev,
             ift_known: 0,
@@ -959,6 +1040,8 @@ module trk_ind_tb;
     cc.ecn_count = 16'(pick(0, int'(cc.pkt_count)));
     cc.rx_bytes = 32'($urandom);
     cc.ev = r_newest_ev[slot];
+    cc.ev_marked = cc.ecn_count != 0;
+    cc.path = PathW'(pick(0, PathsPerProfile - 1));
     cc.bp_level = 8'(pick(0, 3));
     cc.ts = r_newest_ts[slot];
     cc.service_time = 32'(pick(0, 40));
@@ -967,14 +1050,44 @@ module trk_ind_tb;
     r_since[slot] = 0;
     r_thresh[slot] = pick(sack_every / 2, sack_every);
     r_unreported[slot] = 0;
+    if (chance(forge_ppm) && !draining) send_forged(slot, h);
     if (chance(sack_drop_ppm) && !draining) return;
     to_tracker(slot, h, sack_delay_max);
     if (chance(sack_dup_ppm)) to_tracker(slot, h, sack_delay_max * 3);
   endfunction
 
+  // A copy of a SACK whose cumulative ack or placed-through PSN lies far past the
+  // next PSN, as from an earlier connection, with a newer sequence and other MPR
+  // and WriteIMM limit. The distance exceeds anything the QP can send meanwhile.
+  function automatic void send_forged(int slot, rx_hdr_t h);
+    seth_t seth;
+    logic [PsnW-1:0] far;
+    seth = h.ext[ExtHdrW-1-:$bits(seth_t)];
+    far = s_next[slot] + PsnW'(pick(4096, (1 << (PsnW - 1)) - 4096));
+    if (chance(500000)) begin
+      seth.cum_ack = far;
+      seth.placed_psn = chance(500000) ? far : seth.placed_psn;
+    end else begin
+      seth.placed_psn = far;
+    end
+    seth.bitmap_base = far - PsnW'(pick(0, 63));
+    seth.bitmap = {$urandom, $urandom};
+    seth.sack_seq = seth.sack_seq + SackSeqW'(pick(1, 1000));
+    seth.mpr_blocks = 8'(pick(1, 16));
+    seth.imm_limit = 16'(pick(1, 256));
+    h.ext[ExtHdrW-1-:$bits(seth_t)] = seth;
+    h.psn = seth.cum_ack;
+    forged_sent++;
+    to_tracker(slot, h, sack_delay_max);
+  endfunction
+
   function automatic fate_e fate(int slot, logic [PsnW-1:0] psn, logic [AttemptW-1:0] attempt);
     longint k;
     k = key(slot, psn);
+    if (fate_of.exists(k) && fate_of[k] == FateTrimOnce) begin
+      fate_of.delete(k);
+      return FateTrim;
+    end
     if (fate_of.exists(k)) return fate_of[k];
     if (r_silent[slot]) return FateDrop;
     if (sack_mute[slot]) return FateDeliver;
@@ -1196,6 +1309,17 @@ module trk_ind_tb;
   endfunction
 
   // monitors
+  // a declined offer keeps its PSN pending with the attempt given back, so the
+  // next offer of the PSN carries the same attempt (checked in on_retx)
+  function automatic void on_decline(retx_t o);
+    int slot;
+    slot = slot_of[int'(o.qp)];
+    declines[slot]++;
+    declined_at = cycle;
+    declined = o;
+    if (int'(o.qp) == trace_qp) $display("%0d decline psn %0d att %0d", cycle, o.psn, o.attempt);
+  endfunction
+
   function automatic void on_retx(retx_t o);
     int slot;
     longint k;
@@ -1318,6 +1442,29 @@ module trk_ind_tb;
     end
     rtx_sent_total[slot]++;
     offer_order.push_back(o.psn);
+    // a QP is held out of the retransmit queue while its path gate is closed or a
+    // resource backoff round runs; an offer built before may still wait at the port
+    if (rnr_round_at[slot] >= 0 && retx_since - rnr_round_at[slot] > GateGraceCycles &&
+        retx_since - rnr_round_at[slot] < rnr_backoff(slot) - tick_len() - RnrEndCycles)
+      fail($sformatf(
+           "retx: qp %0d psn %0d offered %0d cycles into a resource backoff round of %0d",
+           o.qp,
+           o.psn,
+           retx_since - rnr_round_at[slot],
+           rnr_backoff(slot)
+           ));
+    if (gate_closed[slot] && retx_since - gate_changed_at[slot] > GateGraceCycles) begin
+      offers_closed++;
+      fail($sformatf(
+           "retx: qp %0d psn %0d offered %0d cycles after its path gate closed",
+           o.qp,
+           o.psn,
+           retx_since - gate_changed_at[slot]
+           ));
+    end
+    // a QP in backoff is offered nothing, so an offer this late ends the round
+    if (rnr_round_at[slot] >= 0 && cycle - rnr_round_at[slot] >= rnr_backoff(slot) - tick_len())
+      rnr_round_at[slot] = -1;
     // an offer this soon after a resource NACK was built before the tracker saw the NACK,
     // which it then finds stale
     if (rnr_at.exists(k) && cycle - rnr_at[k] < 24) rnr_racy[slot]++;
@@ -1471,13 +1618,25 @@ module trk_ind_tb;
       return;
     end
     if (flush_seen[slot]) fail($sformatf("placed: event for qp %0d after its flush", p.qp));
+    // moves of a held output may be merged, so an event may skip expected moves
+    // but never goes back or names a PSN the rules did not reach
     if (exp_placed[slot].size() == 0) begin
       fail($sformatf("placed: qp %0d unexpected move to %0d", p.qp, p.placed_psn));
     end else begin
-      logic [PsnW-1:0] x;
-      x = exp_placed[slot].pop_front();
-      if (x != p.placed_psn)
-        fail($sformatf("placed: qp %0d moved to %0d, expected %0d", p.qp, p.placed_psn, x));
+      int at;
+      at = -1;
+      foreach (exp_placed[slot][i]) if (at < 0 && exp_placed[slot][i] == p.placed_psn) at = i;
+      if (at < 0)
+        fail($sformatf(
+             "placed: qp %0d moved to %0d, expected %0d or a later move",
+             p.qp,
+             p.placed_psn,
+             exp_placed[slot][0]
+             ));
+      else begin
+        placed_merged += at;
+        repeat (at + 1) void'(exp_placed[slot].pop_front());
+      end
     end
   endfunction
 
@@ -1493,6 +1652,24 @@ module trk_ind_tb;
            acked_bytes_seen[slot],
            acked_bytes_model[slot]
            ));
+    if (check_refl && a.rtt_valid && !a.refl_valid)
+      fail($sformatf("ack: qp %0d RTT report of a newest SACK without its reflected path", a.qp));
+    if (check_refl && a.refl_valid) begin
+      found = 0;
+      refl_seen[slot]++;
+      while (exp_refl[slot].size() > 0 && !found) begin
+        refl_exp_t x;
+        x = exp_refl[slot].pop_front();
+        found = x.marked == a.refl_marked && x.path == a.refl_path;
+      end
+      if (!found)
+        fail($sformatf(
+             "ack: qp %0d reflected path %0d marked %0d matches no newest SACK",
+             a.qp,
+             a.refl_path,
+             a.refl_marked
+             ));
+    end
     if (a.rtt_valid) begin
       found = 0;
       while (exp_rtt[slot].size() > 0 && !found) begin
@@ -1563,7 +1740,7 @@ module trk_ind_tb;
     if (((allowed_err[slot] >> int'(e.code)) & 1) == 0)
       fail($sformatf("err: qp %0d unexpected code %0d", e.qp, e.code));
     if (needed_err[slot] == int'(e.code)) needed_err[slot] = -1;
-    if (e.code == ErrRnrExc && (m_rnr[slot] < int'(ctx[slot].resource_retry_limit) + 1 ||
+    if (e.code == ErrRnrExc && (m_rnr[slot] + rnr_band[slot] < int'(ctx[slot].resource_retry_limit) + 1 ||
                                 m_rnr[slot] > int'(ctx[slot].resource_retry_limit) + 1 +
                                     rnr_racy[slot]))
       fail($sformatf(
@@ -1589,6 +1766,7 @@ module trk_ind_tb;
       if (r.rdata != x.data) fail($sformatf("cfg: qpc readback of slot %0d differs", x.slot));
       CfgStatsQp: check_qp_stats(x.slot, r.rdata);
       CfgStatsUnit: check_unit_stats(r.rdata);
+      CfgStatsDrops: check_drop_stats(r.rdata);
       default: ;
     endcase
   endfunction
@@ -1648,6 +1826,19 @@ module trk_ind_tb;
              row[63:32], row[95:64], row[127:96], row[159:128], row[383:352]);
   endfunction
 
+  // SACKs past the next PSN, dropped whole and counted in bits 63:32
+  function automatic void check_drop_stats(logic [CfgRowW-1:0] row);
+    $display("trk_ind: drops: %0d SACKs for QPs not ready, %0d past the next PSN (model %0d to %0d, %0d forged)",
+             row[31:0], row[63:32], beyond_model, beyond_model + beyond_maybe, forged_sent);
+    if (longint'(row[63:32]) < beyond_model || longint'(row[63:32]) > beyond_model + beyond_maybe)
+      fail($sformatf(
+           "stats: %0d SACKs dropped past the next PSN, model %0d (%0d uncertain)",
+           row[63:32],
+           beyond_model,
+           beyond_maybe
+           ));
+  endfunction
+
   // drive and sample, once per cycle
   bit release_with_cfg;
 
@@ -1667,6 +1858,7 @@ module trk_ind_tb;
     cfg_pending.delete();
     cfg_exp_q.delete();
     qp_evt_q.delete();
+    gate_q.delete();
     rtx_jobs.delete();
     fab.delete();
     pkts.delete();
@@ -1688,6 +1880,10 @@ module trk_ind_tb;
     blk_credit = NumBlocks;
     data_commits = 0;
     sacks_accepted = 0;
+    forged_sent = 0;
+    placed_merged = 0;
+    beyond_model = 0;
+    beyond_maybe = 0;
     errors_seen = 0;
     latency_armed = 0;
     for (int s = 0; s < MaxQps; s++) begin
@@ -1789,13 +1985,26 @@ module trk_ind_tb;
     bit any;
     any = 0;
     if (retx_valid && retx_new) retx_since = cycle;
-    retx_new = !retx_valid || retx_ready;
+    retx_new = !retx_valid || retx_ready || retx_decline;
     if (ctrl_valid && ctrl_new) ctrl_since = cycle;
     ctrl_new = !ctrl_valid || ctrl_ready;
 
     // outputs
     if (retx_valid && retx_ready) begin
       on_retx(retx);
+      any = 1;
+    end
+    // a declined offer leaves the port and its QP goes to the queue tail
+    if (retx_valid && cycle - declined_at <= 2 && cycle > declined_at && retx.qp == declined.qp &&
+        retx.psn == declined.psn)
+      fail($sformatf(
+           "retx: qp %0d psn %0d shown again %0d cycles after it was declined",
+           retx.qp,
+           retx.psn,
+           cycle - declined_at
+           ));
+    if (retx_valid && retx_decline && !retx_ready) begin
+      on_decline(retx);
       any = 1;
     end
     if (edge_valid && edge_ready) begin
@@ -1909,6 +2118,12 @@ module trk_ind_tb;
         sacks_accepted++;
         if (ready[slot] && !tracker_closed[slot])
           model_sack(slot, hdr.ext[ExtHdrW-1-:$bits(seth_t)], hdr.ext[$bits(cc_state_t)-1:0]);
+        else begin
+          seth_t t_seth;
+          t_seth = hdr.ext[ExtHdrW-1-:$bits(seth_t)];
+          if (psn_lt(m_next[slot], t_seth.cum_ack) || psn_lt(m_next[slot], t_seth.placed_psn))
+            beyond_maybe++;
+        end
       end else begin
         neth_t neth;
         neth = hdr.ext[ExtHdrW-1-:$bits(neth_t)];
@@ -1968,7 +2183,7 @@ module trk_ind_tb;
         s = int'(k >> 32);
         if (!pkts.exists(k) || !pkts[k].live || tracker_closed[s] || sched_closed[s]) begin
           done.push_back(k);
-        end else if (cycle - trim_wait[k] > TrimAnswerCycles) begin
+        end else if (!gate_closed[s] && cycle - trim_wait[k] > TrimAnswerCycles) begin
           fail($sformatf(
                "retx: qp %0d psn %0d trimmed at attempt %0d, no offer in %0d cycles",
                qp_of[s],
@@ -2024,11 +2239,64 @@ module trk_ind_tb;
         qp_evt_valid <= 1'b0;
       end
     end
+    gate_step();
+  endtask
+
+  // path gate events of the path manager: a QP closed now and then, reopened later
+  task automatic gate_step();
+    if (path_gate_valid && path_gate_ready) begin
+      int slot;
+      slot = slot_of[int'(path_gate.qp)];
+      gate_closed[slot] = !path_gate.open;
+      gate_changed_at[slot] = cycle;
+      if (path_gate.open) begin
+        // pending PSNs get a fresh allowance for their offer from the reopening
+        foreach (trim_wait[k]) if (int'(k >> 32) == slot) trim_wait[k] = cycle;
+      end else begin
+        gate_closes++;
+      end
+    end
+    if (gate_ppm > 0 && traffic_on) begin
+      int slot;
+      slot = pick(0, num_qps - 1);
+      if (ready[slot] && !sched_closed[slot] && gate_open_due[slot] < 0 && chance(gate_ppm)) begin
+        gate_evt_t e;
+        e.qp = qp_of[slot];
+        e.gate = GatePath;
+        e.open = 1'b0;
+        gate_q.push_back(e);
+        gate_open_due[slot] = cycle + pick(200, 3000);
+      end
+    end
+    for (int s = 0; s < num_qps; s++) begin
+      if (gate_open_due[s] >= 0 && (cycle >= gate_open_due[s] && !gate_hold || draining)) begin
+        gate_evt_t e;
+        e.qp = qp_of[s];
+        e.gate = GatePath;
+        e.open = 1'b1;
+        gate_q.push_back(e);
+        gate_open_due[s] = -1;
+      end
+    end
+    if (!path_gate_valid || path_gate_ready) begin
+      if (gate_q.size() > 0 && !chance(in_gap_ppm)) begin
+        path_gate <= gate_q.pop_front();
+        path_gate_valid <= 1'b1;
+      end else begin
+        path_gate_valid <= 1'b0;
+      end
+    end
   endtask
 
   // random backpressure on every output
   always @(posedge clk_i) begin
-    retx_ready <= !retx_hold && !rng.chance(bp_ppm);
+    if (!retx_hold && !rng.chance(bp_ppm)) begin
+      retx_ready <= 1'b1;
+      retx_decline_want <= 1'b0;
+    end else begin
+      retx_ready <= 1'b0;
+      retx_decline_want <= decline_ppm > 0 && !retx_hold && rng.chance(decline_ppm);
+    end
     edge_ready <= !(burst_hold && burst_sack_outputs) && !rng.chance(bp_ppm);
     release_ready <= !rng.chance(bp_ppm);
     ctrl_ready <= !rng.chance(bp_ppm);
@@ -2134,6 +2402,9 @@ module trk_ind_tb;
              acked_bytes_seen[s],
              acked_bytes_model[s]
              ));
+      if (check_refl && refl_newest[s] > 0 && refl_seen[s] == 0)
+        fail($sformatf("ack: qp %0d applied %0d newest SACKs and reported no reflected path",
+                       qp_of[s], refl_newest[s]));
       if (!tracker_closed[s] && (trims_seen[s] > trims_expected[s] + trims_maybe[s] ||
                                  trims_seen[s] < trims_expected[s] - trims_racy[s]))
         fail($sformatf(
@@ -2159,6 +2430,7 @@ module trk_ind_tb;
     for (int s = 0; s < num_qps; s++)
       if (ready[s]) cfg_read(TblStats, CfgIndexW'(qp_of[s]), 1'b0, CfgStatsQp, s, '0, 1'b0);
     cfg_read(TblStats, UnitRow, 1'b0, CfgStatsUnit, 0, '0, 1'b0);
+    cfg_read(TblStats, UnitRow + 1'b1, 1'b0, CfgStatsDrops, 0, '0, 1'b0);
     wait_cfg_idle();
     responder_hold = 0;
   endtask
@@ -2284,6 +2556,15 @@ module trk_ind_tb;
     allowed_err[0] = 1 << int'(ErrRetryExc);
     needed_err[0] = int'(ErrRetryExc);
     bring_up(0, num_qps, 0);
+    if (gate_hold) begin
+      gate_evt_t e;
+      e.qp = qp_of[0];
+      e.gate = GatePath;
+      e.open = 1'b0;
+      gate_q.push_back(e);
+      gate_open_due[0] = 64'h7fff_ffff_ffff;
+      while (!gate_closed[0]) @(posedge clk_i);
+    end
     run_traffic();
     while (!flush_seen[0]) begin
       @(posedge clk_i);
@@ -2315,11 +2596,12 @@ module trk_ind_tb;
       fail($sformatf(
            "dead peer: %0d probes before ErrRetryExc, retry limit %0d", probes_seen[0], retry_limit
            ));
-    if (rtx_sent_total[0] != retry_limit)
+    if (rtx_sent_total[0] != (gate_hold ? 0 : retry_limit))
       fail($sformatf(
-           "dead peer: %0d offers before ErrRetryExc, retry limit %0d",
+           "dead peer: %0d offers before ErrRetryExc, retry limit %0d, path gate %s",
            rtx_sent_total[0],
-           retry_limit
+           retry_limit,
+           gate_hold ? "closed" : "open"
            ));
     r_silent[0] = 0;
     drain(100_000);
@@ -2337,6 +2619,89 @@ module trk_ind_tb;
     while (data_commits < packets_target) @(posedge clk_i);
     traffic_on = 0;
     drain(50_000);
+    final_checks();
+  endtask
+
+  // a SACK of the responder for slot 0 with the fields given, taking its next sequence
+  task automatic sack_as_given(logic [PsnW-1:0] cum, logic [PsnW-1:0] placed,
+                               logic [PsnW-1:0] base, logic [63:0] bitmap, bit newer_seq);
+    rx_hdr_t h;
+    seth_t seth;
+    cc_state_t cc;
+    h = base_hdr(0, OpSack);
+    seth = '0;
+    seth.cum_ack = cum;
+    seth.placed_psn = placed;
+    seth.bitmap_base = base;
+    seth.bitmap = bitmap;
+    seth.mpr_blocks = newer_seq ? 8'(pick(1, 16)) : r_mpr[0];
+    seth.imm_limit = newer_seq ? 16'(pick(1, 256)) : r_imm[0];
+    seth.sack_seq = newer_seq ? r_seq[0] + SackSeqW'(300) : r_seq[0];
+    if (!newer_seq) r_seq[0] = r_seq[0] + 1'b1;
+    cc = '0;
+    cc.pkt_count = 16'd8;
+    cc.ts = r_newest_ts[0];
+    h.psn = cum;
+    h.ext = {seth, cc};
+    to_tracker(0, h, 20);
+    wait_cycles(400);
+  endtask
+
+  // PSNs 0 to 3 of one QP get a resource NACK on every transmission, so each
+  // backoff round refuses a burst of up to four NACKs that must count once
+  task automatic test_rnr_round();
+    for (int p = 0; p < 4; p++) fate_of[key(0, PsnW'(p))] = FateResource;
+    allowed_err[0] = 1 << int'(ErrRnrExc);
+    needed_err[0] = int'(ErrRnrExc);
+    bring_up(0, num_qps, 0);
+    run_traffic();
+    drain(100_000);
+    $display("trk_ind: rnr: %0d rounds counted, %0d NACKs near a round's end, %0d NACKs sent",
+             m_rnr[0], rnr_band[0], nacks_sent[0][int'(NackResource)]);
+    fate_of.delete();
+    final_checks();
+  endtask
+
+  // SACKs whose cumulative ack or placed-through PSN lies past the next PSN are
+  // dropped whole; bitmask bits past the next PSN are ignored and those below apply
+  task automatic test_beyond_next();
+    logic [PsnW-1:0] next;
+    logic [63:0] bitmap;
+    bring_up(0, num_qps, 0);
+    run_traffic();
+    drain(50_000);
+    next = s_next[0];
+    if (next[5:0] > 6'd40) fail("beyond: the first phase ended too close to a block end");
+    draining = 0;
+
+    // an earlier connection's SACK, then one with only the placed-through PSN past
+    sack_as_given(next + 24'h2c0, next + 24'h2c0, {next[PsnW-1:6] + 1'b1, 6'd0} + 24'h280, '1, 1);
+    sack_as_given(next, next + 24'h2c0, {next[PsnW-1:6], 6'd0}, '1, 1);
+    if (beyond_model != 2) fail($sformatf("beyond: model dropped %0d SACKs, expected 2", beyond_model));
+
+    // eight packets arrive unreported, then a SACK reports them with every later bit of
+    // the block set; the next packets must still be lost and freed on their own
+    sack_mute[0] = 1;
+    filler_psns = int'(next) + 8;
+    traffic_on = 1;
+    packets_target = int'(data_commits) + 8;
+    while (data_commits < packets_target) @(posedge clk_i);
+    traffic_on = 0;
+    wait_cycles(data_delay_max + 100);
+    bitmap = '0;
+    for (int i = int'(next[5:0]); i < 64; i++) bitmap[i] = 1'b1;
+    sack_as_given(next, next, {next[PsnW-1:6], 6'd0}, bitmap, 0);
+    sack_mute[0] = 0;
+    fate_of[key(0, next + 24'd10)] = FateTrimOnce;
+    fate_of[key(0, next + 24'd13)] = FateTrimOnce;
+    traffic_on = 1;
+    packets_target = int'(data_commits) + 12;
+    while (data_commits < packets_target) @(posedge clk_i);
+    traffic_on = 0;
+    drain(50_000);
+    if (trims_expected[0] < 2)
+      fail($sformatf("beyond: %0d trimmed NACKs applied past the old next PSN, expected 2",
+                     trims_expected[0]));
     final_checks();
   endtask
 
@@ -2566,6 +2931,11 @@ module trk_ind_tb;
     nack_latency_max = plusarg_int("latency_max", 0);
     check_no_offer = plusarg_int("no_loss", 0) != 0;
     trace_qp = int'(plusarg_int("trace_qp", -1));
+    forge_ppm = int'(plusarg_int("forge_ppm", 0));
+    check_refl = plusarg_int("refl", 1) != 0;
+    decline_ppm = int'(plusarg_int("decline_ppm", 0));
+    gate_ppm = int'(plusarg_int("gate_ppm", 0));
+    gate_hold = plusarg_int("gate_hold", 0) != 0;
 
     rnr_min_delay = -1;
     if (num_qps > MaxQps) num_qps = MaxQps;
@@ -2609,6 +2979,13 @@ module trk_ind_tb;
     in_use_max = 0;
 
     cmd_valid = 1'b0;
+    path_gate_valid = 1'b0;
+    path_gate = '0;
+    retx_decline_want = 1'b0;
+    gate_closes = 0;
+    offers_closed = 0;
+    declined_at = -100;
+    declined = '0;
     hdr_valid = 1'b0;
     cfg_req_valid = 1'b0;
     qp_evt_valid = 1'b0;
@@ -2647,6 +3024,8 @@ module trk_ind_tb;
       "probe_count": test_probe_count();
       "forward": test_forward();
       "stale_expiry": test_stale_expiry();
+      "beyond_next": test_beyond_next();
+      "rnr_round": test_rnr_round();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("trk_ind: %0d commits, %0d entries and %0d blocks returned, %0d retransmits dropped",
@@ -2659,6 +3038,15 @@ module trk_ind_tb;
           hdr_busy_cycles
       );
     $display("trk_ind: offers of acknowledged PSNs up to %0d cycles after their SACK", race_max);
+    $display("trk_ind: %0d placed-through moves merged into later ones", placed_merged);
+    if (gate_ppm > 0 || decline_ppm > 0 || gate_hold) begin
+      int total_declines;
+      total_declines = 0;
+      for (int s = 0; s < num_qps; s++) total_declines += declines[s];
+      $display("trk_ind: %0d path gate closes, %0d offers declined", gate_closes, total_declines);
+      if (gate_ppm > 0 && gate_closes < 10) fail("gate: fewer than 10 path gate closes");
+      if (decline_ppm > 0 && total_declines < 10) fail("retx: fewer than 10 offers declined");
+    end
     finish_test();
   end
 
