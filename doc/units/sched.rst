@@ -28,7 +28,7 @@ no row is ever read stale.
      - gate store, active ring, pending turns, operations raised by gate
        events
    * - ``lug_sched_admit``
-     - admission choice (A0, A), path-closed bits and the retransmit hold
+     - admission choice (A0, A), path-closed bits and retransmit declines
    * - ``lug_sched_read``
      - read stage, in-flight entry reads, message request and response
        queues, turn queue
@@ -283,18 +283,27 @@ lines like new data and is committed with ``resident = 0``, so the fetch unit
 reads its payload from the host again. No position or lap counter decides
 residency, because any such counter wraps.
 
-A retransmit of a QP whose path gate is closed would only come back from the
-path manager, so it is held out of the strict-priority service. The
-scheduler keeps one path-closed bit per QP from the path gate events. While
-the retransmit on offer belongs to such a QP, it is not admitted and does
-not make data turns yield, so new data keeps flowing. It stays on offer in
-the tracker and is taken as soon as the gate reopens, or after it has waited
-eight slots, so that retransmits of other QPs queued behind it in the
-tracker still move. One taken that way does not make data yield either, and
-it is counted in the unit status row. Because the offer arrives late in its
-cycle, the path-closed bit is looked up one cycle ahead. An offer in its
-first cycle therefore counts as having a path, unless its QP is the one whose
-retransmit was last held and that QP's gate is still closed.
+An offer that cannot be taken in its decision is declined on
+``retx_decline_o`` rather than left waiting. That is the case while its QP is
+in the pipeline (read stage, turn queue, prepare or commit) or while the QP's
+path gate is closed, since a retransmit without a path would only come back
+from the path manager. The scheduler keeps one path-closed bit per QP from the
+path gate events for this. ``retx_decline_o`` is asserted in the even cycle
+after the odd cycle that made the decision, where ``retx_ready_o`` would have
+been, so the two are never asserted together and a decline is given only
+while ``retx_valid_i`` is high. The tracker puts a declined offer at the tail
+of its queue and offers the next one. The declining decision goes on to the
+next operation in the admission order, or to a data turn, and the turn in the
+commit stage keeps sending. A declined offer of a busy QP still makes that
+QP's data turn yield, as an offer that is taken does, so the QP leaves the
+pipeline and a later offer of it can be taken. An offer of a QP without a
+path does not make data yield.
+
+Because the offer arrives late in its cycle, the path-closed bit is looked up
+with the offer's QP of the cycle before. An offer in its first cycle therefore
+counts as having a path, unless its QP is the one last declined for a closed
+path and that QP's gate is still closed. A retransmit taken this way goes to
+the path manager, which returns it to the tracker.
 
 Release handshake
 ~~~~~~~~~~~~~~~~~
@@ -658,31 +667,44 @@ ready at PSN 10, and checks that it stops at its new edge of 256 rather than
 at the old one.
 
 The no-path test (``+mode=nopath``) closes the path gate of a QP with a
-packet in flight, offers that packet's retransmit again as soon as it is
-taken (as the path manager and tracker return it), and checks that another
-QP's data rate over 4,000 cycles stays at three quarters or more of its rate
-over the 4,000 cycles before, without the retransmits. The framer model
-returns lines within six cycles in this test, so the rates depend on the
-scheduler. Seeds 1, 3 and 5 on the large build gave 1,008 of 1,240, 1,107
-of 1,190 and 1,118 of 1,316 packets, and seeds 2 and 3 on the small build
-556 of 661 and 529 of 664. With the hold removed, the same seeds give 177 to
-187 packets.
+packet in flight, offers that packet's retransmit over and over (the
+testbench puts a declined offer at the tail of its queue, as the tracker
+does), and checks that another QP's data rate over 4,000 cycles stays at
+three quarters or more of its rate over the 4,000 cycles before, that the
+offer is declined, that at most one retransmit of the path-less QP (an offer
+in its first cycle) is committed, and that declining decisions go to data.
+The framer model returns lines within six cycles in this test, so the rates
+depend on the scheduler. Seed 1 on the large build gave 1,121 of 1,242
+packets with 1,999 declines and no retransmit committed.
 
-What was run on the present RTL: the 24 tests of ``dv/unit/sched/tests.txt``
-in the simulator, all passing, ``sched_random`` and ``sched_close`` on
-seeds 4 to 9 of both builds, passing, lint with Verilator ``-Wall`` and
-slang on both builds (``make lint``), clean, and synthesis lint (``make
-elab``), with no warning from the scheduler. The commit-stage proof (``sched_commit``,
-bound to ``lug_sched_back``) passes on both builds, and its properties pass
-in simulation (``formal_sva_sched``, ``formal_sva_sched_cfg``). At top level
-``top_smoke``, ``top_smoke_large``, ``top_random_writes``,
-``top_random_writes_large``, ``top_trimmed_retransmit``,
-``top_nack_latency`` (63 cycles), ``top_resource_retry`` and
-``top_resource_retry_error_all`` pass, and so do ``top_backpressure``,
+The decline test (``+mode=decline``) sends long messages on five QPs and, 20
+times, offers a retransmit of the first QP as that QP's turn enters the
+commit stage. Each offer must be declined or taken, and committed within 400
+cycles, and at least one decline must fall in a decision whose commit sent
+data or that admitted a turn. Seed 1 on the large build gave 19 declines,
+all of them in decisions that went to data. In every mode the testbench
+checks that a decline comes only with an offer, never together with
+``retx_ready_o``, only for a QP that was in the pipeline or had its path gate
+closed at the decision, and that no offer waits 64 cycles without being
+taken or declined (5 cycles at most in ``sched_random``).
+
+What was run on the present RTL: the 26 tests of ``dv/unit/sched/tests.txt``
+in the simulator, all passing (the last change, the registered no-path mark,
+was run on ``sched_random``, ``sched_rate``, ``sched_nopath``,
+``sched_decline`` and ``sched_backoff``), lint with Verilator ``-Wall`` and
+slang on both builds (``make lint``), clean, and ``top_nack_latency`` (62
+cycles). The earlier runs listed in the rest of this paragraph were made
+before the decline and were not repeated: ``sched_random`` and
+``sched_close`` on seeds 4 to 9 of both builds, synthesis lint (``make
+elab``), the commit-stage proof (``sched_commit``, bound to
+``lug_sched_back``) and its properties in simulation (``formal_sva_sched``,
+``formal_sva_sched_cfg``), and at top level ``top_smoke``,
+``top_smoke_large``, ``top_random_writes``, ``top_random_writes_large``,
+``top_trimmed_retransmit``, ``top_resource_retry``,
+``top_resource_retry_error_all``, ``top_backpressure``,
 ``top_reset_midtraffic``, ``top_random_init``, ``top_rtx_pin_race``,
 ``top_mass_error``, ``top_mass_error_64``, ``top_imm_stall`` and
-``top_cq_overflow``. ``top_resource_retry_overlap`` still
-fails on its backoff checks, for the reason given in the known-issues list.
+``top_cq_overflow``.
 
 Deliberate faults, each planted in a copy of the repository at an earlier
 revision of these changes: with the stale
@@ -717,9 +739,9 @@ Known limits
 * A ``TblQpc`` write does not change an operation of the QP that is already
   past admission. That operation keeps the MTU and quantum it read, and the
   next operation uses the new ones.
-* A path-less QP's retransmit is still taken every eight slots or so and
-  goes to the path manager and back. A hold in the tracker while the QP's
-  path gate is closed would remove that traffic.
+* A path-less QP's retransmit is declined every decision while the tracker
+  keeps offering it, which costs the tracker's queue a round trip per offer
+  but no decision slot. The tracker keeps such QPs out of its queue.
 * A QP whose message list ran empty reads its last message again to find
   the next link. This is safe only while that message has not completed and
   been freed, which takes at least a round trip; the poll runs within a few
@@ -734,15 +756,19 @@ Known limits
 * A retransmit whose PSN is not below the edge is dropped and counted. The
   edge never moves back, so this cannot happen with a tracker that follows
   the edge rule.
-* The large build meets 425 MHz in the synthesis estimate with 86 ps of
-  slack (``make synth SYNTH_TOPS=lug_sched``), short of the 100 ps aimed
-  for, with 28 macros, 112,776 cells and an area of 86,598 um2. The worst
-  path runs from the configuration lane's write through the commit decision
-  into the in-flight credit count. Runs on the RTL of the split alone and
-  with only the yield of waiting turns gave 112 ps and 62 ps, the latter
-  with the worst path from the operation kind in C into the message's bytes
-  done, so the estimate of the decision paths varies by tens of picoseconds
-  between small changes.
+* The large build meets 425 MHz in the synthesis estimate with 111 ps of
+  slack (``make synth SYNTH_TOPS=lug_sched``), with 28 macros, 113,624
+  cells and an area of 86,638 um2, worst path from the control queue's read
+  pointer to ``ctrl_o``. The estimate of the decision paths varies by tens
+  of picoseconds between small changes: the same RTL with the no-path mark
+  of a taken retransmit looked up in the even cycle instead of registered
+  gave -23 ps, on a path from the prepare stage into the remaining length in
+  C, and a version whose decline output was gated by ``retx_valid_i`` gave
+  -37 ps on that input-to-output path.
+* The status row's count of retransmits taken while their QP had no path
+  stays at zero, because such an offer is now declined at the decision. An
+  offer in its first cycle that is taken before its QP's close is seen is
+  not counted there.
 * A retransmit in C that waits for line credits or pin headroom does not
   yield. Those credits come back as the framer reads earlier packets, which
   needs nothing from later operations.

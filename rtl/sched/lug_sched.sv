@@ -50,6 +50,7 @@ module lug_sched
 
     input  logic  retx_valid_i,
     output logic  retx_ready_o,
+    output logic  retx_decline_o,
     input  retx_t retx_i,
 
     input  logic      edge_evt_valid_i,
@@ -201,6 +202,7 @@ module lug_sched
       .gate_op_i       (gate_op),
       .retx_valid_i    (retx_valid_i),
       .retx_ready_o    (retx_ready_o),
+      .retx_decline_o  (retx_decline_o),
       .retx_i          (retx_i),
       .edge_evt_valid_i(edge_evt_valid_i),
       .edge_evt_ready_o(edge_evt_ready_o),

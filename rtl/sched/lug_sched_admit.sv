@@ -21,6 +21,7 @@ module lug_sched_admit
 
     input  logic  retx_valid_i,
     output logic  retx_ready_o,
+    output logic  retx_decline_o,
     input  retx_t retx_i,
 
     input  logic      edge_evt_valid_i,
@@ -51,8 +52,6 @@ module lug_sched_admit
     output logic      cfg_read_o,
     output logic      waiting_o
 );
-
-  localparam int unsigned RetxAgeLimit = 8;
 
   typedef enum logic [3:0] {
     SelNone,
@@ -93,8 +92,6 @@ module lug_sched_admit
   // QPs whose path gate is closed, as the path manager last reported
   logic [NumQp-1:0] path_closed_q;
   logic retx_held;
-  logic retx_aged;
-  logic [$clog2(RetxAgeLimit+1)-1:0] retx_age_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -111,8 +108,8 @@ module lug_sched_admit
 
   // The path-closed bit is looked up with the offer's QP of the cycle before, since the offer
   // arrives late in its cycle. An offer in its first cycle is taken as having a path unless its
-  // QP is the one last held, which covers the tracker offering the same QP again as soon as it
-  // comes back.
+  // QP is the one last declined, which covers the tracker offering the same QP again as soon as
+  // it comes back. One taken without a path returns from the path manager.
   logic [QpW-1:0] held_qp_q;
   logic last_valid_q;
   logic [QpW-1:0] last_qp_q;
@@ -130,40 +127,24 @@ module lug_sched_admit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       held_qp_q <= '0;
-    end else begin
+    end else if (retx_valid_i) begin
       held_qp_q <= retx_i.qp;
     end
   end
 
-  // A retransmit of a QP without a path would only come back from the path manager, so it
-  // waits in the tracker's offer while data goes. It is taken after RetxAgeLimit slots anyway,
-  // so the retransmits of other QPs queued behind it still move.
   assign retx_held = (path_closed_q[held_qp_q] && held_qp_q == retx_i.qp) ||
       (last_valid_q && path_closed_q[last_qp_q] && last_qp_q == retx_i.qp);
-  assign retx_aged = 32'(retx_age_q) >= RetxAgeLimit;
 
-  // a retransmit taken without a path does not make data yield either
+  // held state at the decision, for the no-path mark of a taken offer
   logic retx_held_q;
 
   always_ff @(posedge clk_i) begin
     retx_held_q <= retx_held;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      retx_age_q <= '0;
-    end else if (!retx_valid_i || !retx_held || retx_ready_o) begin
-      retx_age_q <= '0;
-    end else if (odd_i && !retx_aged) begin
-      retx_age_q <= retx_age_q + 1'b1;
-    end
-  end
-
   // busy_valid_i holds the QPs still in flight in the next cycle
   assign gate_op_ok = gate_op_valid_i && !is_busy(gate_op_i.qp, busy_valid_i, busy_qp_i);
-  assign retx_ok = retx_valid_i && (!retx_held || retx_aged) && !is_busy(
-      retx_i.qp, busy_valid_i, busy_qp_i
-  );
+  assign retx_ok = retx_valid_i && !retx_held && !is_busy(retx_i.qp, busy_valid_i, busy_qp_i);
   assign edge_ok = edge_evt_valid_i && !is_busy(edge_evt_i.qp, busy_valid_i, busy_qp_i);
   assign imm_ok = imm_cpl_valid_i && !is_busy(imm_cpl_qp_i, busy_valid_i, busy_qp_i);
   assign release_ok = release_valid_i && !is_busy(release_i.qp, busy_valid_i, busy_qp_i);
@@ -208,13 +189,22 @@ module lug_sched_admit
     end
   end
 
+  // An offer that cannot go in this decision is declined rather than held, so the tracker can
+  // offer the next QP. The decision itself goes on to the next operation or to data.
+  logic decline;
+  logic decline_q;
+
+  assign decline = odd_i && retx_valid_i && !retx_ok;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sel_q <= SelNone;
       nondata_valid_q <= 1'b0;
+      decline_q <= 1'b0;
     end else begin
       sel_q <= sel;
       nondata_valid_q <= nondata_valid;
+      decline_q <= decline;
     end
   end
 
@@ -226,6 +216,8 @@ module lug_sched_admit
   assign cfg_read_o = sel_q inside {SelCfg, SelCfgAged};
   assign gate_op_ready_o = sel_q == SelGateOp;
   assign retx_ready_o = sel_q == SelRetx;
+  // the offer seen at the decision is held into this cycle, so the decline leaves a register
+  assign retx_decline_o = decline_q;
   assign edge_evt_ready_o = sel_q == SelEdge;
   assign imm_cpl_ready_o = sel_q == SelImm;
   assign release_ready_o = sel_q == SelRelease;
@@ -270,16 +262,17 @@ module lug_sched_admit
   `LUG_ASSERT(granted_op_as_chosen,
               sel_q != SelGateOp || (gate_op_valid_i && gate_op_i.qp == admit_qp_q))
   `LUG_ASSERT(granted_turn_as_chosen, sel_q != SelTurn || (turn_valid_i && turn_qp_i == admit_qp_q))
-  `LUG_ASSERT_HANDSHAKE(retx_offer_held, retx_valid_i, retx_ready_o, retx_i)
+  `LUG_ASSERT_HANDSHAKE(retx_offer_held, retx_valid_i, retx_ready_o || retx_decline_o, retx_i)
+  `LUG_ASSERT(decline_not_taken, !(retx_ready_o && retx_decline_o))
+  `LUG_ASSERT(decline_with_offer, !retx_decline_o || retx_valid_i)
   `LUG_ASSERT_HANDSHAKE(edge_offer_held, edge_evt_valid_i, edge_evt_ready_o, edge_evt_i)
   `LUG_ASSERT_HANDSHAKE(imm_offer_held, imm_cpl_valid_i, imm_cpl_ready_o, imm_cpl_qp_i)
   `LUG_ASSERT_HANDSHAKE(release_offer_held, release_valid_i, release_ready_o, release_i)
   `LUG_ASSERT(admit_on_even, !admit_o || !odd_i)
   `LUG_ASSERT(one_qp_in_flight, !admit_o || !is_busy(admit_op_o.qp, busy_valid_i, busy_qp_i))
   `LUG_ASSERT(cfg_read_on_even, !cfg_read_o || !odd_i)
-  `LUG_COVER(retx_waits_for_busy_qp, retx_valid_i && !retx_ok && odd_i && room_next_i)
-  `LUG_COVER(retx_held_without_path,
-             retx_valid_i && retx_held && !retx_aged && odd_i && room_next_i)
-  `LUG_COVER(retx_taken_after_age, retx_ready_o && retx_held)
+  `LUG_COVER(retx_declined_busy_qp, decline && !retx_held)
+  `LUG_COVER(retx_declined_without_path, decline && retx_held)
+  `LUG_COVER(decline_slot_to_data, decline && sel == SelTurn)
 
 endmodule

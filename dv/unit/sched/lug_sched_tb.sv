@@ -54,6 +54,7 @@ module lug_sched_tb;
   gate_evt_t path_gate = '0;
   logic retx_valid = 0;
   logic retx_ready;
+  logic retx_decline;
   retx_t retx = '0;
   logic edge_evt_valid = 0;
   logic edge_evt_ready;
@@ -115,6 +116,7 @@ module lug_sched_tb;
       .path_gate_i      (path_gate),
       .retx_valid_i     (retx_valid),
       .retx_ready_o     (retx_ready),
+      .retx_decline_o   (retx_decline),
       .retx_i           (retx),
       .edge_evt_valid_i (edge_evt_valid),
       .edge_evt_ready_o (edge_evt_ready),
@@ -374,6 +376,11 @@ module lug_sched_tb;
   int retx_max_data_after = 0;
   tb_pkt_t retx_offer[NumTestQps];
   int retx_max_latency = 0;
+  // declined offers by QP, and those whose decision went to data
+  int unsigned q_declined[NumTestQps];
+  int unsigned declines_to_data = 0;
+  int unsigned retx_offer_age = 0;
+  int unsigned retx_offer_max_age = 0;
   int cmd_count = 0;
   int event_ops = 0;
   int data_count = 0;
@@ -531,6 +538,7 @@ module lug_sched_tb;
     q_bytes[i] = 0;
     q_pkts[i] = 0;
     q_retx[i] = 0;
+    q_declined[i] = 0;
     q_err_markers[i] = 0;
   endtask
 
@@ -637,6 +645,34 @@ module lug_sched_tb;
   endtask
 
   // a retransmit taken just before its acknowledgment may read a freed message
+  // the decision was made in the cycle before the decline, against the QPs in flight then
+  logic [InFlightSlots-1:0] busy_valid_q;
+  logic [InFlightSlots-1:0][QpW-1:0] busy_qp_q;
+
+  logic closed_q;
+  logic data_q;
+
+  always @(posedge clk) begin
+    busy_valid_q <= dut.busy_valid;
+    busy_qp_q <= dut.busy_qp;
+    closed_q <= dut.u_admit.path_closed_q[retx.qp];
+    data_q <= dut.u_back.u_commit.emit && dut.u_back.u_commit.cmd.kind == CmdData;
+  end
+
+  function automatic bit declinable(input logic [QpW-1:0] qp);
+    int i = qidx(int'(qp));
+    for (int k = 0; k < InFlightSlots; k++) begin
+      if (busy_valid_q[k] && busy_qp_q[k] == qp) return 1;
+    end
+    return i >= 0 && closed_q;
+  endfunction
+
+  function automatic int unsigned declines_total();
+    int unsigned total = 0;
+    foreach (q_declined[i]) total += q_declined[i];
+    return total;
+  endfunction
+
   function automatic bit retx_racing(input int qp, input int h);
     for (int w = 0; w < retx_watch.size(); w++) begin
       if (retx_watch[w].qp == qp && retx_watch[w].pkt.msg == h) return 1;
@@ -1205,6 +1241,26 @@ module lug_sched_tb;
       release_req_t r;
       r = release_q.pop_front();
     end
+    // The tracker puts a declined offer at the tail of its queue. An offer is declined only while
+    // its QP is in the pipeline or its path gate is closed, and never left waiting.
+    if (retx_decline && !retx_valid) fail("retransmit declined without an offer");
+    if (retx_decline && retx_ready) fail("retransmit taken and declined at once");
+    if (retx_valid && retx_decline) begin
+      retx_t r;
+      int i;
+      r = retx_q.pop_front();
+      i = qidx(int'(r.qp));
+      if (i >= 0) q_declined[i]++;
+      if (!declinable(r.qp))
+        fail($sformatf("retransmit of qp %0d declined with a path and no work in flight", r.qp));
+      // the commit of the declining decision sent data, or the slot admitted a turn
+      if (data_q || (dut.u_admit.admit_o && dut.u_admit.admit_turn_o)) declines_to_data++;
+      retx_q.push_back(r);
+    end
+    if (retx_valid && !retx_ready && !retx_decline) retx_offer_age++;
+    else retx_offer_age = 0;
+    if (retx_offer_age > retx_offer_max_age) retx_offer_max_age = retx_offer_age;
+    if (retx_offer_age == 64) fail("retransmit offer left waiting for 64 cycles");
     if (retx_valid && retx_ready) begin
       retx_t r;
       r = retx_q.pop_front();
@@ -2150,6 +2206,58 @@ module lug_sched_tb;
     check_quiet();
   endtask
 
+  // A retransmit offered while its QP's turn sends data is declined, goes back to the tracker's
+  // tail and is committed on a later offer. The declining decision goes to another QP's data.
+  task automatic decline_phase();
+    int a;
+    int b;
+    int h;
+    int spins;
+    int unsigned declined_base;
+    int unsigned to_data_base;
+    fast_framer = 1;
+    directed_setup();
+    a = 4;
+    b = 9;
+    post_sized(a, 64 * 1024, 0, h);
+    for (int n = 0; n < 4; n++) post_sized(b + n, 64 * 1024, 0, h);
+    wait_pkts(a, 4, "before the retransmit offers");
+    q_ack_stall[a] = 1000000;
+    declined_base = q_declined[a];
+    to_data_base = declines_to_data;
+    for (int n = 0; n < 20; n++) begin
+      rtx_seen.delete();
+      // offered as the QP's turn enters the commit stage
+      spins = 0;
+      while (!(dut.u_back.u_commit.c_valid_q && dut.u_back.u_commit.c_op_q.qp == QpW'(qps[a]) &&
+               dut.u_back.u_commit.c_op_q.kind == OpTurn) && spins < 2000) begin
+        @(posedge clk);
+        spins++;
+      end
+      offer_retx(a, q_sent[a][0]);
+      spins = 0;
+      while (rtx_seen.size() == 0 && spins < 400) begin
+        @(posedge clk);
+        spins++;
+      end
+      if (rtx_seen.size() == 0) fail("declined retransmit never committed");
+    end
+    $display("decline: %0d declines of the busy qp's offers, %0d of them went to data",
+             q_declined[a] - declined_base, declines_to_data - to_data_base);
+    if (q_declined[a] == declined_base) fail("no offer of a qp in the commit stage was declined");
+    if (declines_to_data == to_data_base) fail("no declining decision went to data");
+    q_ack_stall[a] = 0;
+    retx_watch.delete();
+    for (int n = 0; n < 80000 && q_list[a].size() + q_list[b].size() + q_list[b+1].size() +
+         q_list[b+2].size() + q_list[b+3].size() != 0; n++)
+      @(posedge clk);
+    settle();
+    release_on = 1;
+    ack_pct = 100;
+    drain();
+    check_quiet();
+  endtask
+
   task automatic nopath_phase();
     int a;
     int b;
@@ -2158,6 +2266,7 @@ module lug_sched_tb;
     int unsigned alone;
     int unsigned shared;
     int unsigned retx_base;
+    int unsigned declined_base;
     // the framer returns lines within a few cycles, so the rates below depend on the scheduler
     fast_framer = 1;
     directed_setup();
@@ -2178,15 +2287,19 @@ module lug_sched_tb;
     // the path-less qp's retransmit comes back as soon as it is committed
     nopath_qi = a;
     retx_base = q_retx[a];
+    declined_base = q_declined[a];
     base = q_pkts[b];
     repeat (4000) @(posedge clk);
     shared = q_pkts[b] - base;
     nopath_qi = -1;
-    $display("nopath: qp %0d sent %0d packets in 4000 cycles alone, %0d beside %0d retransmits",
-             qps[b], alone, shared, q_retx[a] - retx_base);
+    $display(
+        "nopath: qp %0d sent %0d packets in 4000 cycles alone, %0d beside the path-less qp, whose retransmit was declined %0d times and committed %0d times",
+        qps[b], alone, shared, q_declined[a] - declined_base, q_retx[a] - retx_base);
     if (shared * 4 < alone * 3) fail("a path-less qp's retransmits held up another qp");
-    if (q_retx[a] == retx_base) fail("no retransmit of the path-less qp was offered");
-    if (dut.u_back.u_commit.u_stats.stats_q.retx_no_path == 0) fail("no retransmit counted as taken without a path");
+    if (q_declined[a] == declined_base) fail("the path-less qp's retransmit was never declined");
+    // only an offer in its first cycle goes without the path lookup
+    if (q_retx[a] - retx_base > 1) fail("retransmits of the path-less qp were committed");
+    if (declines_to_data == 0) fail("no declining decision went to data");
     path_gate_q.push_back('{qp: QpW'(qps[a]), gate: GatePath, open: 1'b1});
     q_gate_req[a][2] = 0;
     while (retx_q.size() != 0) @(posedge clk);
@@ -2418,6 +2531,7 @@ module lug_sched_tb;
     else if (mode == "stale") stale_phase();
     else if (mode == "start") start_phase();
     else if (mode == "nopath") nopath_phase();
+    else if (mode == "decline") decline_phase();
     else if (mode == "flush") flush_phase();
     else if (mode == "backoff") backoff_phase();
     else if (mode == "pollstorm") pollstorm_phase();
@@ -2427,6 +2541,8 @@ module lug_sched_tb;
         cmd_count, data_count, rtx_count, resident_count, rel_count, release_asks, hold_count,
         dr4_races);
     $display("configuration answers within %0d cycles", cfg_max_wait);
+    $display("retransmit offers declined %0d times, longest wait of an offer %0d cycles",
+             declines_total(), retx_offer_max_age);
     $display("message reports after their marker %0d", owed_after_marker);
     if (errors == 0 && cmd_count > 0) $display("TEST PASSED");
     else $error("TEST FAILED with %0d errors", errors);
