@@ -79,15 +79,31 @@ resident, has ``no_path`` set or has no lines. Its line range starts at the
 payload address rounded down to a line and is split where it crosses a 4 KB
 page. Each piece becomes one INCR burst of full ``DpW`` beats (``arsize``
 log2(``DpBytes``), ``arcache`` 4'b0011, ``arprot`` 3'b000) with its own read
-tag as the AXI ID. A packet needs at most two bursts, and the unit issues one
-burst per cycle.
+tag as the AXI ID. A packet needs at most two bursts.
+
+Bursts are paced to the read data channel: after a burst of *n* beats the
+next one is issued no earlier than *n* cycles later, so the unit never asks
+for more than one beat per cycle. A host with a fixed latency then returns
+the bursts in the order they were issued. Without the pacing, bursts issued
+faster than the data channel returns them queue in the host, which may serve
+the waiting IDs in any order, and the framer, which takes packets in commit
+order, waits for the oldest one while the lines of later packets fill the
+ring. At 256 bytes with the memory model at 510 cycles this stall took the
+plane rate from about 0.99 down to 0.93 (see the budgets in the design
+chapter). The pacing adds no latency at the target loads, because the data
+channel runs at 0.9 beats per cycle there. When commands still went to the
+framer only with their last burst, a paced 4 KB command reached the framer up
+to 33 cycles later, the path manager chose planes on a backlog that missed
+it, the framer waited for a full plane egress in 22% of cycles and
+``top_throughput_4096`` fell to 0.85.
 
 The length of the next burst and whether it is the command's last are kept
 in registers. They are computed from the command as it is taken and again
 after each burst, which then starts on a page boundary, so the address step
 is an increment of the page number. The command moves on to the framer in
-the cycle its last burst enters the read address register, and at once for a
-command without reads. Markers
+the cycle it is taken, ahead of its bursts, so the framer's plane backlog
+counts it while the pacing below holds its reads. The framer waits for the
+lines in any case. Markers
 (``CmdErr``, ``CmdRelease``) pass through in order like the others. A command
 with ``no_path`` set leaves the pipeline at the framer without a frame, so
 the unit reads nothing for it. Its lines are freed by the framer.
@@ -223,6 +239,7 @@ The modules assert:
 * every fill report follows its bank write by one cycle,
 * every burst is cut at the page end, is not empty, and the last burst takes
   the rest of the command's lines,
+* no burst is issued before the pacing count of the one before has run out,
 * ``lines`` of every data command equals the lines its address range touches.
 
 Verification
@@ -241,11 +258,15 @@ Known limits
 * The memory model marks every beat of a failing burst, so an error on an
   early beat only is not exercised. Such an error is still reported, because
   the flag is kept per tag until ``rlast``.
-* ``make synth SYNTH_TOPS=lug_fetch`` gives 10 ps of slack at 2.35 ns on
-  the large build, on a statistics counter. Synthesis trades spare time for
+* ``make synth SYNTH_TOPS=lug_fetch`` gives 6 ps of slack at 2.35 ns on
+  the large build, on a statistics counter (10 ps before the pacing). Synthesis trades spare time for
   area, so this figure stays close to zero and says little about the margin.
-  With the period of the constraints set to 1.8 ns in a copy of the
+  On the RTL before the pacing, with the period of the constraints set to 1.8 ns in a copy of the
   repository, the same target still met timing with 48 ps of slack.
+* The pacing keeps the read data in order only while the host's latency is
+  the same for every read. With jitter the host may still return bursts out
+  of order, and the framer's wait on the oldest packet comes back in
+  proportion.
 * The unit must be reset together with the host interconnect, as AXI
   requires. Read data that arrived after a reset for a read issued before it
   would be written to an arbitrary line.

@@ -40,7 +40,7 @@ module lug_fetch_issue
 
   // command being split; the next burst's length and whether it is the last are kept ready,
   // so the address step needs no add of the length
-  tx_cmd_t cur_q;
+  logic [QpW-1:0] cur_qp_q;
   logic cur_valid_q;
   logic [PageNumW-1:0] page_q;
   logic [PageLineW-1:0] offset_q;
@@ -83,7 +83,7 @@ module lug_fetch_issue
       .rst_ni     (rst_ni),
       .in_valid_i (out_push),
       .in_ready_o (out_ready),
-      .in_data_i  (cur_q),
+      .in_data_i  (in_cmd),
       .out_valid_o(fr_cmd_valid_o),
       .out_ready_i(fr_cmd_ready_i),
       .out_data_o (fr_cmd_o)
@@ -107,16 +107,35 @@ module lug_fetch_issue
       .idx_o  (tag)
   );
 
+  // Bursts are issued no faster than the read data channel returns their beats. With a host of
+  // fixed latency the bursts then come due one after another and return in the order asked,
+  // where a faster issue lets them queue in the host and return in any order across IDs, which
+  // stalls the framer on the oldest packet while the ring fills with later ones.
+  logic [BurstW-1:0] pace_q;
+
   // next burst, cut at the page end
   logic ar_free;
   logic issue;
   logic finish;
 
   assign ar_free = !m_axi_arvalid_o || m_axi_arready_i;
-  assign issue = cur_valid_q && left_q != '0 && ar_free && tag_found && (!last_burst_q || out_ready);
-  assign finish = cur_valid_q && (left_q == '0 ? out_ready : issue && last_burst_q);
-  assign out_push = finish;
-  assign in_ready = !cur_valid_q || finish;
+  assign issue   = cur_valid_q && left_q != '0 && ar_free && pace_q == '0 && tag_found;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pace_q <= '0;
+    end else if (issue) begin
+      pace_q <= beats_q - 1'b1;
+    end else if (pace_q != '0) begin
+      pace_q <= pace_q - 1'b1;
+    end
+  end
+
+  // A command goes on to the framer as it is taken, ahead of its bursts, so the framer's plane
+  // backlog counts it while the pacing holds its reads. The framer waits for the lines anyway.
+  assign finish   = cur_valid_q && (left_q == '0 || (issue && last_burst_q));
+  assign in_ready = (!cur_valid_q || finish) && out_ready;
+  assign out_push = in_valid && in_ready;
 
   // first burst of a new command
   logic [PageLineW-1:0] in_offset;
@@ -150,7 +169,7 @@ module lug_fetch_issue
 
   always_ff @(posedge clk_i) begin
     if (in_ready && in_valid) begin
-      cur_q        <= in_cmd;
+      cur_qp_q     <= in_cmd.qp;
       page_q       <= in_cmd.local_addr[AxiAddrW-1:PageByteW];
       offset_q     <= in_offset;
       line_q       <= in_cmd.line;
@@ -217,9 +236,9 @@ module lug_fetch_issue
   assign alloc_valid_o  = issue;
   assign alloc_o.tag    = tag;
   assign alloc_o.line   = line_q;
-  assign alloc_o.qp     = cur_q.qp;
+  assign alloc_o.qp     = cur_qp_q;
 
-  assign command_done_o = finish;
+  assign command_done_o = out_push;
   assign burst_done_o   = issue;
 
   `LUG_ASSERT_HANDSHAKE(ar_hold, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
@@ -231,7 +250,8 @@ module lug_fetch_issue
   `LUG_ASSERT(burst_not_empty, !issue || beats_q != '0)
   `LUG_ASSERT(burst_within_left, !issue || 32'(beats_q) <= 32'(left_q))
   `LUG_ASSERT(last_burst_takes_rest, !issue || last_burst_q == (32'(beats_q) == 32'(left_q)))
-  `LUG_ASSERT(lines_fit_buffer, !cur_valid_q || 32'(cur_q.lines) <= PbufLines)
+  `LUG_ASSERT(lines_fit_buffer, !(in_valid && in_reads) || 32'(in_cmd.lines) <= PbufLines)
   `LUG_ASSERT_KNOWN(ar_valid_known, m_axi_arvalid_o)
+  `LUG_ASSERT(issue_paced, !issue || pace_q == '0)
 
 endmodule
