@@ -713,8 +713,9 @@ allows it, a write-back announced by the operation that makes it, a read tag
 and address-channel room for every issued read and ``rlast`` on the last beat
 of each read, a message handle available at each link, links in SQ order
 (``sq_idx`` equal to the link side's count of links), ``msg_done`` only for a
-QP with uncommitted messages, the gate open only while an uncommitted message
-exists, a held message never replaced, one free per completion item, a
+QP with uncommitted messages, ``msg_done`` reports of a QP in list order, the
+gate open only while an uncommitted message exists, a held message never
+replaced, one free per completion item, a
 flush or reset start taken by the completion side only with no walk of its QP
 due, credits and handles conserved, CQE writes and responses on ID 0, a
 response only while a write is outstanding, a waiting scheduler read served
@@ -726,6 +727,12 @@ placed-through event right behind a ``msg_done`` of the same QP, a fetch
 right behind a doorbell of the same QP, two jobs of one CQ in adjacent stages,
 a full write-back bank, a retire waiting for its close event, an overflow, a
 phase flip and a ``QpReady`` held behind its reset.
+
+The list order check is made on the link side. The oldest message of a QP not
+yet reported has the SQ index ``link_idx - open_count`` of the QP's link row,
+and every ``msg_done`` taken for a live, unflushed QP must name that message.
+The SQ index of each linked message is kept for this check only, in an array
+that synthesis never sees.
 
 Verification
 ------------
@@ -771,6 +778,35 @@ one cycle with a descriptor read latency of 510 cycles, and fail when a
 placed-through PSN or flush request waits ``+placed_wait_max`` (64) cycles for
 ready. The design before the flush queue fails both.
 
+The first-CQ tests (``+late_cq``) leave the last of the testbench's CQs
+unconfigured until every QP is ready, with one QP's responder CQ pointing at
+it. The testbench then writes that CQ's context, the first since reset, and
+offers a responder record of that QP in the cycle after the write is taken at
+the port, so that the record's job reads the CQ in stage B while the write is
+in stage C. The tests fail when the CQE is missing or no such job was seen.
+The late placed-through tests (``+late_placed_ppm``) hold the placed-through
+PSNs of a QP in error until its flush request, and those of half the QPs for
+as long as they are ready, so that many committed messages wait. As soon as
+the QP control offers the flush start of such a QP, the testbench sends one
+more placed-through PSN, up to the QP's last committed PSN, ahead of every
+other QP's, together with a read of the QP's ``TblSqCtx`` row. During the long
+walk that the PSN starts, the read can wait eight cycles and then take a slot
+from the walk, which puts the walk in the walk queue while the start waits.
+The WQEs the PSN covers may then complete with status OK or be flushed. The
+tests count the cycles in which a start is offered to the completion side
+while a walk of its QP is due, and fail when there are fewer than
+``+late_min``. The tracker never sends such a PSN, because it ignores the SACKs
+of a closed QP.
+
+The CQE hold tests (``+cqe_hold``) run 64 QPs and hold the write address
+and data channels of the descriptor master from cycle 2,000 for the given
+number of cycles. They fail when a CQE write is taken inside the hold or
+when a write waits for fewer than half of its cycles, and the usual end
+checks then require every message to be completed and every credit
+returned. These tests were added while the hang of ``top_stalled_cqe`` was
+investigated, and they pass on this design, as that top-level test now does.
+No fault of the work engine was found for them to catch.
+
 The following was run on this design, with the results given.
 
 .. list-table::
@@ -786,6 +822,14 @@ The following was run on this design, with the results given.
        window, the hazard tests, the rate tests, a random initial state)
      - 34 passed; the longest wait of ``placed_evt`` in the flush burst
        tests is 12 and 13 cycles
+   * - the same 34 tests with the list order assertion, and the four added
+       tests (first CQ in both builds, late placed-through PSNs on seeds 3
+       and 2)
+     - 38 passed; in ``work_late_placed`` and ``work_late_placed_s2`` 13 and
+       26 late PSNs, and 445 and 290 cycles with a start held behind a walk
+   * - ``top_smoke``, ``top_random_writes``, ``top_mixed_1``, ``top_stress_1``
+       with the list order assertion
+     - 4 passed
    * - hazard counts of ``work_hazard`` (seed 1, 20,000 cycles)
      - 2,836 link and completion pairs, 164 placed-through moves next to a
        link into an empty list, 4,178 CQE pairs of one CQ, 272 ``msg_done``
@@ -832,12 +876,27 @@ itself.
    * - CQ context write in stage C not seen by a job in stage B
      - random and overflow, seed 1
      - caught 0 of 2
+   * - the same, as mutant row m36
+     - first CQ, large build seed 1 and small build seed 2
+     - caught 2 of 2 (CQE missing, overflow error requested)
+   * - completion side takes a flush start while a walk of its QP is due, as
+       mutant row m35
+     - late placed-through PSNs, seeds 2 and 3
+     - caught 2 of 2, by the assertion ``start_after_walks`` only (3 and 1
+       failures); the CQE checks accept either outcome of a late PSN
+   * - two adjacent ``msg_done`` reports of one QP swapped, one time in ten
+       (a change of the testbench's scheduler model)
+     - random, seed 1
+     - caught 1 of 1 by the list order assertion, ahead of the CQE checks
 
 Synthesis of the unit alone (``make synth``, large build) met the clock
 with 1 ps of slack, at 204,707 um2, 147,685 cells and 321 macros. The worst
 path runs from the completion row's read address to the read engine's link
-FIFO. Layout, formal proofs and coverage measurement were not run on this
-design.
+FIFO. With the list order assertion added, which synthesis never sees,
+``make synth`` gave 57 ps of slack, 211,679 um2, 148,411 cells and 323
+macros, with the worst path from ``m_axi_rid_i`` to a read tag of
+``lug_work_rd``. The unit's three formal tasks (``work_rmw`` in two
+settings and ``work_cpl``, run by ``make formal``) pass on this design.
 
 Known limits
 ------------
@@ -847,18 +906,21 @@ Known limits
   forwarding mux, a 24-bit PSN compare and the admission choice, and end at
   the address of the next operation's reads, within one cycle.
 * ``msg_done`` reports of a QP must arrive in list order. The completion side
-  appends each report to its chain of committed messages and does not check
-  the order.
+  appends each report to its chain of committed messages, and a report out of
+  order is caught only by the link side's assertion in simulation.
 * The completion fields RAM is written by the link side and read after each
   completion. Its reader yields to every write, so a long burst of links
   delays completions and frees.
 * A write-back bank whose buffer is full stops the next operation for a cycle
   if the operation ahead may write the same bank. No test measures how often.
-* Two deliberate test bugs are not caught (see Verification): a flush start
-  on the completion side that does not wait for the walks of its QP (the QP
-  control also waits for them), and a CQ context write not seen by a job right
-  behind it. Freeing the last committed message at completion is caught only
-  by the hazard runs test.
+* A flush start on the completion side that does not wait for the walks of its
+  QP (mutant row m35) is caught only by the completion side's assertion, and
+  only with a placed-through PSN behind the flush request, which the tracker
+  does not send. Within the contract the QP control waits for the walks before
+  it sends a flush start, and a reset clears the QP's live bit first, so the
+  walk steps then change nothing. This follows from reading the RTL, and no
+  equivalence proof was run. Freeing the last committed message at completion
+  is caught only by the hazard runs test.
 * The fence before flush re-reads could not be observed to matter, because a
   re-read takes far longer than any job ahead of it. Only the assertion
   checks it.

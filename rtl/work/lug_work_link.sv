@@ -494,6 +494,25 @@ module lug_work_link
               !(p1_valid_q && active && p1_op_q != OpInit && row.gate) || row.open_count != '0)
   `LUG_ASSERT(store_free_for_waiting_read, !(sched_wait_i && $past(sched_wait_i) && link_req_o))
   `LUG_ASSERT_HANDSHAKE(evt_hold, work_evt_valid_o, work_evt_ready_i, work_evt_o)
+
+  // The SQ index of each linked message is kept for the checks only. The oldest message not yet
+  // reported has index link_idx - open_count, so a report of any other one is out of list order.
+`ifndef SYNTHESIS
+  logic [SqIdxW-1:0] order_idx_q[MsgEntries];
+
+  always_ff @(posedge clk_i) begin
+    if (fresh_link) begin
+      order_idx_q[alloc_msg_i] <= p1_link_q.sq_idx;
+    end
+  end
+
+  logic done_in_order;
+
+  assign done_in_order = order_idx_q[p1_msg_q] == row.link_idx - SqIdxW'(row.open_count);
+
+  `LUG_ASSERT(done_in_list_order, !(p1_valid_q && p1_op_q == OpDone && active) || done_in_order)
+`endif
+
   `LUG_COVER(gate_closed_on_done, p1_valid_q && p1_op_q == OpDone && closed)
   `LUG_COVER(done_not_last,
              p1_valid_q && p1_op_q == OpDone && active && row.gate && row.tail != p1_msg_q)

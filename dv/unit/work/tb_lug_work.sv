@@ -36,6 +36,19 @@ module tb_lug_work;
   bit tight_flush = plusarg_int("tight_flush", 0) != 0;
   // QPs put in error in one cycle, a quarter into the traffic
   int flush_burst = int'(plusarg_int("flush_burst", 0));
+  // chance per flush that the tracker sends one more placed-through PSN behind
+  // the flush request, timed to reach the completion side with the flush
+  // start, and the starts the test must see held behind a walk of their QP
+  int late_placed_ppm = int'(plusarg_int("late_placed_ppm", 0));
+  int late_min = int'(plusarg_int("late_min", 0));
+  // the last CQ is configured only after the QPs are ready, and a responder
+  // record aimed at it follows the context write at the ports by one cycle,
+  // so that its job reads the CQ right behind the write
+  bit late_cq = plusarg_int("late_cq", 0) != 0;
+  // CQE writes held from cycle 2,000 for this many cycles, then released
+  longint cqe_hold = plusarg_int("cqe_hold", 0);
+  longint cqe_hold_writes = 0;
+  longint cqe_hold_waiting = 0;
   // longest a placed-through PSN or flush request may wait for ready, 0 for no limit
   int placed_wait_max = int'(plusarg_int("placed_wait_max", 0));
   int ready_ppm = int'(plusarg_int("ready_ppm", 700_000));
@@ -374,6 +387,10 @@ module tb_lug_work;
   int cpl_idx[MaxSlots];
   bit flush_expected[MaxSlots];
   int ok_until[MaxSlots];
+  // WQEs below this may still complete with status OK after a late placed-through PSN
+  int ok_late[MaxSlots];
+  bit late_armed[MaxSlots];
+  bit lagging[MaxSlots];
   int flush_until[MaxSlots];
   err_code_e flush_code[MaxSlots];
   resp_m resp_exp[MaxSlots][$];
@@ -383,6 +400,7 @@ module tb_lug_work;
   bit eager[MaxSlots];
   bit reborn[MaxSlots];
   bit force_offer;
+  bit resp_force;
   bit db_offer;
   bit placed_offer;
 
@@ -395,6 +413,7 @@ module tb_lug_work;
   bit cq_phase[NumTbCqs];
   bit cq_consume[NumTbCqs];
   bit cq_failed[NumTbCqs];
+  bit cq_closed[NumTbCqs];
 
   // channel queues
   sq_db_t db_q[$];
@@ -484,6 +503,7 @@ module tb_lug_work;
       cq_phase[c] = 1;
       cq_consume[c] = 1;
       cq_failed[c] = 0;
+      cq_closed[c] = 0;
     end
     cfg_done_count = 0;
     tot_cqe_req = 0;
@@ -520,6 +540,9 @@ module tb_lug_work;
     placed_taken[s] = 0;
     cpl_idx[s] = 0;
     flush_expected[s] = 0;
+    ok_late[s] = 0;
+    late_armed[s] = 0;
+    lagging[s] = late_placed_ppm > 0 && rng.chance(500_000);
     cqes_written[s] = 0;
     // an eager tracker places messages right after they commit
     eager[s] = race_test || perf_test || hold_test || hazard_test || rng.chance(eager_ppm);
@@ -698,7 +721,8 @@ module tb_lug_work;
       resp_valid <= 1'b0;
     end else if (!(resp_valid && !resp_ready)) begin
       if (resp_valid) void'(resp_q.pop_front());
-      if (resp_q.size() > 0 && offer(700_000)) begin
+      if (resp_q.size() > 0 && (resp_force || offer(700_000))) begin
+        resp_force = 0;
         resp_valid <= 1'b1;
         resp <= resp_q[0];
       end else begin
@@ -976,6 +1000,10 @@ module tb_lug_work;
       for (int s = 0; s < slots; s++) begin
         automatic int target;
         if (!(state[s] inside {QpReadyState, QpErrPending, QpErrAccepted})) continue;
+        // in the late tests a failed QP's placement lags until the flush, and
+        // so does that of some QPs all along, for long walks
+        if (late_placed_ppm > 0 && (state[s] != QpReadyState || (lagging[s] && !draining)))
+          continue;
         if (placed_psn[s] >= next_psn[s]) continue;
         if (!draining && !rng.chance(hazard_test ? placed_ppm : eager[s] ? 500_000 : 30_000))
           continue;
@@ -990,11 +1018,38 @@ module tb_lug_work;
     end
   end
 
+  // A placed-through PSN behind the flush request may reach the completion
+  // side before or after the flush start, so the WQEs it covers may complete
+  // or be flushed. It goes ahead of other QPs' PSNs once the QP control,
+  // having found no walk of the QP due, offers the flush start.
+  int late_sent;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int s = 0; s < slots; s++) begin
+        if (state[s] != QpFlushing) begin
+          late_armed[s] = 0;
+        end else if (late_armed[s] && u_dut.u_qpctl.start_valid_o &&
+                     u_dut.u_qpctl.start_o.kind == lug_work_pkg::LinkFlush &&
+                     int'(u_dut.u_qpctl.start_o.qp) == qp_id[s]) begin
+          late_armed[s] = 0;
+          late_sent++;
+          placed_psn[s] = next_psn[s];
+          ok_late[s] = last_psn[s].size();
+          placed_q.insert(placed_offer ? 1 : 0, '{qp: QpW'(qp_id[s]), flush: 1'b0, code: ErrNone,
+                                                 placed_psn: PsnW'(next_psn[s])});
+          // a row read that waits eight cycles takes a slot from the walk
+          cfg_push(table_read(TblSqCtx, qp_id[s]), 1);
+        end
+      end
+    end
+  end
+
   // ---- delivery layer model: responder completions ----
   always @(posedge clk) begin
     if (rst_n && traffic_on && !draining && rng.chance(resp_ppm)) begin
       automatic int s = int'(rng.below(slots));
-      if (state[s] == QpReadyState && !cq_failed[resp_cq[s]]) begin
+      if (state[s] == QpReadyState && !cq_failed[resp_cq[s]] && !cq_closed[resp_cq[s]]) begin
         automatic resp_m e;
         e.imm = 32'(rng.next());
         e.len = 32'(rng.below(20000));
@@ -1110,7 +1165,14 @@ module tb_lug_work;
       end
       w = posted[s][index];
       status = CqeStatusOk;
-      if (flush_expected[s] && index >= ok_until[s]) begin
+      if (flush_expected[s] && index >= ok_until[s] && index < ok_late[s] &&
+          e.status === CqeStatusOk) begin
+        // completed by the late placed-through PSN before the flush started
+        ok_until[s] = index + 1;
+        if (!psn_lt(PsnW'(last_psn[s][index]), PsnW'(placed_taken[s])))
+          fail($sformatf("qp %0d: CQE for WQE %0d before it was placed", qp, index));
+      end else if (flush_expected[s] && index >= ok_until[s]) begin
+        ok_late[s] = 0;
         status = index == ok_until[s] ? lug_work_pkg::err_status(flush_code[s]) : CqeStatusFlush;
         if (index >= flush_until[s]) fail($sformatf("qp %0d: flush CQE past the producer", qp));
       end else if (index >= last_psn[s].size() || !psn_lt(
@@ -1218,6 +1280,11 @@ module tb_lug_work;
         u_mem.error_rules.delete(k);
     end
     qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpError, code: ErrNone, tx_psn: '0, rx_psn: '0});
+  endfunction
+
+  function automatic bit placed_pending(int s);
+    foreach (placed_q[k]) if (int'(placed_q[k].qp) == qp_id[s]) return 1;
+    return 0;
   endfunction
 
   function automatic bit done_pending(int s);
@@ -1342,10 +1409,12 @@ module tb_lug_work;
               end
               state[s] = QpFlushing;
               state_time[s] = cycle;
+              late_armed[s] = late_placed_ppm > 0 && placed_psn[s] < next_psn[s] &&
+                  rng.chance(late_placed_ppm);
             end
           end
           QpFlushed: begin
-            if (cycle > state_time[s] + 30) begin
+            if (cycle > state_time[s] + 30 && !late_armed[s] && !placed_pending(s)) begin
               qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
               state[s] = QpResetting;
               fresh_qp(s);
@@ -1410,13 +1479,18 @@ module tb_lug_work;
       // rings hold every WQE of their QPs, as software sizes them
       cq_log2[c] = (overflow_test && c == 0) ? 3 : int'(rng.between(9, 10));
       cq_base[c] = 64'h2000_0000 + 64'(c) * 64'h1_0000 + 64'(rng.below(128)) * 32;
-      cfg_push(cq_write(c), 2);
+      cq_closed[c] = late_cq && c == NumTbCqs - 1;
+      if (!cq_closed[c]) cfg_push(cq_write(c), 2);
     end
     for (int s = 0; s < slots; s++) begin
       fresh_qp(s);
       req_cq[s]  = hazard_test ? 0 : overflow_test ? (s < 2 ? 0 : 1 + s % 3) :
           int'(rng.below(NumTbCqs));
       resp_cq[s] = hazard_test ? 0 : overflow_test ? 1 + (s % 3) : int'(rng.below(NumTbCqs));
+      if (late_cq) begin
+        req_cq[s]  = int'(rng.below(NumTbCqs - 1));
+        resp_cq[s] = s == 0 ? NumTbCqs - 1 : int'(rng.below(NumTbCqs - 1));
+      end
       cfg_push(qpc_write(s), 3);
     end
     cfg_wait_all();
@@ -1441,6 +1515,30 @@ module tb_lug_work;
 
     for (int s = 0; s < slots; s++) qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
     while (qp_evt_q.size() != 0 || qp_evt_valid) @(posedge clk);
+    if (late_cq) open_late_cq();
+  endtask
+
+  // The context write of the last CQ is the first since reset. QP 0's
+  // responder record is offered in the cycle after the write is taken at the
+  // port, and its CQE must be written.
+  task automatic open_late_cq();
+    int c = NumTbCqs - 1;
+    cfg_push(cq_write(c), 2);
+    do @(negedge clk); while (!(cfg_req_valid && cfg_req_ready));
+    begin
+      automatic resp_m e;
+      e.imm = 32'(rng.next());
+      e.len = 32'(rng.below(20000));
+      e.status = CqeStatusOk;
+      resp_exp[0].push_back(e);
+      resp_q.push_front('{qp: QpW'(qp_id[0]), imm_msn: 16'(imm_msn[0]++), imm_data: e.imm,
+                          byte_len: e.len, status: e.status});
+      resp_force = 1;
+    end
+    cq_closed[c] = 0;
+    cfg_wait_all();
+    repeat (50) @(posedge clk);
+    if (resp_exp[0].size() != 0) fail("the responder CQE behind the first CQ context write is missing");
   endtask
 
   function automatic bit quiet();
@@ -1555,6 +1653,8 @@ module tb_lug_work;
   int hz_done_link;
   int hz_step_run;
   int hz_step_run3;
+  int hz_start_walk;
+  int hz_first_cq;
   int step_run;
   bit prev_link;
   bit prev_link_open;
@@ -1591,6 +1691,15 @@ module tb_lug_work;
           u_dut.u_list.u_cpl.row_write;
       automatic bit cqe = u_dut.u_cq.c_written;
       automatic int cq = int'(u_dut.u_cq.c_cq_q);
+      // a CQE job in stage B right behind the first context write of its CQ in stage C
+      if (u_dut.u_cq.b_valid_q && u_dut.u_cq.b_read && u_dut.u_cq.c_valid_q &&
+          u_dut.u_cq.c_op_q == 2 /* OpCfgWrite */ && u_dut.u_cq.c_cq_q == u_dut.u_cq.b_cq &&
+          !u_dut.u_cq.cq_valid_q[u_dut.u_cq.b_cq])
+        hz_first_cq++;
+      // a flush or reset start offered to the completion side while a walk of its QP is due
+      if (u_dut.u_list.u_cpl.hand_valid_i && u_dut.u_list.u_cpl.hand_i.kind != lug_work_pkg::HandDone &&
+          u_dut.u_list.u_cpl.walk_due(u_dut.u_list.u_cpl.hand_i.qp))
+        hz_start_walk++;
       // a link and a completion of one QP in the same or the next cycle
       if ((link && step && link_qp == cpl_qp) || (link && prev_step && link_qp == prev_step_qp) ||
           (step && prev_link && cpl_qp == prev_link_qp))
@@ -1635,6 +1744,14 @@ module tb_lug_work;
                         hz_cq_pair < hazard_min || hz_done_link < hazard_min ||
                         hz_step_run < hazard_min))
       fail($sformatf("a hazard was seen fewer than %0d times", hazard_min));
+    $display("late placed-through PSNs %0d, starts held behind a walk %0d", late_sent,
+             hz_start_walk);
+    if (late_cq) begin
+      $display("jobs right behind the first context write of their CQ %0d", hz_first_cq);
+      if (hz_first_cq == 0) fail("no job read its CQ right behind the first context write");
+    end
+    if (hz_start_walk < late_min)
+      fail($sformatf("%0d starts held behind a walk, fewer than %0d", hz_start_walk, late_min));
     if (hz_step_run3 < run_min)
       fail($sformatf("%0d runs of three completions, fewer than %0d", hz_step_run3, run_min));
   endtask
@@ -1792,10 +1909,34 @@ module tb_lug_work;
     end
     if (errors_injected != 0) $display("%0d QP errors injected", errors_injected);
     $display("longest wait of placed_evt for ready: %0d cycles", placed_wait_longest);
+    if (cqe_hold != 0) begin
+      $display("CQE hold: %0d cycles with a write waiting, %0d writes taken inside", cqe_hold_waiting,
+               cqe_hold_writes);
+      if (cqe_hold_writes != 0) fail("a CQE write was taken inside the hold");
+      if (cqe_hold_waiting < cqe_hold / 2) fail("CQE writes did not wait through the hold");
+    end
     check_hazards();
     final_checks();
     $display("%s", u_mem.report());
     finish_test();
+  end
+
+  // CQE write hold: no write may be taken inside it, and the run must drain after it
+  always @(posedge clk) begin
+    if (cqe_hold != 0) begin
+      if (cycle == 2000) begin
+        u_mem.cfg.aw_ready_ppm = 0;
+        u_mem.cfg.w_ready_ppm = 0;
+      end else if (cycle == 2000 + cqe_hold) begin
+        u_mem.cfg.aw_ready_ppm = mem_ready_ppm;
+        u_mem.cfg.w_ready_ppm = mem_ready_ppm;
+        $display("cycle %0d: CQE writes released", cycle);
+      end
+      if (cycle > 2002 && cycle < 2000 + cqe_hold) begin
+        if (awvalid && awready) cqe_hold_writes++;
+        if (awvalid) cqe_hold_waiting++;
+      end
+    end
   end
 
   // overflow: stop consuming the small CQ once traffic runs
