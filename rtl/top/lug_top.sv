@@ -190,6 +190,15 @@ module lug_top
   logic path_gate_valid;
   logic path_gate_ready;
   gate_evt_t path_gate;
+  logic sched_path_gate_valid;
+  logic sched_path_gate_ready;
+  gate_evt_t sched_path_gate;
+  logic trk_path_gate_valid;
+  logic trk_path_gate_ready;
+  gate_evt_t trk_path_gate;
+  logic sched_gate_push_ready;
+  logic trk_gate_push_ready;
+  logic retx_decline;
 
   // tracker and scheduler
   logic retx_valid;
@@ -479,11 +488,12 @@ module lug_top
     .cc_gate_valid_i    (cc_gate_valid),
     .cc_gate_ready_o    (cc_gate_ready),
     .cc_gate_i          (cc_gate),
-    .path_gate_valid_i  (path_gate_valid),
-    .path_gate_ready_o  (path_gate_ready),
-    .path_gate_i        (path_gate),
+    .path_gate_valid_i  (sched_path_gate_valid),
+    .path_gate_ready_o  (sched_path_gate_ready),
+    .path_gate_i        (sched_path_gate),
     .retx_valid_i       (retx_valid),
     .retx_ready_o       (retx_ready),
+    .retx_decline_o     (retx_decline),
     .retx_i             (retx),
     .edge_evt_valid_i   (edge_evt_valid),
     .edge_evt_ready_o   (edge_evt_ready),
@@ -516,6 +526,43 @@ module lug_top
     .cmd_ready_i        (sched_cmd_ready),
     .cmd_o              (sched_cmd)
   );
+
+  // path gate events go to the scheduler and to the tracker's retransmit queue
+  assign path_gate_ready = sched_gate_push_ready && trk_gate_push_ready;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  lug_fifo #(
+    .Depth(2),
+    .Width($bits(gate_evt_t))
+  ) u_sched_gate_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .clr_i       (1'b0),
+    .push_valid_i(path_gate_valid && trk_gate_push_ready),
+    .push_ready_o(sched_gate_push_ready),
+    .push_data_i (path_gate),
+    .pop_valid_o (sched_path_gate_valid),
+    .pop_ready_i (sched_path_gate_ready),
+    .pop_data_o  (sched_path_gate),
+    .count_o     ()
+  );
+
+  lug_fifo #(
+    .Depth(2),
+    .Width($bits(gate_evt_t))
+  ) u_trk_gate_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .clr_i       (1'b0),
+    .push_valid_i(path_gate_valid && sched_gate_push_ready),
+    .push_ready_o(trk_gate_push_ready),
+    .push_data_i (path_gate),
+    .pop_valid_o (trk_path_gate_valid),
+    .pop_ready_i (trk_path_gate_ready),
+    .pop_data_o  (trk_path_gate),
+    .count_o     ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   lug_path u_path (
     .clk_i              (clk_i),
@@ -671,7 +718,11 @@ module lug_top
     .hdr_i              (trk_hdr),
     .retx_valid_o       (retx_valid),
     .retx_ready_i       (retx_ready),
+    .retx_decline_i     (retx_decline),
     .retx_o             (retx),
+    .path_gate_valid_i  (trk_path_gate_valid),
+    .path_gate_ready_o  (trk_path_gate_ready),
+    .path_gate_i        (trk_path_gate),
     .ift_rd_en_i        (sched_ift_rd_en),
     .ift_rd_idx_i       (sched_ift_rd_idx),
     .ift_rd_o           (ift_rd),
