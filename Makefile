@@ -21,7 +21,7 @@ VERILATOR_LINT = $(VERILATOR) --lint-only -Wall $(wildcard rtl/lint.vlt)
 SLANG ?= slang
 SLANG_LINT = $(SLANG) -Werror --quiet
 
-.PHONY: all lint test elab model coverage formal mutants synth pnr gatesim versions clean
+.PHONY: all lint test perf elab model coverage formal mutants synth pnr gatesim versions clean
 
 all: lint test elab
 
@@ -49,6 +49,15 @@ test:
 	@mkdir -p $(OUT)/test
 	$(TEST_RUNNER) --out $(OUT)/test --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
 	  $(if $(TESTS),--filter '$(TESTS)') $(TEST_LISTS)
+
+# throughput tests on further seeds, outside CI; the list is not named tests.txt, so make
+# test leaves it out
+PERF_LISTS ?= dv/top/perf.txt
+
+perf:
+	@mkdir -p $(OUT)/perf
+	$(TEST_RUNNER) --out $(OUT)/perf --jobs $(JOBS) --timeout $(TEST_TIMEOUT) \
+	  $(if $(TESTS),--filter '$(TESTS)') $(PERF_LISTS)
 
 elab:
 	@mkdir -p $(OUT)/elab

@@ -697,7 +697,8 @@ module tb_top
     end
     u_fabric.close_dump();
     status =
-        $system($sformatf("python3 %s %s --trimmed-dscp %0d", script, dump_path, trimmed_dscp));
+        $system($sformatf("python3 %s %s --trimmed-dscp %0d --reflect", script, dump_path,
+                          trimmed_dscp));
     if (status != 0) fail($sformatf("frame checker returned %0d on %s", status, dump_path));
   endfunction
 

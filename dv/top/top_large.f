@@ -6,3 +6,4 @@ dv/tb/lug_tb_cover_frame.sv
 dv/tb/lug_tb_cover.sv
 dv/tb/lug_tb_cover_bind.sv
 dv/tb/lug_tb_known.sv
+dv/tb/lug_tb_perf.sv

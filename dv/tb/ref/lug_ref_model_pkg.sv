@@ -82,6 +82,7 @@ package lug_ref_model_pkg;
     lug_ref_cqe requester_cqes[$];
     longint sacks_applied = 0;
     longint sacks_stale = 0;
+    longint sacks_beyond = 0;
     longint retransmits_seen = 0;
 
     // requester, active use only
@@ -338,6 +339,14 @@ package lug_ref_model_pkg;
       longint base = sequence_of(flow, sack.base, cum);
       string  what = sack.text();
 
+      // A SACK of another connection is dropped whole by the requester. Only
+      // one beyond every PSN posted is known to be beyond the design's next
+      // PSN, so one between the last PSN sent and the last posted stays an
+      // error below.
+      if (beyond_posted(flow, sack.cum_ack) || beyond_posted(flow, sack.placed)) begin
+        flow.sacks_beyond++;
+        return;
+      end
       if (flow.error) return;
       if (cum < 0 || placed < 0)
         error(flow, {what, ": cumulative ack or placed-through PSN below the starting PSN"});
@@ -388,6 +397,13 @@ package lug_ref_model_pkg;
         flow.edge_seq = block_start(flow, flow.cum) + BlockSize * flow.mpr;
 
       complete_placed(flow);
+    endfunction
+
+    // Beyond the requester's next PSN in 24-bit serial arithmetic, wherever
+    // that next PSN lies between the last PSN sent and the last posted.
+    function bit beyond_posted(lug_ref_flow flow, psn_t psn);
+      int ahead = psn_distance(psn, psn_of(flow, flow.posted_end));
+      return ahead > 0 && longint'(ahead) + flow.posted_end - flow.sent_end < 64'sd8388608;
     endfunction
 
     local function void complete_placed(lug_ref_flow flow);

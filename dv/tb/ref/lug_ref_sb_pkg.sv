@@ -38,6 +38,8 @@ package lug_ref_sb_pkg;
     longint probes = 0;
     longint endpoint_frames = 0;
     longint trimmed_arrivals = 0;
+    longint drained_frames = 0;
+    longint drained_trim_nacks = 0;
     longint dropped_bad = 0;
     longint unknown_qp = 0;
     longint payload_bytes_sent = 0;
@@ -74,6 +76,8 @@ package lug_ref_sb_pkg;
     lug_ref_mem host[2];
     lug_ref_flow by_responder[2][int];
     lug_ref_flow by_requester[2][int];
+    // by flow: an earlier connection that the flow's responder still holds
+    lug_ref_flow kept_responder[int];
     bit [1:0] path_state[int][int];
     longint retry_bound[int];
     bit bound_reported[int];
@@ -85,6 +89,8 @@ package lug_ref_sb_pkg;
     bit [5:0] dscp_ctrl = 6'd46;
     bit [7:0] allowed_errors[$];
     bit strict_trim_answers = 1;
+    // sequence numbers whose trimmed NACK was drained with its plane, per flow
+    longint drained_trims[int][$];
     bit tracing = 0;
     bit frames_checked = 1;
     longint frames_ignored = 0;
@@ -123,9 +129,21 @@ package lug_ref_sb_pkg;
         by_responder[side].delete();
       end
       model.flows.delete();
+      kept_responder.delete();
       path_state.delete();
       retry_bound.delete();
       bound_reported.delete();
+    endfunction
+
+    // The responder of a flow whose requester alone was reset keeps the
+    // earlier connection, so its arrivals, SACKs, NACKs and CQEs are judged
+    // against that connection's flow.
+    function void keep_responder(lug_ref_flow flow, lug_ref_flow earlier);
+      kept_responder[flow.id] = earlier;
+    endfunction
+
+    local function lug_ref_flow responder_view(lug_ref_flow flow);
+      return kept_responder.exists(flow.id) ? kept_responder[flow.id] : flow;
     endfunction
 
     // only (plane, entropy value) pairs named here may carry the flow's data
@@ -315,7 +333,7 @@ package lug_ref_sb_pkg;
       end else begin
         counts.data_received++;
         if (packet.trimmed) counts.trimmed_arrivals++;
-        void'(model.arrive(flow, packet, now));
+        void'(model.arrive(responder_view(flow), packet, now));
       end
     endfunction
 
@@ -353,7 +371,7 @@ package lug_ref_sb_pkg;
       flow = by_requester[requester][int'(header.dest_qpn)];
       if (transmit) begin
         counts.sacks_sent++;
-        model.check_sack(flow, sack);
+        model.check_sack(responder_view(flow), sack);
       end else begin
         counts.sacks_received++;
         model.apply_sack(flow, sack, now);
@@ -378,11 +396,37 @@ package lug_ref_sb_pkg;
           counts.nacks_sent[nack.reason]++;
           counts.flow_nacks_sent[flow.id][nack.reason]++;
         end
-        model.check_nack(flow, nack);
+        model.check_nack(responder_view(flow), nack);
       end else begin
         if (nack.reason <= 4) counts.flow_nacks_received[flow.id][nack.reason]++;
         model.apply_nack(flow, nack, now);
       end
+    endfunction
+
+    // A control frame queued on a plane when its link dropped is drained
+    // inside the design. A trimmed NACK queued no later than plane_grace
+    // cycles after the drop counts as the answer to its trimmed arrival, and
+    // the end-of-test check then wants the packet received again. Any other
+    // trimmed NACK lost so stays unanswered.
+    function void on_drained(int side, int plane, lug_tb_frame frame, longint queued,
+                             longint down_since);
+      lug_ref_header header = new();
+      frame_kind_e kind = codec.decode_header(frame, header);
+      lug_ref_nack nack;
+      lug_ref_flow flow;
+      counts.drained_frames++;
+      if (kind != FrameNack) return;
+      nack = codec.decode_nack(frame, header);
+      if (nack.reason != ReasonTrimmed || down_since < 0 || queued < 0 ||
+          queued > down_since + plane_grace)
+        return;
+      if (!by_requester[1-side].exists(int'(header.dest_qpn))) return;
+      flow = by_requester[1-side][int'(header.dest_qpn)];
+      model.check_nack(flow, nack);
+      drained_trims[flow.id].push_back(model.sequence_of(flow, nack.psn, flow.rsp_cum));
+      counts.drained_trim_nacks++;
+      $display("%s: cycle %0d: trimmed NACK of %s PSN %06h attempt %0d drained with plane %0d of %s",
+               name, now, flow.cfg.name, nack.psn, nack.attempt, plane, side == 0 ? "a" : "b");
     endfunction
 
     // every sent packet acknowledged or its QP in error within the bound
@@ -423,7 +467,7 @@ package lug_ref_sb_pkg;
           error($sformatf("side %0d: responder CQE for no known flow: %s", side, cqe.text()));
           return;
         end
-        flow = by_responder[side][int'(cqe.qpn)];
+        flow = responder_view(by_responder[side][int'(cqe.qpn)]);
         if (flow.responder_cqes.size() == 0) begin
           error($sformatf(
                 "%s: responder CQE before its message arrived whole: %s", flow.cfg.name, cqe.text()
@@ -568,6 +612,13 @@ package lug_ref_sb_pkg;
                 )
                 ));
         end
+        if (drained_trims.exists(id) && !flow.error && !flow.rsp_closed)
+          foreach (drained_trims[id][index]) begin
+            longint number = drained_trims[id][index];
+            if (!flow.received.exists(number) && number >= flow.rsp_cum)
+              error($sformatf("%s: PSN %06h never received after its trimmed NACK was drained",
+                              name, model.psn_of(flow, number)));
+          end
         if (strict_trim_answers && !flow.rsp_closed && model.unanswered_trims(flow) != 0)
           error(
               $sformatf(
@@ -602,7 +653,8 @@ package lug_ref_sb_pkg;
           {
             "%s: data sent %0d (retransmits %0d, %0d payload bytes) received %0d (trimmed %0d), ",
             "SACKs sent %0d received %0d, NACKs trimmed %0d resource %0d access %0d remote %0d, ",
-            "probes %0d, endpoint %0d, dropped bad %0d, CQEs checked %0d, bytes checked %0d"
+            "probes %0d, endpoint %0d, dropped bad %0d, CQEs checked %0d, bytes checked %0d, ",
+            "control frames drained %0d (trimmed NACKs %0d)"
           },
           name,
           counts.data_sent,
@@ -620,7 +672,9 @@ package lug_ref_sb_pkg;
           counts.endpoint_frames,
           counts.dropped_bad,
           cqes_checked,
-          bytes_checked
+          bytes_checked,
+          counts.drained_frames,
+          counts.drained_trim_nacks
       );
     endfunction
   endclass

@@ -36,6 +36,11 @@ package lug_ref_sw_pkg;
   localparam bit [15:0] RegCqDoorbell = 16'h0704;
   localparam bit [31:0] IdValue = 32'h4c55_4752;
 
+  // reset tick and the QP context's timer defaults, in ticks of that tick
+  localparam int unsigned TickCyclesReset = 425;
+  localparam bit [15:0] QpcAckTimeoutDefault = 16'd16;
+  localparam bit [15:0] QpcPktTimeoutDefault = 16'd28;
+
   localparam bit [1:0] RespOkay = 2'b00;
   localparam bit [1:0] RespSlverr = 2'b10;
   localparam bit [1:0] RespDecerr = 2'b11;
@@ -93,7 +98,7 @@ package lug_ref_sw_pkg;
   class lug_ref_qpc;
     bit [23:0] dest_qpn;
     bit [1:0] mtu;
-    bit pkt_timer;
+    bit pkt_timer = 1'b1;
     bit ack_req_all;
     bit [15:0] peer;
     bit [4:0] path_profile;
@@ -110,8 +115,9 @@ package lug_ref_sw_pkg;
     bit [63:0] window_base;
     bit [31:0] window_len;
     bit [31:0] window_rkey;
-    bit [15:0] pkt_timeout = 16'd64;
-    bit [15:0] ack_timeout = 16'd16;
+    // the context defaults of the interface chapter, in ticks of the reset tick
+    bit [15:0] pkt_timeout = QpcPktTimeoutDefault;
+    bit [15:0] ack_timeout = QpcAckTimeoutDefault;
     bit [7:0] resource_retry_limit = 8'd7;
     bit [15:0] init_window_kb;
     // The starting PSNs are not yet in the interface chapter's QP context.
@@ -233,17 +239,26 @@ package lug_ref_sw_pkg;
         log.error($sformatf("CONST_PLANES reads %0d, the build has %0d", value, planes));
     endtask
 
-    // global settings; every plane of the build enabled
+    // global settings; every plane of the build enabled. With coalescing
+    // clear the SACK count, bytes and timeout keep their reset values.
     task setup_globals(bit [15:0] tick_cycles = 16'd425, bit [7:0] sack_packets = 8'd16,
                        bit [15:0] sack_kb = 16'd64, bit [15:0] sack_timeout = 16'd512,
-                       bit [7:0] ack_linear = 8'd4, bit [15:0] ack_cap = 16'd1024);
+                       bit [7:0] ack_linear = 8'd4, bit [15:0] ack_cap = 16'd1024,
+                       bit coalescing = 1'b1);
       write(RegGlbDscp, {2'b0, dscp_trim, 2'b0, dscp_ctrl, 2'b0, dscp_rtx, 2'b0, dscp_data});
       write(RegGlbQpnBase, {8'h0, qpn_base});
       write(RegGlbTick, {16'h0, tick_cycles});
-      write(RegGlbSack, {sack_kb, 8'h0, sack_packets});
-      write(RegGlbSackTimeout, {16'h0, sack_timeout});
+      if (coalescing) begin
+        write(RegGlbSack, {sack_kb, 8'h0, sack_packets});
+        write(RegGlbSackTimeout, {16'h0, sack_timeout});
+      end
       write(RegGlbAckTimeout, {ack_cap, 8'h0, ack_linear});
     endtask
+
+    // a context timer default in ticks of the given tick, rounded up
+    function bit [15:0] default_ticks(bit [15:0] reset_ticks, int tick_cycles);
+      return 16'((int'(reset_ticks) * int'(TickCyclesReset) + tick_cycles - 1) / tick_cycles);
+    endfunction
 
     task set_mpr(bit [7:0] reserve_blocks, bit [15:0] idle_ticks);
       write(RegGlbMpr, {idle_ticks, 8'h0, reserve_blocks});

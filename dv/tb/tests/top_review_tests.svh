@@ -147,18 +147,19 @@ class lose_final_report extends lug_tb_frame_filter;
 endclass
 
 // One Write of 64 packets is sprayed over 64 paths, and the SACKs that
-// report its last PSNs are lost, with no later traffic on the QP. The
-// per-packet timer (48 ticks) is shorter than the ACK timer (160 ticks), so
-// unless the responder reports the tail again before the per-packet timers
-// expire, PSNs that reached b are sent again.
+// report its last PSNs are lost, with no later traffic on the QP. The timers
+// keep their reset settings, under which the ACK timer's probe and its SACK
+// come before the per-packet timer of any delivered PSN, so no PSN that
+// reached b may be sent again.
 task automatic test_last_report_lost();
   rtx_census census;
   lose_final_report lose;
   lug_ref_flow flow;
   define_profile(0, 64, 0, Planes);
   u_top.u_fabric.model.default_cfg.jitter = 200;
+  reset_timers = 1;
   start();
-  setup_pair(0, 2'd0, 0, .ack_timeout(160), .packet_timeout(48), .init_window_kb(2048));
+  setup_pair(0, 2'd0, 0, .init_window_kb(2048));
   flow = pairs[0].flow[0];
   census = new(sb, DirAToB);
   lose = new(sb, flow);

@@ -278,6 +278,49 @@ module top_tb;
     return 32'h5000_0000 | (32'(side) << 16) | 32'(qp);
   endfunction
 
+  // control frames drained with a plane that went down
+  for (genvar plane = 0; plane < Planes; plane++) begin : g_drain
+    lug_ref_drain #(
+        .Instance  (0),
+        .Plane     (plane),
+        .FrameBytes(int'(lug_cfg_pkg::CtrlFrameBytes)),
+        .LenW      (lug_framer_pkg::CtrlLenW)
+    ) u_drain_a (
+        .clk_i      (u_top.clk),
+        .rst_ni     (u_top.u_dut_a.u_framer.g_plane[plane].u_egress.rst_ni),
+        .plane_up_i (u_top.u_dut_a.u_framer.g_plane[plane].u_egress.plane_up_i),
+        .push_i     (u_top.u_dut_a.u_framer.g_plane[plane].u_egress.ctrl_valid_i),
+        .pop_i      (u_top.u_dut_a.u_framer.g_plane[plane].u_egress.ctrl_pop),
+        .drop_i     (u_top.u_dut_a.u_framer.g_plane[plane].u_egress.drop_ctrl),
+        .head_data_i(u_top.u_dut_a.u_framer.g_plane[plane].u_egress.ctrl_head.data),
+        .head_len_i (u_top.u_dut_a.u_framer.g_plane[plane].u_egress.ctrl_head.len),
+        .head_icrc_i(u_top.u_dut_a.u_framer.g_plane[plane].u_egress.icrc_head)
+    );
+
+    lug_ref_drain #(
+        .Instance  (1),
+        .Plane     (plane),
+        .FrameBytes(int'(lug_cfg_pkg::CtrlFrameBytes)),
+        .LenW      (lug_framer_pkg::CtrlLenW)
+    ) u_drain_b (
+        .clk_i      (u_top.clk),
+        .rst_ni     (u_top.u_dut_b.u_framer.g_plane[plane].u_egress.rst_ni),
+        .plane_up_i (u_top.u_dut_b.u_framer.g_plane[plane].u_egress.plane_up_i),
+        .push_i     (u_top.u_dut_b.u_framer.g_plane[plane].u_egress.ctrl_valid_i),
+        .pop_i      (u_top.u_dut_b.u_framer.g_plane[plane].u_egress.ctrl_pop),
+        .drop_i     (u_top.u_dut_b.u_framer.g_plane[plane].u_egress.drop_ctrl),
+        .head_data_i(u_top.u_dut_b.u_framer.g_plane[plane].u_egress.ctrl_head.data),
+        .head_len_i (u_top.u_dut_b.u_framer.g_plane[plane].u_egress.ctrl_head.len),
+        .head_icrc_i(u_top.u_dut_b.u_framer.g_plane[plane].u_egress.icrc_head)
+    );
+
+    initial begin
+      wait (sb != null);
+      u_drain_a.sink = sb;
+      u_drain_b.sink = sb;
+    end
+  end
+
   // background: invariant timer, plane status, CQ polling
   always @(posedge u_top.clk) begin
     if (sb != null) begin
@@ -317,11 +360,18 @@ module top_tb;
   // SACK coalescing timeout written at bring-up
   int sack_timeout_cycles = 512;
 
+  // Tests that set reset_timers keep the reset SACK coalescing and give every
+  // QP the context's timer defaults. The tick stays at TickCycles, as for
+  // the path and window settings of every test, so the defaults are
+  // converted to the same time in those ticks.
+  bit reset_timers = 0;
+
   // bring-up of both instances after a reset
   task automatic bring_up(int side);
     sw[side].check_id();
     sw[side].setup_globals(.tick_cycles(16'(TickCycles)), .ack_linear(8'(AckLinear)),
-                           .ack_cap(16'(AckCapTicks)), .sack_timeout(16'(sack_timeout_cycles)));
+                           .ack_cap(16'(AckCapTicks)), .sack_timeout(16'(sack_timeout_cycles)),
+                           .coalescing(!reset_timers));
     for (int plane = 0; plane < Planes; plane++)
       sw[side].set_plane_addr(plane, local_mac(side, plane), local_gid(side));
     for (int plane = 0; plane < Planes; plane++)
@@ -383,10 +433,15 @@ module top_tb;
       settings.window_base = window_base(side, qp);
       settings.window_len = WindowLength;
       settings.window_rkey = window_rkey(side, qp);
-      settings.ack_timeout = 16'(ack_timeout);
+      if (reset_timers) begin
+        settings.ack_timeout = sw[side].default_ticks(QpcAckTimeoutDefault, TickCycles);
+        settings.pkt_timeout = sw[side].default_ticks(QpcPktTimeoutDefault, TickCycles);
+      end else begin
+        settings.ack_timeout = 16'(ack_timeout);
+        settings.pkt_timer = packet_timeout != 0;
+        settings.pkt_timeout = 16'(packet_timeout);
+      end
       settings.init_window_kb = 16'(init_window_kb);
-      settings.pkt_timer = packet_timeout != 0;
-      settings.pkt_timeout = 16'(packet_timeout);
       settings.tx_start_psn = start_psn[side];
       settings.rx_start_psn = start_psn[1-side];
       settings.resource_retry_limit = 8'(resource_retry_limit);
@@ -419,7 +474,8 @@ module top_tb;
       for (int path = 0; path < paths_per_profile[profile]; path++)
       sb.add_path(pair.flow[side], profile_plane[profile][path], profile_ev[profile][path],
                   PathGood);
-      sb.set_retry_bound(pair.flow[side], ack_timeout, TickCycles, AckLinear, AckCapTicks, 20_000);
+      sb.set_retry_bound(pair.flow[side], int'(pair.qpc[side].ack_timeout), TickCycles,
+                         AckLinear, AckCapTicks, 20_000);
     end
     for (int side = 0; side < Sides; side++) sw[side].qp_state(qp, QpStateReady);
     pairs[qp] = pair;
@@ -567,6 +623,9 @@ module top_tb;
   `include "top_cover_tests.svh"
   `include "top_vcov_tests.svh"
   `include "top_mixed_tests.svh"
+  `include "top_recovery_tests.svh"
+  `include "top_steer_tests.svh"
+  `include "top_perf_tests.svh"
 
   initial begin
     rng.set_seed({$urandom, $urandom});

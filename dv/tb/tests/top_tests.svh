@@ -56,6 +56,8 @@ task automatic run_test(string name);
       if (!found) run_cover_test(name, found);
       if (!found) run_vcov_test(name, found);
       if (!found) run_mixed_test(name, found);
+      if (!found) run_recovery_test(name, found);
+      if (!found) run_steer_test(name, found);
       if (!found) begin
         fail($sformatf("no test named %s", name));
         finish_test();
@@ -216,35 +218,45 @@ endtask
 // of sustained traffic against the same window without loss
 task automatic test_lossy();
   int qps = int'(plusarg_int("qps", 8));
-  int warmup = int'(plusarg_int("warmup", 5000));
-  int window = int'(plusarg_int("window", 40_000));
+  // Goodput counts the bytes below the cumulative acks, and a drop holds its
+  // QP's cumulative ack for the per-packet timeout, a SACK interval and a
+  // round trip (about 16,600 cycles at the timer defaults). Each window
+  // therefore starts twice that long after its phase begins, so it opens
+  // and closes with the steady number of bytes held behind holes. The bytes
+  // held at the two ends still differ by up to a few tens of KB, so the
+  // window is long enough to keep that within about 2% of the count.
+  int warmup = int'(plusarg_int("warmup", 34_000));
+  int window = int'(plusarg_int("window", 80_000));
   real lossless;
   real lossy;
   longint retransmits;
   define_profile(0, 64, 0, Planes);
   sb.model.keep_memory_map = 0;
   ready_sets_paths = 1;
+  // Every timer keeps its reset value, as in the throughput tests. The
+  // per-packet timeout exceeds the ACK timeout, the SACK coalescing timeout
+  // and the round trip here together, so a retransmission without loss is
+  // an error.
+  reset_timers = 1;
   quick_setup();
   start();
   u_top.u_fabric.model.default_cfg.jitter = 600;
   u_top.u_fabric.model.reorder_limit = 256;
-  // A loss more than 64 PSNs below the newest leaves the bytes above the
-  // SACK bitmask in flight, so the per-packet timer must find it long before
-  // the ACK timer would. Its 64 ticks exceed the longest round trip here
-  // (fabric delay and jitter both ways and the SACK coalescing timeout), so
-  // a retransmission without loss is an error.
-  for (int qp = 0; qp < qps; qp++)
-    setup_pair(qp, 2'd0, 0, .packet_timeout(int'(plusarg_int("packet_timeout", 64))));
+  for (int qp = 0; qp < qps; qp++) setup_pair(qp, 2'd0, 0);
   keep_busy(qps, 0, 16 * 1024, warmup, int'(plusarg_int("depth", 16)));
   retransmits = sb.counts.retransmits;
+  perf_snapshot();
   goodput_window(window, lossless);
+  perf_report();
   if (sb.counts.retransmits != retransmits)
     fail($sformatf("%0d retransmissions without loss", sb.counts.retransmits - retransmits));
 
   u_top.u_fabric.model.default_cfg.drop_ppm = 10_000;
   u_top.u_fabric.model.default_cfg.trim_ppm = 50_000;
   u_top.wait_cycles(warmup);
+  perf_snapshot();
   goodput_window(window, lossy);
+  perf_report();
   $display("seed %0d: goodput lossless %.1f bytes per cycle, lossy %.1f, ratio %.3f (target 0.90)",
            $get_initial_random_seed(), lossless, lossy, lossy / lossless);
   if (lossy < 0.9 * lossless) fail("lossy goodput below 90% of the lossless figure");
@@ -414,30 +426,33 @@ task automatic test_throughput(int payload);
   int qps = int'(plusarg_int("qps", 64));
   bit [1:0] mtu = payload == 4096 ? 2'd2 : 2'd0;
   int length = payload == 256 ? 256 : 4 * payload;
-  int depth = int'(plusarg_int("depth", payload == 256 ? 32 : 2));
+  // Keep 32 KB posted on every QP at 4,096 and 1,024 bytes. The 64 QPs then
+  // hold about 17,000 cycles of the wire each way, well above the up to
+  // 4,000 cycles from a message's last packet to its CQE (the 3,000-cycle
+  // SACK timeout, the host write and the round trip).
+  int depth = int'(plusarg_int("depth", payload == 256 ? 32 : 32 * 1024 / length));
   real worst = 1.0;
   real worst_control = 0.0;
   define_profile(0, 64, 0, Planes);
   sb.model.keep_memory_map = 0;
   ready_sets_paths = 1;
-  // the reset coalescing timeout, sized for 64 QPs sharing the planes
-  sack_timeout_cycles = int'(plusarg_int("sack_timeout", 3000));
+  // the reset SACK coalescing and the QP timer defaults, as in the lossy test
+  reset_timers = 1;
   quick_setup();
   u_top.u_host_mem_a.cfg.read_latency = 510;
   u_top.u_host_mem_b.cfg.read_latency = 510;
   start();
-  // With 64 QPs sharing the planes a QP's packets may wait thousands of
-  // cycles behind the others, so the ACK timeout is 512 ticks here.
-  for (int qp = 0; qp < qps; qp++)
-    setup_pair(qp, mtu, 0, .ack_timeout(int'(plusarg_int("ack_timeout", 512))));
+  for (int qp = 0; qp < qps; qp++) setup_pair(qp, mtu, 0);
   fork
     keep_busy(qps, 0, length, 0, depth);
     keep_busy(qps, 1, length, 0, depth);
   join
   u_top.wait_cycles(int'(plusarg_int("warmup", 10_000)));
   u_top.u_fabric.start_monitors();
-  u_top.wait_cycles(int'(plusarg_int("window", 8000)));
+  perf_snapshot();
+  u_top.wait_cycles(int'(plusarg_int("window", 40_000)));
   u_top.u_fabric.stop_monitors();
+  perf_report();
   for (int direction = 0; direction < 2; direction++) begin
     string name = direction == DirAToB ? "a>b" : "b>a";
     real busy = 0.0;
@@ -461,14 +476,24 @@ task automatic test_throughput(int payload);
   if (worst_control > 0.03)
     fail($sformatf("control frames take %.4f of the wire, above the 3%% budget", worst_control));
 
-  // Only the messages completed by now are checked to the end. A full drain
-  // would take longer than the measurement, and every frame and CQE seen so
-  // far has been checked already.
   stop_busy = 1;
   u_top.wait_cycles(5000);
+  // The messages still open complete under the coalescing timeout, so the
+  // test waits for them and their CQEs before the final check.
+  for (int waited = 0; waited < 100_000 && messages_open(); waited += 64) u_top.wait_cycles(64);
   for (int side = 0; side < Sides; side++) check_internal_drops(side);
   finish(0);
 endtask
+
+function automatic bit messages_open();
+  foreach (sb.model.flows[id]) begin
+    lug_ref_flow flow = sb.model.flows[id];
+    if (flow.oldest_open != flow.msgs.size() || flow.requester_cqes.size() != 0 ||
+        flow.responder_cqes.size() != 0)
+      return 1;
+  end
+  return 0;
+endfunction
 
 // idle plane, 1,024 bytes, memory at 1.2 us: NACK first beat at the
 // receive port to the retransmit's first beat at the transmit port
@@ -1379,6 +1404,8 @@ task automatic test_ecn_paths();
   for (int path = 2; path < 8; path++) clean_share += real'(counts[path]) / 6.0;
   $display("marking: frames per path %0d %0d | %0d %0d %0d %0d %0d %0d", counts[0], counts[1],
            counts[2], counts[3], counts[4], counts[5], counts[6], counts[7]);
+  if (clean_share != 0.0)
+    $display("marking: marked paths' share %.3f of the unmarked paths'", marked_share / clean_share);
   if (clean_share == 0.0) fail("no frames on the unmarked paths while marking");
   else if (marked_share >= 0.8 * clean_share)
     fail($sformatf(

@@ -1,0 +1,345 @@
+// path steering and lost SACK tests of top_tb, selected by +test=NAME
+
+task automatic run_steer_test(string name, output bit found);
+  found = 1;
+  case (name)
+    "ecn_even": test_ecn_even();
+    "ecn_uniform_trim": test_ecn_uniform_trim();
+    "sack_lost_rerun": test_sack_lost_rerun();
+    default: found = 0;
+  endcase
+endtask
+
+// SKIP paths of a QP from the path manager's statistics row (word 5)
+task automatic read_skip_count(int side, int qp, output int skipped);
+  bit [511:0] row;
+  sw[side].table_read(UnitPath, TableStats, qp, row);
+  skipped = int'(row[191:160]);
+endtask
+
+// Frames per path over a window, with the QPs' SKIP counts sampled every
+// sample_cycles. Returns the acknowledged bytes per cycle.
+task automatic steer_window(int qps, int window, int sample_cycles, ref longint base[int],
+                            ref longint counts[int], output real rate, output int samples,
+                            output int skip_samples, output int skip_most);
+  longint start_bytes = acked_bytes();
+  longint start_cycle = u_top.cycle;
+  samples = 0;
+  skip_samples = 0;
+  skip_most = 0;
+  path_counts(0, 0, base, counts);
+  while (u_top.cycle - start_cycle < window) begin
+    u_top.wait_cycles(sample_cycles);
+    for (int qp = 0; qp < qps; qp++) begin
+      int skipped;
+      read_skip_count(0, qp, skipped);
+      samples++;
+      if (skipped != 0) skip_samples++;
+      if (skipped > skip_most) skip_most = skipped;
+    end
+  end
+  path_counts(0, 0, base, counts);
+  rate = real'(acked_bytes() - start_bytes) / real'(u_top.cycle - start_cycle);
+endtask
+
+// the lowest and highest frame count of a window against the mean
+function automatic void path_spread(int paths, ref longint counts[int], output real mean,
+                                    output int low_path, output int high_path);
+  mean = 0.0;
+  low_path = 0;
+  high_path = 0;
+  for (int path = 0; path < paths; path++) begin
+    mean += real'(counts[path]) / real'(paths);
+    if (counts[path] < counts[low_path]) low_path = path;
+    if (counts[path] > counts[high_path]) high_path = path;
+  end
+endfunction
+
+function automatic string count_text(int paths, ref longint counts[int]);
+  string text = "";
+  for (int path = 0; path < paths; path++) text = {text, $sformatf(" %0d", counts[path])};
+  return text;
+endfunction
+
+// Four QPs from a to b spray over eight paths on four planes, first without
+// marks, then with every frame on every path marked CE at the same rate
+// (20% by default, +ecn_ppm=N). Marks common to every path must not steer:
+// every path keeps at least 0.7 of the mean share, the acknowledged rate
+// stays within 0.9 of the unmarked window, and no sample finds more paths of
+// a QP in SKIP than the profile's reset minimum of two GOOD paths per plane
+// leaves to marks. The congestion profile holds the
+// window at 64 KB, so the controller's own decrease does not move the rate
+// and only the path choice can.
+task automatic test_ecn_even();
+  int qps = 4;
+  int paths = 8;
+  int window = int'(plusarg_int("window", 16_000));
+  int ecn_ppm = int'(plusarg_int("ecn_ppm", 200_000));
+  longint base[int];
+  longint counts[int];
+  real rate_clean;
+  real rate_marked;
+  real mean;
+  int low_path;
+  int high_path;
+  int samples;
+  int skip_samples;
+  int skip_most;
+  define_profile(0, paths, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  sw[0].write_cc_profile(0, .init_kb(16'd64), .min_kb(16'd64), .max_kb(16'd64));
+  for (int qp = 0; qp < qps; qp++) setup_pair(qp, 2'd0, 0);
+  keep_busy(qps, 0, 16 * 1024, 5000, 4);
+
+  steer_window(qps, window, 1000, base, counts, rate_clean, samples, skip_samples, skip_most);
+  path_spread(paths, counts, mean, low_path, high_path);
+  $display("unmarked: %.1f bytes per cycle, frames per path%s, SKIP in %0d of %0d samples",
+           rate_clean, count_text(paths, counts), skip_samples, samples);
+  if (mean == 0.0) fail("no frames in the unmarked window");
+
+  u_top.u_fabric.model.default_cfg.ecn_ppm = ecn_ppm;
+  u_top.wait_cycles(4000);
+  steer_window(qps, window, 1000, base, counts, rate_marked, samples, skip_samples, skip_most);
+  path_spread(paths, counts, mean, low_path, high_path);
+  $display(
+      "marked %0d ppm: %.1f bytes per cycle (%.3f of unmarked), frames per path%s, lowest %.3f and highest %.3f of the mean, SKIP in %0d of %0d samples, at most %0d paths of a QP",
+      ecn_ppm, rate_marked, rate_clean == 0.0 ? 0.0 : rate_marked / rate_clean,
+      count_text(paths, counts), mean == 0.0 ? 0.0 : real'(counts[low_path]) / mean,
+      mean == 0.0 ? 0.0 : real'(counts[high_path]) / mean, skip_samples, samples, skip_most);
+  if (mean == 0.0) fail("no frames in the marked window");
+  else if (real'(counts[low_path]) < 0.7 * mean)
+    fail($sformatf(
+         "path %0d carries %0d frames against a mean of %.1f while every path is marked alike",
+         low_path,
+         counts[low_path],
+         mean
+         ));
+  if (rate_marked < 0.9 * rate_clean)
+    fail($sformatf(
+         "rate %.1f bytes per cycle with even marks against %.1f unmarked", rate_marked, rate_clean
+         ));
+  if (skip_most > paths - 2 * Planes)
+    fail($sformatf(
+         "%0d of a QP's %0d paths in SKIP at once, while two per plane must stay GOOD",
+         skip_most,
+         paths
+         ));
+
+  u_top.u_fabric.model.default_cfg.ecn_ppm = 0;
+  stop_busy = 1;
+  wait_done(400_000);
+  finish();
+endtask
+
+// The lossy test's traffic and uniform loss (8 QPs over 64 paths, 1% drop,
+// 5% trim on every path, jitter 600 cycles, reordering up to 256). Trims
+// common to every path must not steer: every path keeps at least half of the
+// mean share, measured over all QPs, and no sample finds more paths of a QP
+// in SKIP than two GOOD paths per plane leave. Each path's share is printed.
+task automatic test_ecn_uniform_trim();
+  int qps = int'(plusarg_int("qps", 8));
+  int paths = 64;
+  int warmup = int'(plusarg_int("warmup", 5000));
+  int window = int'(plusarg_int("window", 40_000));
+  longint base[int];
+  longint counts[int];
+  real rate_clean;
+  real rate_lossy;
+  real mean;
+  int low_path;
+  int high_path;
+  int samples;
+  int skip_samples;
+  int skip_most;
+  int below = 0;
+  define_profile(0, paths, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  ready_sets_paths = 1;
+  quick_setup();
+  start();
+  u_top.u_fabric.model.default_cfg.jitter = 600;
+  u_top.u_fabric.model.reorder_limit = 256;
+  for (int qp = 0; qp < qps; qp++)
+    setup_pair(qp, 2'd0, 0, .packet_timeout(int'(plusarg_int("packet_timeout", 64))));
+  keep_busy(qps, 0, 16 * 1024, warmup, int'(plusarg_int("depth", 16)));
+  steer_window(qps, window, 4000, base, counts, rate_clean, samples, skip_samples, skip_most);
+  $display("lossless: %.1f bytes per cycle, SKIP in %0d of %0d samples", rate_clean, skip_samples,
+           samples);
+
+  u_top.u_fabric.model.default_cfg.drop_ppm = 10_000;
+  u_top.u_fabric.model.default_cfg.trim_ppm = 50_000;
+  u_top.wait_cycles(warmup);
+  steer_window(qps, window, 4000, base, counts, rate_lossy, samples, skip_samples, skip_most);
+  path_spread(paths, counts, mean, low_path, high_path);
+  $display("lossy: %.1f bytes per cycle (%.3f of lossless), SKIP in %0d of %0d samples, at most %0d paths of a QP",
+           rate_lossy, rate_clean == 0.0 ? 0.0 : rate_lossy / rate_clean, skip_samples, samples,
+           skip_most);
+  $display("lossy: frames per path%s", count_text(paths, counts));
+  $display("lossy: share of the mean, lowest %.3f (path %0d), highest %.3f (path %0d)",
+           mean == 0.0 ? 0.0 : real'(counts[low_path]) / mean, low_path,
+           mean == 0.0 ? 0.0 : real'(counts[high_path]) / mean, high_path);
+  if (skip_most > paths - 2 * Planes)
+    fail($sformatf(
+         "%0d of a QP's %0d paths in SKIP at once, while two per plane must stay GOOD",
+         skip_most,
+         paths
+         ));
+  if (mean == 0.0) fail("no frames in the lossy window");
+  else begin
+    for (int path = 0; path < paths; path++) if (real'(counts[path]) < 0.5 * mean) below++;
+    if (below != 0)
+      fail($sformatf(
+           "%0d paths below half the mean share of %.1f frames under uniform trims, path %0d carries %0d",
+           below,
+           mean,
+           low_path,
+           counts[low_path]
+           ));
+  end
+
+  stop_busy = 1;
+  u_top.wait_cycles(warmup);
+  u_top.u_fabric.model.default_cfg.drop_ppm = 0;
+  u_top.u_fabric.model.default_cfg.trim_ppm = 0;
+  wait_done(1_000_000);
+  finish();
+endtask
+
+// Loses one SACK of a flow once armed: the first whose bitmask reports at
+// least min_bits PSNs above its cumulative ack, with above_block set in a
+// bitmask that covers a block above the cumulative ack's block. Later SACKs
+// of the flow are then counted until every PSN the lost one reported is
+// reported again, by a bitmask bit or by the cumulative ack.
+class lose_one_sack extends lug_tb_frame_filter;
+  lug_ref_scoreboard sb;
+  lug_ref_flow flow;
+  bit armed = 0;
+  int min_bits = 1;
+  bit above_block = 0;
+  bit base_above = 0;
+  bit done = 0;
+  longint dropped_at = -1;
+  string lost_text = "";
+  bit unreported[longint];
+  int reported = 0;
+  int sacks_after = 0;
+  int sacks_to_report = -1;
+
+  function new(lug_ref_scoreboard sb, lug_ref_flow flow);
+    this.sb = sb;
+    this.flow = flow;
+  endfunction
+
+  virtual function bit drop(int direction, lug_tb_frame frame);
+    lug_ref_header header = new();
+    lug_ref_sack sack;
+    longint cum;
+    longint base;
+    if (!armed) return 0;
+    if (direction != (flow.cfg.requester_instance == 0 ? DirBToA : DirAToB)) return 0;
+    if (sb.codec.decode_header(frame, header) != FrameSack) return 0;
+    if (header.dest_qpn != flow.cfg.requester_qpn) return 0;
+    sack = sb.codec.decode_sack(frame, header);
+    cum  = sb.model.sequence_of(flow, sack.cum_ack, flow.cum);
+    base = sb.model.sequence_of(flow, sack.base, cum);
+    if (!done) begin
+      for (int bit_index = 0; bit_index < 64; bit_index++)
+        if (sack.bitmap[bit_index] && base + bit_index >= cum) unreported[base+bit_index] = 1;
+      if (unreported.num() < min_bits) begin
+        unreported.delete();
+        return 0;
+      end
+      if (above_block && sb.model.block_start(flow, base) <= sb.model.block_start(flow, cum)) begin
+        unreported.delete();
+        return 0;
+      end
+      reported = unreported.num();
+      base_above = sb.model.block_start(flow, base) > sb.model.block_start(flow, cum);
+      done = 1;
+      dropped_at = frame.ingress_cycle;
+      lost_text = sack.text();
+      return 1;
+    end
+    if (unreported.num() == 0) return 0;
+    sacks_after++;
+    foreach (unreported[number])
+      if (number < cum || (number >= base && number < base + 64 && sack.bitmap[number-base]))
+        unreported.delete(number);
+    if (unreported.num() == 0) sacks_to_report = sacks_after;
+    return 0;
+  endfunction
+endclass
+
+// Eight QPs from a to b keep sending 16 KB Writes over 64 paths with jitter
+// of 600 cycles and reordering up to 256, so SACKs often report PSNs above
+// the cumulative ack. After the warm-up the first SACK of QP 0 that reports
+// such a PSN (at least +min_bits=N of them) is lost, with +above_block=1 one
+// whose bitmask covers a block above the cumulative ack's block. The jitter
+// stays within the interface's one-way fabric budget of 2 us, on which the
+// timer defaults rest. The PSNs it reported must be reported again within 64 SACKs of the
+// QP, the interface specification's bound while blocks stay pending, and no
+// PSN that reached b may be sent again. The globals are at their reset values
+// (tick 425 cycles, a SACK every 16 packets or 64 KB, coalescing timeout
+// 3,000 cycles) and the QPs' timers at the context defaults (ACK timeout 16
+// ticks, per-packet timeout 28 ticks).
+task automatic test_sack_lost_rerun();
+  int qps = int'(plusarg_int("qps", 8));
+  int warmup = int'(plusarg_int("warmup", 8000));
+  int sack_bound = int'(plusarg_int("sack_bound", 64));
+  rtx_census census;
+  lose_one_sack lose;
+  longint armed_at;
+  define_profile(0, 64, 0, Planes);
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  for (int side = 0; side < Sides; side++) sw[side].setup_globals(.sack_timeout(16'd3000));
+  u_top.u_fabric.model.default_cfg.jitter = int'(plusarg_int("jitter", 600));
+  u_top.u_fabric.model.reorder_limit = 256;
+  for (int qp = 0; qp < qps; qp++)
+    setup_pair(qp, 2'd0, 0, .ack_timeout(int'(plusarg_int("ack_timeout", 16))),
+               .packet_timeout(int'(plusarg_int("packet_timeout", 28))));
+  census = new(sb, DirAToB);
+  lose = new(sb, pairs[0].flow[0]);
+  lose.above_block = plusarg_int("above_block", 0) != 0;
+  lose.min_bits = int'(plusarg_int("min_bits", 1));
+  u_top.u_fabric.model.filters.push_back(census);
+  u_top.u_fabric.model.filters.push_back(lose);
+  keep_busy(qps, 0, 16 * 1024, warmup, 8);
+  lose.armed = 1;
+  armed_at = u_top.cycle;
+  while (!lose.done && u_top.cycle - armed_at < 40_000) u_top.wait_cycles(64);
+  u_top.wait_cycles(20_000);
+  stop_busy = 1;
+  wait_done(1_000_000);
+  $display("lost %s at cycle %0d with %0d PSNs above its cumulative ack, bitmask %s the cumulative ack's block",
+           lose.lost_text, lose.dropped_at, lose.reported, lose.base_above ? "above" : "in");
+  $display("reported again after %0d SACKs of the QP (bound %0d), %0d PSNs never; %s",
+           lose.sacks_to_report, sack_bound, lose.unreported.num(), census.summary());
+  if (!lose.done) fail("no SACK of QP 0 to lose was seen");
+  else if (lose.unreported.num() != 0) begin
+    longint first;
+    void'(lose.unreported.first(first));
+    fail($sformatf(
+         "%0d PSNs of the lost SACK never reported again, first %06h",
+         lose.unreported.num(),
+         psn_at(
+             pairs[0].flow[0], first
+         )
+         ));
+  end else if (lose.sacks_to_report > sack_bound)
+    fail($sformatf(
+         "the lost SACK's PSNs took %0d SACKs to be reported again, bound %0d",
+         lose.sacks_to_report,
+         sack_bound
+         ));
+  if (census.delivered != 0)
+    fail($sformatf(
+         "%0d retransmits of PSNs that had reached the responder, first %s",
+         census.delivered,
+         census.first_delivered
+         ));
+  finish();
+endtask
