@@ -18,6 +18,8 @@ const
   REPLY_SLOTS: 2;
   BLOCKS: 8;
   RUN_LIMIT: 2;
+  PATHS: 2;
+  ROTATE_EVERY: 2;
   CHECK_LOST_REPORT: false;
 
 type
@@ -28,6 +30,8 @@ type
   bit_t: 0..BLOCK - 1;
   block_t: 0..BLOCKS - 1;
   run_t: 0..RUN_LIMIT - 1;
+  path_t: 0..PATHS - 1;
+  turn_t: 0..ROTATE_EVERY - 1;
   write_index_t: 0..WRITE_DEPTH - 1;
   request_slot_t: scalarset(REQUEST_SLOTS);
   reply_slot_t: scalarset(REPLY_SLOTS);
@@ -37,12 +41,14 @@ type
 
   request_t: record
     kind: request_kind_t;
+    path: path_t;
     psn: psn_t;
     attempt: attempt_t;
   end;
 
   reply_t: record
     kind: reply_kind_t;
+    path: path_t;
     psn: psn_t;
     attempt: attempt_t;
     cack: psn_t;
@@ -84,13 +90,14 @@ var
   rsp_received: array [psn_t] of boolean;
   rsp_pending: array [block_t] of boolean;
   rsp_rotate: run_t;
+  rsp_turn: turn_t;
   rsp_writes: array [write_index_t] of write_t;
   rsp_write_count: 0..WRITE_DEPTH;
   rsp_error: boolean;
   rsp_fault: boolean;
 
   -- fabric
-  peer_dead: boolean;
+  path_dead: array [path_t] of boolean;
   faults: 0..FAULT_LIMIT;
   request_channel: array [request_slot_t] of request_t;
   reply_channel: array [reply_slot_t] of reply_t;
@@ -166,6 +173,11 @@ begin
   return forall b: block_t do isundefined(rsp_pending[b]) end;
 end;
 
+function peer_dead(): boolean;
+begin
+  return forall path: path_t do path_dead[path] end;
+end;
+
 function is_last(p: psn_t): boolean;
 begin
   return p % MESSAGE = MESSAGE - 1;
@@ -210,11 +222,11 @@ begin
 end;
 
 -- Senders wait for room, so the fabric loses nothing except through the
--- fault budget and a dead peer.
+-- fault budget and a failed path.
 procedure send_request(message: request_t);
 var sent: boolean;
 begin
-  sent := peer_dead;
+  sent := path_dead[message.path];
   for slot: request_slot_t do
     if !sent & isundefined(request_channel[slot].kind) then
       request_channel[slot] := message;
@@ -224,13 +236,21 @@ begin
   assert sent "request fabric full";
 end;
 
+-- Replies take a path that is up, as the responder's control frames take
+-- only planes whose link is up. The lowest such path stands for the choice.
 procedure send_reply(message: reply_t);
 var sent: boolean;
+    routed: reply_t;
 begin
-  sent := peer_dead;
+  routed := message;
+  routed.path := 0;
+  if path_dead[0] then
+    routed.path := PATHS - 1;
+  end;
+  sent := peer_dead();
   for slot: reply_slot_t do
     if !sent & isundefined(reply_channel[slot].kind) then
-      reply_channel[slot] := message;
+      reply_channel[slot] := routed;
       sent := true;
     end;
   end;
@@ -382,12 +402,13 @@ begin
   undefine rsp_received;
   undefine rsp_pending;
   undefine rsp_rotate;
+  undefine rsp_turn;
   undefine reported;
   undefine rsp_writes;
   undefine rsp_write_count;
   undefine rsp_error;
   undefine rsp_fault;
-  undefine peer_dead;
+  undefine path_dead;
   undefine faults;
   undefine request_channel;
   undefine reply_channel;
@@ -403,7 +424,9 @@ begin
   assert before(p, req_edge) "psn at or beyond the requester edge";
   assert before(p, rsp_cack) | before(p, rsp_edge) "psn at or beyond the responder edge";
   assert distance(req_cack, p) < MPR_MAX "psn at or beyond cumulative ack plus largest mpr";
+  -- packets alternate over the paths, and a retransmit takes the other one
   message.kind := DATA;
+  message.path := (p + attempt) % PATHS;
   message.psn := p;
   message.attempt := attempt;
   send_request(message);
@@ -414,6 +437,7 @@ var message: request_t;
 begin
   undefine message;
   message.kind := PROBE;
+  message.path := req_timeouts % PATHS;
   send_request(message);
 end;
 
@@ -579,12 +603,16 @@ end;
 
 -- responder
 
+-- The rotation pointer and the count of sacks toward the next rotation turn
+-- matter only while the run holds both blocks, so they are kept only then.
 procedure fix_rotation();
 begin
   if run_length() < RUN_LIMIT then
     undefine rsp_rotate;
+    undefine rsp_turn;
   elsif isundefined(rsp_rotate) then
     rsp_rotate := 0;
+    rsp_turn := 0;
   end;
 end;
 
@@ -607,10 +635,13 @@ end;
 
 -- A sack reports one block: the lowest pending one at or above the
 -- cumulative ack's block, or else the next block of the run in rotation.
+-- Every fourth sack takes the rotation block even while blocks are pending;
+-- the model rotates on every second to keep its state count down.
 procedure send_sack();
 var message: reply_t;
     base: psn_t;
     found: boolean;
+    turn: boolean;
     p: psn_t;
 begin
   -- Sequence numbers are stored relative to the responder's own, which
@@ -632,8 +663,12 @@ begin
   message.cack := rsp_cack;
   message.placed := rsp_placed;
   found := false;
+  turn := !isundefined(rsp_turn) & rsp_turn = ROTATE_EVERY - 1;
+  if !isundefined(rsp_turn) then
+    rsp_turn := (rsp_turn + 1) % ROTATE_EVERY;
+  end;
   for index: run_t do
-    if !found then
+    if !found & !turn then
       base := step(block_start(rsp_cack), index * BLOCK);
       if !isundefined(rsp_pending[block_of(base)]) then
         found := true;
@@ -647,6 +682,12 @@ begin
       base := step(base, rsp_rotate * BLOCK);
       rsp_rotate := (rsp_rotate + 1) % RUN_LIMIT;
     end;
+    undefine rsp_pending[block_of(base)];
+  end;
+  -- The model counts toward the next turn only while blocks stay pending,
+  -- which moves the turn but not the bound, and merges idle states.
+  if !isundefined(rsp_turn) & mask_clear() then
+    rsp_turn := 0;
   end;
   message.base := base;
   for index: bit_t do
@@ -777,13 +818,16 @@ begin
   undefine rsp_received;
   undefine rsp_pending;
   undefine rsp_rotate;
+  undefine rsp_turn;
   undefine reported;
   undefine rsp_writes;
   rsp_write_count := 0;
   rsp_error := false;
   rsp_fault := false;
 
-  peer_dead := false;
+  for path: path_t do
+    path_dead[path] := false;
+  end;
   faults := 0;
   undefine request_channel;
   undefine reply_channel;
@@ -842,7 +886,7 @@ ruleset p: psn_t do
     & request_room() & (quiet() | faults < FAULT_LIMIT & in_fabric(p))
   ==>
   begin
-    if quiet() & placed[p] & !peer_dead & !rsp_error then
+    if quiet() & placed[p] & !peer_dead() & !rsp_error then
       if !before(p, rsp_cack) & !reported[p] then
         error "received psn never reported";
       end;
@@ -886,7 +930,7 @@ begin
 end;
 
 rule "placement write fails"
-  !req_error & !rsp_error & !rsp_fault & !peer_dead & rsp_write_count > 0
+  !req_error & !rsp_error & !rsp_fault & !peer_dead() & rsp_write_count > 0
   & reply_room()
 ==>
 begin
@@ -899,6 +943,7 @@ begin
   undefine reported;
   undefine rsp_pending;
   undefine rsp_rotate;
+  undefine rsp_turn;
 end;
 
 rule "mpr shrink on idle"
@@ -984,12 +1029,38 @@ ruleset slot: reply_slot_t do
   end;
 end;
 
--- Both paths fail together. One path failing alone is left out.
+-- One path fails for good and loses what it carries.
+ruleset path: path_t do
+  rule "path fails"
+    !req_error & !rsp_fault & forall other: path_t do !path_dead[other] end
+  ==>
+  begin
+    path_dead[path] := true;
+    for slot: request_slot_t do
+      if !isundefined(request_channel[slot].kind) then
+        if request_channel[slot].path = path then
+          undefine request_channel[slot];
+        end;
+      end;
+    end;
+    for slot: reply_slot_t do
+      if !isundefined(reply_channel[slot].kind) then
+        if reply_channel[slot].path = path then
+          undefine reply_channel[slot];
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- Both paths fail together.
 rule "peer dies"
-  !req_error & !peer_dead & !rsp_fault
+  !req_error & !peer_dead() & !rsp_fault
 ==>
 begin
-  peer_dead := true;
+  for path: path_t do
+    path_dead[path] := true;
+  end;
   undefine request_channel;
   undefine reply_channel;
 end;
@@ -1028,7 +1099,10 @@ cover "remote error after cumulative ack"
   end;
 
 cover "dead peer with data outstanding"
-  !req_error & peer_dead & req_cack != req_next;
+  !req_error & peer_dead() & req_cack != req_next;
+
+cover "one path failed with data outstanding"
+  !req_error & path_dead[0] != path_dead[1] & req_cack != req_next;
 
 cover "shrink with psn beyond new edge"
   !req_error & rsp_mpr = MPR_MIN & req_cack != req_next

@@ -98,22 +98,36 @@ check() {
 # build directory, never to the models. The delivery copies also switch off
 # features that their case does not need, to keep the liveness search short.
 no_shrink='s/^rule "mpr shrink on idle"$/rule "mpr shrink on idle" false \&/'
-no_path='s/^rule "peer dies"$/rule "peer dies" false \&/'
+no_single='s/^  rule "path fails"$/  rule "path fails" false \&/'
+no_peer='s/^rule "peer dies"$/rule "peer dies" false \&/'
+no_path="$no_single; $no_peer"
 no_fault='s/^rule "placement write fails"$/rule "placement write fails" false \&/'
 no_trim='s/^  rule "deliver request trimmed"$/  rule "deliver request trimmed" false \&/'
+no_drop='s/^  rule "drop \(request\|reply\)"$/  rule "drop \1" false \&/'
 no_cover='/^cover /,$d'
 no_shrink_cover='/^cover "shrink with psn beyond new edge"$/,/^$/d'
-no_path_cover='/^cover "dead peer with data outstanding"$/,/^$/d'
+no_peer_cover='/^cover "dead peer with data outstanding"$/,/^$/d'
+no_one_path_cover='/^cover "one path failed with data outstanding"$/,/^$/d'
+no_path_cover="$no_peer_cover; $no_one_path_cover"
 no_fault_cover='/^cover "remote error after cumulative ack"$/,/^$/d'
 no_trim_cover='/^cover "trimmed retransmission"$/,$d'
 no_lost_cover='/^cover "last sack lost"$/,/^$/d'
 
-# The mpr shrink triples the delivery model's states, so it runs in a second
-# configuration without fabric faults, the dead peer and the failed
-# placement write.
-check delivery delivery.m pass "$no_shrink" "$no_shrink_cover"
+# The mpr shrink triples the delivery model's states, so it runs in a
+# configuration without fabric faults. Trims, path failures and the failed
+# placement write have configurations of their own too, and the drops run
+# with at most four psns open, to keep each run inside the time limit.
+check delivery delivery.m pass 's/^  SPAN_LIMIT: 5;$/  SPAN_LIMIT: 4;/' \
+  "$no_shrink" "$no_path" "$no_trim" "$no_fault" \
+  "$no_shrink_cover" "$no_path_cover" "$no_fault_cover" "$no_trim_cover"
+check delivery_trim delivery.m pass "$no_shrink" "$no_path" "$no_fault" "$no_drop" \
+  "$no_shrink_cover" "$no_path_cover" "$no_fault_cover" "$no_lost_cover"
 check delivery_shrink delivery.m pass 's/^  FAULT_LIMIT: 1;$/  FAULT_LIMIT: 0;/' \
   "$no_path" "$no_fault" "$no_path_cover" "$no_fault_cover" "$no_lost_cover" "$no_trim_cover"
+
+# One path fails or both do, or a placement write fails, with no fabric fault.
+check delivery_paths delivery.m pass 's/^  FAULT_LIMIT: 1;$/  FAULT_LIMIT: 0;/' \
+  "$no_shrink" "$no_shrink_cover" "$no_lost_cover" "$no_trim_cover"
 check tracker tracker.m pass
 
 # With one block for two qps, a qp waits for the block that an idle qp holds.
@@ -130,7 +144,7 @@ check mutation_no_probe delivery.m 'liveness property "quiescent or qp error" vi
   "$no_shrink" "$no_path" "$no_fault" "$no_trim" "$no_cover"
 check mutation_probe_not_counted delivery.m 'liveness property "quiescent or qp error" violated' \
   's/^    req_timeouts := req_timeouts + 1;$/    if req_cack != req_next then req_timeouts := req_timeouts + 1; end;/' \
-  's/^  FAULT_LIMIT: 1;$/  FAULT_LIMIT: 0;/' "$no_shrink" "$no_fault" "$no_trim" "$no_cover"
+  's/^  FAULT_LIMIT: 1;$/  FAULT_LIMIT: 0;/' "$no_shrink" "$no_single" "$no_fault" "$no_trim" "$no_cover"
 check mutation_remote_error_by_attempt delivery.m 'remote error for a freed entry' \
   's/^  if message.kind = NACK_REMOTE then$/  if message.kind = NACK_REMOTE \& (before(p, req_cack) | req_sacked[p]) then error "remote error for a freed entry"; end;\n&/' \
   "$no_shrink" "$no_path" "$no_trim" "$no_cover"
