@@ -208,6 +208,93 @@ at about 0.6 accesses per cycle, and any table touched more often is split or
 banked. A SACK frame costs about 148 wire bytes, so coalescing sends one per
 set number of packets rather than one per packet.
 
+Payload ring at 256 bytes
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A line is held from the commit that allocates it until the framer reads it.
+At 0.9 lines per cycle and 510 cycles of host latency that is about 469 of
+the 512 lines, which leaves about 40 lines, or 45 cycles, for every other
+wait. The throughput tests count where the time goes with a probe bound into
+each instance (``dv/tb/lug_tb_perf.sv``) and print the account beside the
+plane figures. The table gives it for ``top_throughput_256`` on seed 14,
+before the fetch unit paced its reads (10,000 measured cycles) and after
+(40,000 cycles, ``make test``). Slot shares are of the commit stage's
+decision slots, the other figures are per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure, a to b and b to a
+     - reads not paced
+     - reads paced
+   * - aggregate plane busy
+     - 0.915, 0.939
+     - 0.991, 0.991
+   * - plane idle with its egress empty
+     - 0.07 to 0.08, 0.05
+     - 0.00
+   * - slots with a data commit
+     - 0.543, 0.547
+     - 0.583, 0.582
+   * - slots waiting for line credits
+     - 0.326, 0.325
+     - 0.285, 0.246
+   * - slots waiting for the done queue
+     - 0.085, 0.081
+     - 0.062, 0.082
+   * - slots waiting for the command queue
+     - 0.000, 0.000
+     - 0.024, 0.042
+   * - slots taken by control frames
+     - 0.041, 0.042
+     - 0.041, 0.041
+   * - reads outstanding, mean and peak
+     - 149 and 185, 153 and 185
+     - 159 and 185, 158 and 189
+   * - read data beats
+     - 0.80, 0.83
+     - 0.87, 0.87
+   * - lines held, mean
+     - 512, 512
+     - 503, 495
+   * - lines written and not yet read, mean
+     - 73, 56
+     - 42, 32
+   * - framer beats sent
+     - 0.81, 0.82
+     - 0.87, 0.87
+   * - framer waiting for an absent line
+     - 0.121, 0.109
+     - 0.007, 0.021
+   * - framer waiting for a line read in flight
+     - 0.065, 0.071
+     - 0.049, 0.053
+   * - framer waiting for egress room
+     - 0.000, 0.000
+     - 0.070, 0.053
+   * - bank conflicts, per bank
+     - 0.19, 0.18
+     - 0.19, 0.19
+
+Before pacing, the fetch unit issued a burst per packet as fast as commands
+came, so the bursts came due in the host faster than its read data channel
+(one beat per cycle) could return them. The memory model, like a host that
+reorders across IDs, then picks among the waiting IDs in any order. The
+framer takes packets in commit order, so it waited for the oldest packet's
+data in 11% to 12% of cycles while 56 to 73 lines of later packets sat
+written in the ring. With every line held, the scheduler waited for line
+credits and the planes ran dry. Because the stall follows which reads happen
+to be due together, any shift of timing moved the figure by points, as the
+earlier one-cycle shift of the work engine's QP events at setup did. The
+fetch unit now issues no more than one beat per cycle of bursts, so at the
+host's fixed latency they return in order. With commands also passed to the framer ahead of
+their bursts, the same seed measures 0.992 and 0.991, and
+``top_throughput_4096`` measures 0.999 and 1.000 and passes. The line credit waits that remain
+are backpressure from full planes, since the planes are busy 99% of the time.
+Payload buffer bank conflicts hold back about 0.19 writes per cycle in each
+bank. Their write queues stopped the read data channel in about 1% of cycles
+before the pacing and in none after it.
+
 The NACK-to-retransmit latency is met because the NACKed packet's lines are
 usually still resident and no host read is needed. The approximate split is
 receive parser and ICRC 10 cycles, tracker 12, scheduler 4, path manager 3,

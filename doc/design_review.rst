@@ -155,6 +155,38 @@ test passes is kept in the known-issues list.
        take more than 3% of the wire.
      - ``top_throughput_4096``, ``top_throughput_1024``,
        ``top_throughput_256``
+   * - DR-20
+     - A QP whose resource backoff runs, or whose path gate is closed, is
+       taken from the retransmit queue, declined and queued again in every
+       decision, so no new data leaves while it waits and the planes go
+       idle; with the gate closed for good the attempt count never reaches
+       the retry limit.
+     - high
+     - A QP in backoff joins the retransmit queue when the backoff ends, a
+       QP with its path gate closed leaves the queue until the gate opens, a
+       decision that declines an offer serves new data instead, and a held
+       QP still counts ACK timeouts toward the retry limit.
+     - ``top_rtx_offer_isolation``, ``top_no_path_command``
+   * - DR-21
+     - With marks or trims spread evenly over every path, nearly every SACK
+       raises the score of some path and few lower one, so every path goes
+       SKIP and, carrying no arrivals, stays there.
+     - high
+     - Scores decay as SACKs arrive, a path goes SKIP only when its score
+       exceeds the QP's mean by the threshold, and a QP keeps a set minimum
+       of selectable paths on each usable plane.
+     - ``top_ecn_paths``, ``top_ecn_paths_ack_all``, ``top_ecn_even``,
+       ``top_ecn_uniform_trim``
+   * - DR-22
+     - A requester QP reset and made ready at PSN 0 while its peer still
+       holds cumulative ack 0x2C0 takes the peer's SACK as newer and moves
+       its cumulative ack forward, so a Write completes with nothing placed.
+       A SACK of the earlier connection still in the fabric does the same.
+     - critical
+     - A SACK whose cumulative ack or placed-through PSN lies beyond the
+       next PSN is dropped whole and counted, bitmask bits beyond the next
+       PSN are ignored, and the interface chapter states the QP reuse rule.
+     - ``top_reset_one_side_stale``, ``top_stale_sack_inject``
    * - R2-1
      - The SACK reporting the final placed-through move is lost; the
        requester has nothing unacknowledged, so no timer runs and the Write

@@ -188,19 +188,20 @@ halo. Several units have over 5,000 port bits, more than every second track
 of one layer pair holds on the edge of such a die, so pins take every second
 track of M4 and M6 and of M5 and M7.
 
-After macro placement, ``syn/macro_tracks.tcl`` moves each macro by at most
-24 nm so that its pin edge lies midway between two M5 tracks. The macros'
-M4 signal pins end 24 nm short of their own M4 supply stripes. Where an M5
-track ran within 7 nm of a macro's pin edge, the router put its vias onto
-the pins from that track, and their M4 enclosure reached into the macro up to
-the stripes. In a run of ``lug_framer`` without the alignment, each of the
-16 ``fakeregfile_128x64`` macros placed like that was left with 87 to 140
-spacing violations, nearly one per pin, while those whose nearest track lay
-15 to 31 nm from the edge were left with 0 to 13. The stripes of the power
-grid play no part in this. Near the pin edges only its M6 stripes cross,
-and the platform's macro grid with a halo would leave the macros' M4 supply
-pins unconnected, because it joins the grid to the macros on M5 and M6 only.
-The alignment does not cure every macro (see below).
+Before global route, ``syn/macro_pins.tcl`` blocks M5 over the pin strip of
+every macro, from its pin edge 0.1 um inward, where the macro's own M4
+obstruction begins. The M4 signal pins of ``fakeregfile_128x64`` are 24 nm
+long and end 24 nm short of the macro's M4 supply stripes, and its
+obstruction leaves the gap between them open. Without the blockage the router
+reached a share of these pins with a via from the M5 track just inside the
+pin edge, and the M4 enclosure of that via reached across the gap to a
+stripe. With M5 blocked there, every pin is reached along M4 from outside the
+macro. The macro placer already puts the pin centres on the M4 tracks, so
+that access is on the track grid. The blockage is laid over every macro,
+although only the ``fakeregfile`` types leave the strip open on M4, and only
+``fakeregfile_128x64`` has its stripes as near as 24 nm to the pins (72 nm in
+the other two). The ``fakeram7`` macros have M4 obstruction up to their pin
+edge.
 
 Each corner is timed in a mode of its own with the same constraints
 (``syn/modes.tcl``, which every step of the flow loads). ``clk_port`` then
@@ -259,20 +260,20 @@ metrics.
      - 12.7
      - pass
    * - ``lug_sched``
-     - fc5baa2
-     - present
-     - 69,718
+     - dc81c72
+     - aligned
+     - 69,768
      - 33,858
      - 53%
-     - not checked
-     - 42
-     - -
-     - -
-     - -
-     - -
+     - yes
+     - 0
+     - 409.1
+     - 816.0
+     - 12.3
+     - 5.8
      - equivalent
-     - 6.5
-     - FAIL
+     - 10.6
+     - pass
    * - ``lug_cc``
      - 7334563
      - earlier
@@ -305,7 +306,7 @@ metrics.
      - pass
    * - ``lug_fetch``
      - e7a309e
-     - present
+     - aligned
      - 32,941
      - 32,074
      - 52%
@@ -320,7 +321,7 @@ metrics.
      - pass
    * - ``lug_work``
      - fc5baa2
-     - present
+     - aligned
      - 262,510
      - 137,326
      - 52%
@@ -335,7 +336,7 @@ metrics.
      - pass
    * - ``lug_framer``
      - e7a309e
-     - present
+     - aligned
      - 90,601
      - 46,808
      - 54%
@@ -350,7 +351,7 @@ metrics.
      - FAIL
    * - ``lug_deliver``
      - e7a309e
-     - present
+     - aligned
      - 68,215
      - 49,762
      - 53%
@@ -365,7 +366,7 @@ metrics.
      - FAIL
    * - ``lug_path``
      - de13540
-     - present
+     - aligned
      - 102,645
      - 57,679
      - 52%
@@ -379,97 +380,95 @@ metrics.
      - 29.6
      - FAIL
    * - ``lug_tracker``
-     - de13540
+     - dc81c72
      - present
-     - 95,193
-     - 107,334
+     - 95,987
+     - 107,493
      - 52%
-     - not checked
-     - 3,063
-     - -
-     - -
-     - -
-     - -
+     - yes
+     - 0
+     - 166.6
+     - 669.7
+     - 31.7
+     - 17.6
      - equivalent
-     - 34.8
-     - FAIL
+     - 72.0
+     - pass
    * - ``lug_rx``
-     - fc5baa2
+     - dc81c72
      - present
      - 100,553
      - 53,679
      - 54%
-     - no
-     - 1,105
-     - -
-     - -
-     - -
-     - -
-     - not run
-     - 9.0
-     - FAIL
+     - yes
+     - 0
+     - 140.0
+     - 659.4
+     - 24.2
+     - 16.8
+     - equivalent
+     - 69.0
+     - pass
 
 The config column gives the settings of each row. The present config is the
-one described above. The earlier one placed the macros with a 2 um halo
-wherever the placer put them, gave pins every track of the same layers and
-timed both corners in one mode. The RTL column gives the last commit of the
-RTL at the time of the run. The congestion controller and feedback
-engine have changed since their earlier rows, and those changes have
-not been laid out. Every run had two cores of a machine shared with other
-jobs, two units at a time. The machine's load of 40 to 60 on eight cores made
-the present runs two to three times slower than the earlier ones. The
-minutes cover synthesis, layout and the equivalence check. Where the final
-extraction stopped, the core and utilization are those of the floorplan and
-the global route.
+one described above. The aligned config had the same halo, pins and modes,
+but in place of the M5 blockage it moved each macro by at most 24 nm to put
+its pin edge midway between two M5 tracks. The earlier config placed the
+macros with a 2 um halo wherever the placer put them, gave pins every track
+of the same layers and timed both corners in one mode. The RTL column gives
+the last commit of the RTL at the time of the run. Every run had two or
+three cores of a machine shared with other jobs, whose load of 40 to 120 on
+eight cores made the runs two to five times slower than the earlier ones.
+The minutes cover synthesis, layout and the equivalence check. Where the
+final extraction stopped, the core and utilization are those of the
+floorplan and the global route.
 
-``lug_fetch`` now passes. Under the earlier config it missed hold at BC by
-21.6 ps at its ``cfg_rsp_o`` outputs, which were checked against the tree of
-WC. With a mode per corner, the clock tree step found no hold violation to
-repair, and the worst output hold at BC is 18.4 ps (``buf_rd_data_o``).
+``lug_fetch`` passes under the aligned config. Under the earlier config it
+missed hold at BC by 21.6 ps at its ``cfg_rsp_o`` outputs, which were
+checked against the tree of WC. With a mode per corner, the clock tree step
+found no hold violation to repair, and the worst output hold at BC is
+18.4 ps (``buf_rd_data_o``).
 
-``lug_framer``, ``lug_deliver``, ``lug_path``, ``lug_tracker``,
-``lug_sched`` and ``lug_rx`` fail routing in their last attempt. The router
-stopped with 620, 55, 151, 3,063, 42 and 1,105 violations, and
-``lug_rx`` also kept unrouted nets, so it has no routed netlist and no
-equivalence check. The final extraction refused the other layouts for their
-shorts, so no unit of the six has a timing result after routing. At global
-route, on estimated wires, the flow's worst slack was met in all six (setup
-249, 155, 345, 107, 350 and 135 ps, hold 4.9, 14.7, 8.1, 12.1, 7.9 and
-17.7 ps, in the same order). The five routed netlists are equivalent. Every
-violation but a handful lies on M4 at the pin edge of a
-``fakeregfile_128x64`` macro: four of the 26 in ``lug_framer`` (the column
-at the die's right edge, x 209 um), one of five in ``lug_deliver`` (x 130 um),
-one of two in ``lug_path``, 22 of 68 in ``lug_tracker``, two of four in
-``lug_sched`` and 13 of 32 in ``lug_rx``. They are
-spacing, end-of-line and short violations between the wires into the pins
-and the macro's own supply pins and obstruction. The other macro types and
-the other ``fakeregfile_128x64`` macros routed clean.
-
-With the pin edge midway between two M5 tracks, one track runs 24 nm outside
-the edge and one 24 nm inside it, at the inner end of the pins. At the
-failing macros the router took the inner track for a share of the pins
+Under the aligned config ``lug_framer``, ``lug_deliver``, ``lug_path``,
+``lug_tracker``, ``lug_sched`` and ``lug_rx`` failed routing in the second
+attempt, on the RTL of fc5baa2, de13540 and e7a309e. The router stopped
+with 620, 55, 151, 3,063, 42 and 1,105 violations, and ``lug_rx`` also
+kept unrouted nets, so that run had no routed netlist and no equivalence
+check. The final extraction refused the other layouts for their shorts. At
+global route, on estimated wires, the flow's worst slack was met in all six
+(setup 249, 155, 345, 107, 350 and 135 ps, hold 4.9, 14.7, 8.1, 12.1, 7.9
+and 17.7 ps, in the same order). Every
+violation but a handful lay on M4 at the pin edge of a
+``fakeregfile_128x64`` macro: four of the 26 in ``lug_framer``, one of five
+in ``lug_deliver``, one of two in ``lug_path``, 22 of 68 in ``lug_tracker``,
+two of four in ``lug_sched`` and 13 of 32 in ``lug_rx``. At these macros the
+router took the M5 track 24 nm inside the pin edge for a share of the pins
 (367 M4 patches on that track in ``lug_framer``, 52 in ``lug_deliver``), and
 the M4 patch of such a via reaches 84 nm into the macro, across its supply
-stripe. Elsewhere it took the outer track. Why it chose the inner track at
-these macros was not found. Before the alignment, macros whose nearest
-outside track lay 15 to 31 nm from the pin edge routed nearly clean, and
-those with a track within 7 nm of it did not. An offset nearer 16 nm, or an
-M5 routing blockage over the first 0.1 um inside each macro's pin edge,
-would keep the router off the inner track, but there was no time for
-another run. The best figures of these units are the rows above, except
-``lug_sched``, which passed every check under the earlier config on the RTL
-of 7334563 (setup 347.1 ps at WC, 0 violations), and ``lug_deliver``: a run in the same session with the present halo and pins
-but without the track alignment and the modes left 3 violations at one
-macro, whose nearest M5 track lay 15 nm from the pin edge. That run has no
-row, because its final report stopped when the config changed under it.
-Before the alignment, ``lug_framer`` had 2,414 violations after two passes
-of the router, against 1,821 now, and ``lug_path`` ended with 364 under the
-earlier config.
+stripe. The M5 blockage takes that track and the next one away.
 
-``lug_work`` was laid out alone, after the other units, and passes every
+Under the present config ``lug_tracker`` and ``lug_rx`` pass every check
+on the RTL of dc81c72, the hardest cases of the aligned config. The router's
+count fell from 7,840 and 7,348 violations after its first pass to none
+after its seventh in both. The RTL of ``lug_rx`` differs from that of its
+failing run (fc5baa2) only in the shared package.
+
+On the same RTL the aligned config routes ``lug_sched`` and ``lug_deliver``
+clean. ``lug_sched`` passes every check (row above). ``lug_deliver`` was
+taken to global route under the aligned config, and the detailed route was
+run from that one global route twice. Without the blockage the router went
+from 503 violations after its third pass down to 52, 21 and 5 and then none,
+and the last ones lay on M4 66 nm inside the pin edges of two
+``fakeregfile_128x64`` macros. With the blockage it had 135 after its third
+pass and none after its sixth. Neither trial has a row, because the run was
+stopped after routing. The rows of ``lug_framer``, ``lug_deliver`` and
+``lug_path`` are those of the aligned config, and these units have no
+complete run under the present config.
+
+``lug_work`` was laid out alone under the aligned config and passes every
 check. Its SRAM macros include no ``fakeregfile_128x64``. The ``lug_ctrl``,
-``lug_cc`` and ``lug_feedback`` rows were not run again under the present
-config for lack of time.
+``lug_cc`` and ``lug_feedback`` rows are of the earlier config and have not
+been run again since.
 
 Before the port delays were moved to ``clk_port``, ``lug_feedback`` and
 ``lug_deliver`` missed setup at WC by 22 ps and 29 ps on input paths that the
@@ -539,13 +538,14 @@ Known issues
 
    * - issue
      - reason
-   * - ``make pnr PNR_UNITS=all`` does not pass. Routing fails in
-       ``lug_framer``, ``lug_deliver``, ``lug_path``, ``lug_tracker``,
-       ``lug_sched`` and ``lug_rx`` at the pin edges of some
-       ``fakeregfile_128x64`` macros.
-     - The router reaches some pins from the M5 track inside the pin edge,
-       and the cause was not found (layout section). Listed after the
-       second attempt.
+   * - ``make pnr PNR_UNITS=all`` has not passed. Under the aligned config
+       routing failed in ``lug_framer``, ``lug_deliver``, ``lug_path``,
+       ``lug_tracker``, ``lug_sched`` and ``lug_rx`` at the pin edges of
+       some ``fakeregfile_128x64`` macros.
+     - The router reached some pins with a via from the M5 track inside the
+       pin edge. The present config blocks M5 there (layout section), and
+       ``lug_tracker`` and ``lug_rx`` pass under it. ``lug_framer``,
+       ``lug_deliver`` and ``lug_path`` have not been run under it.
    * - The port delays follow the clock tree only through the router's own
        ``align_virtual_clocks`` hook.
      - Under another router ``clk_port`` keeps a latency of zero, and the

@@ -16,57 +16,98 @@ Targets
    * - item
      - state and reason
    * - throughput within 3% of the plane rate at 4,096 and 1,024 bytes
-     - met with 64 QPs each way whose profiles spray 64 entropy values over
-       every plane, host memory at 510 cycles and the reset SACK timeout:
-       aggregate busy fraction 0.980 a to b and 0.974 b to a at 4,096 bytes,
-       control frames 1.7% of the wire (``top_throughput_4096``), and 0.976
-       and 0.986 at 1,024 bytes, control 1.7% and 1.6%
-       (``top_throughput_1024``). No internal drop was counted. The margin at
-       4,096 bytes is under one percent; it varies with the seed because the
-       512-line payload ring barely covers the host read latency.
+     - met on the seeds of ``make test`` over 40,000 cycles after 10,000 of
+       warm-up, with 64 QPs each way whose profiles spray 64 entropy values
+       over every plane, host memory at 510 cycles, the timer defaults
+       (interface chapter, Timer defaults) and 32 KB posted per QP.
+       ``top_throughput_4096`` (seed 12) measures 0.999 a to b and 1.000 b to
+       a, control frames 1.7% each way, and ``top_throughput_1024`` (seed 13)
+       measures 0.997 and 0.998, control 2.3% each way. Neither counted an
+       internal drop, and the probe found under 0.1% of commit slots empty,
+       so neither the has-work gate nor the window gate limits the rate.
+       With two 4 KB messages posted per QP, 1,024 bytes measured 0.945 each
+       way, because 8 KB per QP covers only about 4,400 cycles of the wire,
+       which a message's own transmission and its completion take up. Of the
+       seeds of ``make perf``, seeds 23 and 33 at 1,024 bytes measure 0.998
+       and 0.997 in the worse direction, control 2.3%, and seeds 22 and 32 at
+       4,096 bytes 0.999 each, control 1.7%, all passing on the final RTL
+       (``make perf``).
+   * - end check of the throughput tests
+     - the test ends without requiring every message complete, so a message
+       that stalls with every PSN sent would pass it. The end check failure
+       on PSN 0x00000F at 4,096 bytes over 40,000 cycles came from the test's
+       end before it waited for the open messages. On that build seed 12 ended
+       at cycle 67,304 with 9 data frames still in the fabric, PSN 0x00000E
+       of QP 24 b to a sent at cycle 62,738, 0x000010 at 67,288 and 0x00000F
+       not yet, which the scoreboard allows across planes. With the wait the
+       same seed ends at cycle 87,143 with every frame received and passes.
+       The earlier failure on two requester CQEs of QP 30 ended the same way
+       and was not rerun.
    * - throughput within 3% of the plane rate at 256 bytes
-     - missed: ``top_throughput_256`` measures 0.936 a to b and 0.931 b to
-       a, with control frames at 2.6% of the wire each way and no internal
-       drop. The work engine finishes 0.39 messages per cycle in its unit test
-       (``work_rate_cycle``) and the tracker frees 1.6 entries per cycle
-       (``tracker_rate``). With the reset SACK timeout of 3,000 cycles a
-       message takes longer than that to complete, so the test posts 32
-       messages per QP. The figure moves with small changes of timing: before
-       the work engine took its QP state events from a register (one cycle
-       later, to meet the clock in ``lug_work``) it was 0.969 and 0.958, and
-       the same RTL with that change alone taken back measures 0.966 and
-       0.958; QP state events occur only at setup in this test, so the
-       change shifts when the QPs start, and why that costs three points is
-       not traced. A probe of the commit stage found turns waiting for
-       payload line credits in about a fifth of the run's commit slots and
-       for the done queue in under 0.5%, which points at the payload ring.
-       Listed after two attempts.
+     - met with the reads paced: ``top_throughput_256`` (seed 14, ``make
+       test``) measures 0.992 a to b and 0.991 b to a over 40,000 cycles,
+       control frames 2.6% each way, no internal drop, on the scheduler
+       before its last change, which only registers the no-path mark of a
+       taken retransmit. On the final RTL seeds 24 and 34 (``make perf``)
+       measure 0.993 and 0.991 in the worse direction, control 2.6%, and
+       pass. Before the pacing it measured
+       0.936 and 0.931. The cause was the host
+       returning reads out of order: the fetch unit issued bursts faster
+       than the read data channel returns them, the memory model picks among
+       the waiting IDs in any order, and the framer, which takes packets in
+       commit order, waited for the oldest packet's data in 11% to 12% of
+       cycles while the ring filled with later packets, so the commit stage
+       waited for line credits. A one-cycle shift of the work engine's QP
+       events changed which reads came due together, which is why it moved
+       the figure by three points. The account is in the design document's
+       budgets.
    * - NACK to retransmit within 64 cycles
      - met: 63 cycles (``top_nack_latency``). The path manager takes 4 to 5
        cycles of the 3 in the plan's split, and the other stages make up for
        it.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
-     - met on five seeds with a 40,000-cycle measurement window: 0.950,
-       0.948, 0.964, 0.954 and 0.956 (``top_lossy``, ``top_lossy_2`` to
-       ``_5``; worst 0.948, seed 81). These tests write a SACK timeout
-       of 512 cycles, where the throughput tests keep the reset value of
-       3,000; with 3,000 cycles and the lossy test's per-packet timer of
-       4,096 cycles an earlier build measured 0.567, because delivered
-       packets time out before their SACK. One setting for both targets has
-       not been measured.
+     - met at the timer defaults (interface chapter, Timer defaults), which
+       both traffic tests use: 0.978, 0.963, 0.943, 0.964 and 0.958
+       (``top_lossy``, ``top_lossy_2`` to ``_5``, seeds 8 and 81 to 84,
+       ``make test``), each window of 80,000 cycles starting 34,000 cycles
+       after its phase begins, with no retransmission in the lossless window.
+       The goodput counts the bytes below the cumulative acks, and a drop
+       holds its QP's cumulative ack for the per-packet timeout, a SACK
+       interval and a round trip (about 16,600 cycles), so a window that
+       starts early opens with almost no bytes held behind holes and closes
+       with the steady amount. With the old 5,000 cycles of settling and
+       40,000 measured the five seeds gave 0.824 to 0.893, and with 34,000
+       cycles of settling and 40,000 measured 0.923, 0.881, 0.983, 0.973
+       and 0.946: the bytes held at the two ends of a window still differ by
+       a few tens of KB, about 8% of a 40,000-cycle count, so the window was
+       made 80,000 cycles. Through all these runs the planes from a to b
+       stayed busy (0.9996 to 1.0000 in the slot account of seed 8) and no
+       commit slot found every QP held. Shorter timers broke the timer rule:
+       with a 12 us ACK timeout and a 23 us per-packet timeout
+       ``top_throughput_4096`` sent 44 probes and 16 retransmissions without
+       loss.
    * - surviving planes at 90% within 2,000 cycles of a plane failure
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
-     - met in the synthesis estimate of the large build (``make synth``):
-       every unit meets the clock by 10 to 100 ps and ``lug_top`` by 113 ps.
-       The small build's ``lug_top``, synthesized for the gate-level run,
-       meets it by 53 ps.
+     - met in the synthesis estimate of the large build (``make synth``)
+       for every unit on the RTL of its own last change: ``lug_path`` by 5
+       ps, ``lug_fetch`` 6, ``lug_feedback`` 9, ``lug_deliver`` 37,
+       ``lug_cc`` 42, ``lug_work`` 57, ``lug_tracker`` 67 and ``lug_sched``
+       111, each run on its designer's branch before the merge, and
+       ``lug_ctrl`` and ``lug_rx``, which did not change, by 10 to 100 ps as
+       before. The merge added one register enable in ``lug_sched`` and the
+       path gate FIFOs of ``lug_top``, and no unit was synthesized again
+       after it. ``lug_top`` as a whole was last synthesized before these
+       changes (113 ps, and 53 ps for the small build's gate-level run).
+       Two intermediate versions of ``lug_sched`` missed by 37 and 23 ps, so
+       its margin is sensitive to small changes.
        Synthesis spends spare time on area, so these figures stay close to
        zero. After layout of the small build, setup at WC is met by 204 ps
-       in ``lug_work``, 246 ps in ``lug_fetch`` and 106 to 498 ps in
+       in ``lug_work``, 246 ps in ``lug_fetch``, 409 ps in ``lug_sched``,
+       167 ps in ``lug_tracker``, 140 ps in ``lug_rx`` and 106 to 498 ps in
        ``lug_ctrl``, ``lug_cc`` and ``lug_feedback`` (earlier settings). The
-       six units whose routing failed met it by 107 to 350 ps at global route
-       (``make pnr``, see the layout row below).
+       three units whose routing failed met it by 155 to 345 ps at global
+       route (``make pnr``, see the layout row below).
 
 Tests
 -----
@@ -77,39 +118,41 @@ Tests
 
    * - test
      - state and reason
-   * - ``top_throughput_256``
-     - fails: see the throughput target above.
-   * - ``top_ecn_paths``, ``top_ecn_paths_ack_all``
-     - fail: with every frame on two of eight paths marked, those paths keep
-       0.84 (``top_ecn_paths``) and 0.94 (``top_ecn_paths_ack_all``) of the
-       others' share, where the path chapter's scoring gives about 0.65. The
-       tracker now names the path of every entry that a SACK frees, and the
-       congestion controller sends one ECN event per path named. A SACK's ECN
-       echo is only a count since the previous SACK, so with the reset SACK
-       count of 16 over eight paths in rotation every SACK covers each path
-       about equally and no rule at the requester can tell the marked paths
-       apart. With a SACK every four data packets the share is 0.64
-       (``top_ecn_paths_sack4``, which passes). Telling the marked paths apart
-       at the reset settings needs a responder or protocol change (a SACK at
-       once on a marked packet, or per-packet marks).
    * - ``top_last_report_lost``
-     - fails by the delivery protocol's rules: when the one SACK that reports
-       a PSN is lost and no other SACK follows, the per-packet timer resends
-       the delivered PSN (15 PSNs here). The copies are not placed again: the
-       responder's host memory takes exactly one write per packet. The
-       delivery model shows the same trace (protocol models chapter).
-   * - ``top_mixed_2``
-     - fails: one trimmed data packet that reached a (QP 4, b to a) got no
-       trimmed NACK at a's transmit port by the end of the run. Not traced.
-       Plane 0 went down and came back during the run, and frames queued
-       for a plane are drained when its link drops (a weakness below),
-       which the scoreboard allows for SACKs but not for trimmed NACKs; that
-       would explain it but is not confirmed. The requester recovers the
-       packet by its timers, and every other check of the run passes.
+     - fails by the delivery protocol's rules, now at the timer defaults:
+       when the SACKs that report the last PSNs of a Write are lost, the ACK
+       timer expires first and its probe's SACK completes the Write, so no
+       per-packet timer resends a delivered PSN (15 did with the per-packet
+       timer shorter than the ACK timer). The ACK timeout itself still
+       retransmits the oldest unacknowledged PSN, which had reached the
+       responder (1 PSN, ``top_last_report_lost``). The copy is not placed
+       again.
    * - ``path_latency_budget``
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
        cycles.
+   * - ``top_no_path_command``
+     - fails since the retransmit decline and the tracker's hold of QPs whose
+       path gate is closed: with every path of two QPs denied before their
+       six new PSNs are posted, the path manager counts 2 commands without a
+       path, where the test expects at least 4. No data packet is sent and
+       no command is counted with a path, as the test requires. Before the
+       change, retransmits of such QPs were taken every eight slots and
+       passed through the path manager again, which no longer happens, but
+       why only 2 of the new PSNs reach the path manager was not traced.
+   * - ``top_mixed_large_1``
+     - fails its own reach check on the final RTL: every Write completes
+       both ways with no QP in error, but b never refused an arrival of a
+       random QP with a resource NACK, which the test requires to have
+       happened. Some change of this round's RTL or tests moved the run
+       away from a full responder pool; which one was not traced.
+   * - ``path_ind_peer_acked_total_2``
+     - fails with the path manager's reflected-path scoring: totals word 5
+       (paths entering SKIP) reads 50 where the independent model counts 49.
+       Every command, gate event, statistics row and the final state and
+       score of every path of the ten QPs agree, and the difference goes away
+       when the stimulus timing changes, so one SKIP entry of the unit that
+       later expired is not explained by the path chapter. Not traced.
 
 Sign-off targets
 ----------------
@@ -142,7 +185,12 @@ Sign-off targets
        checked only in simulation.
    * - ``make mutants``
      - in CI: 29 rows killed and one waived (m06, with its reason in the
-       table). Row m09 left the table because the scheduler's split removed
+       table). Rows m35 and m36 were added by hand after that run, as the two
+       faults the work engine's unit tests were known to miss, and were run
+       alone (``run.py --rows m35,m36``): m35 is killed by
+       ``work_late_placed_s2`` (the completion side's assertion) and m36 by
+       ``work_first_cq``. A run of the whole table on the final RTL (``make
+       mutants``) killed all 31 rows but the waived m06. Row m09 left the table because the scheduler's split removed
        its line, and m34 was drawn in its place. Row m18 (saturation of a
        QP's 16-bit ECN count) is killed only by a test that holds the time
        input still. With time running the count cannot pass 65,535 between
@@ -151,41 +199,40 @@ Sign-off targets
        timeouts. ``feedback_longest_window`` drives that worst case and
        reaches 65,526 packets, so the fault survives it.
    * - ``make model``
-     - passes outside CI (protocol models chapter): the delivery model in two
-       configurations (1,484,683 states without the MPR shrink, 444,639 with
-       it and without fabric faults), the pipeline model, and the deliberate
-       mutations. The delivery model has one path, not two.
+     - the delivery model has two paths and passes in four configurations
+       (914,036, 852,814, 498,433 and 764,544 states, 90 to 183 s on a
+       machine with a load average above 100), each cut down to stay inside
+       the time limit (protocol models chapter). The pipeline model and the
+       deliberate mutations ran in the same run (see the chapter's Measured
+       run).
    * - ``make pnr``
-     - not met, listed after the second attempt. The block is laid out unit
+     - not met, listed after the third attempt. The block is laid out unit
        by unit, each unit whole, in the small build (implementation chapter,
-       Layout). With the present settings (4 um macro halo, each macro moved
-       onto the M5 track grid, pins on every second track, each corner timed
-       in a mode of its own) ``lug_fetch`` passes every check. ``lug_framer``,
-       ``lug_deliver``, ``lug_path``, ``lug_tracker``, ``lug_sched`` and
-       ``lug_rx`` fail routing in their last attempt, with 620, 55, 151,
-       3,063, 42 and 1,105 router violations (``lug_rx`` also leaves unrouted
-       nets). Nearly all lie at the pin edges of some ``fakeregfile_128x64``
-       macros, where the router reaches the pins from the M5 track just
-       inside the pin edge and its via meets the macro's own supply stripe.
-       These units met setup (107 to 350 ps) and hold at global route and
-       have no timing after routing, because extraction stops at the shorts.
-       Best figures: ``lug_sched`` passed every check with the earlier
-       settings (2 um halo, a pin on every track, one mode), ``lug_deliver``
-       reached 3 violations in a run that left no complete report.
+       Layout). The present settings block M5 over the pin strip of every
+       macro, so the router reaches the M4 pins of ``fakeregfile_128x64``
+       along M4 from outside. Under them ``lug_tracker`` and ``lug_rx``,
+       which failed routing in the second attempt with 3,063 and 1,105
+       router violations, pass every check on the RTL of dc81c72 (setup at
+       WC 167 and 140 ps). ``lug_sched`` (dc81c72), ``lug_fetch`` and
+       ``lug_work`` pass every check under the aligned settings of the
+       second attempt (each macro moved onto the M5 track grid).
+       ``lug_framer``, ``lug_deliver`` and ``lug_path`` failed routing under
+       the aligned settings, with 620, 55 and 151 violations at
+       ``fakeregfile_128x64`` pin edges, met setup at global route (155 to
+       345 ps) and have not been run under the present settings.
        ``lug_ctrl``, ``lug_cc`` and ``lug_feedback`` passed every check with
-       the earlier settings and were not run again. ``lug_work`` passes
-       every check with the present settings (setup at WC 204 ps, hold at BC
-       9.6 ps, no violation).
+       the earlier settings (2 um halo, a pin on every track, one mode) and
+       were not run again.
    * - gate-level run of the synthesized netlist from X
      - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
        synthesized small ``lug_top``, with every
        handshake output and ``irq_o`` known from the power-up reset on.
    * - equivalence of every routed netlist
      - proved for the routed netlist of every row of the layout table
-       (implementation chapter) but ``lug_rx``, whose routing left unrouted
-       nets and which was not checked. The ``lug_ctrl``, ``lug_cc`` and
-       ``lug_feedback`` rows are of RTL before their last changes. The netlists of the six units whose
-       routing failed are the router's output with its violations in place.
+       (implementation chapter), ``lug_rx``'s included. The ``lug_ctrl``,
+       ``lug_cc`` and ``lug_feedback`` rows are of RTL before their last
+       changes. The netlists of the three units whose routing failed are the
+       router's output with its violations in place.
 
 Weaknesses
 ----------
@@ -202,11 +249,13 @@ Weaknesses
   PSN reported received can be offered until the walk reaches its block, at
   most six offers are built ahead of the output), and the testbench has not
   been changed to check them.
-- A SACK's bits reach the requester again only by rotation over the run,
-  which runs only while no block is pending, or when the cumulative ack
-  passes the block. With steady arrivals into later blocks the bits of a
-  lost SACK can stay unreported until the per-packet timers resend
-  delivered packets; no bound is stated (protocol models chapter).
+- The bits of a lost SACK are reported again within 64 SACKs of the QP
+  (every fourth SACK takes the rotation block), but a QP that has gone
+  quiet sends no further SACK until the requester's probe, and the probe's
+  SACK reports one block. When the lost report was of another block of a
+  run of several, a per-packet timer can still resend a delivered PSN after
+  the probe (protocol models chapter, ``delivery_lost_report``). No
+  top-level test drives that case.
 - SACKs that free two entries each are taken at about 0.34 per cycle, and
   entry credits return one per cycle, so a burst of frees reaches the
   scheduler late (394 cycles in ``tracker_rate``). The tracker's edge queue
@@ -215,13 +264,11 @@ Weaknesses
   QP, and a credit at the tracker's command input bounds the packet-done
   queue, so no event is dropped. The credit assumes exactly one packet-done
   event per counted retransmit: a lost event would hold the QP's completions
-  and keep one credit. If the work engine stops taking placed-through
-  events, the tracker's command input stops too; that is a deadlock only if
-  the work engine's intake ever waits on the command path, which no
-  top-level test has shown.
-- ECN path events cost the path manager one operation per path named, and
-  it alternates reports with commands, so a burst of them can take up to
-  half its command slots.
+  and keep one credit.
+- A SACK names one path to the path manager, the latest marked one. Under
+  marks spread at random over every path, paths leave the rotation briefly
+  in turn, and with a SACK on every packet the SACK-counted decay keeps the
+  marked paths in rotation (path chapter, Known limits).
 - While the work engine's flush queue holds a request, QP ready and reset
   events of every QP wait behind it, so a burst of flushes delays unrelated
   QP state changes by up to a few descriptor round trips.
@@ -233,28 +280,25 @@ Weaknesses
   the tracker chapter (Port timing), but it may then wait in the scheduler
   for payload lines and a new host read. In ``top_resource_retry_overlap``,
   64 retransmits due within one backoff need about 1,024 payload lines
-  against the small build's 512, and a run of the final RTL framed them 391
-  to 1,659 cycles after their NACKs, under the test's bound of twice the
-  backoff (2,048). An earlier build framed two of them 2,082 and 2,102
+  against the small build's 512, and a run after the tracker took resource
+  NACKs in backoff rounds framed them 1,557 to 1,768 cycles after their
+  NACKs, under the test's bound of twice the backoff (2,048). An earlier build framed two of them 2,082 and 2,102
   cycles after their NACKs, so the margin depends on timing.
 - ``top_resource_retry`` excuses a retransmit of PSN 0 that leaves less than
   the backoff after its resource NACK when a probe (an ACK expiry) was sent
   since PSN 0's last send, because the ACK timer marks PSN 0 pending too.
-- The tracker has one output register for retransmit offers, so an offer
-  that the scheduler does not take because its QP is busy holds every
-  other QP's offers behind it (404 cycles in
-  ``top_resource_retry_overlap``).
-- The resource retry limit counts every retried resource NACK, and only
-  progress clears the count, so a QP whose burst of packets is refused at
-  once can reach a limit of 60 within one burst (66 to 78 NACKs in about
-  30,000 cycles in an early form of ``top_mixed``).
 - The scheduler reads an in-flight entry's state a cycle ahead of the
   commit, so an entry freed in the last two cycles before a retransmit's
   commit is not seen there; the placed-through hold covers that retransmit
   until it is framed.
-- A retransmit whose paths are all closed waits on the tracker's offer and is
-  taken again every 8 scheduler slots, looping through the path manager;
-  another QP keeps 80% to 93% of its rate meanwhile.
+- A QP held out of the tracker's retransmit queue by a resource backoff
+  round is brought back by the expiry of the resource NACK that started the
+  round. If that entry is acknowledged or reused before the round ends, the
+  QP's other pending PSNs wait for its next loss or ACK timeout.
+- The tracker coalesces placed-through moves per QP while its output is
+  held, so the work engine sees the newest placed-through PSN of a QP and
+  not every move. A QP ready event waits at the tracker's input while any
+  flush has not left it.
 - The backpressure levels of the delivery layer use thresholds chosen
   without a workload, and level 1 may throttle requesters when many QPs hold
   blocks.
@@ -264,14 +308,22 @@ Weaknesses
   so a plane that is up but that no QP can use turns balancing off. Control
   frames are not counted in the backlog.
 - The delivery layer takes at most one header every two cycles.
-- The work engine's unit tests miss two faults planted in copies: the
-  completion side taking a flush start while a walk of its QP is due, and a
-  CQ context write not seen by a job right behind it. ``msg_done`` reports
-  of one QP must arrive in list order, which no assertion checks.
+- The work engine's fault of a completion side that takes a flush start while
+  a walk of its QP is due (mutant row m35) is caught only by that side's own
+  assertion, in ``work_late_placed_s2``, with a placed-through PSN behind the
+  flush request that the tracker never sends. Within the unit's contract the
+  QP control's wait hides it (work and completion engine chapter, Known
+  limits).
 - The scoreboard allows gaps in a responder's SACK sequence once any local
   link has gone down in the test, because frames queued for a plane are
   drained when its link drops; a SACK lost inside the design for another
-  reason is then not caught by that check.
+  reason is then not caught by that check. Trimmed NACKs are excused only
+  when the harness saw them drained from a plane's queue, queued at most 32
+  cycles after its link dropped (test plan, Invariants). In ``top_mixed_2``
+  the trimmed NACK of QP 4 (b to a) PSN 7 was queued on a's plane 0 at cycle
+  25,314, six cycles before the framer saw that link drop, and was drained at
+  cycle 25,322. The per-packet timer resent the PSN at
+  cycle 31,839 and the Write completed.
 - The reference model marks a flow whose responder QP entered error, and for
   such a flow the end-of-test check accepts missing responder CQEs and
   unanswered trims over the whole run, not only after the error.

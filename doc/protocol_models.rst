@@ -12,7 +12,8 @@ progress. The rules they check are those of the delivery protocol chapter,
 the transmit scheduler and requester reliability tracker chapters, and the
 design chapter's section on credits and ownership.
 
-``make model`` runs two configurations of each model, eleven deliberate
+``make model`` runs four configurations of the delivery model and two of the
+pipeline model, eleven deliberate
 mutations and one check of a property that the protocol does not keep
 through ``model/run.sh``. Each model is
 translated by rumur, compiled with ``cc -O2 -mcx16`` and explored with
@@ -47,7 +48,11 @@ cumulative ack's block and every block up to the highest arrival. A new
 arrival marks its block pending, and a duplicate marks its own block pending
 while the run holds it. A SACK reports the lowest pending block at or above
 the cumulative ack's block and clears that bit, or, with no block pending,
-the next block of the run in rotation. The coalescing timer may send a SACK
+the next block of the run in rotation. While both blocks of the run are held
+and a block is pending, every second SACK takes the rotation block instead
+(every fourth in the design). The model counts SACKs toward that turn only
+while a block is pending, which moves the turn but not the bound, and keeps
+the state count down. The coalescing timer may send a SACK
 at any moment while a bit is set, which covers every packet count and
 timeout. A duplicate, a probe, an MPR change and a move of the placed-through
 PSN send a SACK at once. Mask bits are cleared as the cumulative ack passes
@@ -55,13 +60,20 @@ their blocks, and the whole mask on idle release and on a QP error. The
 responder grants one more block when an arrival reaches its top block and
 shrinks the MPR once when the QP is idle.
 
-The fabric holds requests and replies in unordered slots, so any packet can
-overtake any other, and it may drop or trim a message, kill the peer (both
-directions at once) or fail one placement write. The MPR shrink multiplies
-the state count by about three, so the model runs twice: ``delivery`` without
-the shrink, and ``delivery_shrink`` with the shrink but without fabric
-faults, the dead peer and the failed placement write. Its SACKs still go
-stale through reordering.
+The fabric has two paths. New packets alternate over them by PSN, and a
+retransmit takes the path that its first transmission did not. Probes
+alternate by the ACK timeout count, and replies take the lowest path that
+has not failed, as the responder's control frames take only planes whose
+link is up. Requests and replies wait in unordered slots, so any message can
+overtake any other. The fabric may drop or trim a message, fail one path for
+good with what it carries, fail both at once (the peer is gone) or fail one
+placement write. The model runs in four configurations, each small enough
+for the time limit: ``delivery`` with drops of requests and replies;
+``delivery_trim`` with trims alone; ``delivery_shrink`` with the MPR shrink
+and no fabric fault, which multiplies the state count by about three; and
+``delivery_paths`` with one path failing, then possibly the other (the dead
+peer), and the failed placement write, but no drop or trim. SACKs still go stale through reordering in
+each.
 
 A message that a state does not expect is an error: a SACK whose cumulative
 ack or bitmask covers a PSN never sent, a placed-through PSN ahead of the
@@ -93,7 +105,7 @@ remote-error NACK for a PSN that is already placed.
      - 2 packets
      - any length
    * - PSNs sent and not completed
-     - at most 5
+     - at most 5, 4 in ``delivery``
      - the window and the message table
    * - SACK sequence number
      - 2 bits
@@ -105,18 +117,24 @@ remote-error NACK for a PSN that is already placed.
      - 1 outstanding, which is also the receive buffer
      - 256 bursts and the plane receive buffers
    * - fabric
-     - 2 request and 2 reply slots, in any order, one path
+     - 2 request and 2 reply slots, in any order, over 2 paths
      - the paths, planes and switches
    * - timers
      - the per-packet timer of every PSN not SACKed and the ACK timer,
        expiring only when nothing is in flight and no mask bit is set
      - timeouts longer than the round trip and the coalescing timeout
    * - faults
-     - 1 drop, trim or early per-packet expiry in a run, none in
-       ``delivery_shrink``
+     - 1 drop or early per-packet expiry in ``delivery``, 1 trim or early
+       expiry in ``delivery_trim``, none in ``delivery_shrink`` and
+       ``delivery_paths``
      - loss and trimming
+   * - rotation turn
+     - every second SACK while a block is pending and the run holds both
+       blocks
+     - every fourth SACK
    * - other events
-     - 1 dead peer, 1 failed placement write, 1 MPR shrink
+     - 1 path failure, a dead peer and 1 failed placement write
+       (``delivery_paths``), 1 MPR shrink (``delivery_shrink``)
      - the same
 
 Every state is rotated so that the oldest incomplete message starts at PSN
@@ -169,7 +187,8 @@ are also one state.
 Its covers are a window that crosses the PSN wrap, a lost last SACK (every
 PSN acknowledged, the final placed-through move lost and nothing in flight),
 a remote-error NACK for a PSN below the requester's cumulative ack, a dead
-peer with data outstanding, an MPR shrink with PSNs beyond the new edge in
+peer with data outstanding, one path failed with data outstanding, an MPR
+shrink with PSNs beyond the new edge in
 flight, a stale SACK in flight, a SACK that reports a block above its own
 cumulative ack's block, a loss found above the cumulative ack, and a trimmed
 retransmission. Each configuration leaves out the covers of the features it
@@ -182,11 +201,14 @@ fire, and the liveness properties take its place.
 
 The model leaves out the following.
 
-- Paths as such: a second path, a single path failing, the choice of a path
-  other than the original for a retransmit, path states and the only-GOOD
-  rule. The slots stand for one path with any reordering. A second path was
-  not tried, because one path with the MPR shrink already ran past the time
-  limit.
+- Path states, scores, the only-GOOD rule and the requester's choice among
+  more than two paths. A path failure, a dead peer or a failed placement
+  write together with a drop, a trim or the MPR shrink, and a trim together
+  with a drop. The requester keeps sending on a failed
+  path, as a sender that has not yet learned of a remote failure does.
+- The order of the ACK timer and the per-packet timers. Both may expire
+  whenever the fabric is quiet, although the timer defaults make the ACK
+  timer's probe come first (interface chapter, Timer defaults).
 - An MPR shrink together with a lost, trimmed or early-expired packet, a
   dead peer or a failed placement write.
 - Timer expiries while packets are in flight, apart from the one early
@@ -354,9 +376,9 @@ not apply fails the check.
      - what it shows
      - test of the same case
    * - ``mutation_no_probe``
-     - the ACK timer runs only while a PSN is unacknowledged
-     - ``quiescent or qp error`` violated
-     - a requester whose last SACK is lost after every PSN was acknowledged
+     - fails as expected
+     - 1,116,100
+     - 150 s
        never completes its Write
      - ``tracker_lost_last_sack``, ``top_lost_last_sack``
    * - ``mutation_probe_not_counted``
@@ -367,15 +389,15 @@ not apply fails the check.
        placed-through move leaves the requester probing forever
      - no test yet
    * - ``mutation_remote_error_by_attempt``
-     - a remote-error NACK whose PSN has no live entry is flagged
-     - ``remote error for a freed entry``
-     - a remote-error NACK usually arrives after the cumulative ack freed its
+     - fails as expected
+     - 412
+     - under 1 s
        entry, so it must be applied by PSN
      - ``tracker_nack_reasons``
    * - ``mutation_window_fields_by_sequence``
-     - window fields apply by sequence number alone
-     - an edge property
-     - see the findings below
+     - fails as expected
+     - 1,351
+     - under 1 s
      - no test, because the case lies outside the bound that the protocol
        chapter states
    * - ``mutation_mask_kept_past_cack``
@@ -386,47 +408,47 @@ not apply fails the check.
        block
      - ``top_idle_sack_quiet``, ``top_pending_mask_reset``
    * - ``mutation_sack_clears_mask``
-     - a SACK clears the whole pending mask instead of its own block's bit
-     - ``received psn never reported``
-     - with a hole at 12 and arrivals in two blocks, the SACK for the lower
+     - fails as expected
+     - 3,266
+     - under 1 s
        block also clears the upper one, whose bits are never sent, and the
        per-packet timer resends a placed PSN
      - ``top_hole_in_ack_block``
    * - ``mutation_no_forwarding``
-     - the tracker's read takes the row as it was before the previous write
-     - an ownership or order property
-     - a SACK read in the clock in which a commit of its QP is written
+     - fails as expected
+     - 132
+     - under 1 s
        writes the row back without the commit, leaving a live entry that no
        slot names
      - no test yet
    * - ``mutation_no_forwarding_sack``
-     - as above, for SACKs only
-     - an ownership property
-     - the same trace, so forwarding to a SACK alone is already needed
+     - fails as expected
+     - 169
+     - under 1 s
      - no test yet
    * - ``mutation_no_generation``
-     - a retransmit commit updates its entry whatever the generation
-     - ``retransmit write-back lands on another packet``
-     - an entry freed and reallocated while its retransmit was on its way
+     - fails as expected
+     - 6,620
+     - under 1 s
        takes another packet's attempt and timer
      - ``tracker_generation_race``
    * - ``mutation_release_unconfirmed``
-     - the scheduler confirms every release request
-     - ``release of a block in use``
-     - a release request racing a commit of the same QP must be dropped
+     - fails as expected
+     - 989
+     - under 1 s
      - ``sched_random`` (release requests racing commits, each confirmation
        checked against the QP's next PSN and the blocks it holds)
    * - ``mutation_release_before_marker``
-     - the tracker releases a QP when it raises the error itself
-     - ``commit copy after the error marker``
-     - commits already on their way find their QP released
+     - fails as expected
+     - 25,186
+     - 2 s
      - ``tracker_error_marker``
 
 Measured run
 ------------
 
 The figures below are from one run of ``make model`` with two threads, on a
-machine whose load average was about 45 on eight cores, so the times are
+machine whose load average was above 100 on eight cores, so the times are
 upper figures. State counts of a passing check do not depend on the thread
 count. A failing check's count is the number of states explored when its
 error was found, which varies a little from run to run with two threads.
@@ -440,23 +462,31 @@ error was found, which varies a little from run to run with two threads.
      - checker time
    * - ``delivery``
      - no error
-     - 1,484,683
-     - 63 s
+     - 914,036
+     - 183 s
+   * - ``delivery_trim``
+     - no error
+     - 852,814
+     - 165 s
    * - ``delivery_shrink``
      - no error
-     - 444,639
-     - 18 s
+     - 498,433
+     - 90 s
+   * - ``delivery_paths``
+     - no error
+     - 764,544
+     - 134 s
    * - ``tracker``
      - no error
      - 839,787
-     - 56 s
+     - 186 s
    * - ``tracker_one_block``
      - no error
      - 90,789
-     - 5 s
+     - 18 s
    * - ``delivery_lost_report``
      - fails as expected
-     - 133
+     - 589
      - under 1 s
    * - ``mutation_no_probe``
      - fails as expected
@@ -464,8 +494,8 @@ error was found, which varies a little from run to run with two threads.
      - 37 s
    * - ``mutation_probe_not_counted``
      - fails as expected
-     - 168,153
-     - 6 s
+     - 199,325
+     - 26 s
    * - ``mutation_remote_error_by_attempt``
      - fails as expected
      - 2,508
@@ -476,7 +506,7 @@ error was found, which varies a little from run to run with two threads.
      - under 1 s
    * - ``mutation_mask_kept_past_cack``
      - fails as expected
-     - 2,983
+     - 831
      - under 1 s
    * - ``mutation_sack_clears_mask``
      - fails as expected
@@ -503,12 +533,12 @@ error was found, which varies a little from run to run with two threads.
      - 17,207
      - 1 s
 
-The whole target took about five minutes. The traces of
+The whole target took about 27 minutes under that load. Every mutation
+fails with the same message as before the model gained its second path and
+the rotation turn, and no trace was read again in this run. The traces of
 ``delivery_lost_report``, ``mutation_mask_kept_past_cack`` and
-``mutation_sack_clears_mask`` were read and fail for the reasons given
-above. ``mutation_sack_clears_mask`` was run alone after the full run. The other mutations fail with the same
-messages as before the pending mask was added, and their traces were not
-read again.
+``mutation_sack_clears_mask`` were read in an earlier run and failed for the
+reasons given above.
 
 With the MPR shrink in the same run as every fault, the delivery model grew
 past 3,300,000 states without finishing its exploration inside the time
@@ -525,22 +555,29 @@ checker finds a case. The shortest case is a single packet. PSN 12 arrives
 and moves the cumulative ack to 13, its placement write completes and the
 SACK with cumulative ack and placed-through 13 leaves and is dropped. No bit
 is pending, so the responder sends nothing more, and the per-packet timer of
-12 expires before the ACK timer and resends a placed PSN. Under the
-protocol's rules a SACK in rotation goes out only when another trigger sends
-a SACK while no block is pending, so once the arrivals of a burst stop,
-nothing reports a lost tail until the ACK timer's probe. The assertion
-``received psn never reported`` holds in both configurations, so every
-arrival is sent in some SACK before the fabric falls quiet, and the weakness
-lies only in what follows a lost report. ``top_last_report_lost`` drives the
-same case at top level.
+12 expires before the ACK timer and resends a placed PSN. Once the arrivals
+of a burst stop, nothing reports a lost tail until the ACK timer's probe.
+The timer defaults make that probe come first (interface chapter, Timer
+defaults), and at them ``top_last_report_lost`` sees no per-packet resend,
+because the probe's SACK carries the final cumulative ack. The ACK timeout
+itself still retransmits the oldest unacknowledged PSN, which had arrived
+(known issues). The model does not order the two
+timers, so this check still fails. By the protocol's rules a case remains
+with the order kept, which the model was not run to show: the probe's SACK
+reports the rotation block, and when the lost report was of the other block
+of the run, a per-packet timer resends a delivered PSN after the probe. The assertion ``received psn never reported`` holds in
+every configuration, so every arrival is sent in some SACK before the fabric
+falls quiet, and the weakness lies only in what follows a lost report.
 
-The model cannot bound how long the bits of a lost SACK stay unreported
+The model cannot measure how long the bits of a lost SACK stay unreported
 while traffic keeps flowing, because its timers expire only when the fabric
-is quiet. By the rules above there is no such bound: rotation runs only when
-no block is pending, and steady arrivals keep some block pending, so a block
-that gets no new arrival (a full block above a hole) is reported again only
-when the cumulative ack passes it, a duplicate lands in it, or a SACK finds
-the mask clear. ``top_sack_drop_above_hole`` drives that case at top level.
+is quiet. The rotation turn gives the bound instead: every fourth SACK of a
+QP reports the next block of its run in rotation, so a block of a run of
+16 is reported again within 64 SACKs of the QP even while steady arrivals
+keep other blocks pending. ``deliver_sack_dropped_busy`` keeps a block
+pending with duplicates after a lost SACK and checks that the lost block
+comes again within four SACKs per block of the run, and
+``top_sack_drop_above_hole`` drives the case at top level.
 
 A duplicate whose block the run no longer holds (below the cumulative ack's
 block, or on a QP that has released its blocks) marks nothing, and its

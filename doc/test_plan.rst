@@ -45,6 +45,17 @@ A received frame that is cut short carries the trimmed codepoint, and any
 other carries the codepoint of its class, since the fabric model changes only
 ECN and trims.
 
+Control frames queued for a plane are drained when its link drops, so they
+never reach the tap. The harness watches each plane's egress queue in both
+instances and hands every control frame dropped there to the scoreboard, with
+the cycle it was queued and the cycle the link dropped. A trimmed NACK queued
+before the drop, or no more than 32 cycles after it, counts as the answer to
+its trimmed arrival. The same PSN must then arrive whole at the responder by
+the end of the test, unless the flow is in error or its responder closed, so
+the requester's timers must recover the packet. Any other trimmed arrival
+without its NACK at the transmit tap fails the test. Gaps in a responder's
+SACK sequence are still allowed once any link has gone down.
+
 Targets
 -------
 
@@ -59,15 +70,18 @@ Targets
        control frames at most 3% of the wire, and no drop inside either
        instance, at 4,096, 1,024 and 256 bytes
      - ``top_throughput_4096``, ``top_throughput_1024``,
-       ``top_throughput_256``; each reports the busy fraction, the data share
-       and the control share of every plane and direction, then the drop
-       counters of the unit chapters read over the control slave
+       ``top_throughput_256``; each measures 40,000 cycles and reports the
+       busy fraction, the data share and the control share of every plane
+       and direction, the slot account of the probe ``dv/tb/lug_tb_perf.sv``,
+       then the drop counters of the unit chapters read over the control
+       slave; ``make perf`` runs two more seeds of each
    * - NACK at the receive port to retransmit first beat within 64 cycles,
        plane idle, 1,024 bytes, memory at 1.2 microseconds
      - ``top_nack_latency``
    * - 1% drop, 5% trim, reordering up to 256 packets over 64 paths: goodput
-       at least 90% of the lossless figure, measured over 40,000 cycles so
-       that one hole does not decide it
+       at least 90% of the lossless figure, each phase measured over 80,000
+       cycles after 34,000 of settling, so that the bytes held behind open
+       holes are the same at both ends of the window
      - ``top_lossy`` and ``top_lossy_2`` to ``top_lossy_5``, one seed each
    * - one plane blackholed: no QP errors, survivors at 90% of their rate
        within 2,000 cycles of the port status update
@@ -100,6 +114,18 @@ Directed cases
        edge while the new first PSN is lost (DR-16): no success CQE for data
        that never arrived; the same reuse from PSN 0
      - ``top_psn_reuse``, ``top_qp_reuse``
+   * - one side of a QP reset and made ready from PSN 0 while the peer's
+       responder keeps cumulative ack 0x2C0 (DR-22): every SACK of the peer is
+       dropped and counted as beyond the next PSN, and the Writes end with the
+       retry status and no success CQE
+     - ``top_reset_one_side_stale``
+   * - a SACK of an earlier connection, with a valid ICRC, injected after
+       both sides were reset and made ready 2^23 + 0x100 PSNs past the old
+       next PSN (DR-22), then the same SACK rewritten with the new start as
+       cumulative ack so that only its placed-through PSN lies beyond: each
+       dropped and counted once, no CQE or retransmit follows, and every
+       Write completes once
+     - ``top_stale_sack_inject``
    * - a QP context never written since reset made ready with a starting
        PSN in the middle of a block in each direction, the first PSN lost
        while more than a window is posted (DR-16)
@@ -122,9 +148,8 @@ Directed cases
        after reuse from PSN 0 with the same hole no SACK reports a PSN that
        has not arrived in the new connection
      - ``top_pending_mask_reset``
-   * - every SACK that reports the last PSNs of a Write lost, with the
-       per-packet timer shorter than the ACK timer: no PSN that reached the
-       responder is retransmitted
+   * - every SACK that reports the last PSNs of a Write lost, at the timer
+       defaults: no PSN that reached the responder is retransmitted
      - ``top_last_report_lost``
    * - a plane failing between commit and the payload read (DR-15): the
        other QPs keep running while it is down, and the retransmits after it
@@ -195,6 +220,22 @@ Directed cases
      - ``top_resource_retry``, ``top_resource_retry_error_all`` (the 64
        holders put in error at once), ``top_resource_retry_overlap`` (new
        Writes posted while they are flushed)
+   * - a burst of 64 PSNs of one QP refused by a full responder pool within
+       one backoff round: one count against a resource retry limit of 3, so
+       the QP stays ready and every Write completes
+     - ``top_resource_burst``
+   * - the requester's descriptor writes held for 50,000 cycles while 64 QPs
+       send Write and WriteIMM both ways: no deadlock, no CQE, doorbell or
+       event dropped, and every CQE exactly once and in order after release
+     - ``top_stalled_cqe``
+   * - one QP in a resource backoff of 32,768 cycles and one whose every path
+       is DENIED beside 63 QPs at 256 bytes with trims (DR-20): a's plane rate
+       at least 0.9 of the rate measured before the two QPs were held, every
+       trimmed PSN of the others retransmitted at most 64 cycles (the
+       tracker's limit between offers while a QP is declined) later after
+       its NACK than the slowest before, and the denied QP ends with the
+       retry status; on both builds
+     - ``top_rtx_offer_isolation``
    * - every frame at both ports of every top-level test carries the
        codepoint of its class, and a trimmed frame the trimmed one, under
        codepoints other than the reset values
@@ -265,6 +306,35 @@ Directed cases
    * - the model-checking findings: a probe not counted, a SACK in the cycles
        after a commit of its QP, and a stale per-packet expiry
      - ``trk_ind_probe_count``, ``trk_ind_forward``, ``trk_ind_stale_expiry``
+   * - marks on every path of a QP at the same rate (20%) with the window
+       held by the congestion profile: every path keeps 0.7 of the mean
+       share, the rate stays within 0.9 of the unmarked window, and no QP
+       has more paths in SKIP than two GOOD paths per plane leave
+     - ``top_ecn_even``
+   * - the lossy test's uniform 1% drop and 5% trim over 64 paths: every
+       path keeps half of the mean share and no QP has more paths in SKIP
+       than two GOOD paths per plane leave; each path's share is printed
+     - ``top_ecn_uniform_trim``
+   * - steady traffic on eight QPs with reordering in which one SACK that
+       reports PSNs above its cumulative ack is lost: those PSNs are
+       reported again within the interface's bound of SACKs, and no PSN that
+       reached the responder is sent again, at the reset coalescing settings
+     - ``top_sack_lost_rerun``
+   * - the path manager's reflected-path scoring (raise by the capped
+       weight, clean reports, the SKIP test against the QP's mean with the
+       plane minimum, the decay per set number of SACKs) against the
+       independent model, command by command
+     - ``path_ind_random``, ``path_ind_backpressure``, ``path_ind_rotation``
+       and the other lines of ``dv/unit/path_ind``
+   * - SACKs whose cumulative ack or placed-through PSN lies past the next
+       PSN dropped whole and counted, bitmask bits past the next PSN
+       ignored, resource NACKs counted once per backoff round, the reflected
+       path of newer SACKs on the acknowledgment event, path gates that take
+       a QP out of the retransmit queue while its ACK timeouts still count,
+       and declined offers returned with their attempt
+     - ``trk_ind_beyond_next``, ``trk_ind_forged_sack``,
+       ``trk_ind_rnr_round``, ``trk_ind_refl``, ``trk_ind_gate``,
+       ``trk_ind_decline``, ``trk_ind_gate_held``
    * - the receive parser's plane counters, the delivery layer's unit row
        and the path manager's totals and per-QP rows loaded over the control
        slave and read back. Each loaded counter then goes on from its loaded
@@ -533,8 +603,9 @@ not selected, because the unit lines of those units already run. ``make
 coverage COVERAGE_TESTS=. COVERAGE_SKIP=`` runs every line.
 
 The figures below come from one ``make coverage`` run of the selection, in
-a clean-clone run of CI on an 8-core machine: 223 runs, all passed, with
-the six lines marked ``known_issue`` not run.
+a clean-clone run of CI on an 8-core machine before the latest round of
+changes: 223 runs, all passed, with the six lines then marked
+``known_issue`` not run.
 
 .. list-table::
    :header-rows: 1

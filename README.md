@@ -54,6 +54,21 @@ reports a backpressure level from its fill, which the requester's window
 follows. The work engine and the tracker run each per-message operation at
 one per cycle.
 
+Path steering: every packet carries its path index in METH, and a SACK
+reflects the entropy value and path of the latest ECN-marked arrival, so the
+path manager raises only that path's score and sends a path to SKIP only
+above the QP's mean score, keeping a set number of good paths per plane.
+Every fourth SACK of a QP reports the next block in rotation, so the bits of
+a lost SACK come again within a stated bound. The requester drops and counts
+a SACK that acknowledges PSNs it has not sent (an earlier connection's),
+counts resource NACKs once per backoff round, keeps QPs in backoff or with
+their paths closed out of its retransmit queue, and returns an offer the
+scheduler declines to the queue's tail. Placed-through moves are coalesced
+per QP while the work engine is held, so held CQE writes never stop the
+tracker. The fetch unit paces host reads to the read data channel. The timer
+defaults follow one rule (interface chapter, Timer defaults), and the
+throughput and lossy tests run at them.
+
 At top level, two instances run back to back through a fabric model with
 per-path delay, drop, trim, ECN marking and plane failure, over AXI memory
 models, against a transaction-level reference model and scoreboard, and every
@@ -71,11 +86,15 @@ starting PSN, ECN, delay and pacing in the congestion law, path blackholes
 and port status races, endpoint operations, the event queue, statistics
 against the scoreboard, two long stress runs, a random run of Writes and
 WriteIMMs under every fabric fault, a plane flap and a short responder pool
-at once on both builds, the plane rate at 4,096- and
-1,024-byte payloads, and lossy goodput on five seeds. The tracker and the
-path manager also have independent testbenches written from the
-specification. The throughput target at 256 bytes is not met. Every missing
-or failing item is in [doc/known_issues.rst](doc/known_issues.rst).
+at once on both builds, an earlier connection's SACKs after a reset of one
+side or injected after a reset of both, a refused burst of 64 packets, CQE
+writes held for 50,000 cycles, retransmit offers beside QPs held in backoff
+or with every path closed, ECN marks on two paths, on every path and uniform
+trims, a lost SACK's bits reported again, the plane rate at all three
+payload sizes over 40,000 cycles, and lossy goodput on five seeds, both at
+the timer defaults. The tracker and the path manager also have independent
+testbenches written from the specification. Every missing or failing item is
+in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Documents
 
@@ -92,6 +111,7 @@ or failing item is in [doc/known_issues.rst](doc/known_issues.rst).
 ```
 make lint      # Verilator -Wall and slang on both builds
 make test      # every unit and top-level test in the simulator
+make perf      # the throughput tests on two more seeds each, dv/top/perf.txt (outside CI)
 make elab      # synthesis lint of both builds: no latch, loop, undriven or multiply driven net
 make mutants   # the 30 deliberate test bugs of dv/mutants/mutants.tsv, each against its test
 make formal    # the SymbiYosys proofs
@@ -108,23 +128,27 @@ their versions and their command lines are in [tools/README.rst](tools/README.rs
 
 ## Measured results
 
-Figures below come from the make target named beside each.
+Figures below come from the make target named beside each. The throughput
+tests print a slot account of each direction beside them, and `make perf`
+runs them on two more seeds.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads | 0.97, control frames at most 3% | 0.980 (a to b), 0.974 (b to a), control 1.7% | `make test` (`top_throughput_4096`) |
-| same, 1,024-byte payloads | 0.97, control at most 3% | 0.976, 0.986, control 1.7% and 1.6% | `make test` (`top_throughput_1024`) |
-| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.936, 0.931, control 2.6% each way | `make test` (`top_throughput_256`) |
+| aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles | 0.97, control frames at most 3% | 0.999 (a to b), 1.000 (b to a), control 1.7% each way; worst of seeds 22 and 32 0.999 | `make test` (`top_throughput_4096`), `make perf` (`top_throughput_4096_s2`, `_s3`) |
+| same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.998, control 2.3% each way; worst of seeds 23 and 33 0.997 | `make test` (`top_throughput_1024`), `make perf` (`top_throughput_1024_s2`, `_s3`) |
+| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.991, control 2.6% each way; worst of seeds 24 and 34 0.991 | `make test` (`top_throughput_256`), `make perf` (`top_throughput_256_s2`, `_s3`) |
 | NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 63 cycles | `make test` (`top_nack_latency`) |
-| goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless | at least 0.90 | 0.948 to 0.964 on five seeds | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
+| goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.943 to 0.978 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +10 to +100 ps in the eleven units, +113 ps for `lug_top` as a whole | `make synth` |
-| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | `lug_work`, `lug_fetch`, `lug_ctrl`, `lug_cc`, `lug_feedback` pass every check (the last three with earlier floorplan settings and on RTL before their last changes); `lug_framer`, `lug_deliver`, `lug_path`, `lug_tracker`, `lug_sched` and `lug_rx` fail routing at macro pin edges (620, 55, 151, 3,063, 42 and 1,105 violations); setup met at global route in all of them | `make pnr` |
-| RTL line and branch coverage: unit lines of the design's units and 28 top-level lines | 90% each, every plan cover point | 99.1% of lines, 97.1% of branches, 64 of 64 plan cover points, 223 runs | `make coverage` |
-| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes | `make gatesim` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +5 to +111 ps in the eleven units, each on the RTL of its own last change before the final merge; `lug_top` as a whole +113 ps before this round's changes, not run again | `make synth` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | `lug_tracker` and `lug_rx` pass every check under the present settings, which block M5 over the macro pin strips; `lug_work`, `lug_fetch`, `lug_sched`, `lug_ctrl`, `lug_cc`, `lug_feedback` pass every check under earlier settings (the last three on RTL before their last changes); `lug_framer`, `lug_deliver` and `lug_path` failed routing at macro pin edges under earlier settings (620, 55 and 151 violations), with setup met at global route, and have not been run under the present ones | `make pnr` |
+| RTL line and branch coverage: unit lines of the design's units and 28 top-level lines | 90% each, every plan cover point | 99.1% of lines, 97.1% of branches, 64 of 64 plan cover points, 223 runs, in the CI run of the previous release; not measured again on the final RTL | `make coverage` |
+| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes, on the netlist of the RTL before this round's changes; not run again | `make gatesim` |
 
-This is release 1.0, and the version register reads 1.0. It does not meet
-two targets, each listed after a second attempt: six of the eleven units
-fail routing in `make pnr`, and the plane rate at 256-byte payloads is
-missed. The reasons and every other open item are in the known-issues list,
-which holds no known data corruption or hang.
+The version register reads 1.0. The layout sign-off of `make pnr` is not
+met: under the present settings, which block M5 over the macro pin strips,
+`lug_tracker` and `lug_rx` (the two units with the most router violations
+before) pass every check, but the other units have not been laid out under
+them, and no unit has been laid out on the RTL of the final merge. The
+reasons and every other open item are in the known-issues list, which holds
+no known data corruption or hang.
