@@ -24,7 +24,6 @@ export LAYER_PARASITICS_FILE = $(LUG_SYN)modes.tcl
 export CORE_UTILIZATION ?= 50
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 4 4
-export POST_MACRO_PLACE_TCL = $(LUG_SYN)macro_tracks.tcl
 
 # pins
 # The units' ports run to thousands of bits, more than every second track of
@@ -36,4 +35,5 @@ export IO_PLACER_V = M5 M7
 
 # hooks
 export PRE_CTS_TCL = $(LUG_SYN)reset_timing.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(LUG_SYN)macro_pins.tcl
 export POST_FINAL_REPORT_TCL = $(LUG_SYN)signoff.tcl
