@@ -5,7 +5,9 @@ PYTHON ?= python3
 
 # simulation, one test per call; the runner fills in the braces
 SIM ?= poppy
-SIM_TEST = $(SIM) sim -f {filelist} --top {top} --seed {seed} {extra} {plusargs}
+# threads per simulation; the runner starts one simulation per core
+SIM_THREADS ?= 2
+SIM_TEST = $(SIM) sim -f {filelist} --top {top} --seed {seed} --threads $(SIM_THREADS) {extra} {plusargs}
 SIM_RANDOM_INIT = --two-state=random:{seed} --two-state-module {module}
 # a simulator log line that marks a compile or elaboration error
 SIM_BUILD_ERROR = ^[^ :]+(:[0-9]+)?: error:
