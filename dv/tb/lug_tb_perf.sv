@@ -388,6 +388,8 @@ module lug_tb_perf
 
 endmodule
 
+// the probes name the RTL hierarchy, which a flat netlist does not have
+`ifndef LUG_TB_NETLIST
 bind lug_top lug_tb_perf u_perf (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -467,3 +469,4 @@ bind lug_top lug_tb_perf u_perf (
     .present_i       (u_framer.u_read.present_q),
     .pending_i       (u_framer.u_read.pending_q)
 );
+`endif

@@ -279,6 +279,10 @@ module top_tb;
   endfunction
 
   // control frames drained with a plane that went down
+  // The drain monitors probe the framer's egress queues, which a flat netlist
+  // does not have, so gate-level runs leave them out and the scoreboard hears
+  // of no drained control frame there.
+`ifndef LUG_TB_NETLIST
   for (genvar plane = 0; plane < Planes; plane++) begin : g_drain
     lug_ref_drain #(
         .Instance  (0),
@@ -320,6 +324,7 @@ module top_tb;
       u_drain_b.sink = sb;
     end
   end
+`endif
 
   // background: invariant timer, plane status, CQ polling
   always @(posedge u_top.clk) begin
