@@ -13,6 +13,8 @@ import run_tests  # noqa: E402
 # RTL folders that the netlist does not replace: packages and macro models
 KEPT_FOLDERS = ("rtl/pkg/", "rtl/macros/")
 SMALL_DEFINE = "LUG_BUILD_SMALL"
+# leaves out the testbench probes that name the RTL hierarchy
+NETLIST_DEFINE = "+define+LUG_TB_NETLIST"
 
 
 class ListError(Exception):
@@ -60,7 +62,8 @@ def netlist_list(test, netlist, cells, build):
         raise ListError(f"{test.filelist} is not a list of the {build} build")
     if not bench:
         raise ListError(f"{test.filelist} names no testbench file")
-    ordered = list(dict.fromkeys(options + packages + macros + [netlist] + cells + bench))
+    ordered = list(dict.fromkeys(options + [NETLIST_DEFINE] + packages + macros + [netlist] + cells
+                                 + bench))
     return ordered
 
 
