@@ -82,54 +82,54 @@ pin.
      - ``m_axi_rid_i[2]``
      - ``u_rd.used_q[11]``
    * - ``lug_sched``
-     - 15
-     - 86,624
-     - 113,594
+     - 12
+     - 86,637
+     - 114,067
      - 28
-     - ``u_back.u_half.h_lines_q[3]``
-     - ``u_back.u_credits.ift_free_q[12]``
+     - ``u_back.u_commit.c_done_q[0]``
+     - ``u_back.u_half.h_remote_low_q[31]``
    * - ``lug_cc``
-     - 43
-     - 54,362
-     - 44,828
+     - 13
+     - 54,068
+     - 42,815
      - 14
      - ``u_law.s3_window_recip_q[1]``
      - ``u_law.s4_interval_product_q[54]``
    * - ``lug_tracker``
-     - 100
-     - 267,052
-     - 177,230
-     - 560
-     - ``u_walk.u_jobs.read_ptr_q[1]``
+     - 80
+     - 265,010
+     - 178,948
+     - 530
+     - ``u_walk.u_jobs.read_ptr_q[0]``
      - ``u_ift.u_free_list.push_ready_q``
    * - ``lug_fetch``
-     - 34
-     - 30,799
-     - 55,862
+     - 6
+     - 30,561
+     - 57,400
      - 8
-     - ``fr_cmd_ready_i``
-     - ``u_issue.u_out_skid.out_data_q[58]``
+     - ``counted_q[3]``
+     - ``stats_q[255]``
    * - ``lug_framer``
-     - 73
-     - 64,423
-     - 166,558
+     - 67
+     - 64,451
+     - 166,295
      - 113
-     - ``plane_up_i[2]``
-     - ``g_plane[2].u_egress.stats_q[63]``
+     - ``plane_up_i[3]``
+     - ``g_plane[3].u_egress.u_out_skid.out_data_q[68]``
    * - ``lug_path``
-     - 23
-     - 172,145
-     - 193,215
+     - 5
+     - 172,725
+     - 200,259
      - 57
-     - ``u_mid.s2_q[46]``
-     - ``u_mid.s3_pick_mask_q[41]``
+     - ``u_mid.s2_q[41]``
+     - ``u_mid.s3_skip_bound_q[10]``
    * - ``lug_feedback``
-     - 37
-     - 76,223
-     - 98,329
+     - 9
+     - 76,279
+     - 98,766
      - 32
      - ``now_i[0]``
-     - ``deadline_q[19]``
+     - ``deadline_q[31]``
    * - ``lug_rx``
      - 23
      - 47,276
@@ -138,40 +138,55 @@ pin.
      - ``glb_i[121]``
      - ``count_q[745]``
    * - ``lug_deliver``
-     - 42
-     - 153,334
-     - 113,308
+     - 37
+     - 153,427
+     - 114,916
      - 81
-     - ``u_pipe.fin1_qp_q[6]``
-     - ``u_pipe.bits_waddr_q[1]``
+     - ``u_pipe.u_ctx.g_macro.read_row_q``
+     - ``u_pipe.s2_offset_q[63]``
    * - ``lug_top``
-     - 113
-     - 1,180,724
-     - 1,313,731
-     - 1305
-     - ``m_axi_desc_rid_i[3]``
-     - ``u_work.u_rd.used_q[20]``
+     - 85
+     - 1,178,613
+     - 1,316,386
+     - 1,275
+     - ``u_tracker.u_walk.u_jobs.read_ptr_q[1]``
+     - ``u_tracker.u_ift.u_free_list.push_ready_q``
 
+Every row comes from ``make synth`` on the RTL of commit 83fcac6, the units
+in two calls that named them in ``SYNTH_TOPS`` and ``lug_top`` in a third.
 Every unit and ``lug_top`` meet the clock in the synthesis estimate,
-``lug_ctrl`` by 10 ps and ``lug_sched`` by 15 ps.
+``lug_path`` by 5 ps, ``lug_fetch`` by 6 ps and ``lug_feedback`` by 9 ps.
 Synthesis spends spare time on area, so these figures stay close to zero
-whatever the logic depth: the same estimate of ``lug_path`` and ``lug_rx``
-with the period cut to 1,700 ps still meets it. The margins of the small
-build after layout are in the next section. The ``lug_work``,
-``lug_tracker`` and ``lug_top`` rows come from a ``make synth`` run of the
-final RTL, and the other rows from one run of every unit just before the
-last changes to the work engine and the tracker, which touched no other
-unit. ``lug_top`` has 1,313,731 cells, 293,220 of them registers, and meets
-the clock by 113 ps. Its RTL instantiates 1,316 macros and its netlist holds
-1,305. The small build's ``lug_top``, synthesized for the gate-level run,
-has 885,882 cells and meets the clock by 53 ps.
+whatever the logic depth. An earlier estimate of ``lug_path`` and ``lug_rx``
+with the period cut to 1,700 ps still met it, and it has not been repeated on
+this RTL. The margins of the small build after layout are in the next
+section.
 
-``make synth`` accepts a macro that the RTL instantiates and the netlist
-lacks only where ``syn/unread_macros.txt`` names its memory, and lists each
-one. In ``lug_top`` these are tiles of the receive parser's dispatch queues to
-the delivery layer (``u_rx.u_merge.u_dl_fifo``) and to the tracker
-(``u_rx.u_merge.u_trk_fifo``), which hold only header fields that those units
-never read.
+``lug_top`` has 1,316,386 cells, 293,046 of them registers, and meets the
+clock by 85 ps on a path inside the tracker. Its RTL instantiates 1,286
+macros and its netlist holds 1,275. ``make synth`` accepts a macro that the
+RTL instantiates and the netlist lacks only where ``syn/unread_macros.txt``
+names its memory. In ``lug_top`` the eleven removed macros are five tiles of
+the receive parser's dispatch queue to the delivery layer
+(``u_rx.u_merge.u_dl_fifo``) and six of its queue to the tracker
+(``u_rx.u_merge.u_trk_fifo``), which hold only header fields that those
+units never read.
+
+The small build's ``lug_top`` is synthesized for the gate-level run with
+``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``, on the same RTL. It has
+905,222 cells, 227,724 of them registers, and an area of 275,182 um2, and
+its netlist holds 339 of the 350 macros of its RTL, less the same eleven
+tiles. It misses the clock by 1 ps in the estimate. The worst path starts at
+the timestamp register of the control unit (``u_ctrl.u_regs.now_q[0]``) and
+ends in the output FIFO of the path manager
+(``u_path.u_tail.u_out.u_ctrl.mem_q[0][253]``), through 33 cells, 29 of them
+full adders of one ripple chain. The only arithmetic on the timestamp in
+``lug_path`` is the service time subtraction of its emit stage
+(``u_path.u_tail.u_emit``). The flat netlist gives this path the whole
+period across the unit boundary. In the unit-by-unit layout it is cut at the
+``now_i`` port of ``lug_path``, where each side gets half the period, and
+the large ``lug_path`` meets the clock with that port delay. A run of the
+small build's ``lug_top`` on earlier RTL met the clock by 53 ps.
 
 Layout
 ------
@@ -516,19 +531,30 @@ until reset or a write sets it. The test passes by the same rule as in
    * - ``lug_cc``, large build, synthesized
      - ``cc_law``
      - pass
-   * - ``lug_top``, small build, synthesized (885,882 cells), both instances
+   * - ``lug_top``, small build, synthesized (905,222 cells), both instances
      - ``top_smoke``
-     - pass, 127 s
+     - pass, 162 s
 
-A copy of the small synthesized netlist in which the inverter driving
-``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small`` with
-262 errors, so the run does compare the netlist's outputs. The ``lug_top``
-run was made on the final RTL. The ``lug_cc`` rows were run before the
-congestion controller was split into modules and have not been repeated. Every top-level test checks that each
-handshake output and ``irq_o`` of both instances is known from the power-up
-reset on, so that run also shows the netlist leaving reset with its control
-outputs known; a copy in which ``irq_o`` was driven unknown failed that
-check.
+A copy of the small synthesized ``lug_cc`` netlist in which the inverter
+driving ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small``
+with 262 errors, so the run does compare the netlist's outputs. The
+``lug_cc`` rows were run before the congestion controller was split into
+modules and have not been repeated.
+
+The ``lug_top`` row is of the small netlist of the synthesis section, on the
+RTL of commit 83fcac6. Every top-level test checks that each handshake output
+and ``irq_o`` of both instances is known from the power-up reset on, so that
+run also shows the netlist leaving reset with its control outputs known. A
+copy of the same netlist in which ``irq_o`` was driven unknown failed that
+check in both instances.
+
+The netlist is flat, so the testbench probes that name the RTL hierarchy
+cannot reach into it. ``make gatesim`` defines ``LUG_TB_NETLIST``, which
+leaves out the drain monitors of the framer's egress queues and the
+throughput account. In a gate-level run the scoreboard is therefore told of
+no control frame drained with a plane that went down, and a test that reads
+the throughput account fails. ``top_smoke`` takes no plane down and reads no
+account.
 
 Known issues
 ------------
@@ -552,4 +578,13 @@ Known issues
        hold repair pads the inputs again.
    * - Gate-level runs cover ``lug_cc`` and the small ``lug_top`` only.
      - ``make gatesim`` takes one unit and test at a time, and no other unit
-       has been run.
+       has been run.   * - The small build's ``lug_top`` misses the clock by 1 ps in the
+       synthesis estimate.
+     - Its worst path crosses from ``lug_ctrl`` into ``lug_path``, which the
+       flat netlist times over the whole period. The large ``lug_top`` and
+       every unit meet the clock, and the small netlist serves only the
+       gate-level run.
+   * - Gate-level runs have no drain monitors and no throughput account.
+     - Both probe the RTL hierarchy, which the flat netlist lacks, so a
+       test that takes a plane down or reads the account is not a valid
+       gate-level test.
