@@ -431,6 +431,13 @@ task automatic test_throughput(int payload);
   // 4,000 cycles from a message's last packet to its CQE (the 3,000-cycle
   // SACK timeout, the host write and the round trip).
   int depth = int'(plusarg_int("depth", payload == 256 ? 32 : 32 * 1024 / length));
+  int fabric_delay = int'(plusarg_int("fabric_delay", 200));
+  // fewest messages each way that must be sent but not yet placed through at
+  // once, 0 for no such check
+  int reach_messages = int'(plusarg_int("reach_messages", 0));
+  int window = int'(plusarg_int("window", 40_000));
+  int sample_cycles = 250;
+  int peak_open[2] = '{0, 0};
   real worst = 1.0;
   real worst_control = 0.0;
   define_profile(0, 64, 0, Planes);
@@ -441,6 +448,7 @@ task automatic test_throughput(int payload);
   quick_setup();
   u_top.u_host_mem_a.cfg.read_latency = 510;
   u_top.u_host_mem_b.cfg.read_latency = 510;
+  u_top.u_fabric.model.default_cfg.delay = fabric_delay;
   start();
   for (int qp = 0; qp < qps; qp++) setup_pair(qp, mtu, 0);
   fork
@@ -450,9 +458,22 @@ task automatic test_throughput(int payload);
   u_top.wait_cycles(int'(plusarg_int("warmup", 10_000)));
   u_top.u_fabric.start_monitors();
   perf_snapshot();
-  u_top.wait_cycles(int'(plusarg_int("window", 40_000)));
+  for (int waited = 0; waited < window;) begin
+    int step = window - waited < sample_cycles ? window - waited : sample_cycles;
+    u_top.wait_cycles(step);
+    waited += step;
+    for (int side = 0; side < Sides; side++)
+      if (messages_sent_unplaced(side) > peak_open[side])
+        peak_open[side] = messages_sent_unplaced(side);
+  end
   u_top.u_fabric.stop_monitors();
   perf_report();
+  $display("fabric delay %0d cycles each way; most messages sent but not yet placed through: a>b %0d, b>a %0d",
+           fabric_delay, peak_open[0], peak_open[1]);
+  for (int side = 0; side < Sides; side++)
+    if (peak_open[side] < reach_messages)
+      fail($sformatf("at most %0d messages of side %0d in flight, fewer than the %0d to reach",
+                     peak_open[side], side, reach_messages));
   for (int direction = 0; direction < 2; direction++) begin
     string name = direction == DirAToB ? "a>b" : "b>a";
     real busy = 0.0;
@@ -484,6 +505,21 @@ task automatic test_throughput(int payload);
   for (int side = 0; side < Sides; side++) check_internal_drops(side);
   finish(0);
 endtask
+
+// Messages of one side whose first packet has left but whose placed-through
+// PSN has not reached the requester. Each of them holds a message table entry.
+function automatic int messages_sent_unplaced(int side);
+  int count = 0;
+  foreach (sb.model.flows[id]) begin
+    lug_ref_flow flow = sb.model.flows[id];
+    if (flow.cfg.requester_instance != side) continue;
+    for (int index = flow.oldest_open; index < flow.msgs.size(); index++) begin
+      if (flow.msgs[index].first >= flow.next_new) break;
+      count++;
+    end
+  end
+  return count;
+endfunction
 
 function automatic bit messages_open();
   foreach (sb.model.flows[id]) begin
