@@ -4,9 +4,9 @@ Design review
 The architecture was reviewed before design work by reviewers who had only
 the requirements and the plan, and reviewed again later in the same way. Each
 finding below was shown with a failing case and is fixed in the design. The
-last column names the tests that cover it, unit tests first; "planned" means
-that the test is in the test plan but does not exist yet. Whether each named
-test passes is kept in the known-issues list.
+last column names the tests that cover it, unit tests first, and the model
+runs of ``make model`` where a mutation of the protocol model stands for the
+fault. Whether each named test passes is kept in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -56,7 +56,9 @@ test passes is kept in the known-issues list.
      - Retransmits bypass the MPR edge.
      - high
      - As DR-5: the commit stage checks retransmits against the edge.
-     - ``tracker_mpr_shrink``; edge assertion at the scheduler's commit in every test
+     - ``tracker_mpr_shrink``; the scoreboard's edge check on every data
+       frame of every top-level test, and the edge assertion at the
+       scheduler's commit
    * - DR-7
      - A commit already past the scheduler reaches the tracker after an
        error release; its block leaks and the QP is flushed twice.
@@ -100,11 +102,13 @@ test passes is kept in the known-issues list.
      - Sent lines stay resident; a resident retransmit needs no host read.
      - ``tracker_nack_latency``; ``top_nack_latency``
    * - DR-14
-     - The message table cannot hold enough single-packet messages for long
-       round trips.
+     - A message table of 2,048 entries, 512 of them held by prefetch,
+       cannot hold enough single-packet messages for long round trips, so
+       256-byte messages cannot use the in-flight table's reach beyond a
+       round trip of about 7 microseconds.
      - medium
      - The message table holds the in-flight table plus 64 QPs' prefetch.
-     - planned: 256-byte throughput at the longest fabric round trip
+     - ``top_throughput_256_long_rtt``
    * - DR-15
      - A new-data command goes back to the tracker at the path stage after
        its lines were allocated and tagged; its retransmit finds the tag and
@@ -143,8 +147,8 @@ test passes is kept in the known-issues list.
      - Mask bits are cleared as their blocks are freed, the mask and the
        coalescing timer are cleared on idle release, QP error and QP reset,
        and the SACK builder reads only the current run.
-     - ``top_idle_sack_quiet``, ``top_pending_mask_reset``,
-       ``mutation_mask_kept_past_cack``
+     - ``top_idle_sack_quiet``, ``top_pending_mask_reset``; the delivery
+       model's mutation ``mutation_mask_kept_past_cack``
    * - DR-19
      - With 64 paths every new hole asks for an immediate SACK, which takes
        about 16% of the wire at 256 bytes while the busy fraction still reads
@@ -232,4 +236,4 @@ test passes is kept in the known-issues list.
      - medium
      - Every link change sends the full mask with a sequence number, repeated
        until the peer replies; older updates are ignored.
-     - ``path_port_status``
+     - ``path_port_status``, ``top_port_status_race``

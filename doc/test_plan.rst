@@ -175,10 +175,18 @@ Directed cases
      - ``top_trimmed_retransmit``
    * - every path of one plane denied in mid-message (DR-9)
      - ``path_plane_denied``, ``top_plane_denied``
+   * - the 256-byte throughput target with 1,500 cycles of fabric delay each
+       way and 64 messages posted per QP (DR-14). Each direction must at
+       some point hold more than 1,536 messages sent but not yet placed
+       through, the most that a message table of 2,048 entries with 512 held
+       by prefetch could keep. The delay lies beyond the one-way budget on
+       which the timer defaults rest, so ACK timers may expire while the QPs
+       start.
+     - ``top_throughput_256_long_rtt``
    * - MPR 1,024 with an unaligned cumulative ack (DR-1)
      - ``deliver_mpr_1024``, ``top_mpr_1024``
    * - pool nearly exhausted across many QPs (DR-2)
-     - ``deliver_pool_pressure``
+     - ``deliver_pool_pressure_small``, ``deliver_spray``
    * - retransmits racing acknowledgments (DR-3)
      - ``tracker_generation_race``
    * - prefetch refills racing the last packet (DR-4)
@@ -244,7 +252,7 @@ Directed cases
        which recovers after marking stops
      - ``top_ecn_paths``, ``top_ecn_paths_ack_all``
    * - ECN marks on every path cut the window to at most half and the rate
-       below half, a QP over one path and a QP whose paths all turn SKIP keep
+       below half, a QP over one path and a QP over eight paths keep
        sending, and both windows grow again after marking stops
      - ``top_ecn_window``
    * - fabric delay above the target delay cuts the window through the RTT
