@@ -203,6 +203,52 @@ module lug_path_issue
   assign cfg_o = cfg_q;
   assign hdr_o = hdr_q;
 
+  // Tracker and congestion reports issue in the order they were taken, a
+  // tracker report first when both were taken in one cycle, because two
+  // reports on one path need not commute. Each bit names the source of a
+  // waiting report, oldest in bit 0, and the two input registers hold at
+  // most four.
+  localparam int unsigned OrderDepth = 4;
+
+  logic [OrderDepth-1:0] order_q;
+  logic [OrderDepth-1:0] order_next;
+  logic [2:0] order_count_q;
+  logic [2:0] order_count_next;
+  logic trk_accept;
+  logic cc_accept;
+  logic cc_first;
+
+  assign trk_accept = trk_evt_valid_i && trk_evt_ready_o;
+  assign cc_accept = cc_evt_valid_i && cc_evt_ready_o;
+  assign cc_first = order_q[0];
+
+  always_comb begin
+    order_next = order_q;
+    order_count_next = order_count_q;
+    if (trk_take || cc_take) begin
+      order_next = order_q >> 1;
+      order_count_next = order_count_q - 1'b1;
+    end
+    if (trk_accept) begin
+      order_next[order_count_next[1:0]] = 1'b0;
+      order_count_next = order_count_next + 1'b1;
+    end
+    if (cc_accept) begin
+      order_next[order_count_next[1:0]] = 1'b1;
+      order_count_next = order_count_next + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_q       <= '0;
+      order_count_q <= '0;
+    end else begin
+      order_q       <= order_next;
+      order_count_q <= order_count_next;
+    end
+  end
+
   // slot choice
   logic even_q;
   logic bubble_q;
@@ -223,8 +269,8 @@ module lug_path_issue
   // a request waits one cycle after it is taken, while its GID set is registered
   assign bg_req[BgCfg] = cfg_full_q && !cfg_issued_q && !cfg_new_q && gate_room_i;
   assign bg_req[BgHdr] = hdr_full_q && !hdr_issued_q && ctrl_room_i && gate_room_i;
-  assign bg_req[BgTrk] = trk_valid;
-  assign bg_req[BgCc] = cc_valid;
+  assign bg_req[BgTrk] = trk_valid && !cc_first;
+  assign bg_req[BgCc] = cc_valid && cc_first;
   assign bg_req[BgProbe] = probe_valid_i && ctrl_room_i;
   assign bg_req[BgPs] = ps_valid_i && ctrl_room_i;
   assign bg_req[BgWalk] = walk_valid_i && gate_room_i;
@@ -385,5 +431,8 @@ module lug_path_issue
   `LUG_ASSERT(issue_in_even_cycle, !issue_o || even_q)
   `LUG_ASSERT(direct_cmd_behind_nothing, !(issue_cmd && cmd_direct) || !cmd_held)
   `LUG_ASSERT_ONEHOT0(one_source, {issue_qp, issue_cmd, issue_bg})
+  `LUG_ASSERT(report_order_room, order_count_q <= 3'(OrderDepth))
+  `LUG_ASSERT(report_order_empty, order_count_q != '0 || (!trk_valid && !cc_valid))
+  `LUG_ASSERT(report_order_head, order_count_q == '0 || (cc_first ? cc_valid : trk_valid))
 
 endmodule
