@@ -1868,6 +1868,45 @@ module lug_path_tb;
     final_checks("decay");
   endtask
 
+  // Reports of both sources on one QP in flight together, so both input
+  // registers fill and reports of the two sources are taken in one cycle. The
+  // model applies them in the order taken, a tracker report first in a tie.
+  task automatic report_burst(int q, int n, bit from_trk);
+    path_evt_t v;
+    for (int i = 0; i < n; i++) begin
+      v.qp = QpW'(q);
+      v.path = PathW'(rng.below(4));
+      if (from_trk) begin
+        v.kind = rng.below(2) == 0 ? PathEvtTimeout : PathEvtTrim;
+        v.weight = 8'(rng.between(1, 3));
+        trk_q.push_back(v);
+      end else begin
+        v.kind = rng.below(4) == 0 ? PathEvtClean : PathEvtEcn;
+        v.weight = 8'(rng.between(0, 6));
+        cc_q.push_back(v);
+      end
+      evt_busy[q]++;
+    end
+  endtask
+
+  task automatic test_report_order();
+    int q = 0;
+    probe_reply_ppm = 0;
+    configure(4, 1);
+    // probes would race the bursts, so none falls due within the test
+    set_unit_settings(16'h4000, 6);
+    set_profile_settings(0, 2, 4, 1, 0, 3);
+    for (int round = 0; round < 160; round++) begin
+      setup_qp(q, 0, 1);
+      report_burst(q, 6, 1);
+      report_burst(q, 6, 0);
+      quiesce();
+      check_states(q);
+      qp_state(q, QpReset);
+    end
+    final_checks("report_order");
+  endtask
+
   task automatic clear_latency();
     latency_min = 1 << 30;
     latency_max = 0;
@@ -1959,6 +1998,7 @@ module lug_path_tb;
       "trim_even": test_trim_even();
       "plane_min": test_plane_min();
       "decay": test_decay();
+      "report_order": test_report_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
