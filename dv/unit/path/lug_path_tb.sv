@@ -159,6 +159,8 @@ module lug_path_tb;
   bit [PsnW-1:0] next_psn[NumQp];
   int last_path[NumQp];
   longint changed_at[NumQp];
+  // when a state write last took a path out of ASSUMED_BAD
+  longint bad_written_at[NumQp][PathsPerProfile];
   longint global_changed_at = -1000;
   bit [NumPlanes-1:0] prev_local_mask;
   longint removed_at[NumPeers];
@@ -393,6 +395,7 @@ module lug_path_tb;
     row[5:4] = 2'(l);
     row[3:0] = 4'(sc);
     // the model moves first, because the gate may open before the answer
+    if (m.st[q][e] == PathAssumedBad) bad_written_at[q][e] = cycle;
     if (m.state_write(q, e, s, l, sc)) exp_gate[q].push_back(1);
     cfg_write(TblPathState, q * PathsPerProfile + e, row);
     changed_at[q] = cycle;
@@ -801,7 +804,10 @@ module lug_path_tb;
       return;
     end
     if (racing) begin
-      if (m.st[q][e] != PathAssumedBad && m.st[q][e] != PathGood) fail("probe of a path never bad");
+      // a probe built before a state write took its path out of ASSUMED_BAD
+      if (m.st[q][e] != PathAssumedBad && m.st[q][e] != PathGood &&
+          cycle - bad_written_at[q][e] >= EvtGuard)
+        fail("probe of a path never bad");
       m.probe_ptr[q] = (e + 1) % PathsPerProfile;
       want.path = e;
       want.plane = m.pplane[m.profile[q]][e];
@@ -1979,6 +1985,7 @@ module lug_path_tb;
     glb.plane_enable = '1;
     glb.tick_cycles = 16'(TickCycles);
     for (int q = 0; q < NumQp; q++) changed_at[q] = -1000;
+    for (int q = 0; q < NumQp; q++) bad_written_at[q] = '{default: -1000};
     wait_cycles(3);
     reset_dut();
     case (test_name)
