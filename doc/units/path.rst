@@ -193,6 +193,13 @@ manager posts ``EvtPathBad`` and queues the QP for probing. ``PathEvtAcked``
 clears the loss count. The tracker does not send it at present, so loss
 counts only fall when a path leaves ASSUMED_BAD or is written by software.
 
+Reports take effect one at a time, in the order the unit takes them on
+``trk_evt_i`` and ``cc_evt_i``, and a tracker report taken in the same cycle
+as a congestion report takes effect first. The order matters because two
+reports on one QP need not commute. A timeout that makes a path ASSUMED_BAD
+ahead of a mark on the same path leaves the mark no path to raise, while the
+mark first can send the path to SKIP and count it in totals word 5.
+
 DENIED is set and cleared only through ``TblPathState``. The QP state event
 ``QpReady`` returns every path of the QP to GOOD with loss count and score
 zero and sets its probe pointer to 0, so software writes DENIED after the QP
@@ -347,8 +354,10 @@ State events issue first, because a QP's initialization must precede its
 first command. Commands and the other sources then take slots in turn when
 both wait, and the other sources share a round robin: configuration,
 received headers, tracker reports, congestion reports, probes, port status
-sends and walk steps. An operation issues only when its output queues have
-room for it and the two operations ahead of it.
+sends and walk steps. Of a tracker report and a congestion report that both
+wait, only the one taken first requests a slot, so reports keep the order
+given under Scores, SKIP and losses. An operation issues only when its output
+queues have room for it and the two operations ahead of it.
 
 A command that finds a free even cycle, nothing held in its input register
 and no state event arriving issues in the cycle of its handshake on ``cmd_i``.
@@ -599,7 +608,8 @@ wrap.
    * - 3, 4
      - gate closes, gate opens
    * - 5
-     - paths entering SKIP
+     - paths that a report sends to SKIP (``TblPathState`` writes do not
+       count)
    * - 6
      - SKIP paths returned by the all-SKIP rule
    * - 7
@@ -696,7 +706,8 @@ comparison exact it lets a QP's commands run back to back but never lets a
 path report, probe reply or path state write for a QP overlap that QP's
 commands, and it changes planes, peer masks and egress marks only with no
 command in flight. A probe or port status frame built just before such a
-change is accepted with either the old or the new choice.
+change is accepted with either the old or the new choice. Outside
+``path_report_order`` a QP has one path report in flight at a time.
 
 .. list-table:: Tests (``dv/unit/path/tests.txt``)
    :header-rows: 1
@@ -757,6 +768,11 @@ change is accepted with either the old or the new choice.
      - decay periods 0, 5, 10 and 15 with ECN, clean and trim reports on
        every path, states read back against the model, then SACKs naming a
        SKIP path until every GOOD score is zero and the SKIP count unchanged
+   * - ``path_report_order``
+     - 160 rounds, each of six tracker reports (timeouts and trims) and six
+       congestion reports (marks and clean) on four paths of one QP sent
+       together with the loss limit at 1, path states read after each
+       round, and the SKIP total
    * - ``path_port_status``, ``path_port_status_large``
      - local plane failure and recovery with repeats until replies, a lost
        first update on the way down and on the way up, replies with an old
@@ -764,14 +780,13 @@ change is accepted with either the old or the new choice.
        lost and a reordered one, a peer with no plane left, an unknown
        sender, a full GID set, peer removal and reinsertion
 
-Every test of the list passes in the simulator on the present RTL except
-``path_latency_budget``, a known issue. The independent testbench
-(``dv/unit/path_ind``) was written for the earlier scoring, in which a score
-above an absolute limit made a path SKIP and scores leaked at rotation ends,
-and it was not run against the present rules. Before that change the tests of
-this list and of the independent testbench passed on seeds 20 to 27 (240
-runs); an earlier sweep found one testbench fault, a model that kept a stale
-egress mark across a reset, which is fixed. The testbench built and ran in
+Every test of this list and of the independent testbench
+(``dv/unit/path_ind``) passes in the simulator on the present RTL except
+``path_latency_budget``, a known issue. Under the earlier scoring, in which a
+score above an absolute limit made a path SKIP and scores leaked at rotation
+ends, the tests of both lists passed on seeds 20 to 27 (240 runs), and an
+earlier sweep found one testbench fault, a model that kept a stale egress
+mark across a reset, which is fixed. The testbench built and ran in
 Verilator (small build) before the latency and timing changes and was not run
 there again. As a check on the checks, faults were put into copies of the RTL
 outside the repository before the scoring change: a missed rotation end at
@@ -784,7 +799,10 @@ the present scoring, four faults were put into copies of the RTL outside the
 repository, each caught by the test named: the plane minimum ignored
 (``path_plane_min``), the decay never applied (``path_decay``), the SKIP
 test without the score sum (``path_ecn_even``) and clean reports ignored
-(``path_random`` and ``path_decay``).
+(``path_random`` and ``path_decay``). A copy of the RTL whose round robin
+ordered a tracker report and a congestion report either way, as the unit did
+before the order rule, fails ``path_report_order`` on seeds 27 and 28 with
+path states and a SKIP total that differ from the model.
 
 Known limits
 ------------
