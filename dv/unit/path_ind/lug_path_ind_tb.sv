@@ -440,7 +440,7 @@ module lug_path_ind_tb;
     endcase
     if ((r.kind == PathEvtEcn || r.kind == PathEvtClean) && qp_live[qp]) begin
       qp_sacks[qp] = (qp_sacks[qp] + 1) % 16;
-      if (decay_period[prof] != 0 && qp_sacks[qp] == decay_period[prof]) begin
+      if (decay_period[prof] != 0 && qp_sacks[qp] >= decay_period[prof]) begin
         qp_sacks[qp] = 0;
         for (int q = 0; q < PathsPerProfile; q++)
         if (path_row[qp][q].state == PathGood && path_row[qp][q].score > 0)
