@@ -182,9 +182,9 @@ other path over its 200 SACKs, a share of 0.664.
 At the top level (``make test``), four QPs share the fabric, and the window,
 reordering and SACK timeouts break the strict rotation. With the responder
 and tracker that fill the reflected path, ``top_ecn_paths`` measured a
-marked share of 0.708 at the reset coalescing settings,
-``top_ecn_paths_ack_all`` 0.641 and ``top_ecn_paths_sack4`` (a SACK every four
-data packets) 0.768, against the tests' limit of 0.8.
+marked share of 0.714 at the reset coalescing settings,
+``top_ecn_paths_ack_all`` 0.708 and ``top_ecn_paths_sack4`` (a SACK every four
+data packets) 0.730, against the tests' limit of 0.8.
 
 A ``PathEvtTimeout`` report adds one to the loss count of a GOOD or SKIP path,
 saturating at 3. When the count reaches the profile's loss limit (0 disables
