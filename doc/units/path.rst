@@ -813,6 +813,11 @@ Known limits
   is a known issue.
 - A configuration request waits while the gate queue is full, so it depends
   on the scheduler taking gate events.
+- The probe queue and the port status rounds compare tick counts in 16-bit
+  serial arithmetic, so a probe or port status interval above 32,768 ticks
+  is taken as already due. With a probe interval of 65,535 a run of the
+  testbench (not a listed test) sent probes back to back. Software therefore
+  keeps both intervals at or below 32,768.
 - The path row is 512 bits per QP (2 Mbit in the large build). A 6-bit path
   record would fit 384 bits.
 - A SACK names one path, the latest marked one. With a fixed SACK phase in
