@@ -685,7 +685,7 @@ Assertions
    * - ``lug_path_issue``
      - one source per slot, issue in even cycles only, a held request ends
        only after it issued, a command issued from ``cmd_i`` only with none
-       held
+       held, the oldest waiting report at the head of the report order
    * - ``lug_path_out``
      - room on every push, handshake stability on every output, no event
        with code 0
