@@ -534,7 +534,15 @@ package lug_ref_sb_pkg;
         msg = flow.msgs[index];
         break;
       end
-      if (msg == null || host[flow.cfg.responder_instance] == null) return;
+      if (msg == null) begin
+        error($sformatf("%s: success CQE names no posted message: %s", flow.cfg.name, cqe.text()));
+        return;
+      end
+      if (host[flow.cfg.responder_instance] == null) begin
+        error($sformatf("%s: no responder memory to check wr_id %h against", flow.cfg.name,
+                        cqe.wr_id));
+        return;
+      end
       host[flow.cfg.responder_instance].read(msg.wqe.remote_va, int'(msg.wqe.length), seen);
       foreach (seen[index])
       if (seen[index] != msg.data[index]) begin
