@@ -509,11 +509,11 @@ A read returns these two fields in the ``qpc_t`` layout and zeros elsewhere.
      - 8
    * - 2,080
      - 15:0
-     - probe interval in ticks of ``tick_cycles``
+     - probe interval in ticks of ``tick_cycles``, at most 32,768
      - 16
    * - 2,080
      - 31:16
-     - port status repeat interval in ticks
+     - port status repeat interval in ticks, at most 32,768
      - 8
 
 Software writes all 64 entries of a profile before a QP uses it. An entry
