@@ -182,9 +182,9 @@ other path over its 200 SACKs, a share of 0.664.
 At the top level (``make test``), four QPs share the fabric, and the window,
 reordering and SACK timeouts break the strict rotation. With the responder
 and tracker that fill the reflected path, ``top_ecn_paths`` measured a
-marked share of 0.708 at the reset coalescing settings,
-``top_ecn_paths_ack_all`` 0.641 and ``top_ecn_paths_sack4`` (a SACK every four
-data packets) 0.768, against the tests' limit of 0.8.
+marked share of 0.714 at the reset coalescing settings,
+``top_ecn_paths_ack_all`` 0.708 and ``top_ecn_paths_sack4`` (a SACK every four
+data packets) 0.730, against the tests' limit of 0.8.
 
 A ``PathEvtTimeout`` report adds one to the loss count of a GOOD or SKIP path,
 saturating at 3. When the count reaches the profile's loss limit (0 disables
@@ -192,6 +192,13 @@ the rule) the path becomes ASSUMED_BAD with loss count and score zero, the
 manager posts ``EvtPathBad`` and queues the QP for probing. ``PathEvtAcked``
 clears the loss count. The tracker does not send it at present, so loss
 counts only fall when a path leaves ASSUMED_BAD or is written by software.
+
+Reports take effect one at a time, in the order the unit takes them on
+``trk_evt_i`` and ``cc_evt_i``, and a tracker report taken in the same cycle
+as a congestion report takes effect first. The order matters because two
+reports on one QP need not commute. A timeout that makes a path ASSUMED_BAD
+ahead of a mark on the same path leaves the mark no path to raise, while the
+mark first can send the path to SKIP and count it in totals word 5.
 
 DENIED is set and cleared only through ``TblPathState``. The QP state event
 ``QpReady`` returns every path of the QP to GOOD with loss count and score
@@ -347,8 +354,10 @@ State events issue first, because a QP's initialization must precede its
 first command. Commands and the other sources then take slots in turn when
 both wait, and the other sources share a round robin: configuration,
 received headers, tracker reports, congestion reports, probes, port status
-sends and walk steps. An operation issues only when its output queues have
-room for it and the two operations ahead of it.
+sends and walk steps. Of a tracker report and a congestion report that both
+wait, only the one taken first requests a slot, so reports keep the order
+given under Scores, SKIP and losses. An operation issues only when its output
+queues have room for it and the two operations ahead of it.
 
 A command that finds a free even cycle, nothing held in its input register
 and no state event arriving issues in the cycle of its handshake on ``cmd_i``.
@@ -500,11 +509,11 @@ A read returns these two fields in the ``qpc_t`` layout and zeros elsewhere.
      - 8
    * - 2,080
      - 15:0
-     - probe interval in ticks of ``tick_cycles``
+     - probe interval in ticks of ``tick_cycles``, at most 32,768
      - 16
    * - 2,080
      - 31:16
-     - port status repeat interval in ticks
+     - port status repeat interval in ticks, at most 32,768
      - 8
 
 Software writes all 64 entries of a profile before a QP uses it. An entry
@@ -599,7 +608,8 @@ wrap.
    * - 3, 4
      - gate closes, gate opens
    * - 5
-     - paths entering SKIP
+     - paths that a report sends to SKIP (``TblPathState`` writes do not
+       count)
    * - 6
      - SKIP paths returned by the all-SKIP rule
    * - 7
@@ -675,7 +685,7 @@ Assertions
    * - ``lug_path_issue``
      - one source per slot, issue in even cycles only, a held request ends
        only after it issued, a command issued from ``cmd_i`` only with none
-       held
+       held, the oldest waiting report at the head of the report order
    * - ``lug_path_out``
      - room on every push, handshake stability on every output, no event
        with code 0
@@ -696,7 +706,8 @@ comparison exact it lets a QP's commands run back to back but never lets a
 path report, probe reply or path state write for a QP overlap that QP's
 commands, and it changes planes, peer masks and egress marks only with no
 command in flight. A probe or port status frame built just before such a
-change is accepted with either the old or the new choice.
+change is accepted with either the old or the new choice. Outside
+``path_report_order`` a QP has one path report in flight at a time.
 
 .. list-table:: Tests (``dv/unit/path/tests.txt``)
    :header-rows: 1
@@ -757,6 +768,11 @@ change is accepted with either the old or the new choice.
      - decay periods 0, 5, 10 and 15 with ECN, clean and trim reports on
        every path, states read back against the model, then SACKs naming a
        SKIP path until every GOOD score is zero and the SKIP count unchanged
+   * - ``path_report_order``
+     - 160 rounds, each of six tracker reports (timeouts and trims) and six
+       congestion reports (marks and clean) on four paths of one QP sent
+       together with the loss limit at 1, path states read after each
+       round, and the SKIP total
    * - ``path_port_status``, ``path_port_status_large``
      - local plane failure and recovery with repeats until replies, a lost
        first update on the way down and on the way up, replies with an old
@@ -764,14 +780,13 @@ change is accepted with either the old or the new choice.
        lost and a reordered one, a peer with no plane left, an unknown
        sender, a full GID set, peer removal and reinsertion
 
-Every test of the list passes in the simulator on the present RTL except
-``path_latency_budget``, a known issue. The independent testbench
-(``dv/unit/path_ind``) was written for the earlier scoring, in which a score
-above an absolute limit made a path SKIP and scores leaked at rotation ends,
-and it was not run against the present rules. Before that change the tests of
-this list and of the independent testbench passed on seeds 20 to 27 (240
-runs); an earlier sweep found one testbench fault, a model that kept a stale
-egress mark across a reset, which is fixed. The testbench built and ran in
+Every test of this list and of the independent testbench
+(``dv/unit/path_ind``) passes in the simulator on the present RTL except
+``path_latency_budget``, a known issue. Under the earlier scoring, in which a
+score above an absolute limit made a path SKIP and scores leaked at rotation
+ends, the tests of both lists passed on seeds 20 to 27 (240 runs), and an
+earlier sweep found one testbench fault, a model that kept a stale egress
+mark across a reset, which is fixed. The testbench built and ran in
 Verilator (small build) before the latency and timing changes and was not run
 there again. As a check on the checks, faults were put into copies of the RTL
 outside the repository before the scoring change: a missed rotation end at
@@ -784,7 +799,10 @@ the present scoring, four faults were put into copies of the RTL outside the
 repository, each caught by the test named: the plane minimum ignored
 (``path_plane_min``), the decay never applied (``path_decay``), the SKIP
 test without the score sum (``path_ecn_even``) and clean reports ignored
-(``path_random`` and ``path_decay``).
+(``path_random`` and ``path_decay``). A copy of the RTL whose round robin
+ordered a tracker report and a congestion report either way, as the unit did
+before the order rule, fails ``path_report_order`` on seeds 27 and 28 with
+path states and a SKIP total that differ from the model.
 
 Known limits
 ------------
@@ -795,6 +813,11 @@ Known limits
   is a known issue.
 - A configuration request waits while the gate queue is full, so it depends
   on the scheduler taking gate events.
+- The probe queue and the port status rounds compare tick counts in 16-bit
+  serial arithmetic, so a probe or port status interval above 32,768 ticks
+  is taken as already due. With a probe interval of 65,535 a run of the
+  testbench (not a listed test) sent probes back to back. Software therefore
+  keeps both intervals at or below 32,768.
 - The path row is 512 bits per QP (2 Mbit in the large build). A 6-bit path
   record would fit 384 bits.
 - A SACK names one path, the latest marked one. With a fixed SACK phase in
