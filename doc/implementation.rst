@@ -61,6 +61,7 @@ pin.
    :header-rows: 1
 
    * - unit
+     - RTL
      - slack (ps)
      - area (um2)
      - cells
@@ -68,6 +69,7 @@ pin.
      - worst path from
      - to
    * - ``lug_ctrl``
+     - 83fcac6
      - 10
      - 19,969
      - 38,454
@@ -75,6 +77,7 @@ pin.
      - ``u_axil.aw_addr_q[2]``
      - ``u_tbl.stat_q[4]``
    * - ``lug_work``
+     - 83fcac6
      - 57
      - 211,679
      - 148,411
@@ -82,6 +85,7 @@ pin.
      - ``m_axi_rid_i[2]``
      - ``u_rd.used_q[11]``
    * - ``lug_sched``
+     - eae0ad3
      - 12
      - 86,637
      - 114,067
@@ -89,6 +93,7 @@ pin.
      - ``u_back.u_commit.c_done_q[0]``
      - ``u_back.u_half.h_remote_low_q[31]``
    * - ``lug_cc``
+     - 83fcac6
      - 13
      - 54,068
      - 42,815
@@ -96,6 +101,7 @@ pin.
      - ``u_law.s3_window_recip_q[1]``
      - ``u_law.s4_interval_product_q[54]``
    * - ``lug_tracker``
+     - eae0ad3
      - 80
      - 265,010
      - 178,948
@@ -103,6 +109,7 @@ pin.
      - ``u_walk.u_jobs.read_ptr_q[0]``
      - ``u_ift.u_free_list.push_ready_q``
    * - ``lug_fetch``
+     - 83fcac6
      - 6
      - 30,561
      - 57,400
@@ -110,6 +117,7 @@ pin.
      - ``counted_q[3]``
      - ``stats_q[255]``
    * - ``lug_framer``
+     - 83fcac6
      - 67
      - 64,451
      - 166,295
@@ -117,13 +125,15 @@ pin.
      - ``plane_up_i[3]``
      - ``g_plane[3].u_egress.u_out_skid.out_data_q[68]``
    * - ``lug_path``
-     - 5
-     - 172,725
-     - 200,259
+     - eae0ad3
+     - 3
+     - 172,706
+     - 199,027
      - 57
-     - ``u_mid.s2_q[41]``
-     - ``u_mid.s3_skip_bound_q[10]``
+     - ``u_mid.s2_q[43]``
+     - ``u_mid.s3_skip_lhs_q[9]``
    * - ``lug_feedback``
+     - 83fcac6
      - 9
      - 76,279
      - 98,766
@@ -131,6 +141,7 @@ pin.
      - ``now_i[0]``
      - ``deadline_q[31]``
    * - ``lug_rx``
+     - 83fcac6
      - 23
      - 47,276
      - 180,256
@@ -138,6 +149,7 @@ pin.
      - ``glb_i[121]``
      - ``count_q[745]``
    * - ``lug_deliver``
+     - 83fcac6
      - 37
      - 153,427
      - 114,916
@@ -145,48 +157,52 @@ pin.
      - ``u_pipe.u_ctx.g_macro.read_row_q``
      - ``u_pipe.s2_offset_q[63]``
    * - ``lug_top``
-     - 85
-     - 1,178,613
-     - 1,316,386
+     - eae0ad3
+     - 135
+     - 1,178,925
+     - 1,320,729
      - 1,275
      - ``u_tracker.u_walk.u_jobs.read_ptr_q[1]``
      - ``u_tracker.u_ift.u_free_list.push_ready_q``
 
-Every row comes from ``make synth`` on the RTL of commit 83fcac6, the units
-in two calls that named them in ``SYNTH_TOPS`` and ``lug_top`` in a third.
-Every unit and ``lug_top`` meet the clock in the synthesis estimate,
-``lug_path`` by 5 ps, ``lug_fetch`` by 6 ps and ``lug_feedback`` by 9 ps.
-Synthesis spends spare time on area, so these figures stay close to zero
-whatever the logic depth. An earlier estimate of ``lug_path`` and ``lug_rx``
-with the period cut to 1,700 ps still met it, and it has not been repeated on
-this RTL. The margins of the small build after layout are in the next
-section.
+The RTL column gives the last commit of the RTL at the time of the run. The
+eight units of 83fcac6 have the same RTL in eae0ad3, which changed only the
+path manager. The units were run in calls of ``make synth`` that named them
+in ``SYNTH_TOPS``, and ``lug_top`` in a call of its own. Every unit and
+``lug_top`` meet the clock in the synthesis estimate, ``lug_path`` by 3 ps,
+``lug_fetch`` by 6 ps and ``lug_feedback`` by 9 ps. Synthesis spends spare
+time on area, so these figures stay close to zero whatever the logic depth.
+An earlier estimate of ``lug_path`` and ``lug_rx`` with the period cut to
+1,700 ps still met it, and it has not been repeated on this RTL. The margins
+of the small build after layout are in the next section.
 
-``lug_top`` has 1,316,386 cells, 293,046 of them registers, and meets the
-clock by 85 ps on a path inside the tracker. Its RTL instantiates 1,286
+``lug_top`` has 1,320,729 cells, 293,052 of them registers, and meets the
+clock by 135 ps on a path inside the tracker. Its RTL instantiates 1,286
 macros and its netlist holds 1,275. ``make synth`` accepts a macro that the
 RTL instantiates and the netlist lacks only where ``syn/unread_macros.txt``
 names its memory. In ``lug_top`` the eleven removed macros are five tiles of
 the receive parser's dispatch queue to the delivery layer
 (``u_rx.u_merge.u_dl_fifo``) and six of its queue to the tracker
 (``u_rx.u_merge.u_trk_fifo``), which hold only header fields that those
-units never read.
+units never read. On the RTL of 83fcac6 ``lug_top`` had 1,316,386 cells and
+met the clock by 85 ps on the same path.
 
 The small build's ``lug_top`` is synthesized for the gate-level run with
-``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``, on the same RTL. It has
-905,222 cells, 227,724 of them registers, and an area of 275,182 um2, and
-its netlist holds 339 of the 350 macros of its RTL, less the same eleven
-tiles. It misses the clock by 1 ps in the estimate. The worst path starts at
-the timestamp register of the control unit (``u_ctrl.u_regs.now_q[0]``) and
-ends in the output FIFO of the path manager
-(``u_path.u_tail.u_out.u_ctrl.mem_q[0][253]``), through 33 cells, 29 of them
-full adders of one ripple chain. The only arithmetic on the timestamp in
-``lug_path`` is the service time subtraction of its emit stage
-(``u_path.u_tail.u_emit``). The flat netlist gives this path the whole
+``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``. On the RTL of eae0ad3 it
+has 902,497 cells, 227,730 of them registers, and an area of 275,194 um2,
+and its netlist holds 339 of the 350 macros of its RTL, less the same eleven
+tiles. It misses the clock by 19 ps in the estimate. The worst path starts
+at the timestamp register of the control unit (``u_ctrl.u_regs.now_q[0]``)
+and ends in the control frame FIFO of the path manager
+(``u_path.u_tail.u_out.u_ctrl.mem_q[0][254]``), through 34 cells, 29 of them
+one carry chain of full adders and a majority gate. The only arithmetic on
+the timestamp in ``lug_path`` is the service time subtraction of its emit
+stage (``u_path.u_tail.u_emit``). The flat netlist gives this path the whole
 period across the unit boundary. In the unit-by-unit layout it is cut at the
 ``now_i`` port of ``lug_path``, where each side gets half the period, and
-the large ``lug_path`` meets the clock with that port delay. A run of the
-small build's ``lug_top`` on earlier RTL met the clock by 53 ps.
+the large ``lug_path`` meets the clock with that port delay. On the RTL of
+83fcac6 the same path missed by 1 ps (905,222 cells), and an earlier run met
+the clock by 53 ps.
 
 Layout
 ------
@@ -531,9 +547,9 @@ until reset or a write sets it. The test passes by the same rule as in
    * - ``lug_cc``, large build, synthesized
      - ``cc_law``
      - pass
-   * - ``lug_top``, small build, synthesized (905,222 cells), both instances
+   * - ``lug_top``, small build, synthesized (902,497 cells), both instances
      - ``top_smoke``
-     - pass, 162 s
+     - pass, 127 s
 
 A copy of the small synthesized ``lug_cc`` netlist in which the inverter
 driving ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small``
@@ -542,11 +558,12 @@ with 262 errors, so the run does compare the netlist's outputs. The
 modules and have not been repeated.
 
 The ``lug_top`` row is of the small netlist of the synthesis section, on the
-RTL of commit 83fcac6. Every top-level test checks that each handshake output
-and ``irq_o`` of both instances is known from the power-up reset on, so that
-run also shows the netlist leaving reset with its control outputs known. A
-copy of the same netlist in which ``irq_o`` was driven unknown failed that
-check in both instances.
+RTL of eae0ad3, and the netlist of 83fcac6 passed as well (162 s). Every
+top-level test checks that each handshake output and ``irq_o`` of both
+instances is known from the power-up reset on, so that run also shows the
+netlist leaving reset with its control outputs known. A copy of each of the
+two netlists in which ``irq_o`` was driven unknown failed that check in both
+instances.
 
 The netlist is flat, so the testbench probes that name the RTL hierarchy
 cannot reach into it. ``make gatesim`` defines ``LUG_TB_NETLIST``, which
@@ -578,7 +595,7 @@ Known issues
        hold repair pads the inputs again.
    * - Gate-level runs cover ``lug_cc`` and the small ``lug_top`` only.
      - ``make gatesim`` takes one unit and test at a time, and no other unit
-       has been run.   * - The small build's ``lug_top`` misses the clock by 1 ps in the
+       has been run.   * - The small build's ``lug_top`` misses the clock by 19 ps in the
        synthesis estimate.
      - Its worst path crosses from ``lug_ctrl`` into ``lug_path``, which the
        flat netlist times over the whole period. The large ``lug_top`` and
