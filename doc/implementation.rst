@@ -595,7 +595,8 @@ Known issues
        hold repair pads the inputs again.
    * - Gate-level runs cover ``lug_cc`` and the small ``lug_top`` only.
      - ``make gatesim`` takes one unit and test at a time, and no other unit
-       has been run.   * - The small build's ``lug_top`` misses the clock by 19 ps in the
+       has been run.
+   * - The small build's ``lug_top`` misses the clock by 19 ps in the
        synthesis estimate.
      - Its worst path crosses from ``lug_ctrl`` into ``lug_path``, which the
        flat netlist times over the whole period. The large ``lug_top`` and
