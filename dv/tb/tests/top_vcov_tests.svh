@@ -888,16 +888,24 @@ task automatic test_sched_refill();
   finish();
 endtask
 
-// Every path of QP 0 and QP 1 is DENIED before their Writes are posted, so
-// the path manager takes their commands with no usable path. Nothing may be
-// sent, and every such command must count as one without a path. QP 0's paths
-// then return to GOOD and its Writes must complete within two ACK intervals.
-// QP 1's never return, so it must reach the retry error with its oldest Write
-// at the retry status and the other flushed.
+// Every path of QP 0 and QP 1 is DENIED before their Writes are posted, so the
+// path manager takes their commands with no usable path. Nothing may be sent,
+// and every command the scheduler commits for them must count as one without a
+// path. The first command of each QP closes its gate and the scheduler then
+// holds the QP's data, so only that command is sure to reach the path manager.
+// The tracker holds both QPs from their first command on, so no retransmit may
+// be committed meanwhile. QP 0's paths then return to GOOD and its Writes must
+// complete within two ACK intervals. QP 1's never return, so it must reach the
+// retry error with its oldest Write at the retry status and the other flushed.
 task automatic test_no_path_command();
   lug_ref_flow flows[2];
   bit [511:0] earlier;
   bit [511:0] row;
+  bit [511:0] sched_earlier;
+  bit [511:0] sched_row;
+  bit [511:0] qp_row;
+  longint committed;
+  longint without;
   bit [1:0] state;
   longint restored;
   longint interval_cycles = 64 * TickCycles;
@@ -913,6 +921,7 @@ task automatic test_no_path_command();
       sb.add_path(flows[qp], profile_plane[0][path], profile_ev[0][path], PathDenied);
   end
   sw[0].table_read(UnitPath, TableStats, int'(lug_cfg_pkg::NumQp), earlier);
+  sw[0].table_read(UnitSched, TableStats, 32'h10000, sched_earlier);
   for (int qp = 0; qp < 2; qp++) begin
     void'(post(0, qp, 2048, 0));
     void'(post(0, qp, 1000, 0));
@@ -920,16 +929,28 @@ task automatic test_no_path_command();
   end
   u_top.wait_cycles(2500);
 
+  // a commits data only for these two QPs, so its unit counts are theirs
   sw[0].table_read(UnitPath, TableStats, int'(lug_cfg_pkg::NumQp), row);
-  $display("commands with a path %0d, without %0d", row[31:0] - earlier[31:0],
-           row[63:32] - earlier[63:32]);
+  sw[0].table_read(UnitSched, TableStats, 32'h10000, sched_row);
+  committed = longint'(sched_row[31:0] - sched_earlier[31:0]) +
+      longint'(sched_row[127:96] - sched_earlier[127:96]);
+  without = longint'(row[63:32] - earlier[63:32]);
+  $display("commands committed %0d, with a path %0d, without %0d", committed,
+           row[31:0] - earlier[31:0], without);
   if (sb.counts.data_sent != 0) fail($sformatf("%0d data packets sent with every path denied",
                                                sb.counts.data_sent));
   if (row[31:0] != earlier[31:0])
     fail($sformatf("%0d commands counted with a path", row[31:0] - earlier[31:0]));
-  if (row[63:32] - earlier[63:32] < 4)
-    fail($sformatf("%0d commands counted without a path, expected at least the four new PSNs",
-                   row[63:32] - earlier[63:32]));
+  if (without != committed)
+    fail($sformatf("%0d commands counted without a path, %0d committed", without, committed));
+  for (int qp = 0; qp < 2; qp++) begin
+    sw[0].table_read(UnitSched, TableStats, qp, qp_row);
+    $display("QP %0d: %0d data packets and %0d retransmits committed", qp, qp_row[31:0],
+             qp_row[127:96]);
+    if (qp_row[31:0] == 0) fail($sformatf("QP %0d committed no data before its gate closed", qp));
+    if (qp_row[127:96] != 0)
+      fail($sformatf("QP %0d committed %0d retransmits while held", qp, qp_row[127:96]));
+  end
 
   for (int path = 0; path < 8; path++) sw[0].write_path_state(0, path, PathGood);
   for (int path = 0; path < 8; path++)
