@@ -21,6 +21,12 @@ class drop_psn_to_qps extends lug_tb_frame_filter;
   endfunction
 endclass
 
+task automatic blocks_in_use(int side, output longint count);
+  bit [511:0] row;
+  sw[side].table_read(UnitDeliver, TableStats, 'h80000, row);
+  count = longint'(row[31:0]);
+endtask
+
 function automatic longint nacks_sent_to(lug_ref_flow flow, bit [3:0] reason);
   if (!sb.counts.flow_nacks_sent.exists(flow.id)) return 0;
   return sb.counts.flow_nacks_sent[flow.id][reason];
@@ -28,7 +34,10 @@ endfunction
 
 // Holder QPs start at PSN 63 and send one two-packet Write from a to b whose
 // first packet is always lost, so each keeps two of b's responder blocks
-// until the end. Their requesters at a are then put in error and flushed,
+// until the end. b drops a header that finds its delivery queue full, and a
+// holder whose second packet is dropped there holds no block, so holders are
+// added one at a time until b's own count of blocks in use leaves only the
+// spare blocks. Their requesters at a are then put in error and flushed,
 // which gives a's requester blocks back, so only b is short of blocks. Random
 // Write and WriteIMM traffic then runs on the other QPs both ways at every
 // MTU under drop, trim, ECN and reordering, with backpressure and jitter on
@@ -97,10 +106,35 @@ task automatic test_mixed();
       for (int qp = qps; qp < qps + holders; qp++) reached += pairs[qp].flow[0].arrivals.exists(1);
       u_top.wait_cycles(64);
     end
-    $display("cycle %0d: %0d of %0d holders hold two blocks at b, %0d blocks spare",
-             u_top.cycle, reached, holders, int'(lug_cfg_pkg::NumBlocks) - 2 * holders);
     if (reached < holders) begin
       fail("the holders did not all reach their second block");
+      finish(0);
+      return;
+    end
+  end
+  begin
+    longint in_use;
+    int added = 0;
+    blocks_in_use(1, in_use);
+    while (longint'(lug_cfg_pkg::NumBlocks) - in_use >= longint'(spare + 2) && added < 16) begin
+      int qp = qps + holders;
+      setup_pair(qp, 2'd0, 0, .ack_timeout(60_000), .start_psn_ab(holder_start));
+      filter.qpns[int'(sw[1].qpn(qp))] = 1;
+      void'(post(0, qp, 1025, 0));
+      sw[0].ring_sq(qp);
+      holders++;
+      added++;
+      start_cycle = u_top.cycle;
+      while (!pairs[qp].flow[0].arrivals.exists(1) && u_top.cycle - start_cycle < 20_000)
+        u_top.wait_cycles(64);
+      u_top.wait_cycles(256);
+      blocks_in_use(1, in_use);
+    end
+    $display("cycle %0d: %0d holders (%0d added) hold %0d blocks at b, %0d blocks spare",
+             u_top.cycle, holders, added, in_use, longint'(lug_cfg_pkg::NumBlocks) - in_use);
+    if (longint'(lug_cfg_pkg::NumBlocks) - in_use > longint'(spare + 1)) begin
+      fail($sformatf("b has %0d blocks free after the holders, expected %0d",
+                     longint'(lug_cfg_pkg::NumBlocks) - in_use, spare));
       finish(0);
       return;
     end
