@@ -60,7 +60,12 @@ Targets
        waited for line credits. A one-cycle shift of the work engine's QP
        events changed which reads came due together, which is why it moved
        the figure by three points. The account is in the design document's
-       budgets.
+       budgets. With 1,500 cycles of fabric delay each way and 64 messages
+       posted per QP, ``top_throughput_256_long_rtt`` (seed 166, ``make
+       test``) measures 0.991 a to b and 0.992 b to a, control 2.6% each way,
+       with up to 1,639 and 1,668 messages in flight. That delay lies past
+       the one-way budget of the timer defaults, so while the QPs start the
+       ACK timers send 30 probes and 26 retransmissions of delivered PSNs.
    * - NACK to retransmit within 64 cycles
      - met: 63 cycles (``top_nack_latency``). The path manager takes 4 to 5
        cycles of the 3 in the plan's split, and the other stages make up for
@@ -131,28 +136,6 @@ Tests
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
        cycles.
-   * - ``top_no_path_command``
-     - fails since the retransmit decline and the tracker's hold of QPs whose
-       path gate is closed: with every path of two QPs denied before their
-       six new PSNs are posted, the path manager counts 2 commands without a
-       path, where the test expects at least 4. No data packet is sent and
-       no command is counted with a path, as the test requires. Before the
-       change, retransmits of such QPs were taken every eight slots and
-       passed through the path manager again, which no longer happens, but
-       why only 2 of the new PSNs reach the path manager was not traced.
-   * - ``top_mixed_large_1``
-     - fails its own reach check on the final RTL: every Write completes
-       both ways with no QP in error, but b never refused an arrival of a
-       random QP with a resource NACK, which the test requires to have
-       happened. Some change of this round's RTL or tests moved the run
-       away from a full responder pool; which one was not traced.
-   * - ``path_ind_peer_acked_total_2``
-     - fails with the path manager's reflected-path scoring: totals word 5
-       (paths entering SKIP) reads 50 where the independent model counts 49.
-       Every command, gate event, statistics row and the final state and
-       score of every path of the ten QPs agree, and the difference goes away
-       when the stimulus timing changes, so one SKIP entry of the unit that
-       later expired is not explained by the path chapter. Not traced.
 
 Sign-off targets
 ----------------
@@ -345,6 +328,33 @@ Weaknesses
 - ``top_rtx_pin_race`` and ``top_rtx_sack_race`` see their races only from
   outside; ``top_plane_fail_commit`` shows that its case was reached only
   through the path manager's count of commands without a path.
+- ``top_no_path_command`` checks that every committed command of the QPs
+  without a path is counted without a path and that no retransmit of them is
+  committed while they are held. Only the first command of each QP is sure
+  to reach the path manager, so the test cannot see whether the scheduler
+  holds the rest of the QP's data. The scheduler's own gate tests cover that.
+- The receive parser drops a data header that finds the delivery layer's
+  eight-entry queue full, as the receive chapter specifies. The holders'
+  burst of one-byte packets in ``top_mixed`` can reach that, so the test
+  counts b's blocks in use from the delivery layer's statistics and adds
+  holders until only the spare blocks are free. A top-level test that takes
+  a packet's arrival at b's receive port as delivered misses such a drop.
+- The path manager compares tick counts of its probe queue and port status
+  rounds in 16-bit serial arithmetic, so software keeps both intervals at or
+  below 32,768 ticks (path manager chapter, Known limits). A longer interval
+  is taken as already due and probes follow each other at once.
+- ``top_throughput_256_long_rtt`` reaches the 1,537 messages in flight that
+  its reach check requires with a margin of about 7% (1,639 and 1,668). A
+  fabric delay as long as ``top_cc_delay``'s 3,000 cycles each way does not
+  fit the timer defaults, since the ACK timer would expire all the time.
+- ``top_random_writes`` does not check that a SACK arrived behind a newer
+  one, so the test plan's row for stale SACKs has no reach check in that
+  test. The plan's cover point ``sack_stale`` is reached by
+  ``top_rtx_pin_race`` in ``make coverage``, and ``tracker_stale_sack``
+  drives the case at the tracker's ports.
+- No top-level test reaches every path of a QP in SKIP, since the path
+  manager keeps a minimum of good paths per plane. The unit test
+  ``path_all_skip`` covers that case with a one-path profile.
 - The error code of a QP in error travels from the scheduler to the tracker
   in fields that an error marker does not otherwise use (the gate
   operation's head message and the command's WriteIMM number), not in
