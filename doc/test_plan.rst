@@ -210,8 +210,8 @@ Directed cases
      - ``path_port_status``
    * - tracker and congestion reports of one QP's paths taken in one cycle
        and in turn: each takes effect in the order taken, the tracker's first
-       on a tie, so a timeout that makes a path ASSUMED_BAD beside an ECN
-       mark of it leaves the SKIP count unchanged
+       on a tie, and the path states and the count of paths entering SKIP
+       match the model's
      - ``path_report_order``, ``path_ind_peer_acked_total_2``
    * - every retransmit attempt up to a retry limit of 7
      - ``top_retry_limit_7``
