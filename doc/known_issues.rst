@@ -94,25 +94,23 @@ Targets
    * - surviving planes at 90% within 2,000 cycles of a plane failure
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
-     - met in the synthesis estimate of the large build (``make synth``)
-       for every unit on the RTL of its own last change: ``lug_path`` by 5
-       ps, ``lug_fetch`` 6, ``lug_feedback`` 9, ``lug_deliver`` 37,
-       ``lug_cc`` 42, ``lug_work`` 57, ``lug_tracker`` 67 and ``lug_sched``
-       111, each run on its designer's branch before the merge, and
-       ``lug_ctrl`` and ``lug_rx``, which did not change, by 10 to 100 ps as
-       before. The merge added one register enable in ``lug_sched`` and the
-       path gate FIFOs of ``lug_top``, and no unit was synthesized again
-       after it. ``lug_top`` as a whole was last synthesized before these
-       changes (113 ps, and 53 ps for the small build's gate-level run).
-       Two intermediate versions of ``lug_sched`` missed by 37 and 23 ps, so
-       its margin is sensitive to small changes.
-       Synthesis spends spare time on area, so these figures stay close to
-       zero. After layout of the small build, setup at WC is met by 204 ps
-       in ``lug_work``, 246 ps in ``lug_fetch``, 409 ps in ``lug_sched``,
-       167 ps in ``lug_tracker``, 140 ps in ``lug_rx`` and 106 to 498 ps in
-       ``lug_ctrl``, ``lug_cc`` and ``lug_feedback`` (earlier settings). The
-       three units whose routing failed met it by 155 to 345 ps at global
-       route (``make pnr``, see the layout row below).
+     - met in the synthesis estimate of the large build (``make synth``) for
+       every unit and ``lug_top``: ``lug_path`` by 3 ps, ``lug_fetch`` 6,
+       ``lug_feedback`` 9, ``lug_ctrl`` 10, ``lug_sched`` 12, ``lug_cc`` 13,
+       ``lug_rx`` 23, ``lug_deliver`` 37, ``lug_work`` 57, ``lug_framer``
+       67, ``lug_tracker`` 80 and ``lug_top`` 135, on the final RTL. Synthesis
+       spends spare time on area, so these figures stay close to zero. The
+       small build's ``lug_top``, synthesized only for the gate-level run,
+       misses by 19 ps (and by 1 ps on the RTL before the path manager's
+       report order change, which did not touch this path). Its worst path
+       runs from the timestamp register of ``lug_ctrl``
+       (``u_ctrl.u_regs.now_q[0]``) through the service-time subtraction of
+       ``lug_path`` to its control output queue: 34 cells, 29 of them one
+       carry chain. The flat netlist times this path between two units over
+       the whole period and builds the subtraction as a ripple chain, where
+       at the unit boundary ``now_i`` has half the period and ``lug_path``
+       meets it. The RTL was not changed for it. The margins after layout
+       are in the ``make pnr`` row.
 
 Tests
 -----
@@ -208,8 +206,12 @@ Sign-off targets
        were not run again.
    * - gate-level run of the synthesized netlist from X
      - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
-       synthesized small ``lug_top``, with every
-       handshake output and ``irq_o`` known from the power-up reset on.
+       synthesized small ``lug_top`` of the final RTL, with every handshake
+       output and ``irq_o`` known from the power-up reset on. A copy of the
+       netlist with ``irq_o`` driven X fails the check. The testbench's probes
+       of the RTL hierarchy (drain monitors and the slot account) are left out
+       of gate-level runs (``LUG_TB_NETLIST``), so a plane-down or throughput
+       test is not valid there.
    * - equivalence of every routed netlist
      - proved for the routed netlist of every row of the layout table
        (implementation chapter), ``lug_rx``'s included. The ``lug_ctrl``,
