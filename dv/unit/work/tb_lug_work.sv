@@ -1910,9 +1910,9 @@ module tb_lug_work;
     if (errors_injected != 0) $display("%0d QP errors injected", errors_injected);
     $display("longest wait of placed_evt for ready: %0d cycles", placed_wait_longest);
     if (cqe_hold != 0) begin
-      $display("CQE hold: %0d cycles with a write waiting, %0d writes taken inside", cqe_hold_waiting,
+      $display("CQE hold: %0d cycles with a write waiting, %0d transfers taken inside", cqe_hold_waiting,
                cqe_hold_writes);
-      if (cqe_hold_writes != 0) fail("a CQE write was taken inside the hold");
+      if (cqe_hold_writes != 0) fail("a CQE write transfer was taken inside the hold");
       if (cqe_hold_waiting < cqe_hold / 2) fail("CQE writes did not wait through the hold");
     end
     check_hazards();
@@ -1932,9 +1932,10 @@ module tb_lug_work;
         u_mem.cfg.w_ready_ppm = mem_ready_ppm;
         $display("cycle %0d: CQE writes released", cycle);
       end
+      // an address taken just before the hold leaves its data waiting instead
       if (cycle > 2002 && cycle < 2000 + cqe_hold) begin
-        if (awvalid && awready) cqe_hold_writes++;
-        if (awvalid) cqe_hold_waiting++;
+        if ((awvalid && awready) || (wvalid && wready)) cqe_hold_writes++;
+        if (awvalid || wvalid) cqe_hold_waiting++;
       end
     end
   end
