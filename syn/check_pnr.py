@@ -64,6 +64,11 @@ def check(folder, top, row, misses):
     row["routed"] = "yes" if signoff.get("routed") == "1" else "no"
     if signoff.get("routed") != "1":
         misses.append("not every net is routed")
+    if "drc" not in signoff:
+        raise Miss("6_signoff.txt has no count of the final design rule check")
+    row["final drc"] = str(int(signoff["drc"]))
+    if int(signoff["drc"]) != 0:
+        misses.append(f"{signoff['drc']} violations in the final design rule check (6_drc.rpt)")
     for corner in CORNERS:
         for name, key in (("setup", "max"), ("hold", "min")):
             if f"{corner}_{key}" not in signoff:
@@ -89,7 +94,7 @@ def main():
     parser.add_argument("--out", required=True, help="folder with one folder per unit")
     parser.add_argument("tops", nargs="+")
     args = parser.parse_args()
-    columns = ["top", "commit", "cells", "core", "utilization", "routed", "drc",
+    columns = ["top", "commit", "cells", "core", "utilization", "routed", "drc", "final drc",
                "setup WC", "setup BC", "hold WC", "hold BC", "equivalence", "minutes"]
     rows, failed = [], []
     for top in args.tops:
@@ -101,7 +106,7 @@ def main():
         row["result"] = "pass" if not misses else "FAIL"
         rows.append([row.get(column, "-") for column in columns + ["result"]])
         failed += [f"{top}: {miss}" for miss in misses]
-    table = rst_table(["Unit", "Commit", "Cells", "Core (um2)", "Util.", "Routed", "DRC",
+    table = rst_table(["Unit", "Commit", "Cells", "Core (um2)", "Util.", "Routed", "DRC", "Final DRC",
                        "Setup WC (ps)", "Setup BC (ps)", "Hold WC (ps)", "Hold BC (ps)",
                        "Equivalence", "Minutes", "Result"], rows)
     (Path(args.out) / "summary.rst").write_text(table + "\n", encoding="utf-8")

@@ -1,4 +1,14 @@
-# worst slack by corner, routing state
+# design rules of the final layout
+# The router leaves faults among cells, supplies, fill and blockages out of
+# its own count, so the filled layout is checked again. The flow has removed
+# the routing blockages of macro_pins.tcl by now, so only real shapes count.
+set drc_file $::env(REPORTS_DIR)/6_drc.rpt
+drt::check_drc -output_file $drc_file
+set handle [open $drc_file]
+set violations [regexp -all -line {^\s*violation type} [read $handle]]
+close $handle
+
+# worst slack by corner, routing state, final violations
 set report [open $::env(REPORTS_DIR)/6_signoff.txt w]
 foreach corner {WC BC} {
   foreach check {max min} {
@@ -6,6 +16,7 @@ foreach corner {WC BC} {
   }
 }
 puts $report "routed [design_is_routed]"
+puts $report "drc $violations"
 close $report
 
 # worst paths by corner, for the report of a miss
