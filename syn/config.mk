@@ -22,6 +22,11 @@ export LAYER_PARASITICS_FILE = $(LUG_SYN)modes.tcl
 
 # floorplan and placement
 export CORE_UTILIZATION ?= 50
+# lug_ctrl has 7,165 port bits on some 21,000 cells. At 50% the edge of its
+# die holds 6,476 pins on every second track, so its core is sized for 35%.
+ifeq ($(DESIGN_NAME),lug_ctrl)
+export CORE_UTILIZATION = 35
+endif
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 4 4
 
