@@ -159,6 +159,8 @@ module lug_path_tb;
   bit [PsnW-1:0] next_psn[NumQp];
   int last_path[NumQp];
   longint changed_at[NumQp];
+  // when a state write last took a path out of ASSUMED_BAD
+  longint bad_written_at[NumQp][PathsPerProfile];
   longint global_changed_at = -1000;
   bit [NumPlanes-1:0] prev_local_mask;
   longint removed_at[NumPeers];
@@ -393,6 +395,7 @@ module lug_path_tb;
     row[5:4] = 2'(l);
     row[3:0] = 4'(sc);
     // the model moves first, because the gate may open before the answer
+    if (m.st[q][e] == PathAssumedBad) bad_written_at[q][e] = cycle;
     if (m.state_write(q, e, s, l, sc)) exp_gate[q].push_back(1);
     cfg_write(TblPathState, q * PathsPerProfile + e, row);
     changed_at[q] = cycle;
@@ -801,7 +804,10 @@ module lug_path_tb;
       return;
     end
     if (racing) begin
-      if (m.st[q][e] != PathAssumedBad && m.st[q][e] != PathGood) fail("probe of a path never bad");
+      // a probe built before a state write took its path out of ASSUMED_BAD
+      if (m.st[q][e] != PathAssumedBad && m.st[q][e] != PathGood &&
+          cycle - bad_written_at[q][e] >= EvtGuard)
+        fail("probe of a path never bad");
       m.probe_ptr[q] = (e + 1) % PathsPerProfile;
       want.path = e;
       want.plane = m.pplane[m.profile[q]][e];
@@ -1868,6 +1874,45 @@ module lug_path_tb;
     final_checks("decay");
   endtask
 
+  // Reports of both sources on one QP in flight together, so both input
+  // registers fill and reports of the two sources are taken in one cycle. The
+  // model applies them in the order taken, a tracker report first in a tie.
+  task automatic report_burst(int q, int n, bit from_trk);
+    path_evt_t v;
+    for (int i = 0; i < n; i++) begin
+      v.qp = QpW'(q);
+      v.path = PathW'(rng.below(4));
+      if (from_trk) begin
+        v.kind = rng.below(2) == 0 ? PathEvtTimeout : PathEvtTrim;
+        v.weight = 8'(rng.between(1, 3));
+        trk_q.push_back(v);
+      end else begin
+        v.kind = rng.below(4) == 0 ? PathEvtClean : PathEvtEcn;
+        v.weight = 8'(rng.between(0, 6));
+        cc_q.push_back(v);
+      end
+      evt_busy[q]++;
+    end
+  endtask
+
+  task automatic test_report_order();
+    int q = 0;
+    probe_reply_ppm = 0;
+    configure(4, 1);
+    // probes would race the bursts, so none falls due within the test
+    set_unit_settings(16'h4000, 6);
+    set_profile_settings(0, 2, 4, 1, 0, 3);
+    for (int round = 0; round < 160; round++) begin
+      setup_qp(q, 0, 1);
+      report_burst(q, 6, 1);
+      report_burst(q, 6, 0);
+      quiesce();
+      check_states(q);
+      qp_state(q, QpReset);
+    end
+    final_checks("report_order");
+  endtask
+
   task automatic clear_latency();
     latency_min = 1 << 30;
     latency_max = 0;
@@ -1940,6 +1985,7 @@ module lug_path_tb;
     glb.plane_enable = '1;
     glb.tick_cycles = 16'(TickCycles);
     for (int q = 0; q < NumQp; q++) changed_at[q] = -1000;
+    for (int q = 0; q < NumQp; q++) bad_written_at[q] = '{default: -1000};
     wait_cycles(3);
     reset_dut();
     case (test_name)
@@ -1959,6 +2005,7 @@ module lug_path_tb;
       "trim_even": test_trim_even();
       "plane_min": test_plane_min();
       "decay": test_decay();
+      "report_order": test_report_order();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
