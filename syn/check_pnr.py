@@ -64,11 +64,15 @@ def check(folder, top, row, misses):
     row["routed"] = "yes" if signoff.get("routed") == "1" else "no"
     if signoff.get("routed") != "1":
         misses.append("not every net is routed")
-    if "drc" not in signoff:
-        raise Miss("6_signoff.txt has no count of the final design rule check")
-    row["final drc"] = str(int(signoff["drc"]))
-    if int(signoff["drc"]) != 0:
-        misses.append(f"{signoff['drc']} violations in the final design rule check (6_drc.rpt)")
+    if "drc" not in signoff or not (reports / "6_drc.rpt").is_file():
+        raise Miss("the final design rule check left no count or no report")
+    final = (reports / "6_drc.rpt").read_text(encoding="utf-8", errors="replace")
+    final_violations = len(re.findall(r"^\s*violation type", final, flags=re.MULTILINE))
+    if final_violations != int(signoff["drc"]) or (final.strip() and not final_violations):
+        raise Miss("6_drc.rpt does not hold the count of 6_signoff.txt")
+    row["final drc"] = str(final_violations)
+    if final_violations:
+        misses.append(f"{final_violations} violations in the final design rule check (6_drc.rpt)")
     for corner in CORNERS:
         for name, key in (("setup", "max"), ("hold", "min")):
             if f"{corner}_{key}" not in signoff:
