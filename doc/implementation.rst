@@ -217,7 +217,9 @@ equivalence check of the routed netlist, ``PNR_JOBS`` units at a time. The
 core is sized for 50% utilization, and the macros are placed with a 4 um
 halo. Several units have over 5,000 port bits, more than every second track
 of one layer pair holds on the edge of such a die, so pins take every second
-track of M4 and M6 and of M5 and M7.
+track of M4 and M6 and of M5 and M7. ``lug_ctrl`` has 7,165 port bits on
+some 21,000 cells, and the edge of its die at 50% holds 6,476 pins on these
+tracks, so its core is sized for 35%.
 
 Before global route, ``syn/macro_pins.tcl`` blocks M5 over the pin strip of
 every macro, from its pin edge 0.1 um inward, where the macro's own M4
@@ -234,6 +236,12 @@ although only the ``fakeregfile`` types leave the strip open on M4, and only
 the other two). The ``fakeram7`` macros have M4 obstruction up to their pin
 edge.
 
+The blockages hold no shapes, and the flow removes them before it writes the
+final DEF and GDS. Where an M5 stripe of the power grid crosses a macro's pin
+strip, the router's own check marks a short or a spacing fault between the
+stripe and the blockage. The router leaves these marks out of its violation
+count and only reports how many there were.
+
 Each corner is timed in a mode of its own with the same constraints
 (``syn/modes.tcl``, which every step of the flow loads). ``clk_port`` then
 takes its latency from the clock tree at that corner. With both corners in
@@ -243,31 +251,36 @@ checked against a capture 123 ps later than the tree at BC, and output setup
 at WC against one 91 ps earlier than the tree at WC. Both errors are
 pessimistic, and the router warns of them.
 
-After the runs, ``syn/check_pnr.py`` reads the reports of every unit, writes
-one table and fails the target on any of these:
+After the final extraction, ``syn/signoff.tcl`` writes the worst slack of
+each corner and the routing state to ``6_signoff.txt``. It also checks the
+design rules of the final layout once more, with fill and without the
+blockages, because the router leaves faults among cells, supplies, fill and
+blockages out of its own count. The faults of that check go to
+``6_drc.rpt`` and their number to ``6_signoff.txt``. After the runs,
+``syn/check_pnr.py`` reads the reports of every unit, writes one table and
+fails the target on any of these:
 
 - a synthesis, layout or equivalence step that failed or left no result,
 - a net that is not routed (``design_is_routed`` in ``6_signoff.txt``),
 - a violation in the router's DRC report,
+- a violation in the final design rule check,
 - negative setup or hold slack at WC or BC, or a corner without a timed path,
 - an equivalence check that did not end in a proof,
 - a report that is missing, empty or cannot be read.
 
-``6_signoff.txt`` is written by ``syn/signoff.tcl`` after the final
-extraction. The core area and utilization come from the flow's final
-metrics.
+The core area and utilization come from the flow's final metrics.
 
 .. list-table:: Layout of the units, small build (``make pnr``)
    :header-rows: 1
 
    * - unit
      - RTL
-     - config
      - cells
      - core (um2)
      - util.
      - routed
      - DRC
+     - final DRC
      - setup WC (ps)
      - setup BC (ps)
      - hold WC (ps)
@@ -276,235 +289,205 @@ metrics.
      - minutes
      - result
    * - ``lug_ctrl``
-     - 7334563
-     - earlier
+     - eae0ad3
      - 20,946
-     - 7,814
-     - 63%
+     - 11,168
+     - 42%
      - yes
      - 0
-     - 498.0
-     - 775.2
-     - 13.8
+     - 0
+     - 466.5
+     - 806.0
+     - 51.2
      - 13.7
      - equivalent
-     - 12.7
-     - pass
-   * - ``lug_sched``
-     - dc81c72
-     - aligned
-     - 69,768
-     - 33,858
-     - 53%
-     - yes
-     - 0
-     - 409.1
-     - 816.0
-     - 12.3
-     - 5.8
-     - equivalent
-     - 10.6
-     - pass
-   * - ``lug_cc``
-     - 7334563
-     - earlier
-     - 37,745
-     - 16,873
-     - 53%
-     - yes
-     - 0
-     - 194.9
-     - 623.9
-     - 50.0
-     - 14.3
-     - equivalent
-     - 9.8
-     - pass
-   * - ``lug_feedback``
-     - 7334563
-     - earlier
-     - 41,234
-     - 22,157
-     - 58%
-     - yes
-     - 0
-     - 106.1
-     - 551.1
-     - 35.1
-     - 5.2
-     - equivalent
-     - 13.7
-     - pass
-   * - ``lug_fetch``
-     - e7a309e
-     - aligned
-     - 32,941
-     - 32,074
-     - 52%
-     - yes
-     - 0
-     - 246.3
-     - 764.7
-     - 36.8
-     - 7.9
-     - equivalent
-     - 20.2
+     - 3.8
      - pass
    * - ``lug_work``
-     - fc5baa2
-     - aligned
+     - eae0ad3
      - 262,510
      - 137,326
      - 52%
      - yes
      - 0
-     - 204.0
-     - 680.3
-     - 45.4
-     - 9.6
+     - 0
+     - 164.5
+     - 651.6
+     - 39.2
+     - 13.6
      - equivalent
-     - 18.1
+     - 19.9
      - pass
-   * - ``lug_framer``
-     - e7a309e
-     - aligned
-     - 90,601
-     - 46,808
-     - 54%
-     - not checked
-     - 620
-     - -
-     - -
-     - -
-     - -
-     - equivalent
-     - 56.2
-     - FAIL
-   * - ``lug_deliver``
-     - e7a309e
-     - aligned
-     - 68,215
-     - 49,762
+   * - ``lug_sched``
+     - eae0ad3
+     - 69,751
+     - 33,937
      - 53%
-     - not checked
-     - 55
-     - -
-     - -
-     - -
-     - -
+     - yes
+     - 0
+     - 0
+     - 479.7
+     - 830.6
+     - 18.4
+     - 8.2
      - equivalent
-     - 42.9
-     - FAIL
-   * - ``lug_path``
-     - de13540
-     - aligned
-     - 102,645
-     - 57,679
-     - 52%
-     - not checked
-     - 151
-     - -
-     - -
-     - -
-     - -
-     - equivalent
-     - 29.6
-     - FAIL
-   * - ``lug_tracker``
-     - dc81c72
-     - present
-     - 95,987
-     - 107,493
+     - 6.3
+     - pass
+   * - ``lug_cc``
+     - eae0ad3
+     - 37,821
+     - 16,880
      - 52%
      - yes
      - 0
-     - 166.6
-     - 669.7
-     - 31.7
-     - 17.6
+     - 0
+     - 193.2
+     - 716.9
+     - 23.0
+     - 17.5
      - equivalent
-     - 72.0
+     - 4.5
+     - pass
+   * - ``lug_tracker``
+     - eae0ad3
+     - 103,290
+     - 106,275
+     - 52%
+     - yes
+     - 0
+     - 0
+     - 137.9
+     - 662.9
+     - 40.7
+     - 12.5
+     - equivalent
+     - 11.8
+     - pass
+   * - ``lug_fetch``
+     - eae0ad3
+     - 32,087
+     - 31,707
+     - 52%
+     - yes
+     - 0
+     - 0
+     - 264.0
+     - 858.9
+     - 34.1
+     - 9.8
+     - equivalent
+     - 3.3
+     - pass
+   * - ``lug_framer``
+     - eae0ad3
+     - 91,015
+     - 46,936
+     - 53%
+     - yes
+     - 0
+     - 0
+     - 277.8
+     - 744.3
+     - 21.4
+     - 9.0
+     - equivalent
+     - 7.3
+     - pass
+   * - ``lug_path``
+     - eae0ad3
+     - 107,018
+     - 59,588
+     - 52%
+     - yes
+     - 0
+     - 0
+     - 318.8
+     - 706.8
+     - 11.3
+     - 5.7
+     - equivalent
+     - 9.1
+     - pass
+   * - ``lug_feedback``
+     - eae0ad3
+     - 41,633
+     - 22,253
+     - 54%
+     - yes
+     - 0
+     - 0
+     - 158.1
+     - 671.0
+     - 14.5
+     - 3.8
+     - equivalent
+     - 3.2
      - pass
    * - ``lug_rx``
-     - dc81c72
-     - present
+     - eae0ad3
      - 100,553
      - 53,679
      - 54%
      - yes
+     - 0
      - 0
      - 140.0
      - 659.4
      - 24.2
      - 16.8
      - equivalent
-     - 69.0
+     - 15.8
+     - pass
+   * - ``lug_deliver``
+     - eae0ad3
+     - 68,141
+     - 49,907
+     - 53%
+     - yes
+     - 0
+     - 0
+     - 272.7
+     - 724.9
+     - 3.6
+     - 6.7
+     - equivalent
+     - 11.6
      - pass
 
-The config column gives the settings of each row. The present config is the
-one described above. The aligned config had the same halo, pins and modes,
-but in place of the M5 blockage it moved each macro by at most 24 nm to put
-its pin edge midway between two M5 tracks. The earlier config placed the
-macros with a 2 um halo wherever the placer put them, gave pins every track
-of the same layers and timed both corners in one mode. The RTL column gives
-the last commit of the RTL at the time of the run. Every run had two or
-three cores of a machine shared with other jobs, whose load of 40 to 120 on
-eight cores made the runs two to five times slower than the earlier ones.
-The minutes cover synthesis, layout and the equivalence check. Where the
-final extraction stopped, the core and utilization are those of the
-floorplan and the global route.
+The table is that of one run of ``make pnr PNR_UNITS=all PNR_JOBS=3
+SYNTH_THREADS=2`` on the RTL of eae0ad3, which passed in 36 minutes. The
+minutes of a row cover synthesis, layout and the equivalence check of that
+unit, with up to three units running at once. The machine has eight cores
+and was shared with other jobs. Its one-minute load average, as ``uptime``
+printed it, was 3.9 at the start of the run, 54.9 at the end and between
+3.9 and 56.8 at every two minutes in between, so the minutes compare only
+roughly. Each unit had also been run on its own (``PNR_UNIT``) before, at
+load averages between 2 and 75 read at the start and end of each run,
+``lug_path``, ``lug_tracker`` and ``lug_sched`` on the same RTL and the
+others on that of 83fcac6, which differs from it only in the path manager.
+Those runs gave the same figures in every column but the minutes.
 
-``lug_fetch`` passes under the aligned config. Under the earlier config it
-missed hold at BC by 21.6 ps at its ``cfg_rsp_o`` outputs, which were
-checked against the tree of WC. With a mode per corner, the clock tree step
-found no hold violation to repair, and the worst output hold at BC is
-18.4 ps (``buf_rd_data_o``).
+Every unit routes with no violation in the router's count and none in the
+final design rule check. The router left marks out of its count in eight
+of the eleven units (16 in ``lug_tracker``, 13 in ``lug_framer``, 11 in
+``lug_path``, 5 in ``lug_deliver``, 4 in ``lug_rx`` and ``lug_work``, 2 in
+``lug_sched`` and 1 in ``lug_feedback``). The router's check of
+``5_2_route.odb`` lists each of them as a short or a spacing fault on M5
+between a VDD or VSS stripe and a blockage of ``macro_pins.tcl``, and none
+of them involves a signal net.
 
-Under the aligned config ``lug_framer``, ``lug_deliver``, ``lug_path``,
-``lug_tracker``, ``lug_sched`` and ``lug_rx`` failed routing in the second
-attempt, on the RTL of fc5baa2, de13540 and e7a309e. The router stopped
-with 620, 55, 151, 3,063, 42 and 1,105 violations, and ``lug_rx`` also
-kept unrouted nets, so that run had no routed netlist and no equivalence
-check. The final extraction refused the other layouts for their shorts. At
-global route, on estimated wires, the flow's worst slack was met in all six
-(setup 249, 155, 345, 107, 350 and 135 ps, hold 4.9, 14.7, 8.1, 12.1, 7.9
-and 17.7 ps, in the same order). Every
-violation but a handful lay on M4 at the pin edge of a
-``fakeregfile_128x64`` macro: four of the 26 in ``lug_framer``, one of five
-in ``lug_deliver``, one of two in ``lug_path``, 22 of 68 in ``lug_tracker``,
-two of four in ``lug_sched`` and 13 of 32 in ``lug_rx``. At these macros the
-router took the M5 track 24 nm inside the pin edge for a share of the pins
-(367 M4 patches on that track in ``lug_framer``, 52 in ``lug_deliver``), and
-the M4 patch of such a via reaches 84 nm into the macro, across its supply
-stripe. The M5 blockage takes that track and the next one away.
+The first run of ``lug_ctrl`` on the 50% core stopped at pin placement,
+which found 6,476 positions for its 7,165 pins, and the row is of the 35%
+core. The narrowest hold slacks are those of the removal checks from
+``rst_ni`` to the asynchronous clears (3.6 ps at WC in ``lug_deliver`` and
+3.8 ps at BC in ``lug_feedback``).
 
-Under the present config ``lug_tracker`` and ``lug_rx`` pass every check
-on the RTL of dc81c72, the hardest cases of the aligned config. The router's
-count fell from 7,840 and 7,348 violations after its first pass to none
-after its seventh in both. The RTL of ``lug_rx`` differs from that of its
-failing run (fc5baa2) only in the shared package.
-
-On the same RTL the aligned config routes ``lug_sched`` and ``lug_deliver``
-clean. ``lug_sched`` passes every check (row above). ``lug_deliver`` was
-taken to global route under the aligned config, and the detailed route was
-run from that one global route twice. Without the blockage the router went
-from 503 violations after its third pass down to 52, 21 and 5 and then none,
-and the last ones lay on M4 66 nm inside the pin edges of two
-``fakeregfile_128x64`` macros. With the blockage it had 135 after its third
-pass and none after its sixth. Neither trial has a row, because the run was
-stopped after routing. The rows of ``lug_framer``, ``lug_deliver`` and
-``lug_path`` are those of the aligned config, and these units have no
-complete run under the present config.
-
-``lug_work`` was laid out alone under the aligned config and passes every
-check. Its SRAM macros include no ``fakeregfile_128x64``. The ``lug_ctrl``,
-``lug_cc`` and ``lug_feedback`` rows are of the earlier config and have not
-been run again since.
-
-Before the port delays were moved to ``clk_port``, ``lug_feedback`` and
-``lug_deliver`` missed setup at WC by 22 ps and 29 ps on input paths that the
-hold repair at BC had padded with 8 and about 30 buffers. ``lug_feedback``
-also had its SACK deadline summed a cycle earlier since then.
+Before the blockage, each macro was moved by at most 24 nm to put its pin
+edge midway between two M5 tracks. Under those settings routing failed in
+``lug_framer``, ``lug_deliver``, ``lug_path``, ``lug_tracker``, ``lug_sched``
+and ``lug_rx`` with 620, 55, 151, 3,063, 42 and 1,105 violations, most of
+them on M4 at the pin edge of a ``fakeregfile_128x64`` macro, where the
+router had taken the M5 track 24 nm inside the pin edge.
 
 Equivalence
 -----------
@@ -581,14 +564,11 @@ Known issues
 
    * - issue
      - reason
-   * - ``make pnr PNR_UNITS=all`` has not passed. Under the aligned config
-       routing failed in ``lug_framer``, ``lug_deliver``, ``lug_path``,
-       ``lug_tracker``, ``lug_sched`` and ``lug_rx`` at the pin edges of
-       some ``fakeregfile_128x64`` macros.
-     - The router reached some pins with a via from the M5 track inside the
-       pin edge. The present config blocks M5 there (layout section), and
-       ``lug_tracker`` and ``lug_rx`` pass under it. ``lug_framer``,
-       ``lug_deliver`` and ``lug_path`` have not been run under it.
+   * - The design rules of the layouts are checked only by the router's own
+       checker.
+     - No DRC of the merged GDS and no LVS was run. The SRAM macros are
+       abstracts with an empty GDS, so such a check would not see their
+       shapes either.
    * - The port delays follow the clock tree only through the router's own
        ``align_virtual_clocks`` hook.
      - Under another router ``clk_port`` keeps a latency of zero, and the
