@@ -109,8 +109,9 @@ Targets
        carry chain. The flat netlist times this path between two units over
        the whole period and builds the subtraction as a ripple chain, where
        at the unit boundary ``now_i`` has half the period and ``lug_path``
-       meets it. The RTL was not changed for it. The margins after layout
-       are in the ``make pnr`` row.
+       meets it. The RTL was not changed for it. After layout of the small
+       build, setup at WC is met by 138 ps (``lug_tracker``) to 480 ps
+       (``lug_sched``) in every unit (``make pnr``).
 
 Tests
 -----
@@ -187,23 +188,15 @@ Sign-off targets
        deliberate mutations ran in the same run (see the chapter's Measured
        run).
    * - ``make pnr``
-     - not met, listed after the third attempt. The block is laid out unit
-       by unit, each unit whole, in the small build (implementation chapter,
-       Layout). The present settings block M5 over the pin strip of every
-       macro, so the router reaches the M4 pins of ``fakeregfile_128x64``
-       along M4 from outside. Under them ``lug_tracker`` and ``lug_rx``,
-       which failed routing in the second attempt with 3,063 and 1,105
-       router violations, pass every check on the RTL of dc81c72 (setup at
-       WC 167 and 140 ps). ``lug_sched`` (dc81c72), ``lug_fetch`` and
-       ``lug_work`` pass every check under the aligned settings of the
-       second attempt (each macro moved onto the M5 track grid).
-       ``lug_framer``, ``lug_deliver`` and ``lug_path`` failed routing under
-       the aligned settings, with 620, 55 and 151 violations at
-       ``fakeregfile_128x64`` pin edges, met setup at global route (155 to
-       345 ps) and have not been run under the present settings.
-       ``lug_ctrl``, ``lug_cc`` and ``lug_feedback`` passed every check with
-       the earlier settings (2 um halo, a pin on every track, one mode) and
-       were not run again.
+     - met. Every unit of the small build routes with no router violation and
+       none in the final design rule check, meets setup and hold at WC and BC,
+       and is proved equivalent to its RTL (``make pnr PNR_UNITS=all`` on the
+       final RTL, implementation chapter, Layout). Setup at WC is met by 138
+       ps (``lug_tracker``) to 480 ps (``lug_sched``), and hold by 3.6 ps or
+       more, the smallest being reset removal from ``rst_ni`` (3.6 ps at WC in
+       ``lug_deliver``, 3.8 ps at BC in ``lug_feedback``). The design rules
+       are checked by the router's own checker only. No DRC of the merged GDS
+       and no LVS were run, and the platform's SRAM macros have empty GDS.
    * - gate-level run of the synthesized netlist from X
      - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
        synthesized small ``lug_top`` of the final RTL, with every handshake
@@ -213,11 +206,9 @@ Sign-off targets
        of gate-level runs (``LUG_TB_NETLIST``), so a plane-down or throughput
        test is not valid there.
    * - equivalence of every routed netlist
-     - proved for the routed netlist of every row of the layout table
-       (implementation chapter), ``lug_rx``'s included. The ``lug_ctrl``,
-       ``lug_cc`` and ``lug_feedback`` rows are of RTL before their last
-       changes. The netlists of the three units whose routing failed are the
-       router's output with its violations in place.
+     - met: proved for the routed netlist of every unit of the layout table
+       (implementation chapter), ``lug_rx``'s included, in the same ``make
+       pnr`` run.
 
 Weaknesses
 ----------

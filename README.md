@@ -91,7 +91,8 @@ side or injected after a reset of both, a refused burst of 64 packets, CQE
 writes held for 50,000 cycles, retransmit offers beside QPs held in backoff
 or with every path closed, ECN marks on two paths, on every path and uniform
 trims, a lost SACK's bits reported again, the plane rate at all three
-payload sizes over 40,000 cycles, and lossy goodput on five seeds, both at
+payload sizes over 40,000 cycles and at 256 bytes across a fabric delay of
+1,500 cycles each way, and lossy goodput on five seeds, both at
 the timer defaults. The tracker and the path manager also have independent
 testbenches written from the specification. Every missing or failing item is
 in [doc/known_issues.rst](doc/known_issues.rst).
@@ -140,15 +141,13 @@ runs them on two more seeds.
 | NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 63 cycles | `make test` (`top_nack_latency`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.943 to 0.978 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +5 to +111 ps in the eleven units, each on the RTL of its own last change before the final merge; `lug_top` as a whole +113 ps before this round's changes, not run again | `make synth` |
-| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | `lug_tracker` and `lug_rx` pass every check under the present settings, which block M5 over the macro pin strips; `lug_work`, `lug_fetch`, `lug_sched`, `lug_ctrl`, `lug_cc`, `lug_feedback` pass every check under earlier settings (the last three on RTL before their last changes); `lug_framer`, `lug_deliver` and `lug_path` failed routing at macro pin edges under earlier settings (620, 55 and 151 violations), with setup met at global route, and have not been run under the present ones | `make pnr` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +3 to +80 ps in the eleven units and +135 ps in `lug_top`, on the final RTL; the small build's `lug_top`, synthesized only for the gate-level run, misses by 19 ps on a path between two units (known-issues list) | `make synth` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check on the final RTL: setup at WC +138 to +480 ps, hold +3.6 ps or more, no violation in the router's check of the final layout, each routed netlist proved equivalent | `make pnr PNR_UNITS=all` |
 | RTL line and branch coverage: unit lines of the design's units and 28 top-level lines | 90% each, every plan cover point | 99.1% of lines, 97.1% of branches, 64 of 64 plan cover points, 223 runs, in the CI run of the previous release; not measured again on the final RTL | `make coverage` |
-| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes, on the netlist of the RTL before this round's changes; not run again | `make gatesim` |
+| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of the final RTL | `make gatesim` |
 
-The version register reads 1.0. The layout sign-off of `make pnr` is not
-met: under the present settings, which block M5 over the macro pin strips,
-`lug_tracker` and `lug_rx` (the two units with the most router violations
-before) pass every check, but the other units have not been laid out under
-them, and no unit has been laid out on the RTL of the final merge. The
-reasons and every other open item are in the known-issues list, which holds
-no known data corruption or hang.
+The version register reads 1.0. Every figure of the table meets its target.
+The design rules of the layouts are checked by the router's own checker
+only, and the small build's flat `lug_top` misses the clock in the synthesis
+estimate on one path between two units. These and every other open item are
+in the known-issues list, which holds no known data corruption or hang.
