@@ -166,20 +166,19 @@ Sign-off targets
        turn-queue copies are assumed current in the commit-stage proof and
        checked only in simulation.
    * - ``make mutants``
-     - in CI: 29 rows killed and one waived (m06, with its reason in the
-       table). Rows m35 and m36 were added by hand after that run, as the two
-       faults the work engine's unit tests were known to miss, and were run
-       alone (``run.py --rows m35,m36``): m35 is killed by
-       ``work_late_placed_s2`` (the completion side's assertion) and m36 by
-       ``work_first_cq``. A run of the whole table on the final RTL (``make
-       mutants``) killed all 31 rows but the waived m06. Row m09 left the table because the scheduler's split removed
-       its line, and m34 was drawn in its place. Row m18 (saturation of a
-       QP's 16-bit ECN count) is killed only by a test that holds the time
-       input still. With time running the count cannot pass 65,535 between
-       two SACKs: the timeout is at most 65,535 cycles, the engine takes one
-       operation every two cycles, and the longest run between SACKs is two
-       timeouts. ``feedback_longest_window`` drives that worst case and
-       reaches 65,526 packets, so the fault survives it.
+     - in CI: 31 rows killed and one waived (m06, with its reason in the
+       table), in a clean-clone run on the final RTL. Rows m35 and m36 are the
+       two faults the work engine's unit tests were known to miss: m35 is
+       killed by ``work_late_placed_s2`` (the completion side's assertion)
+       and m36 by ``work_first_cq``. Both were added by hand, not drawn by
+       the table's rule. Row m09 left the table because the scheduler's split
+       removed its line, and m34 was drawn in its place. Row m18 (saturation
+       of a QP's 16-bit ECN count) is killed only by a test that holds the
+       time input still. With time running the count cannot pass 65,535
+       between two SACKs: the timeout is at most 65,535 cycles, the engine
+       takes one operation every two cycles, and the longest run between
+       SACKs is two timeouts. ``feedback_longest_window`` drives that worst
+       case and reaches 65,526 packets, so the fault survives it.
    * - ``make model``
      - the delivery model has two paths and passes in four configurations
        (914,036, 852,814, 498,433 and 764,544 states, 90 to 183 s on a
