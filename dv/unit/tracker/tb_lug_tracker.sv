@@ -1406,9 +1406,8 @@ module tb_lug_tracker;
     for (int q = 0; q < qps; q++) qp_ready(q);
   endtask
 
-  // QP 0 sends its packets with every fault off and the unit drains; duplicate
-  // and stale SACKs keep their rates unless no_injection is set
-  task automatic send_quiet(int packets, bit no_injection);
+  // fault rates off, duplicate and stale SACK injection too when asked
+  task automatic faults_off(bit no_injection);
     bp_ppm = 0;
     drop_ppm = 0;
     trim_ppm = 0;
@@ -1417,6 +1416,12 @@ module tb_lug_tracker;
       dup_ppm = 0;
       stale_ppm = 0;
     end
+  endtask
+
+  // QP 0 sends its packets with every fault off and the unit drains; duplicate
+  // and stale SACKs keep their rates unless no_injection is set
+  task automatic send_quiet(int packets, bit no_injection);
+    faults_off(no_injection);
     s_left[0] = packets;
     for (int q = 1; q < qps; q++) s_left[q] = 0;
     dead_qp = 0;
@@ -1428,12 +1433,7 @@ module tb_lug_tracker;
   // QP 0 sends this many more packets, with the same settings as send_quiet
   task automatic send_more(int packets);
     automatic int target = step(s_next[0], packets);
-    bp_ppm = 0;
-    drop_ppm = 0;
-    trim_ppm = 0;
-    nopath_ppm = 0;
-    dup_ppm = 0;
-    stale_ppm = 0;
+    faults_off(1'b1);
     s_left[0] = packets;
     for (int q = 1; q < qps; q++) s_left[q] = 0;
     dead_qp = 0;
@@ -1446,12 +1446,7 @@ module tb_lug_tracker;
   task automatic send_all(int packets);
     automatic int target[MaxQps];
     automatic bit sent;
-    bp_ppm = 0;
-    drop_ppm = 0;
-    trim_ppm = 0;
-    nopath_ppm = 0;
-    dup_ppm = 0;
-    stale_ppm = 0;
+    faults_off(1'b1);
     responder_off = 1'b1;
     for (int q = 0; q < qps; q++) begin
       target[q] = step(s_next[q], packets);
@@ -1944,10 +1939,7 @@ module tb_lug_tracker;
       automatic real free_rate;
       cfg_rsp_t rsp;
       drop_stats_t drops;
-      bp_ppm = 0;
-      drop_ppm = 0;
-      trim_ppm = 0;
-      nopath_ppm = 0;
+      faults_off(1'b0);
       responder_off = 1'b1;
       traffic_on = 1'b1;
       begin
@@ -2268,12 +2260,7 @@ module tb_lug_tracker;
       // go, the QP whose search starts next gets an access NACK from four cycles before
       // to three after
       automatic int trials = 0;
-      bp_ppm = 0;
-      drop_ppm = 0;
-      trim_ppm = 0;
-      nopath_ppm = 0;
-      dup_ppm = 0;
-      stale_ppm = 0;
+      faults_off(1'b1);
       responder_off = 1'b1;
       for (int q = 0; q < qps; q++) s_left[q] = 4;
       traffic_on = 1'b1;
