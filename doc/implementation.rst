@@ -569,8 +569,8 @@ Known issues
      - No DRC of the merged GDS and no LVS was run. The SRAM macros are
        abstracts with an empty GDS, so such a check would not see their
        shapes either.
-   * - The port delays follow the clock tree only through the router's own
-       ``align_virtual_clocks`` hook.
+   * - The port delays follow the clock tree only through a hook that uses a
+       command of the router's own (``tools/README.rst``).
      - Under another router ``clk_port`` keeps a latency of zero, and the
        hold repair pads the inputs again.
    * - Gate-level runs cover ``lug_cc`` and the small ``lug_top`` only.
