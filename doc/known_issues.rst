@@ -147,13 +147,13 @@ Sign-off targets
      - state and reason
    * - ``make coverage``
      - met, in CI. The selection (``COVERAGE_TESTS``: the unit lines of the
-       design's units and 28 top-level lines) gives 99.1% of lines, 97.1% of
+       design's units and 28 top-level lines) gives 99.0% of lines, 97.1% of
        branches, the control interface's branches at 99.2% and all 64 plan
-       cover points, from 223 runs that all passed, in 11.1 minutes on 8
-       jobs (60.8 processor-minutes) of a clean-clone run of CI. The long
-       stress, throughput and lossy lines, ``top_random_init`` and the
-       independent testbenches are not in the selection (test plan, Test
-       selection and measured figures).
+       cover points, from 249 runs that all passed, in 22.9 minutes on 8
+       jobs (123.8 processor-minutes) of a clean-clone run of CI on the final
+       RTL. The long stress, throughput and lossy lines, ``top_random_init``
+       and the independent testbenches are not in the selection (test plan,
+       Test selection and measured figures).
    * - ``make formal``
      - in CI, 23 tasks, all pass. The reliability path has proofs of the delivery layer's
        bitmap block pool (never handed out twice, no leak; unbounded, at 2

@@ -616,9 +616,8 @@ not selected, because the unit lines of those units already run. ``make
 coverage COVERAGE_TESTS=. COVERAGE_SKIP=`` runs every line.
 
 The figures below come from one ``make coverage`` run of the selection, in
-a clean-clone run of CI on an 8-core machine before the latest round of
-changes: 223 runs, all passed, with the six lines then marked
-``known_issue`` not run.
+a clean-clone run of CI on an 8-core machine on the final RTL: 249 runs,
+all passed, with the two lines marked ``known_issue`` not run.
 
 .. list-table::
    :header-rows: 1
@@ -626,20 +625,20 @@ changes: 223 runs, all passed, with the six lines then marked
    * - measure
      - figure
    * - lines
-     - 99.1% (4,156 of 4,195)
+     - 99.0% (4,239 of 4,280)
    * - branches
-     - 97.1% (2,806 of 2,890)
+     - 97.1% (2,872 of 2,957)
    * - control interface branches
      - 99.2% (252 of 254)
    * - plan cover points
      - 64 of 64
    * - wall time
-     - 11.1 minutes on 8 jobs
+     - 22.9 minutes on 8 jobs
    * - processor time
-     - 60.8 minutes
+     - 123.8 minutes
 
 Every unit is above 94% of branches. The lowest are the receive parser
-(94.5%) and the path manager (94.9%). The C++ of a top-level model takes
+(94.5%) and the path manager (95.4%). The C++ of a top-level model takes
 about 7.5 processor-minutes to compile at ``-O0``, and
 ``top_credits_zero_inflight``, the one line that empties the in-flight
 credits, is the longest run.
