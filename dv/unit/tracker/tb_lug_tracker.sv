@@ -1418,28 +1418,27 @@ module tb_lug_tracker;
     end
   endtask
 
-  // QP 0 sends its packets with every fault off and the unit drains; duplicate
-  // and stale SACKs keep their rates unless no_injection is set
-  task automatic send_quiet(int packets, bit no_injection);
-    faults_off(no_injection);
-    s_left[0] = packets;
-    for (int q = 1; q < qps; q++) s_left[q] = 0;
-    dead_qp = 0;
-    traffic_on = 1'b1;
-    while (s_next[0] != packets || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
-    repeat (30) @(posedge clk);
-  endtask
-
-  // QP 0 sends this many more packets, with the same settings as send_quiet
-  task automatic send_more(int packets);
-    automatic int target = step(s_next[0], packets);
-    faults_off(1'b1);
+  // QP 0 sends packets until its next PSN reaches target, and the unit drains
+  task automatic send_qp0(int packets, int target);
     s_left[0] = packets;
     for (int q = 1; q < qps; q++) s_left[q] = 0;
     dead_qp = 0;
     traffic_on = 1'b1;
     while (s_next[0] != target || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
     repeat (30) @(posedge clk);
+  endtask
+
+  // QP 0 sends its packets with every fault off and the unit drains; duplicate
+  // and stale SACKs keep their rates unless no_injection is set
+  task automatic send_quiet(int packets, bit no_injection);
+    faults_off(no_injection);
+    send_qp0(packets, packets);
+  endtask
+
+  // QP 0 sends this many more packets, with every fault and injection off
+  task automatic send_more(int packets);
+    faults_off(1'b1);
+    send_qp0(packets, step(s_next[0], packets));
   endtask
 
   // every QP sends this many more packets with every fault off and no responder
