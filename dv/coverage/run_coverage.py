@@ -213,6 +213,17 @@ def main():
     heapq.heapify(queue)
     results, times, free, uncompiled, condition = {}, [], [args.jobs], [len(order)], threading.Condition()
 
+    # a model's objects go once it is linked, and its binary once its last run ends, which
+    # keeps only the models that still have runs to do on the disk
+    left = {os.path.join(args.out, "build", f"{index:02d}_{group[1]}"): len(groups[group])
+            for index, group in enumerate(order)}
+
+    def prune(folder, keep):
+        for name in os.listdir(folder) if os.path.isdir(folder) else []:
+            if name not in keep:
+                path = os.path.join(folder, name)
+                shutil.rmtree(path) if os.path.isdir(path) and not os.path.islink(path) else os.remove(path)
+
     # the compiles share the jobs, so no large model is left to one job
     def need(kind):
         return min(args.build_jobs or args.jobs, -(-args.jobs // uncompiled[0])) if kind == "compile" else 1
@@ -245,11 +256,16 @@ def main():
                 if kind == "verilate" and not reason:
                     heapq.heappush(queue, (0, index, "compile", item, folder))
                 elif kind == "compile" and not reason:
+                    prune(folder, keep=("sim",))
                     for test in groups[item]:
                         heapq.heappush(queue, (2, index, "run", test, folder))
                 elif kind == "run":
                     results[item.name] = reason
+                    left[folder] -= 1
+                    if not left[folder]:
+                        prune(folder, keep=())
                 else:
+                    prune(folder, keep=())
                     results.update((test.name, "not built") for test in groups[item])
                 free[0] += slots
                 condition.notify_all()
