@@ -170,7 +170,10 @@ Directed cases
    * - MPR shrink with packets past the new edge in flight (DR-5, DR-6)
      - ``tracker_mpr_shrink``, ``top_mpr_shrink``
    * - stale SACKs arriving after newer ones
-     - ``tracker_stale_sack``, ``top_random_writes`` with reordering
+     - ``tracker_stale_sack``, ``top_random_writes``, whose control frames
+       get up to 2,000 cycles of jitter against 400 for data, so SACKs of a
+       QP overtake each other. It fails unless a SACK reaches its requester
+       behind a newer one.
    * - a trimmed retransmission
      - ``top_trimmed_retransmit``
    * - every path of one plane denied in mid-message (DR-9)

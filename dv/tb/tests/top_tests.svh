@@ -81,13 +81,27 @@ task automatic test_smoke();
 endtask
 
 // several QPs both ways, Write and WriteIMM, unaligned, every MTU, reordering;
-// with backpressure on every AXI channel and the AXI4-Lite when asked
+// with backpressure on every AXI channel and the AXI4-Lite when asked.
+// With +control_jitter=N, frames off the profile's paths (SACKs, NACKs,
+// probes and endpoint frames, whose entropy values lie outside it) get N
+// cycles of jitter instead of 400. With +stale_reach=1 the run fails unless
+// some SACK reached its requester behind a newer one of the same QP.
 task automatic test_random_writes(bit backpressure);
   int qps = int'(plusarg_int("qps", 6));
   int messages = int'(plusarg_int("messages", 24));
+  int control_jitter = int'(plusarg_int("control_jitter", 0));
+  bit stale_reach = plusarg_int("stale_reach", 0) != 0;
+  longint stale = 0;
   define_profile(0, 8, 0, Planes);
   u_top.u_fabric.model.default_cfg.jitter = 400;
   u_top.u_fabric.model.reorder_limit = 64;
+  if (control_jitter != 0) begin
+    lug_tb_path_cfg data_cfg = u_top.u_fabric.model.default_cfg.copy();
+    for (int plane = 0; plane < Planes; plane++)
+      for (int path = 0; path < paths_per_profile[0]; path++)
+        u_top.u_fabric.model.set_path(BothDirections, plane, int'(profile_ev[0][path]), data_cfg);
+    u_top.u_fabric.model.default_cfg.jitter = control_jitter;
+  end
   if (backpressure) begin
     u_top.u_desc_mem_a.cfg.backpressure(600_000);
     u_top.u_desc_mem_b.cfg.backpressure(600_000);
@@ -112,6 +126,12 @@ task automatic test_random_writes(bit backpressure);
   wait_done(2_000_000);
   u_top.wait_cycles(2000);
   check_statistics();
+
+  // stale SACKs at the requesters' receive ports
+  foreach (sb.model.flows[id]) stale += sb.model.flows[id].sacks_stale;
+  $display("SACKs received behind a newer one of their QP: %0d", stale);
+  if (stale_reach && stale == 0)
+    fail("no SACK arrived behind a newer one, so the stale SACK case was not reached");
   finish();
 endtask
 
