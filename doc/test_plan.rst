@@ -151,6 +151,17 @@ Directed cases
    * - every SACK that reports the last PSNs of a Write lost, at the timer
        defaults: no PSN that reached the responder is retransmitted
      - ``top_last_report_lost``
+   * - a hole held in block 0 of a three-block Write while the last SACK that
+       reports block 2 is lost, so the QP is quiet and only the ACK timer's
+       probes bring SACKs, each reporting one block (the case of the protocol
+       models' check ``delivery_lost_report``). The QP timers are at their
+       defaults and the coalescing timeout at 1,000 cycles, so that the lost
+       SACK leaves before the first probe. The test fails unless a SACK
+       follows a probe while the lost PSNs are unreported. The Write
+       completes with its data in place, the lost PSNs are reported again
+       within 64 SACKs of the QP, and a PSN that reached the responder is
+       sent again only as the oldest unacknowledged PSN of an ACK timeout.
+     - ``top_lost_block_report``, ``top_lost_block_report_2``
    * - a plane failing between commit and the payload read (DR-15): the
        other QPs keep running while it is down, and the retransmits after it
        returns carry their own payload

@@ -6,6 +6,7 @@ task automatic run_steer_test(string name, output bit found);
     "ecn_even": test_ecn_even();
     "ecn_uniform_trim": test_ecn_uniform_trim();
     "sack_lost_rerun": test_sack_lost_rerun();
+    "lost_block_report": test_lost_block_report();
     default: found = 0;
   endcase
 endtask
@@ -341,5 +342,217 @@ task automatic test_sack_lost_rerun();
          census.delivered,
          census.first_delivered
          ));
+  finish();
+endtask
+
+// Loses the first SACK of a flow that reports every PSN of one block above
+// its cumulative ack's block, where the block holds the flow's last posted
+// PSN, so the lost SACK is the block's last report. Later SACKs are followed
+// until every PSN that only the lost SACK reported is reported again, and
+// the probes of the flow sent meanwhile are counted. The case is reached
+// when a SACK leaves after such a probe and the PSNs are still unreported.
+class lose_block_report extends lug_tb_frame_filter;
+  lug_ref_scoreboard sb;
+  lug_ref_flow flow;
+  longint block;
+  bit done = 0;
+  bit reached = 0;
+  longint dropped_at = -1;
+  longint first_probe = -1;
+  longint reported_at = -1;
+  string lost_text = "";
+  bit unreported[longint];
+  int lost_psns = 0;
+  int probes = 0;
+  int sacks_after = 0;
+  int sacks_to_report = -1;
+
+  function new(lug_ref_scoreboard sb, lug_ref_flow flow, longint block);
+    this.sb = sb;
+    this.flow = flow;
+    this.block = block;
+  endfunction
+
+  virtual function bit drop(int direction, lug_tb_frame frame);
+    lug_ref_header header = new();
+    lug_ref_sack sack;
+    longint cum;
+    longint base;
+    longint first = block * 64;
+    longint last = first + 64 < flow.posted_end ? first + 64 : flow.posted_end;
+
+    // probes of the flow while the lost PSNs are unreported
+    if (direction == (flow.cfg.requester_instance == 0 ? DirAToB : DirBToA)) begin
+      if (done && unreported.num() != 0 && frame.opcode() == OpProbe &&
+          frame.dest_qp() == flow.cfg.responder_qpn) begin
+        probes++;
+        if (first_probe < 0) first_probe = frame.ingress_cycle;
+      end
+      return 0;
+    end
+
+    if (sb.codec.decode_header(frame, header) != FrameSack) return 0;
+    if (header.dest_qpn != flow.cfg.requester_qpn) return 0;
+    sack = sb.codec.decode_sack(frame, header);
+    cum  = sb.model.sequence_of(flow, sack.cum_ack, flow.cum);
+    base = sb.model.sequence_of(flow, sack.base, cum);
+
+    // the block's complete report
+    if (!done) begin
+      if (flow.posted_end > first + 64 || flow.posted_end <= first) return 0;
+      if (base != first || sb.model.block_start(flow, cum) >= first) return 0;
+      for (longint number = first; number < last; number++)
+        if (!sack.bitmap[number-base]) return 0;
+      for (longint number = first; number < last; number++)
+        if (!acked_at_requester(number)) unreported[number] = 1;
+      if (unreported.num() == 0) return 0;
+      lost_psns = unreported.num();
+      done = 1;
+      dropped_at = frame.ingress_cycle;
+      lost_text = sack.text();
+      return 1;
+    end
+
+    // later SACKs until the lost PSNs come again
+    if (unreported.num() == 0) return 0;
+    sacks_after++;
+    foreach (unreported[number])
+      if (number < cum || (number >= base && number < base + 64 && sack.bitmap[number-base]))
+        unreported.delete(number);
+    if (unreported.num() == 0) begin
+      sacks_to_report = sacks_after;
+      reported_at = frame.ingress_cycle;
+    end else if (first_probe >= 0) reached = 1;
+    return 0;
+  endfunction
+
+  function bit acked_at_requester(longint number);
+    return number < flow.cum || flow.sacked.exists(number);
+  endfunction
+endclass
+
+// Retransmits of a flow's PSNs that had already reached the responder, split
+// into those of the requester's oldest unacknowledged PSN, which an ACK
+// timeout sends again by the delivery protocol's rule, and all others.
+class delivered_resends extends lug_tb_frame_filter;
+  lug_ref_scoreboard sb;
+  lug_ref_flow flow;
+  longint oldest = 0;
+  longint others = 0;
+  longint first_other_cycle = -1;
+  string first_other = "";
+
+  function new(lug_ref_scoreboard sb, lug_ref_flow flow);
+    this.sb = sb;
+    this.flow = flow;
+  endfunction
+
+  virtual function bit drop(int direction, lug_tb_frame frame);
+    longint number;
+    if (direction != (flow.cfg.requester_instance == 0 ? DirAToB : DirBToA)) return 0;
+    if (!frame.is_data() || !frame.rtx() || frame.dest_qp() != flow.cfg.responder_qpn) return 0;
+    number = sb.model.sequence_of(flow, frame.psn(), flow.rsp_cum);
+    if (number >= flow.rsp_cum && !flow.received.exists(number)) return 0;
+    if (number == flow.cum) begin
+      oldest++;
+      return 0;
+    end
+    others++;
+    if (first_other_cycle < 0) begin
+      first_other_cycle = frame.ingress_cycle;
+      first_other = $sformatf(
+          "PSN %06h at cycle %0d, requester's cumulative ack %06h",
+          frame.psn(),
+          frame.ingress_cycle,
+          sb.model.psn_of(
+              flow, flow.cum
+          )
+      );
+    end
+    return 0;
+  endfunction
+endclass
+
+// One Write of three blocks (192 packets of 1,024 bytes) from a to b over 64
+// paths at the QP timer defaults, with PSN 16 lost on every transmission
+// until +hold=N cycles (20,000) after its first loss, so the cumulative ack
+// stays in block 0 while blocks 1 and 2 arrive. The last SACK that reports
+// block 2 is lost, after which the QP is quiet: nothing is pending at b and
+// only the ACK timer's probes bring SACKs, each reporting one block. The
+// Write must complete with its data in place, the lost PSNs must be
+// reported again within 64 SACKs of the QP (delivery protocol, SACKs), and a
+// delivered PSN may be sent again only as the oldest unacknowledged PSN of
+// an ACK timeout. Every other resend of a delivered PSN breaks the third
+// timer rule of the interface chapter (Timer defaults), by which the probe's
+// SACK arrives before any per-packet timer of a delivered packet expires.
+// The SACK coalescing timeout is lowered to +sack_timeout=N cycles (1,000),
+// which keeps the second and third rules. A timeout SACK may leave up to two
+// timeouts after the change it reports, so at the reset 3,000 cycles the
+// block's last report came after the first probe and no probe fell between
+// it and the per-packet timers.
+task automatic test_lost_block_report();
+  int hold_cycles = int'(plusarg_int("hold", 20_000));
+  int sack_timeout = int'(plusarg_int("sack_timeout", 1000));
+  rtx_census census;
+  delivered_resends resends;
+  hold_psn hole = new();
+  lose_block_report lose;
+  lug_ref_flow flow;
+  define_profile(0, 64, 0, Planes);
+  u_top.u_fabric.model.default_cfg.jitter = 200;
+  reset_timers = 1;
+  start();
+  for (int side = 0; side < Sides; side++) sw[side].write(RegGlbSackTimeout, 32'(sack_timeout));
+  setup_pair(0, 2'd0, 0, .retry_limit(15), .init_window_kb(2048));
+  flow = pairs[0].flow[0];
+  census = new(sb, DirAToB);
+  resends = new(sb, flow);
+  lose = new(sb, flow, 2);
+  hole.direction = DirAToB;
+  hole.qpn = flow.cfg.responder_qpn;
+  hole.psn = psn_at(flow, 16);
+  u_top.u_fabric.model.filters.push_back(census);
+  u_top.u_fabric.model.filters.push_back(resends);
+  u_top.u_fabric.model.filters.push_back(hole);
+  u_top.u_fabric.model.filters.push_back(lose);
+  void'(post(0, 0, 192 * 1024, 0));
+  sw[0].ring_sq(0);
+  release_hole(hole, hold_cycles);
+  wait_done(400_000);
+  $display("hole at PSN %06h lost %0d times from cycle %0d to %0d", hole.psn, hole.dropped,
+           hole.first_drop, hole.first_drop + hold_cycles);
+  $display("lost %s at cycle %0d, %0d PSNs reported by it alone", lose.lost_text, lose.dropped_at,
+           lose.lost_psns);
+  $display("%0d probes sent before they were reported again, the first at cycle %0d",
+           lose.probes, lose.first_probe);
+  $display("reported again by SACK %0d after the loss at cycle %0d, %0d PSNs never", lose.sacks_to_report,
+           lose.reported_at, lose.unreported.num());
+  $display("delivered PSNs sent again: %0d as the oldest unacknowledged, %0d others%s%s; %s",
+           resends.oldest, resends.others, resends.others != 0 ? ", first " : "",
+           resends.first_other, census.summary());
+  if (hole.dropped == 0) fail("the PSN to lose was never sent");
+  if (!lose.done) fail("no complete report of block 2 above the cumulative ack's block was seen");
+  else if (!lose.reached)
+    fail("no SACK followed a probe while the lost PSNs were unreported, so the case was not reached");
+  if (lose.done && lose.unreported.num() != 0) begin
+    longint first;
+    void'(lose.unreported.first(first));
+    fail($sformatf(
+         "%0d PSNs of the lost SACK never reported again, first %06h",
+         lose.unreported.num(),
+         psn_at(
+             flow, first
+         )
+         ));
+  end else if (lose.sacks_to_report > 64)
+    fail($sformatf("the lost SACK's PSNs took %0d SACKs of the QP to be reported again, bound 64",
+                   lose.sacks_to_report));
+  if (resends.others != 0)
+    fail($sformatf(
+         "%0d delivered PSNs sent again other than by an ACK timeout, first %s",
+         resends.others,
+         resends.first_other
+         ));
+  if (flow.error) fail("the QP went to error");
   finish();
 endtask
