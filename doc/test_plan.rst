@@ -217,6 +217,17 @@ Directed cases
      - ``top_rtx_pin_race``
    * - all paths of a QP in SKIP (R2-4)
      - ``path_all_skip``
+   * - every usable path of a QP sent to SKIP by ECN marks at top level. A
+       path that is the only scored one never exceeds the mean, so the QP's
+       third path stays GOOD on a plane that is down at both sides, while
+       marks on every frame send the two usable paths to SKIP under a score
+       limit of 0 and a ``min_good`` of 0. The path manager's count of paths
+       returned by the all-SKIP rule must rise, the QP's acknowledged bytes
+       grow in both halves of the marked window, and every Write completes.
+       Then, with the two paths written SKIP at scores 9 and 5 and at 3 and
+       12, one single-packet Write each time leaves on the lower-scored path,
+       which is GOOD with score 0 after, and the count rises by one.
+     - ``top_all_skip``, ``top_all_skip_2``
    * - responder CQE writes stalled past a round trip (R2-5)
      - ``deliver_imm_stall``, ``top_imm_stall``
    * - plane down and up with a lost and a reordered port status update

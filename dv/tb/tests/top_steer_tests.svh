@@ -7,6 +7,7 @@ task automatic run_steer_test(string name, output bit found);
     "ecn_uniform_trim": test_ecn_uniform_trim();
     "sack_lost_rerun": test_sack_lost_rerun();
     "lost_block_report": test_lost_block_report();
+    "all_skip": test_all_skip();
     default: found = 0;
   endcase
 endtask
@@ -554,5 +555,160 @@ task automatic test_lost_block_report();
          resends.first_other
          ));
   if (flow.error) fail("the QP went to error");
+  finish();
+endtask
+
+// Path manager totals of a side, words 5 (paths sent to SKIP by a report)
+// and 6 (SKIP paths returned by the all-SKIP rule)
+task automatic read_skip_totals(int side, output longint entered, output longint returned);
+  bit [511:0] row;
+  sw[side].table_read(UnitPath, TableStats, int'(lug_cfg_pkg::NumQp), row);
+  entered  = longint'(row[191:160]);
+  returned = longint'(row[223:192]);
+endtask
+
+task automatic write_path_row(int side, int qp, int path, bit [1:0] state, int score);
+  bit [511:0] row = '0;
+  row[3:0] = 4'(score);
+  row[7:6] = state;
+  sw[side].table_write(UnitPath, TablePathState, 64 * qp + path, row);
+endtask
+
+task automatic read_path_row(int side, int qp, int path, output bit [1:0] state, output int score);
+  bit [511:0] row;
+  sw[side].table_read(UnitPath, TablePathState, 64 * qp + path, row);
+  state = row[7:6];
+  score = int'(row[3:0]);
+endtask
+
+// One single-packet Write with paths 0 and 2 of QP 0 written SKIP at the
+// scores given: the lower one must carry it and be GOOD with score 0 after,
+// the other must stay SKIP, and the all-SKIP total must rise by one.
+task automatic all_skip_pick(int score_0, int score_2);
+  int expected = score_0 <= score_2 ? 0 : 2;
+  int other = 2 - expected;
+  longint base[int];
+  longint counts[int];
+  longint entered;
+  longint returned_before;
+  longint returned;
+  bit [1:0] state;
+  int score;
+  write_path_row(0, 0, 0, PathSkip, score_0);
+  write_path_row(0, 0, 2, PathSkip, score_2);
+  read_skip_totals(0, entered, returned_before);
+  path_counts(0, 0, base, counts);
+  void'(post(0, 0, 1000, 0));
+  sw[0].ring_sq(0);
+  wait_done(100_000);
+  path_counts(0, 0, base, counts);
+  read_skip_totals(0, entered, returned);
+  $display("SKIP scores %0d and %0d: frames on paths 0 to 2%s, all-SKIP returns %0d", score_0,
+           score_2, count_text(3, counts), returned - returned_before);
+  if (counts[expected] != 1 || counts[other] != 0)
+    fail($sformatf(
+         "with SKIP scores %0d and %0d the Write left on paths 0 to 2 as%s, expected path %0d",
+         score_0,
+         score_2,
+         count_text(
+             3, counts
+         ),
+         expected
+         ));
+  if (returned - returned_before != 1)
+    fail($sformatf("all-SKIP total rose by %0d for one command", returned - returned_before));
+  read_path_row(0, 0, expected, state, score);
+  if (state != PathGood || score != 0)
+    fail($sformatf("path %0d in state %0d with score %0d after it returned", expected, state, score));
+  read_path_row(0, 0, other, state, score);
+  if (state != PathSkip) fail($sformatf("path %0d in state %0d, expected SKIP", other, state));
+endtask
+
+// QP 0 from a to b over three paths, 0 and 2 on plane 0 and 1 on plane 1,
+// with plane 1 down at both sides before any traffic. The path chapter
+// scores only GOOD paths, and a path that is the only scored one never
+// exceeds the mean, so marks alone never leave a QP without a GOOD path. Here
+// path 1 stays GOOD and scored but unusable, so marks can send both usable
+// paths to SKIP. The profile's settings make this take one mark: score limit
+// 0, min_good 0, SKIP rotation count 15, the decay and the loss limit off.
+// Every frame is marked CE for +window=N cycles (20,000), with up to 200
+// cycles of jitter. The path manager's totals must show SKIP paths
+// returned by the all-SKIP rule, and the QP must keep completing Writes
+// throughout. Then, with marks off, paths 0 and 2 are written SKIP at two
+// pairs of scores, and a single-packet Write must leave on the lower one.
+task automatic test_all_skip();
+  int window = int'(plusarg_int("window", 20_000));
+  bit [511:0] settings = '0;
+  longint entered_before;
+  longint returned_before;
+  longint entered;
+  longint returned;
+  longint acked_start;
+  longint acked_half;
+  longint acked_end;
+  longint base[int];
+  longint counts[int];
+  longint wait_start;
+  int samples = 0;
+  int all_skip_samples = 0;
+  define_profile(0, 3, 0, 2);
+  u_top.u_fabric.model.default_cfg.jitter = 200;
+  sb.model.keep_memory_map = 0;
+  quick_setup();
+  start();
+  settings[3:0] = 4'd0;
+  settings[11:8] = 4'd15;
+  settings[17:16] = 2'd0;
+  settings[27:24] = 4'd0;
+  settings[31:28] = 4'd0;
+  for (int side = 0; side < Sides; side++)
+    sw[side].table_write(UnitPath, TablePathProfile, 2048, settings);
+  setup_pair(0, 2'd0, 0);
+
+  // plane 1 down at both sides
+  u_top.u_fabric.fail_plane(1, 1'b1, 1'b1);
+  wait_start = u_top.cycle;
+  while ((u_top.a_plane_up[1] || u_top.b_plane_up[1]) && u_top.cycle - wait_start < 1000)
+    u_top.wait_cycles(1);
+  if (u_top.a_plane_up[1] || u_top.b_plane_up[1]) fail("plane 1 still up 1,000 cycles after its link failed");
+  u_top.wait_cycles(2000);
+
+  // marked traffic
+  read_skip_totals(0, entered_before, returned_before);
+  path_counts(0, 0, base, counts);
+  u_top.u_fabric.model.default_cfg.ecn_ppm = 1_000_000;
+  acked_start = flow_acked(pairs[0].flow[0]);
+  keep_busy(1, 0, 16 * 1024, 0, 4);
+  for (int half = 0; half < 2; half++) begin
+    for (int elapsed = 0; elapsed < window / 2; elapsed += 500) begin
+      bit [511:0] row;
+      u_top.wait_cycles(500);
+      sw[0].table_read(UnitPath, TableStats, 0, row);
+      samples++;
+      if (row[159:128] == 32'd1 && row[191:160] == 32'd2) all_skip_samples++;
+    end
+    if (half == 0) acked_half = flow_acked(pairs[0].flow[0]);
+  end
+  acked_end = flow_acked(pairs[0].flow[0]);
+  path_counts(0, 0, base, counts);
+  read_skip_totals(0, entered, returned);
+  $display("marked window: %0d paths sent to SKIP, %0d returned by the all-SKIP rule, frames on paths 0 to 2%s",
+           entered - entered_before, returned - returned_before, count_text(3, counts));
+  $display("marked window: bytes acknowledged %0d in the first half and %0d in the second, %0d of %0d samples with both usable paths in SKIP",
+           acked_half - acked_start, acked_end - acked_half, all_skip_samples, samples);
+  if (returned == returned_before)
+    fail("no SKIP path was returned by the all-SKIP rule, so the state was not reached");
+  if (entered - entered_before < 2) fail("marks sent fewer than two paths to SKIP");
+  if (counts[1] != 0) fail($sformatf("%0d data frames on path 1 while plane 1 was down", counts[1]));
+  if (acked_half == acked_start || acked_end == acked_half)
+    fail("the QP stopped making progress while its paths were being marked");
+
+  // marks off, every Write done, then the rule's choice by score
+  u_top.u_fabric.model.default_cfg.ecn_ppm = 0;
+  stop_busy = 1;
+  wait_done(400_000);
+  all_skip_pick(9, 5);
+  all_skip_pick(3, 12);
+  if (pairs[0].flow[0].error) fail("the QP went to error");
   finish();
 endtask
