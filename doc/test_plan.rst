@@ -151,6 +151,17 @@ Directed cases
    * - every SACK that reports the last PSNs of a Write lost, at the timer
        defaults: no PSN that reached the responder is retransmitted
      - ``top_last_report_lost``
+   * - a hole held in block 0 of a three-block Write while the last SACK that
+       reports block 2 is lost, so the QP is quiet and only the ACK timer's
+       probes bring SACKs, each reporting one block (the case of the protocol
+       models' check ``delivery_lost_report``). The QP timers are at their
+       defaults and the coalescing timeout at 1,000 cycles, so that the lost
+       SACK leaves before the first probe. The test fails unless a SACK
+       follows a probe while the lost PSNs are unreported. The Write
+       completes with its data in place, the lost PSNs are reported again
+       within 64 SACKs of the QP, and a PSN that reached the responder is
+       sent again only as the oldest unacknowledged PSN of an ACK timeout.
+     - ``top_lost_block_report``, ``top_lost_block_report_2``
    * - a plane failing between commit and the payload read (DR-15): the
        other QPs keep running while it is down, and the retransmits after it
        returns carry their own payload
@@ -170,7 +181,10 @@ Directed cases
    * - MPR shrink with packets past the new edge in flight (DR-5, DR-6)
      - ``tracker_mpr_shrink``, ``top_mpr_shrink``
    * - stale SACKs arriving after newer ones
-     - ``tracker_stale_sack``, ``top_random_writes`` with reordering
+     - ``tracker_stale_sack``, ``top_random_writes``, whose control frames
+       get up to 2,000 cycles of jitter against 400 for data, so SACKs of a
+       QP overtake each other. It fails unless a SACK reaches its requester
+       behind a newer one.
    * - a trimmed retransmission
      - ``top_trimmed_retransmit``
    * - every path of one plane denied in mid-message (DR-9)
@@ -203,6 +217,17 @@ Directed cases
      - ``top_rtx_pin_race``
    * - all paths of a QP in SKIP (R2-4)
      - ``path_all_skip``
+   * - every usable path of a QP sent to SKIP by ECN marks at top level. A
+       path that is the only scored one never exceeds the mean, so the QP's
+       third path stays GOOD on a plane that is down at both sides, while
+       marks on every frame send the two usable paths to SKIP under a score
+       limit of 0 and a ``min_good`` of 0. The path manager's count of paths
+       returned by the all-SKIP rule must rise, the QP's acknowledged bytes
+       grow in both halves of the marked window, and every Write completes.
+       Then, with the two paths written SKIP at scores 9 and 5 and at 3 and
+       12, one single-packet Write each time leaves on the lower-scored path,
+       which is GOOD with score 0 after, and the count rises by one.
+     - ``top_all_skip``, ``top_all_skip_2``
    * - responder CQE writes stalled past a round trip (R2-5)
      - ``deliver_imm_stall``, ``top_imm_stall``
    * - plane down and up with a lost and a reordered port status update
