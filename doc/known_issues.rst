@@ -339,14 +339,14 @@ Weaknesses
   its reach check requires with a margin of about 7% (1,639 and 1,668). A
   fabric delay as long as ``top_cc_delay``'s 3,000 cycles each way does not
   fit the timer defaults, since the ACK timer would expire all the time.
-- ``top_random_writes`` does not check that a SACK arrived behind a newer
-  one, so the test plan's row for stale SACKs has no reach check in that
-  test. The plan's cover point ``sack_stale`` is reached by
-  ``top_rtx_pin_race`` in ``make coverage``, and ``tracker_stale_sack``
-  drives the case at the tracker's ports.
-- No top-level test reaches every path of a QP in SKIP, since the path
-  manager keeps a minimum of good paths per plane. The unit test
-  ``path_all_skip`` covers that case with a one-path profile.
+- ``top_random_writes`` reaches a SACK behind a newer one only because its
+  control frames get up to 2,000 cycles of fabric jitter against 400 for
+  data. With 400 for both, a QP's SACKs were about 3,600 cycles apart and
+  none overtook another in 139.
+- ECN marks alone cannot send every path of a QP to SKIP, because the path
+  manager scores only GOOD paths and the one scored path left never exceeds
+  the mean. ``top_all_skip`` reaches the all-SKIP rule at top level only by
+  keeping the QP's third path GOOD on a plane that is down at both sides.
 - The error code of a QP in error travels from the scheduler to the tracker
   in fields that an error marker does not otherwise use (the gate
   operation's head message and the command's WriteIMM number), not in
