@@ -8,16 +8,22 @@ module trk_ind_tb;
   localparam int MaxQps = 16;
   localparam logic [CfgIndexW-1:0] UnitRow = 20'h80000;
 
-  // an offer of a PSN that a SACK has just acknowledged is tolerated while the
-  // walk may still be freeing that SACK's PSNs (known limit). Walk jobs run in
-  // order, so the SACK's frees are done once the returned entry count reaches
-  // the count freed up to that SACK; an offer first shown later than that fails.
-  localparam longint AckRaceCycles = 4;
   localparam longint TrimAnswerCycles = 2000;
   localparam longint RtxRaceCycles = 32;
-  localparam longint AckLateCycles = 400;
   localparam longint RnrEndCycles = 100;
   localparam longint GateGraceCycles = 200;
+
+  // port timing of the tracker chapter
+  localparam longint ProbeAfterSack = 16;
+  localparam longint SackWaitFree = 8;
+  localparam int OffersBuilt = 6;
+  localparam int AckRefs = 32;
+
+  typedef enum int {
+    RefArm,
+    RefProgress,
+    RefProbe
+  } ack_ref_e;
 
   typedef enum int {
     FateDeliver,
@@ -72,6 +78,8 @@ module trk_ind_tb;
     int                   want_attempt;
     bit                   unsent;
     longint               ret_mark;
+    longint               blk_mark;
+    longint               sack_id;
     longint               tx_at;
     longint               prev_tx_at;
     longint               rtx_at;
@@ -274,6 +282,7 @@ module trk_ind_tb;
   int decline_ppm;
   int gate_ppm;
   bit gate_hold;
+  bit hold_decline;
 
   // directed races
   int placed_cap[MaxQps];
@@ -372,9 +381,12 @@ module trk_ind_tb;
   longint last_progress[MaxQps];
   bit ack_armed[MaxQps];
   longint ack_ref[MaxQps][$];
-  bit ack_ref_arm[MaxQps][$];
+  ack_ref_e ack_ref_kind[MaxQps][$];
+  longint ack_ref_id[MaxQps][$];
+  longint ack_ref_held[MaxQps][$];
   logic [PlaneIdxW-1:0] last_plane[MaxQps];
   logic [EvW-1:0] last_ev[MaxQps];
+  longint sack_open[MaxQps][$];
 
   logic [PsnW-1:0] r_cum[MaxQps];
   logic [PsnW-1:0] r_placed[MaxQps];
@@ -551,6 +563,7 @@ module trk_ind_tb;
     exp_placed[slot].delete();
     exp_rtt[slot].delete();
     exp_refl[slot].delete();
+    sack_open[slot].delete();
     refl_seen[slot] = 0;
     refl_newest[slot] = 0;
     blocks[slot].delete();
@@ -584,8 +597,10 @@ module trk_ind_tb;
     last_plane[slot] = '0;
     last_ev[slot] = '0;
     ack_ref[slot].delete();
-    ack_ref_arm[slot].delete();
-    ack_restart(slot, 1);
+    ack_ref_kind[slot].delete();
+    ack_ref_id[slot].delete();
+    ack_ref_held[slot].delete();
+    ack_restart(slot, RefArm, cycle, -1);
     s_next[slot] = '0;
     s_edge[slot] = '0;
     s_edge_seen[slot] = 0;
@@ -608,6 +623,31 @@ module trk_ind_tb;
   longint freed_now[$];
   longint race_max;
   longint ret_reached[longint];
+  longint ctrl_held = 0;
+  longint probes_unjudged = 0;
+  longint probes_excused = 0;
+  longint probe_sack_nearest = -1;
+
+  // SACKs taken, numbered in port order
+  longint sack_count = 0;
+  longint sack_first = 0;
+  longint sack_free_mark[longint];
+  longint sack_seen[longint];
+  longint sack_done[longint];
+  longint sack_bytes_before[longint];
+  longint sack_bytes_after[longint];
+  bit sack_placed_valid[longint];
+  logic [PsnW-1:0] sack_placed[longint];
+
+  // offers that left the port, and trimmed NACKs that may have built an offer
+  longint offer_left[$];
+  int trim_att[longint];
+  longint decl_at[longint];
+  int decl_att[longint];
+  longint acked_offers;
+  longint acked_offers_late;
+  longint acked_declines_late;
+  int acked_ahead_max;
   longint retx_since;
   bit retx_new;
   longint ctrl_since;
@@ -666,13 +706,55 @@ module trk_ind_tb;
   endfunction
 
   // start of the ACK timer's current interval, as far as the ports show it
-  function automatic void ack_restart(int slot, bit by_arm);
-    ack_ref[slot].push_back(cycle);
-    ack_ref_arm[slot].push_back(by_arm);
-    if (ack_ref[slot].size() > 16) begin
+  function automatic void ack_restart(int slot, ack_ref_e kind, longint at, longint id);
+    ack_ref[slot].push_back(at);
+    ack_ref_kind[slot].push_back(kind);
+    ack_ref_id[slot].push_back(id);
+    ack_ref_held[slot].push_back(ctrl_held);
+    if (ack_ref[slot].size() > AckRefs) begin
       void'(ack_ref[slot].pop_front());
-      void'(ack_ref_arm[slot].pop_front());
+      void'(ack_ref_kind[slot].pop_front());
+      void'(ack_ref_id[slot].pop_front());
+      void'(ack_ref_held[slot].pop_front());
     end
+  endfunction
+
+  // first cycle in which a port showed the SACK's row operation issued, or -1
+  function automatic longint sack_issued(longint id);
+    longint at;
+    if (!sack_seen.exists(id)) return -1;
+    at = sack_seen[id];
+    if (ret_reached.exists(sack_free_mark[id]) &&
+        (at < 0 || ret_reached[sack_free_mark[id]] < at))
+      at = ret_reached[sack_free_mark[id]];
+    return at;
+  endfunction
+
+  function automatic void sack_prune(int slot);
+    while (sack_open[slot].size() > 0) begin
+      longint id;
+      id = sack_open[slot][0];
+      if (sack_seen[id] < 0 || sack_done[id] < 0 && sack_bytes_after[id] > sack_bytes_before[id])
+        break;
+      void'(sack_open[slot].pop_front());
+    end
+  endfunction
+
+  // headers issue in the order the port takes them
+  function automatic void sack_shown(longint id);
+    for (longint i = id; i >= sack_first && sack_seen[i] < 0; i--) sack_seen[i] = cycle;
+  endfunction
+
+  // cycle by which the walk's block operation for a freed PSN has run, or -1
+  function automatic longint block_done(longint k);
+    longint at;
+    longint id;
+    at = -1;
+    id = pkts[k].sack_id;
+    if (ret_reached.exists(pkts[k].blk_mark)) at = ret_reached[pkts[k].blk_mark];
+    if (id >= sack_first && sack_done[id] >= 0 && (at < 0 || sack_done[id] < at))
+      at = sack_done[id];
+    return at;
   endfunction
 
   function automatic longint rnr_backoff(int slot);
@@ -684,12 +766,12 @@ module trk_ind_tb;
     m_rnr[slot] = 0;
     rnr_band[slot] = 0;
     last_progress[slot] = cycle;
-    ack_restart(slot, 0);
+    ack_restart(slot, RefProgress, cycle, sack_count - 1);
     if (m_placed[slot] == m_next[slot]) ack_armed[slot] = 0;
   endfunction
 
   // SACK rules
-  function automatic void model_sack(int slot, seth_t seth, cc_state_t cc);
+  function automatic void model_sack(int slot, seth_t seth, cc_state_t cc, longint id);
     logic [PsnW-1:0] old_cum;
     logic [PsnW-1:0] old_placed;
     logic [PsnW-1:0] new_edge;
@@ -740,6 +822,25 @@ module trk_ind_tb;
         free_entry(slot, p, 1);
     end
     foreach (freed_now[i]) pkts[freed_now[i]].ret_mark = ift_freeable;
+    // credit count of each block's first free, lowest block first
+    begin
+      longint base;
+      int first;
+      base  = ift_freeable - freed_now.size();
+      first = 0;
+      foreach (freed_now[i]) begin
+        if (i > 0 && (freed_now[i] >> BlockPsnW) != (freed_now[i-1] >> BlockPsnW)) first = i;
+        pkts[freed_now[i]].blk_mark = base + first + 1;
+        pkts[freed_now[i]].sack_id = id;
+      end
+    end
+    sack_bytes_after[id] = acked_bytes_model[slot];
+    if (m_placed[slot] != old_placed) begin
+      sack_placed_valid[id] = 1;
+      sack_placed[id] = m_placed[slot];
+    end
+    if (m_cum[slot] != old_cum || m_placed[slot] != old_placed || freed_now.size() > 0)
+      sack_open[slot].push_back(id);
     while (blocks[slot].size() > 0 && psn_le(
         blocks[slot][0] + PsnW'(BlockPsns), m_cum[slot]
     )) begin
@@ -782,6 +883,9 @@ module trk_ind_tb;
     bit match;
     k = key(slot, neth.psn);
     nacks_sent[slot][int'(neth.reason)%5]++;
+    if (neth.reason == NackTrimmed &&
+        (!trim_att.exists(k) || trim_att[k] < int'(neth.attempt) + 1))
+      trim_att[k] = int'(neth.attempt) + 1;
     if (tracker_closed[slot] || !ready[slot]) return;
     if (neth.reason == NackRemoteErr) begin
       if (psn_lt(neth.psn, m_next[slot])) begin
@@ -856,7 +960,7 @@ module trk_ind_tb;
         m_next[slot] = c.psn + 1'b1;
         if (!ack_armed[slot]) begin
           ack_armed[slot] = 1;
-          ack_restart(slot, 1);
+          ack_restart(slot, RefArm, cycle, -1);
         end
         pkt = '{
             len: int'(c.len),
@@ -886,6 +990,8 @@ module trk_ind_tb;
             want_attempt: c.no_path ? 1 : 0,
             unsent: c.no_path,
             ret_mark: 0,
+            blk_mark: 0,
+            sack_id: -1,
             tx_at: cycle,
             prev_tx_at: cycle,
             tx_path: c.path,
@@ -937,13 +1043,24 @@ module trk_ind_tb;
         blocks[slot].delete();
       end
       CmdErr: begin
+        longint flushed;
         tracker_closed[slot] = 1;
+        flushed = ift_freeable;
         foreach (pkts[kk]) begin
           if ((kk >> 32) == longint'(slot) && pkts[kk].live) begin
             free_entry(slot, PsnW'(kk), 0);
             flushed_pkts_model[slot]++;
           end
         end
+        // the error job may run ahead of SACKs taken before the marker, so credit
+        // marks not yet reached move past its frees
+        flushed = ift_freeable - flushed;
+        for (longint i = sack_count - 1; i >= sack_first && sack_free_mark[i] > ift_returned; i--)
+          sack_free_mark[i] += flushed;
+        foreach (pkts[kk])
+          if (!pkts[kk].live && pkts[kk].by_sack && pkts[kk].blk_mark > ift_returned)
+            pkts[kk].blk_mark += flushed;
+        sack_open[slot].delete();
         blk_freeable += blocks[slot].size();
         blocks[slot].delete();
         exp_edge[slot].delete();
@@ -1317,7 +1434,51 @@ module trk_ind_tb;
     declines[slot]++;
     declined_at = cycle;
     declined = o;
+    check_acked_offer(slot, o);
+    note_offer_left(slot, o);
+    decl_at[key(slot, o.psn)]  = cycle;
+    decl_att[key(slot, o.psn)] = int'(o.attempt);
     if (int'(o.qp) == trace_qp) $display("%0d decline psn %0d att %0d", cycle, o.psn, o.attempt);
+  endfunction
+
+  // an offer of a PSN reported received was built before its block operation, so
+  // it waited with at most five others; trimmed-NACK offers may pass it
+  function automatic void check_acked_offer(int slot, retx_t o);
+    longint k;
+    longint done;
+    int ahead;
+    k = key(slot, o.psn);
+    if (!pkts.exists(k) || pkts[k].live || !pkts[k].by_sack || tracker_closed[slot]) return;
+    acked_offers++;
+    done = block_done(k);
+    if (done < 0) return;
+    ahead = 0;
+    for (int i = offer_left.size() - 1; i >= 0 && offer_left[i] >= done; i--) ahead++;
+    acked_offers_late++;
+    if (retx_decline && !retx_ready) acked_declines_late++;
+    if (ahead > acked_ahead_max) acked_ahead_max = ahead;
+    if (ahead >= OffersBuilt)
+      fail($sformatf(
+           "retx: qp %0d psn %0d reported received left the port behind %0d other offers since its block operation (by %0d)",
+           o.qp,
+           o.psn,
+           ahead,
+           done
+           ));
+    if (decl_at.exists(k) && decl_at[k] >= done && decl_att[k] == int'(o.attempt))
+      fail($sformatf(
+           "retx: qp %0d psn %0d reported received built again after its decline at %0d (block operation by %0d)",
+           o.qp,
+           o.psn,
+           decl_at[k],
+           done
+           ));
+  endfunction
+
+  function automatic void note_offer_left(int slot, retx_t o);
+    if (trim_att.exists(key(slot, o.psn))) return;
+    offer_left.push_back(cycle);
+    if (offer_left.size() > 64) void'(offer_left.pop_front());
   endfunction
 
   function automatic void on_retx(retx_t o);
@@ -1363,17 +1524,10 @@ module trk_ind_tb;
       fail($sformatf("retx: psn %0d at or past edge %0d", o.psn, m_edge[slot]));
     if (!pkts[k].live && !tracker_closed[slot]) begin
       if (cycle - pkts[k].freed_at > race_max) race_max = cycle - pkts[k].freed_at;
-      if (ret_reached.exists(
-              pkts[k].ret_mark
-          ) && retx_since > ret_reached[pkts[k].ret_mark] + AckRaceCycles)
-        fail($sformatf(
-             "retx: qp %0d psn %0d offered at %0d, its entry returned by %0d",
-             o.qp,
-             o.psn,
-             retx_since,
-             ret_reached[pkts[k].ret_mark]
-             ));
+      check_acked_offer(slot, o);
     end
+    note_offer_left(slot, o);
+    if (trim_att.exists(k) && int'(o.attempt) >= trim_att[k]) trim_att.delete(k);
     if (o.last_psn != pkts[k].last_psn || o.first != pkts[k].first || o.last != pkts[k].last ||
         o.msg != pkts[k].msg || o.offset != pkts[k].offset || o.len != PktLenW'(pkts[k].len) ||
         o.imm_msn != pkts[k].imm_msn)
@@ -1539,6 +1693,20 @@ module trk_ind_tb;
     end
   endfunction
 
+  // whether a probe taken now may come from an expiry that issued before SACK
+  // reference i
+  function automatic bit probe_early(int slot, int i);
+    longint taken;
+    longint issued;
+    longint bound;
+    taken  = ack_ref[slot][i];
+    issued = sack_issued(ack_ref_id[slot][i]);
+    if (issued < 0) return 1;
+    bound = ProbeAfterSack + ctrl_held - ack_ref_held[slot][i];
+    if (issued - taken > SackWaitFree) bound += issued - taken - SackWaitFree;
+    return cycle - taken <= bound;
+  endfunction
+
   function automatic void on_ctrl(ctrl_req_t c);
     int slot;
     peth_t peth;
@@ -1555,25 +1723,47 @@ module trk_ind_tb;
     begin
       longint ref_cycle;
       longint tick;
-      tick = longint'(glb.tick_cycles == 0 ? 1 : glb.tick_cycles);
-      // an expiry may be late by the wheel's slot walk and may meet progress on the way,
-      // so a probe soon after progress is judged from the newest start before it. A
-      // fresh arm of an idle QP changes the generation, so no late expiry may cross it.
-      ref_cycle = ack_ref[slot][0];
-      for (int i = ack_ref[slot].size() - 1; i >= 0; i--) begin
-        if (ctrl_since - ack_ref[slot][i] < 32) continue;
-        if (!ack_ref_arm[slot][i] && ctrl_since - ack_ref[slot][i] < AckLateCycles) continue;
-        ref_cycle = ack_ref[slot][i];
-        break;
+      longint least;
+      bit judged;
+      tick  = longint'(glb.tick_cycles == 0 ? 1 : glb.tick_cycles);
+      least = longint'(ctx[slot].ack_timeout) * tick - tick - 8;
+      // an arm after a SACK that cannot judge the probe may have found the timer
+      // still armed, so it cannot judge it either
+      judged = 0;
+      ref_cycle = 0;
+      for (int i = 0; i < ack_ref[slot].size(); i++) begin
+        bit valid;
+        valid = 1;
+        if (ack_ref_kind[slot][i] == RefProgress) begin
+          valid = !probe_early(slot, i);
+          if (!valid && cycle - ack_ref[slot][i] < longint'(ctx[slot].ack_timeout) * tick)
+            probes_excused++;
+          if (valid && (probe_sack_nearest < 0 || cycle - ack_ref[slot][i] < probe_sack_nearest))
+            probe_sack_nearest = cycle - ack_ref[slot][i];
+        end
+        if (ack_ref_kind[slot][i] == RefArm)
+          for (int j = i - 1; j >= 0; j--)
+            if (ack_ref_kind[slot][j] == RefProgress) begin
+              valid = !probe_early(slot, j);
+              break;
+            end
+        if (valid && (!judged || ack_ref[slot][i] > ref_cycle)) begin
+          judged = 1;
+          ref_cycle = ack_ref[slot][i];
+        end
       end
-      if (ctrl_since - ref_cycle < longint'(ctx[slot].ack_timeout) * tick - tick - 8)
-        fail($sformatf(
-             "ctrl: probe of qp %0d %0d cycles after the ACK timer started, timeout %0d",
-             c.qp,
-             ctrl_since - ref_cycle,
-             longint'(ctx[slot].ack_timeout) * tick
-             ));
-      ack_restart(slot, 0);
+      if (!judged) begin
+        probes_unjudged++;
+      end else begin
+        if (ctrl_since - ref_cycle < least)
+          fail($sformatf(
+               "ctrl: probe of qp %0d %0d cycles after the ACK timer started, timeout %0d",
+               c.qp,
+               ctrl_since - ref_cycle,
+               longint'(ctx[slot].ack_timeout) * tick
+               ));
+        ack_restart(slot, RefProbe, ref_cycle + least, -1);
+      end
     end
     probes_seen[slot]++;
     if (int'(c.qp) == trace_qp) $display("%0d probe", cycle);
@@ -1618,6 +1808,13 @@ module trk_ind_tb;
       return;
     end
     if (flush_seen[slot]) fail($sformatf("placed: event for qp %0d after its flush", p.qp));
+    for (int i = 0; i < sack_open[slot].size(); i++) begin
+      longint id;
+      id = sack_open[slot][i];
+      if (sack_seen[id] < 0 && sack_placed_valid[id] && psn_le(sack_placed[id], p.placed_psn))
+        sack_shown(id);
+    end
+    sack_prune(slot);
     // moves of a held output may be merged, so an event may skip expected moves
     // but never goes back or names a PSN the rules did not reach
     if (exp_placed[slot].size() == 0) begin
@@ -1645,6 +1842,17 @@ module trk_ind_tb;
     bit found;
     slot = slot_of[int'(a.qp)];
     acked_bytes_seen[slot] += a.acked_bytes;
+    // bytes past a SACK's show its row operation issued, bytes that cover its own
+    // show its job's block operations done
+    for (int i = 0; i < sack_open[slot].size(); i++) begin
+      longint id;
+      id = sack_open[slot][i];
+      if (sack_seen[id] < 0 && acked_bytes_seen[slot] > sack_bytes_before[id]) sack_shown(id);
+      if (sack_done[id] < 0 && sack_bytes_after[id] > sack_bytes_before[id] &&
+          acked_bytes_seen[slot] >= sack_bytes_after[id])
+        sack_done[id] = cycle;
+    end
+    sack_prune(slot);
     if (!tracker_closed[slot] && acked_bytes_seen[slot] > acked_bytes_model[slot])
       fail($sformatf(
            "ack: qp %0d acknowledged %0d bytes, model %0d",
@@ -1868,6 +2076,18 @@ module trk_ind_tb;
     trim_wait.delete();
     trim_wait_attempt.delete();
     ret_reached.delete();
+    sack_free_mark.delete();
+    sack_seen.delete();
+    sack_done.delete();
+    sack_bytes_before.delete();
+    sack_bytes_after.delete();
+    sack_placed_valid.delete();
+    sack_placed.delete();
+    sack_first = sack_count;
+    offer_left.delete();
+    trim_att.delete();
+    decl_at.delete();
+    decl_att.delete();
     retx_new = 1;
     ctrl_new = 1;
     ift_alloc = 0;
@@ -1896,6 +2116,7 @@ module trk_ind_tb;
       exp_edge[s].delete();
       exp_placed[s].delete();
       blocks[s].delete();
+      sack_open[s].delete();
     end
   endfunction
 
@@ -1988,6 +2209,7 @@ module trk_ind_tb;
     retx_new = !retx_valid || retx_ready || retx_decline;
     if (ctrl_valid && ctrl_new) ctrl_since = cycle;
     ctrl_new = !ctrl_valid || ctrl_ready;
+    if (ctrl_valid && !ctrl_ready) ctrl_held++;
 
     // outputs
     if (retx_valid && retx_ready) begin
@@ -2116,8 +2338,16 @@ module trk_ind_tb;
         if (distance >= 0 && distance <= 2) bin = int'(distance);
         if (race_on) race_hist[bin]++;
         sacks_accepted++;
+        sack_free_mark[sack_count] = ift_freeable + 1;
+        sack_seen[sack_count] = -1;
+        sack_done[sack_count] = -1;
+        sack_bytes_before[sack_count] = acked_bytes_model[slot];
+        sack_bytes_after[sack_count] = acked_bytes_model[slot];
+        sack_placed_valid[sack_count] = 0;
+        sack_count++;
         if (ready[slot] && !tracker_closed[slot])
-          model_sack(slot, hdr.ext[ExtHdrW-1-:$bits(seth_t)], hdr.ext[$bits(cc_state_t)-1:0]);
+          model_sack(slot, hdr.ext[ExtHdrW-1-:$bits(seth_t)], hdr.ext[$bits(cc_state_t)-1:0],
+                     sack_count - 1);
         else begin
           seth_t t_seth;
           t_seth = hdr.ext[ExtHdrW-1-:$bits(seth_t)];
@@ -2295,7 +2525,8 @@ module trk_ind_tb;
       retx_decline_want <= 1'b0;
     end else begin
       retx_ready <= 1'b0;
-      retx_decline_want <= decline_ppm > 0 && !retx_hold && rng.chance(decline_ppm);
+      retx_decline_want <= decline_ppm > 0 && (!retx_hold || hold_decline) &&
+          rng.chance(decline_ppm);
     end
     edge_ready <= !(burst_hold && burst_sack_outputs) && !rng.chance(bp_ppm);
     release_ready <= !rng.chance(bp_ppm);
@@ -2880,6 +3111,39 @@ module trk_ind_tb;
            ));
   endtask
 
+  // data arrives after its per-packet timeout, so offers of lost PSNs wait at the
+  // held output while SACKs report those PSNs received
+  task automatic test_acked_offer();
+    int late_min;
+    int hold_min;
+    int hold_max;
+    late_min = int'(plusarg_int("late_min", 10));
+    hold_min = int'(plusarg_int("hold_min", 200));
+    hold_max = int'(plusarg_int("hold_max", 1500));
+    bring_up(0, num_qps, 0);
+    retx_hold_used = 1;
+    fork
+      run_traffic();
+      begin
+        while (data_commits < packets_target) begin
+          wait_cycles(pick(50, 300));
+          retx_hold = 1;
+          wait_cycles(pick(hold_min, hold_max));
+          retx_hold = 0;
+        end
+      end
+    join
+    retx_hold = 0;
+    drain(200_000);
+    final_checks();
+    if (acked_offers_late < late_min)
+      fail($sformatf(
+           "acked offer: %0d offers left after their block operation showed, %0d wanted",
+           acked_offers_late,
+           late_min
+           ));
+  endtask
+
   // trimmed NACK on an idle unit
   task automatic test_latency();
     int offers;
@@ -2936,6 +3200,7 @@ module trk_ind_tb;
     decline_ppm = int'(plusarg_int("decline_ppm", 0));
     gate_ppm = int'(plusarg_int("gate_ppm", 0));
     gate_hold = plusarg_int("gate_hold", 0) != 0;
+    hold_decline = plusarg_int("hold_decline", 0) != 0;
 
     rnr_min_delay = -1;
     if (num_qps > MaxQps) num_qps = MaxQps;
@@ -3004,6 +3269,10 @@ module trk_ind_tb;
     last_activity = 0;
     retx_drops = 0;
     race_max = 0;
+    acked_offers = 0;
+    acked_offers_late = 0;
+    acked_declines_late = 0;
+    acked_ahead_max = 0;
     clear_model();
     // a falling edge, so that flops from a random start reset before the first clock
     rst_ni = 1'b1;
@@ -3026,8 +3295,12 @@ module trk_ind_tb;
       "stale_expiry": test_stale_expiry();
       "beyond_next": test_beyond_next();
       "rnr_round": test_rnr_round();
+      "acked_offer": test_acked_offer();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
+    if (probes_excused < plusarg_int("excused_min", 0))
+      fail($sformatf("probe race: %0d SACKs excused a probe by their port timing, %0d wanted",
+                     probes_excused, plusarg_int("excused_min", 0)));
     $display("trk_ind: %0d commits, %0d entries and %0d blocks returned, %0d retransmits dropped",
              data_commits, ift_returned, blk_returned, retx_drops);
     $display("trk_ind: %0d cycles, header backlog at most %0d", cycle, hdr_backlog);
@@ -3038,6 +3311,11 @@ module trk_ind_tb;
           hdr_busy_cycles
       );
     $display("trk_ind: offers of acknowledged PSNs up to %0d cycles after their SACK", race_max);
+    $display("trk_ind: %0d offers of PSNs reported received, %0d left after their block operation showed (%0d declined), at most %0d offers ahead",
+             acked_offers, acked_offers_late, acked_declines_late, acked_ahead_max);
+    $display("trk_ind: %0d probes with no start of the ACK timer to judge them from", probes_unjudged);
+    $display("trk_ind: %0d SACKs within a timeout before a probe excused it, nearest SACK that judged one %0d cycles before it",
+             probes_excused, probe_sack_nearest);
     $display("trk_ind: %0d placed-through moves merged into later ones", placed_merged);
     if (gate_ppm > 0 || decline_ppm > 0 || gate_hold) begin
       int total_declines;
