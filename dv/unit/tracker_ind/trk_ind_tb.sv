@@ -80,6 +80,7 @@ module trk_ind_tb;
     longint               ret_mark;
     longint               blk_mark;
     longint               sack_id;
+    bit                   by_cum;
     longint               tx_at;
     longint               prev_tx_at;
     longint               rtx_at;
@@ -745,15 +746,22 @@ module trk_ind_tb;
     for (longint i = id; i >= sack_first && sack_seen[i] < 0; i--) sack_seen[i] = cycle;
   endfunction
 
-  // cycle by which the walk's block operation for a freed PSN has run, or -1
+  // cycle by which a freed PSN is received for the tracker, or -1: the walk's
+  // block operation for a bitmask bit, the SACK's row operation for the
+  // cumulative ack
   function automatic longint block_done(longint k);
     longint at;
     longint id;
+    longint row;
     at = -1;
     id = pkts[k].sack_id;
     if (ret_reached.exists(pkts[k].blk_mark)) at = ret_reached[pkts[k].blk_mark];
     if (id >= sack_first && sack_done[id] >= 0 && (at < 0 || sack_done[id] < at))
       at = sack_done[id];
+    if (pkts[k].by_cum && id >= sack_first) begin
+      row = sack_issued(id);
+      if (row >= 0 && (at < 0 || row < at)) at = row;
+    end
     return at;
   endfunction
 
@@ -816,6 +824,7 @@ module trk_ind_tb;
       free_entry(slot, p, 1);
       p = p + 1'b1;
     end
+    foreach (freed_now[i]) pkts[freed_now[i]].by_cum = 1;
     for (int i = 0; i < 64; i++) begin
       p = seth.bitmap_base + PsnW'(i);
       if (seth.bitmap[i] && !psn_lt(p, m_cum[slot]) && psn_lt(p, m_next[slot]))
@@ -895,11 +904,11 @@ module trk_ind_tb;
       return;
     end
     match = pkts.exists(k) && pkts[k].live && pkts[k].attempt == int'(neth.attempt);
-    // the walk may not yet have freed a PSN that an earlier SACK acknowledged, so a
-    // trimmed NACK for it can still apply (known limit of the walk)
+    // a trimmed NACK of a PSN that a SACK acknowledged can still apply until the
+    // PSN is received for the tracker
     if (!match && neth.reason == NackTrimmed && pkts.exists(
             k
-        ) && !pkts[k].live && pkts[k].by_sack && ift_returned < pkts[k].ret_mark &&
+        ) && !pkts[k].live && pkts[k].by_sack && block_done(k) < 0 &&
             pkts[k].attempt == int'(neth.attempt))
       trims_maybe[slot]++;
     if (!match) return;
@@ -992,6 +1001,7 @@ module trk_ind_tb;
             ret_mark: 0,
             blk_mark: 0,
             sack_id: -1,
+            by_cum: 0,
             tx_at: cycle,
             prev_tx_at: cycle,
             tx_path: c.path,
