@@ -834,8 +834,8 @@ module trk_ind_tb;
     // credit count of each block's first free, lowest block first
     begin
       longint base;
-      int first;
-      base  = ift_freeable - freed_now.size();
+      longint first;
+      base  = ift_freeable - longint'(freed_now.size());
       first = 0;
       foreach (freed_now[i]) begin
         if (i > 0 && (freed_now[i] >> BlockPsnW) != (freed_now[i-1] >> BlockPsnW)) first = i;
@@ -3146,7 +3146,7 @@ module trk_ind_tb;
     retx_hold = 0;
     drain(200_000);
     final_checks();
-    if (acked_offers_late < late_min)
+    if (acked_offers_late < longint'(late_min))
       fail($sformatf(
            "acked offer: %0d offers left after their block operation showed, %0d wanted",
            acked_offers_late,
