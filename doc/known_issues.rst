@@ -217,13 +217,18 @@ Weaknesses
   ``dv/unit/path_ind``). Where the ports do not show the unit's internal
   timing their models accept a range, and each README lists those bounds
   and what is left out.
-- The independent tracker testbench still accepts a probe up to 400 cycles
-  after progress and an offer of an acknowledged PSN until its frees are
-  returned. The tracker chapter (Port timing) now gives the rules that these
-  tolerances stand in for (a probe follows a SACK by its wait at the input, a
-  PSN reported received can be offered until the walk reaches its block, at
-  most six offers are built ahead of the output), and the testbench has not
-  been changed to check them.
+- The independent tracker testbench checks the tracker chapter's Port
+  timing rules through port events, and the ports show neither when an
+  offer is built nor when a SACK's row operation issues. An offer of a PSN
+  reported received fails only when six or more other offers leave ahead of
+  it, so a tracker that offered a few such PSNs late while the port was
+  otherwise idle would pass. A probe that follows a SACK whose row operation
+  no port has shown yet is excused by it, and while the outputs that show
+  the operation are held the bound on the SACK's wait can be much longer
+  than the real wait. The wait term beyond 8 cycles was never needed in a
+  run, and a copy of the testbench without it still passes. The per-packet
+  timeout match over 400 cycles and the 32-cycle allowance of the
+  retransmit count are unchanged (testbench README).
 - The bits of a lost SACK are reported again within 64 SACKs of the QP
   (every fourth SACK takes the rotation block), but a QP that has gone
   quiet sends no further SACK until the requester's probe, and the probe's

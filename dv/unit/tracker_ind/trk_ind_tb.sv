@@ -1762,8 +1762,10 @@ module trk_ind_tb;
           ref_cycle = ack_ref[slot][i];
         end
       end
+      // a probe the model cannot place against a timer start is not passed unseen
       if (!judged) begin
         probes_unjudged++;
+        fail($sformatf("ctrl: probe of qp %0d with no start of the ACK timer to judge it from", c.qp));
       end else begin
         if (ctrl_since - ref_cycle < least)
           fail($sformatf(
