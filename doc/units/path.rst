@@ -229,7 +229,8 @@ without a probe. Each probe interval therefore probes one path per QP.
      - QP index times 64 plus path index
    * - ERTH
      - op ``EpPathProbe``, port mask the local mask, sequence a free-running
-       count of the unit's probes, EV the path's EV, timestamp ``now_i``
+       count of the unit's probes, EV the path's EV, timestamp the
+       registered time
 
 A reply (``hdr_i``, ``OpEpReply`` with EETH op ``EpPathProbe``) is matched by
 its request ID alone. A reply whose ID names a QP beyond the build or has
@@ -292,7 +293,7 @@ table is marked pending too, so it learns the local mask once.
      - the peer index
    * - ERTH
      - op ``EpPortStatus``, port mask the local mask, sequence the local
-       sequence, timestamp ``now_i``
+       sequence, timestamp the registered time
 
 A reply (``OpEpReply`` with EETH op ``EpPortStatus``) clears the pending mark
 of the peer its request ID names when its sequence equals the local one, and
@@ -314,10 +315,20 @@ applied. An applied update that changes the mask posts ``EvtPortStatus``
 known, stale or unknown, is answered with ``CtrlEpReply`` with ``swap`` set:
 the request's plane, EV and ID, destination MAC and GID the request's
 sources, and EETH with the request's operation, sequence, EV and timestamp,
-the local port mask and the service time (``now_i`` minus the arrival
-timestamp). A stale or lost update therefore never leaves a recovered plane
-masked, and the sender stops repeating. Port masks gate selection without
+the local port mask and the service time (the registered time minus the
+arrival timestamp). A stale or lost update therefore never leaves a recovered
+plane masked, and the sender stops repeating. Port masks gate selection without
 changing any path state.
+
+The registered time is a copy of ``now_i`` taken at the unit's port, and the
+unit reads the time nowhere else. A request's timestamp is therefore one
+cycle older than ``now_i`` in the cycle the frame is built, and a reply's
+service time is one less than the cycles from the header's arrival to that
+cycle. The interface specification defines neither field to the cycle, and the
+frame waits in the control queue after it is built in any case. The copy
+keeps the time counter of the control unit off the service time subtraction,
+a path that missed the clock when the small build's ``lug_top`` was
+synthesized flat.
 
 Pipeline
 --------

@@ -67,6 +67,7 @@ module lug_path
   localparam int unsigned InFlight = 3;
 
   // stage 0
+  logic [TsW-1:0] now_q;
   logic [TickW-1:0] tick;
   logic [NumPlanes-1:0] local_up;
   logic [NumPlanes-1:0] egress_high;
@@ -165,6 +166,16 @@ module lug_path
   logic ps_send;
 
   assign hdr_erth = erth_t'(hdr_q.ext[ExtHdrW-1-:ErthBytes*8]);
+
+  // the time is registered at the port, so frames carry it one cycle old and
+  // the service time subtraction starts at a register of this unit
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      now_q <= '0;
+    end else begin
+      now_q <= now_i;
+    end
+  end
 
   // stage 0: issue and row reads
   lug_path_front u_front (
@@ -400,7 +411,7 @@ module lug_path
   ) u_tail (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .now_i            (now_i),
+      .now_i            (now_q),
       .s3_valid_i       (s3_valid),
       .results_i        (results),
       .ev_rdata_i       (ev_rdata),
