@@ -821,7 +821,17 @@ Known limits
 - A command takes 4 to 5 cycles through the unit, against the 3 cycles the
   NACK-to-retransmit budget gives the path manager, and the unit takes one
   command every two cycles. ``path_latency_budget`` checks the 3 cycles and
-  is a known issue.
+  is a known issue. In ``path_latency`` a command alone issues in its
+  handshake cycle when that cycle is even and one cycle later otherwise,
+  then spends one cycle in each of stages 0 to 3 and is offered in stage 4.
+  The stages follow from two pairs of dependent reads (the meta row before
+  the profile row, the pick before its EV) and from the selection split over
+  stages 2 and 3. The unit's worst path in synthesis (below) already runs
+  from stage 2 to stage 3, so the two cannot be merged at this clock. Three
+  cycles would need two stages fewer, or one stage fewer together with issue
+  in any cycle while the pipeline is empty. A copy of the RTL that issued in
+  any such cycle took 4 cycles for every command alone in ``path_latency``
+  and left ``top_nack_latency`` at 60 cycles, so it was not kept.
 - A configuration request waits while the gate queue is full, so it depends
   on the scheduler taking gate events.
 - The probe queue and the port status rounds compare tick counts in 16-bit
@@ -858,9 +868,11 @@ Known limits
   cycles, which is ample for probe replies and port status traffic but not a
   general header path.
 - ``make synth`` of the large build (``SYNTH_TOPS=lug_path``) meets the
-  clock by 5 ps (200,259 cells), on the path from the stage 2 operation
+  clock by 15 ps (199,194 cells), on the path from the stage 2 operation
   through the forwarded row and the score sum to the registered bound of the
   SKIP test. Synthesis spends spare time on area, so the figure says little
   about logic depth. Before the score sums were added, a run with a copy of
   the constraints whose period is 1,700 ps met that clock too (1 ps); this
-  was not repeated. The unit has not been laid out.
+  was not repeated. The small build's layout (``make pnr
+  PNR_UNIT=lug_path``) meets setup at the slow corner by 277.9 ps, and its
+  routed netlist is equivalent to the RTL.
