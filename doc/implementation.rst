@@ -125,13 +125,13 @@ pin.
      - ``plane_up_i[3]``
      - ``g_plane[3].u_egress.u_out_skid.out_data_q[68]``
    * - ``lug_path``
-     - eae0ad3
-     - 3
-     - 172,706
-     - 199,027
+     - 8fcac7a
+     - 15
+     - 172,715
+     - 199,194
      - 57
-     - ``u_mid.s2_q[43]``
-     - ``u_mid.s3_skip_lhs_q[9]``
+     - ``u_mid.s2_q[47]``
+     - ``u_mid.s3_skip_bound_q[10]``
    * - ``lug_feedback``
      - 83fcac6
      - 9
@@ -169,8 +169,8 @@ The RTL column gives the last commit of the RTL at the time of the run. The
 eight units of 83fcac6 have the same RTL in eae0ad3, which changed only the
 path manager. The units were run in calls of ``make synth`` that named them
 in ``SYNTH_TOPS``, and ``lug_top`` in a call of its own. Every unit and
-``lug_top`` meet the clock in the synthesis estimate, ``lug_path`` by 3 ps,
-``lug_fetch`` by 6 ps and ``lug_feedback`` by 9 ps. Synthesis spends spare
+``lug_top`` meet the clock in the synthesis estimate, ``lug_fetch`` by 6
+ps, ``lug_feedback`` by 9 ps and ``lug_ctrl`` by 10 ps. Synthesis spends spare
 time on area, so these figures stay close to zero whatever the logic depth.
 An earlier estimate of ``lug_path`` and ``lug_rx`` with the period cut to
 1,700 ps still met it, and it has not been repeated on this RTL. The margins
@@ -188,21 +188,20 @@ units never read. On the RTL of 83fcac6 ``lug_top`` had 1,316,386 cells and
 met the clock by 85 ps on the same path.
 
 The small build's ``lug_top`` is synthesized for the gate-level run with
-``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``. On the RTL of eae0ad3 it
-has 902,497 cells, 227,730 of them registers, and an area of 275,194 um2,
+``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``. On the RTL of 8fcac7a it
+has 905,913 cells, 227,730 of them registers, and an area of 275,081 um2,
 and its netlist holds 339 of the 350 macros of its RTL, less the same eleven
-tiles. It misses the clock by 19 ps in the estimate. The worst path starts
-at the timestamp register of the control unit (``u_ctrl.u_regs.now_q[0]``)
-and ends in the control frame FIFO of the path manager
-(``u_path.u_tail.u_out.u_ctrl.mem_q[0][254]``), through 34 cells, 29 of them
-one carry chain of full adders and a majority gate. The only arithmetic on
-the timestamp in ``lug_path`` is the service time subtraction of its emit
-stage (``u_path.u_tail.u_emit``). The flat netlist gives this path the whole
-period across the unit boundary. In the unit-by-unit layout it is cut at the
-``now_i`` port of ``lug_path``, where each side gets half the period, and
-the large ``lug_path`` meets the clock with that port delay. On the RTL of
-83fcac6 the same path missed by 1 ps (905,222 cells), and an earlier run met
-the clock by 53 ps.
+tiles. It meets the clock by 46 ps in the estimate, on a path inside
+``lug_cc`` (``u_cc.s1_row_valid_q`` to ``u_cc.u_law.s2_in_flight_q[1]``).
+On the RTL of eae0ad3 it missed by 19 ps, on a path from the time counter
+of ``lug_ctrl`` (``u_ctrl.u_regs.now_q[0]``) through the service time
+subtraction of ``lug_path`` (34 cells, 29 of them one carry chain), which
+the flat netlist timed over the whole period across the unit boundary.
+``lug_path`` now registers ``now_i`` at its port, so that subtraction starts
+at a register of the unit. Synthesis merged this register with the
+registered copy of the time in ``lug_feedback``, so the register count did
+not change. The gate-level run of ``top_smoke`` on this netlist passes
+(``make gatesim``).
 
 Layout
 ------
@@ -394,19 +393,19 @@ The core area and utilization come from the flow's final metrics.
      - 7.3
      - pass
    * - ``lug_path``
-     - eae0ad3
-     - 107,018
-     - 59,588
+     - 8fcac7a
+     - 106,507
+     - 59,509
      - 52%
      - yes
      - 0
      - 0
-     - 318.8
-     - 706.8
-     - 11.3
-     - 5.7
-     - equivalent
+     - 277.9
+     - 710.6
+     - 21.4
      - 9.1
+     - equivalent
+     - 12.5
      - pass
    * - ``lug_feedback``
      - eae0ad3
@@ -466,6 +465,13 @@ load averages between 2 and 75 read at the start and end of each run,
 ``lug_path``, ``lug_tracker`` and ``lug_sched`` on the same RTL and the
 others on that of 83fcac6, which differs from it only in the path manager.
 Those runs gave the same figures in every column but the minutes.
+
+The row of ``lug_path`` is of a later run of ``make pnr PNR_UNIT=lug_path``
+on the RTL of 8fcac7a, which registers the time at the unit's input. Its
+setup slack at WC went from 318.8 ps to 277.9 ps. The worst path of the new
+run is the SKIP comparison of the middle stage (``u_mid.s2_q[41]`` to
+``u_mid.s3_skip_lhs_q[9]``), which the change did not touch. The worst path
+of the earlier run was not kept, so the 41 ps were not traced further.
 
 Every unit routes with no violation in the router's count and none in the
 final design rule check. The router left marks out of its count in eight
@@ -576,12 +582,6 @@ Known issues
    * - Gate-level runs cover ``lug_cc`` and the small ``lug_top`` only.
      - ``make gatesim`` takes one unit and test at a time, and no other unit
        has been run.
-   * - The small build's ``lug_top`` misses the clock by 19 ps in the
-       synthesis estimate.
-     - Its worst path crosses from ``lug_ctrl`` into ``lug_path``, which the
-       flat netlist times over the whole period. The large ``lug_top`` and
-       every unit meet the clock, and the small netlist serves only the
-       gate-level run.
    * - Gate-level runs have no drain monitors and no throughput account.
      - Both probe the RTL hierarchy, which the flat netlist lacks, so a
        test that takes a plane down or reads the account is not a valid

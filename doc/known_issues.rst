@@ -95,23 +95,18 @@ Targets
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - met in the synthesis estimate of the large build (``make synth``) for
-       every unit and ``lug_top``: ``lug_path`` by 3 ps, ``lug_fetch`` 6,
-       ``lug_feedback`` 9, ``lug_ctrl`` 10, ``lug_sched`` 12, ``lug_cc`` 13,
+       every unit and ``lug_top``: ``lug_fetch`` by 6 ps, ``lug_feedback`` 9,
+       ``lug_ctrl`` 10, ``lug_sched`` 12, ``lug_cc`` 13, ``lug_path`` 15,
        ``lug_rx`` 23, ``lug_deliver`` 37, ``lug_work`` 57, ``lug_framer``
        67, ``lug_tracker`` 80 and ``lug_top`` 135, on the final RTL. Synthesis
        spends spare time on area, so these figures stay close to zero. The
-       small build's ``lug_top``, synthesized only for the gate-level run,
-       misses by 19 ps (and by 1 ps on the RTL before the path manager's
-       report order change, which did not touch this path). Its worst path
-       runs from the timestamp register of ``lug_ctrl``
-       (``u_ctrl.u_regs.now_q[0]``) through the service-time subtraction of
-       ``lug_path`` to its control output queue: 34 cells, 29 of them one
-       carry chain. The flat netlist times this path between two units over
-       the whole period and builds the subtraction as a ripple chain, where
-       at the unit boundary ``now_i`` has half the period and ``lug_path``
-       meets it. The RTL was not changed for it. After layout of the small
-       build, setup at WC is met by 138 ps (``lug_tracker``) to 480 ps
-       (``lug_sched``) in every unit (``make pnr``).
+       small build's ``lug_top``, synthesized for the gate-level run, meets
+       by 46 ps. It missed by 19 ps on a path from the time counter of
+       ``lug_ctrl`` through the service time subtraction of ``lug_path``,
+       until ``lug_path`` registered the time at its port (implementation
+       chapter, Synthesis). After layout of the small build, setup at WC is
+       met by 138 ps (``lug_tracker``) to 480 ps (``lug_sched``) in every
+       unit (``make pnr``).
 
 Tests
 -----
@@ -134,7 +129,13 @@ Tests
    * - ``path_latency_budget``
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
-       cycles.
+       cycles. A command waits up to one cycle for an issue slot, spends
+       one cycle in each of stages 0 to 3 and is offered in stage 4. The
+       meta row must be read before the profile row, and the pick made
+       before its entropy value is read. The path from stage 2 to stage 3
+       is the unit's worst in synthesis (15 ps), so those stages cannot be
+       merged at 2.35 ns. A copy that let an empty pipeline issue in any
+       cycle still took 4 cycles per command.
 
 Sign-off targets
 ----------------
