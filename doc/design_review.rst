@@ -221,7 +221,7 @@ fault. Whether each named test passes is kept in the known-issues list.
      - high
      - With no GOOD path on a usable plane, the lowest-scored SKIP path
        returns to GOOD at once.
-     - ``path_all_skip``
+     - ``path_all_skip``, ``top_all_skip``
    * - R2-5
      - A WriteIMM record still waiting for its CQE is overwritten by a new
        WriteIMM with the same slot.
