@@ -43,6 +43,7 @@ module lug_deliver
     input  logic                snap_req_valid_i,
     output logic                snap_req_ready_o,
     input  logic      [QpW-1:0] snap_req_qp_i,
+    input  logic                snap_req_probe_i,
     output logic                snap_valid_o,
     output snapshot_t           snap_o,
 
@@ -154,6 +155,7 @@ module lug_deliver
       .snap_req_valid_i(snap_req_valid_i),
       .snap_req_ready_o(snap_req_ready_o),
       .snap_req_qp_i   (snap_req_qp_i),
+      .snap_req_probe_i(snap_req_probe_i),
       .snap_valid_o    (snap_valid_o),
       .snap_o          (snap_o),
       .phase_o         (phase),

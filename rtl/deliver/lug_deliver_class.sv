@@ -10,6 +10,7 @@ module lug_deliver_class
 
     input dl_op_e                                 op_i,
     input logic                                   live_i,
+    input logic                                   probe_i,
     // placement fields pass this stage unread
     /* verilator lint_off UNUSEDSIGNAL */
     input dl_pkt_t                                pkt_i,
@@ -148,8 +149,10 @@ module lug_deliver_class
   // Snapshot block: the lowest pending block of the run, else the next in
   // rotation. Every fourth snapshot takes the rotation block even while blocks
   // are pending, so the bits of a lost SACK are sent again within four
-  // rotations of the run.
+  // rotations of the run. A probe's snapshot first marks every touched block
+  // of the run pending, so the SACKs that answer it report them all.
   logic [WinSlots-1:0] in_run;
+  logic [WinSlots-1:0] pend;
   logic [WinSlots-1:0] cand;
   logic [WinSlots-1:0] cand_up;
   logic up_found;
@@ -167,9 +170,15 @@ module lug_deliver_class
     for (int unsigned s = 0; s < WinSlots; s++) begin
       slot_rel[s] = WinSlotW'(s) - cum_slot;
       in_run[s] = RunW'(slot_rel[s]) < row_i.run_len;
-      cand_up[s] = row_i.pend[s] && in_run[s] && WinSlotW'(s) >= cum_slot;
     end
-    cand = row_i.pend & in_run;
+    pend = row_i.pend;
+    if (op_i == DlSnap && probe_i) begin
+      pend = pend | (row_i.touched & in_run);
+    end
+    for (int unsigned s = 0; s < WinSlots; s++) begin
+      cand_up[s] = pend[s] && in_run[s] && WinSlotW'(s) >= cum_slot;
+    end
+    cand = pend & in_run;
   end
 
   lug_lowest_set #(
@@ -263,6 +272,7 @@ module lug_deliver_class
       end
       DlSnap: begin
         if (snap_read) begin
+          row_o.pend = pend;
           row_o.pend[snap_slot] = 1'b0;
           row_o.turn = row_i.turn + 1'b1;
           if (rotate) begin

@@ -31,6 +31,7 @@ module lug_deliver_issue
     input  logic           snap_req_valid_i,
     output logic           snap_req_ready_o,
     input  logic [QpW-1:0] snap_req_qp_i,
+    input  logic           snap_req_probe_i,
 
     input logic room_i,
     input logic pipe_empty_i,
@@ -75,6 +76,7 @@ module lug_deliver_issue
   /* verilator lint_on UNUSEDSIGNAL */
   logic snap_pend_q;
   logic [QpW-1:0] snap_qp_q;
+  logic snap_probe_q;
 
   assign cfg_req_ready_o  = started_q && !cfg_open_q;
   assign qp_evt_ready_o   = started_q && !evt_pend_q;
@@ -213,6 +215,7 @@ module lug_deliver_issue
     end
     if (snap_req_valid_i && snap_req_ready_o) begin
       snap_qp_q <= snap_req_qp_i;
+      snap_probe_q <= snap_req_probe_i;
     end
   end
 
@@ -309,6 +312,7 @@ module lug_deliver_issue
     end else if (issue_snap) begin
       s0.op = DlSnap;
       s0.qp = snap_qp_q;
+      s0.probe = snap_probe_q;
     end else if (issue_data) begin
       s0.op  = DlData;
       s0.qp  = hdr_full_q ? hdr_qp_q : hdr_i.qp;

@@ -39,6 +39,7 @@ module lug_deliver_pipe
     input  logic                snap_req_valid_i,
     output logic                snap_req_ready_o,
     input  logic      [QpW-1:0] snap_req_qp_i,
+    input  logic                snap_req_probe_i,
     output logic                snap_valid_o,
     output snapshot_t           snap_o,
 
@@ -135,6 +136,7 @@ module lug_deliver_pipe
       .snap_req_valid_i(snap_req_valid_i),
       .snap_req_ready_o(snap_req_ready_o),
       .snap_req_qp_i   (snap_req_qp_i),
+      .snap_req_probe_i(snap_req_probe_i),
       .room_i          (room),
       .pipe_empty_i    (pipe_empty),
       .walk_busy_i     (walk_busy_i),
@@ -363,6 +365,7 @@ module lug_deliver_pipe
       .rst_ni        (rst_ni),
       .op_i          (s3_valid_q ? s3_q.op : DlNone),
       .live_i        (s3_q.live),
+      .probe_i       (s3_q.probe),
       .pkt_i         (s3_q.pkt),
       .row_i         (s3_row),
       .ctx_i         (s3_ctx_q),

@@ -37,6 +37,7 @@ module lug_feedback
     output logic                snap_req_valid_o,
     input  logic                snap_req_ready_i,
     output logic      [QpW-1:0] snap_req_qp_o,
+    output logic                snap_req_probe_o,
     input  logic                snap_valid_i,
     input  snapshot_t           snap_i,
 
@@ -198,10 +199,13 @@ module lug_feedback
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  // QPs with blocks left pending; the operation only marks a change, so it needs no room
+  // QPs with blocks left pending
   logic more_valid;
   logic more_pop;
   logic [QpW-1:0] more_qp;
+  logic [FollowW-1:0] more_follow;
+  logic more_full;
+  logic more_at_once;
 
   // ---------------------------------------------------------------------
   // stage 0: issue
@@ -227,7 +231,11 @@ module lug_feedback
   assign src_req[SrcHdr] = hdr_full_q && !hdr_issued_q && ctrl_room && job_room;
   assign src_req[SrcArr] = arr_valid && ctrl_room && job_room;
   assign src_req[SrcTimeout] = timeout_due && job_room;
-  assign src_req[SrcMore] = more_valid;
+  // A QP answering a probe sends its next SACK at once when the job queue has
+  // room. When the pending queue is full it only marks a change, because a
+  // SACK frame may be waiting for that queue to drain the job queue.
+  assign more_at_once = more_follow != '0 && job_room;
+  assign src_req[SrcMore] = more_valid && (more_follow == '0 || job_room || more_full);
 
   lug_rr_arb #(
       .N(NumSrc)
@@ -283,8 +291,10 @@ module lug_feedback
       op.qp   = arr.qp;
       op.rows = 1'b1;
     end else if (src_gnt[SrcMore]) begin
-      op.kind = FopMore;
-      op.qp   = more_qp;
+      op.kind   = FopMore;
+      op.qp     = more_qp;
+      op.rows   = more_at_once;
+      op.follow = more_at_once ? more_follow : '0;
     end else begin
       op.kind = FopTimeout;
       op.qp   = timeout_head[QpW+TsW-1:TsW];
@@ -574,11 +584,14 @@ module lug_feedback
       .snap_req_valid_o(snap_req_valid_o),
       .snap_req_ready_i(snap_req_ready_i),
       .snap_req_qp_o   (snap_req_qp_o),
+      .snap_req_probe_o(snap_req_probe_o),
       .snap_valid_i    (snap_valid_i),
       .snap_i          (snap_i),
       .more_valid_o    (more_valid),
       .more_pop_i      (more_pop),
       .more_qp_o       (more_qp),
+      .more_follow_o   (more_follow),
+      .more_full_o     (more_full),
       .ctrl_count_o    (ctrl_count),
       .ctrl_valid_o    (ctrl_valid_o),
       .ctrl_ready_i    (ctrl_ready_i),

@@ -28,13 +28,16 @@ module lug_feedback_out
     output logic                snap_req_valid_o,
     input  logic                snap_req_ready_i,
     output logic      [QpW-1:0] snap_req_qp_o,
+    output logic                snap_req_probe_o,
     input  logic                snap_valid_i,
     input  snapshot_t           snap_i,
 
     // QPs whose snapshot left blocks pending
-    output logic           more_valid_o,
-    input  logic           more_pop_i,
-    output logic [QpW-1:0] more_qp_o,
+    output logic               more_valid_o,
+    input  logic               more_pop_i,
+    output logic [    QpW-1:0] more_qp_o,
+    output logic [FollowW-1:0] more_follow_o,
+    output logic               more_full_o,
 
     output logic      [CtrlCountW-1:0] ctrl_count_o,
     output logic                       ctrl_valid_o,
@@ -45,7 +48,10 @@ module lug_feedback_out
   // SACK jobs and snapshots, matched in order
   logic job_valid;
   logic job_pop;
+  // the probe bit travels with the snapshot request
+  /* verilator lint_off UNUSEDSIGNAL */
   fb_job_t job;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic job_push_ready;
   logic req_push_ready;
   logic snap_head_valid;
@@ -70,17 +76,17 @@ module lug_feedback_out
 
   lug_fifo #(
       .Depth(JobDepth),
-      .Width(QpW)
+      .Width(QpW + 1)
   ) u_snap_req (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
       .push_valid_i(job_push_i),
       .push_ready_o(req_push_ready),
-      .push_data_i (job_i.qp),
+      .push_data_i ({job_i.qp, job_i.probe}),
       .pop_valid_o (snap_req_valid_o),
       .pop_ready_i (snap_req_ready_i),
-      .pop_data_o  (snap_req_qp_o),
+      .pop_data_o  ({snap_req_qp_o, snap_req_probe_o}),
       /* verilator lint_off PINCONNECTEMPTY */  /* bounded by the job queue */
       .count_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -162,21 +168,23 @@ module lug_feedback_out
 
   lug_fifo #(
       .Depth(JobDepth),
-      .Width(QpW)
+      .Width(QpW + FollowW)
   ) u_more (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
       .push_valid_i(sack_push && snap.more),
       .push_ready_o(more_push_ready),
-      .push_data_i (job.qp),
+      .push_data_i ({job.qp, job.follow}),
       .pop_valid_o (more_valid_o),
       .pop_ready_i (more_pop_i),
-      .pop_data_o  (more_qp_o),
+      .pop_data_o  ({more_qp_o, more_follow_o}),
       /* verilator lint_off PINCONNECTEMPTY */  /* the push waits for room */
       .count_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
+
+  assign more_full_o = !more_push_ready;
 
   always_comb begin
     seth = '0;
@@ -254,7 +262,8 @@ module lug_feedback_out
   `LUG_ASSERT(ctrl_room, !ctrl_push || ctrl_push_ready)
   `LUG_ASSERT(snap_matches_job, !job_pop || snap.qp == job.qp)
   `LUG_ASSERT(snap_only_when_asked, !snap_head_valid || job_valid)
-  `LUG_ASSERT_HANDSHAKE(snap_req_hold, snap_req_valid_o, snap_req_ready_i, snap_req_qp_o)
+  `LUG_ASSERT_HANDSHAKE(snap_req_hold, snap_req_valid_o, snap_req_ready_i,
+                        {snap_req_qp_o, snap_req_probe_o})
   `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
   `LUG_ASSERT(more_room, !(sack_push && snap.more) || more_push_ready)
 

@@ -139,9 +139,16 @@ module lug_feedback_update
           endcase
         end
 
-        // blocks still pending after a SACK are reported by the coalescing rules
+        // blocks still pending after a SACK are reported by the coalescing
+        // rules, or at once while a probe's answer lasts
         FopMore: begin
-          change = 1'b1;
+          if (op_i.follow != '0) begin
+            row_we_o = 1'b1;
+            sack_o = 1'b1;
+            count_o[FbTrigProbe] = 1'b1;
+          end else begin
+            change = 1'b1;
+          end
         end
 
         FopProbe: begin
@@ -221,9 +228,22 @@ module lug_feedback_update
 
   assign row_o = next;
 
+  logic [FollowW-1:0] follow_next;
+
+  always_comb begin
+    follow_next = '0;
+    if (op_i.kind == FopProbe) begin
+      follow_next = FollowW'(ProbeFollows);
+    end else if (op_i.kind == FopMore && op_i.follow != '0) begin
+      follow_next = op_i.follow - 1'b1;
+    end
+  end
+
   always_comb begin
     job_o = '{
         qp: op_i.qp,
+        probe: op_i.kind == FopProbe,
+        follow: follow_next,
         ecn_count: is_data && op_i.kind == FopArr ? ecn_new : row_i.ecn_count,
         pkt_count: is_data && op_i.kind == FopArr ? pkt_new : row_i.pkt_count,
         rx_bytes: next.rx_bytes,

@@ -90,6 +90,7 @@ package lug_deliver_pkg;
     dl_op_e         op;
     logic [QpW-1:0] qp;
     logic           live;
+    logic           probe;
     dl_pkt_t        pkt;
     dl_qp_stats_t   wr_stats;
     logic           cfg_err;

@@ -21,9 +21,16 @@ package lug_feedback_pkg;
     logic [15:0]         pkt_count;
   } fb_row_t;
 
+  // At most this many SACKs follow a probe's at once. A full run needs 22 at
+  // worst, because every fourth snapshot may take a block that is not pending.
+  localparam int unsigned ProbeFollows = 2 * MaxMprBlocks - 1;
+  localparam int unsigned FollowW = $clog2(ProbeFollows + 1);
+
   // one SACK waiting for its snapshot
   typedef struct packed {
     logic [QpW-1:0]      qp;
+    logic                probe;
+    logic [FollowW-1:0]  follow;
     logic [15:0]         ecn_count;
     logic [15:0]         pkt_count;
     logic [31:0]         rx_bytes;
@@ -48,11 +55,12 @@ package lug_feedback_pkg;
   } fb_op_e;
 
   typedef struct packed {
-    fb_op_e         kind;
-    logic [QpW-1:0] qp;
-    arrival_t       arr;
-    qp_state_e      qp_state;
-    logic           rows;
+    fb_op_e             kind;
+    logic [QpW-1:0]     qp;
+    arrival_t           arr;
+    qp_state_e          qp_state;
+    logic               rows;
+    logic [FollowW-1:0] follow;
   } fb_op_t;
 
   // unit totals in TblStats row NumQp

@@ -303,6 +303,7 @@ module lug_top
   logic snap_req_valid;
   logic snap_req_ready;
   logic [QpW-1:0] snap_req_qp;
+  logic snap_req_probe;
   logic snap_valid;
   snapshot_t snap;
   logic resp_cpl_valid;
@@ -848,6 +849,7 @@ module lug_top
     .snap_req_valid_i  (snap_req_valid),
     .snap_req_ready_o  (snap_req_ready),
     .snap_req_qp_i     (snap_req_qp),
+    .snap_req_probe_i  (snap_req_probe),
     .snap_valid_o      (snap_valid),
     .snap_o            (snap),
     .resp_cpl_valid_o  (resp_cpl_valid),
@@ -900,6 +902,7 @@ module lug_top
     .snap_req_valid_o  (snap_req_valid),
     .snap_req_ready_i  (snap_req_ready),
     .snap_req_qp_o     (snap_req_qp),
+    .snap_req_probe_o  (snap_req_probe),
     .snap_valid_i      (snap_valid),
     .snap_i            (snap),
     .ctrl_valid_o      (fb_ctrl_valid),

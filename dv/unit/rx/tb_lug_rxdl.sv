@@ -204,6 +204,7 @@ module tb_lug_rxdl;
       .snap_req_valid_i(snap_req_valid),
       .snap_req_ready_o(snap_req_ready),
       .snap_req_qp_i   (snap_req_qp),
+      .snap_req_probe_i(1'b0),
       .snap_valid_o    (snap_valid),
       .snap_o          (snap),
       .resp_cpl_valid_o(resp_cpl_valid),
