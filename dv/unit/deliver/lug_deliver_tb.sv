@@ -49,6 +49,7 @@ module lug_deliver_tb;
   logic snap_req_valid;
   logic snap_req_ready;
   logic [QpW-1:0] snap_req_qp;
+  logic snap_req_probe;
   logic snap_valid;
   snapshot_t snap;
 
@@ -125,6 +126,7 @@ module lug_deliver_tb;
       .snap_req_valid_i(snap_req_valid),
       .snap_req_ready_o(snap_req_ready),
       .snap_req_qp_i   (snap_req_qp),
+      .snap_req_probe_i(snap_req_probe),
       .snap_valid_o    (snap_valid),
       .snap_o          (snap),
       .resp_cpl_valid_o(resp_cpl_valid),
@@ -177,6 +179,7 @@ module lug_deliver_tb;
       .snap_req_valid_o(snap_req_valid),
       .snap_req_ready_i(snap_req_ready),
       .snap_req_qp_o   (snap_req_qp),
+      .snap_req_probe_o(snap_req_probe),
       .snap_valid_i    (snap_valid),
       .snap_i          (snap),
       .ctrl_valid_o    (ctrl_valid),
@@ -374,6 +377,38 @@ module lug_deliver_tb;
     end
   endtask
 
+  // The SACKs that answer a probe follow each other at once and report every
+  // block that holds bits, each with exactly its bits. A gap longer than
+  // half the coalescing timeout ends the answer.
+  task automatic expect_probe_answer(string what, int q, bit [PsnW-1:0] cum,
+                                     bit [PsnW-1:0] bases[$], bit [PsnW-1:0] psns[$]);
+    sack_t s;
+    bit got;
+    bit [PsnW-1:0] seen[$];
+    int count = 0;
+    next_sack(q, 200, s, got);
+    if (!got) fail($sformatf("%s: probe of QP %0d not answered", what, q));
+    while (got) begin
+      count++;
+      seen.push_back(s.seth.bitmap_base);
+      if (s.seth.cum_ack != cum || s.seth.bitmap != bits_of(s.seth.bitmap_base, psns, cum))
+        fail($sformatf("%s: SACK cum %h base %h bits %h, expected cum %h bits %h", what,
+                       s.seth.cum_ack, s.seth.bitmap_base, s.seth.bitmap, cum,
+                       bits_of(s.seth.bitmap_base, psns, cum)));
+      if (count > 2 * MaxMprBlocks) begin
+        fail($sformatf("%s: %0d SACKs answer one probe", what, count));
+        break;
+      end
+      next_sack(q, timeout / 2, s, got);
+    end
+    foreach (bases[i]) begin
+      bit found = 0;
+      foreach (seen[j]) if (seen[j] == bases[i]) found = 1;
+      if (!found) fail($sformatf("%s: block %h not reported after the probe", what, bases[i]));
+    end
+    $display("%s: %0d SACKs answer the probe", what, count);
+  endtask
+
   function automatic bit [PsnW-1:0] add(bit [PsnW-1:0] base, int n);
     return base + PsnW'(n);
   endfunction
@@ -389,7 +424,7 @@ module lug_deliver_tb;
     bit [PsnW-1:0] b0[$];
     bit [PsnW-1:0] b1[$];
     bit [PsnW-1:0] b3[$];
-    bit [PsnW-1:0] none[$];
+    bit [PsnW-1:0] all[$];
     open_qp(0, '0);
     for (int p = 1; p <= 10; p++) b0.push_back(PsnW'(p));
     for (int p = 70; p <= 75; p++) b1.push_back(PsnW'(p));
@@ -402,17 +437,12 @@ module lug_deliver_tb;
     expect_block("pending block 1", 0, 2 * timeout + 200, 0, 64, b1);
     expect_block("pending block 3", 0, 2 * timeout + 200, 0, 192, b3);
     expect_quiet("mask clear", 0, 4 * timeout);
-    // probes find nothing pending and walk the run
-    probe(0);
-    expect_block("rotation 0", 0, 200, 0, 0, b0);
-    probe(0);
-    expect_block("rotation 1", 0, 200, 0, 64, b1);
-    probe(0);
-    expect_block("rotation 2", 0, 200, 0, 128, none);
-    probe(0);
-    expect_block("rotation 3", 0, 200, 0, 192, b3);
-    probe(0);
-    expect_block("rotation wraps", 0, 200, 0, 0, b0);
+    // every probe brings each block that holds bits again
+    all = {b0, b1, b3};
+    for (int n = 0; n < 3; n++) begin
+      probe(0);
+      expect_probe_answer($sformatf("probe %0d", n), 0, 0, '{0, 64, 192}, all);
+    end
     expect_quiet("after probes", 0, 3 * timeout);
   endtask
 
@@ -422,25 +452,20 @@ module lug_deliver_tb;
     bit [PsnW-1:0] b0[$];
     sack_t s;
     bit got;
-    bit seen = 0;
     open_qp(1, '0);
     for (int p = 130; p <= 135; p++) b2.push_back(PsnW'(p));
     foreach (b2[i]) send(1, b2[i]);
     next_sack(1, 2 * timeout + 200, s, got);
     if (!got || s.seth.bitmap_base != 128) fail("the first SACK did not report block 2");
-    // the frame above counts as lost; later traffic and probes repeat the bits
+    // the frame above counts as lost; the QP goes quiet and one probe
+    // repeats the bits
     b0.push_back(3);
     send(1, 3);
     expect_block("arrival below", 1, 2 * timeout + 200, 0, 0, b0);
-    for (int n = 0; n < 4 && !seen; n++) begin
-      probe(1);
-      next_sack(1, 200, s, got);
-      if (got && s.seth.bitmap_base == 128) begin
-        seen = 1;
-        if (s.seth.bitmap != bits_of(128, b2, 0)) fail("block 2 reported again with other bits");
-      end
-    end
-    if (!seen) fail("the bits of the lost SACK were not reported again");
+    expect_quiet("quiet", 1, 3 * timeout);
+    probe(1);
+    expect_probe_answer("probe after the lost SACK", 1, 0, '{0, 128}, {b0, b2});
+    expect_quiet("after the probe", 1, 3 * timeout);
   endtask
 
   // A SACK that reported block 2 is lost while duplicates keep block 1

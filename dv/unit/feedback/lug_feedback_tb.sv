@@ -48,6 +48,7 @@ module lug_feedback_tb;
   logic snap_req_valid;
   logic snap_req_ready = 1'b0;
   logic [QpW-1:0] snap_req_qp;
+  logic snap_req_probe;
   logic snap_valid = 1'b0;
   snapshot_t snap = '0;
   logic ctrl_valid;
@@ -101,6 +102,7 @@ module lug_feedback_tb;
       .snap_req_valid_o(snap_req_valid),
       .snap_req_ready_i(snap_req_ready),
       .snap_req_qp_o   (snap_req_qp),
+      .snap_req_probe_o(snap_req_probe),
       .snap_valid_i    (snap_valid),
       .snap_i          (snap),
       .ctrl_valid_o    (ctrl_valid),
@@ -114,7 +116,7 @@ module lug_feedback_tb;
   int bp_ppm;
   int more_ppm;
   bit more_on = 1;
-  bit force_more = 0;
+  int force_more = 0;
   int budget;
   int num_qps;
   longint reset_at;
@@ -124,9 +126,12 @@ module lug_feedback_tb;
   // reference model of each QP's unreported arrivals
   // a reliability probe sits in the same order, because the testbench never
   // lets one race an arrival of its QP
+  // A SACK that follows a probe's at once sits in the order as a probe with
+  // the follow bit, queued when the SACK before it left blocks pending.
   typedef struct {
     arrival_t a;
     bit probe;
+    bit follow;
     longint at;
   } pend_t;
 
@@ -141,6 +146,8 @@ module lug_feedback_tb;
   longint last_arrival_at[NumQp];
   longint hold_until[NumQp];
   int probes_queued[NumQp];
+  bit answering[NumQp];
+  int follows_left[NumQp];
   int arrivals_queued[NumQp];
   longint sacks[NumQp];
   longint last_sack_at[NumQp];
@@ -150,6 +157,8 @@ module lug_feedback_tb;
   ctrl_req_t exp_nack[NumQp][$];
   ctrl_req_t exp_reply[$];
   snapshot_t snap_sent[$];
+  bit snap_probe_sent[$];
+  bit snap_probe_pending[$];
   longint snap_req_at[$];
   longint req_at_pending[$];
   int snap_wait[$];
@@ -167,6 +176,7 @@ module lug_feedback_tb;
   longint reply_frames = 0;
   longint timeout_sacks = 0;
   longint probe_sacks = 0;
+  longint follow_sacks = 0;
   longint trigger_sacks = 0;
   longint more_changes = 0;
   longint arrivals = 0;
@@ -357,7 +367,7 @@ module lug_feedback_tb;
       default: begin
       end
     endcase
-    p = '{a: a, probe: 0, at: cycle};
+    p = '{a: a, probe: 0, follow: 0, at: cycle};
     pend[q].push_back(p);
     last_arrival_at[q] = cycle;
     arrivals_queued[q]--;
@@ -382,9 +392,10 @@ module lug_feedback_tb;
     end else begin
       if (hdr_valid && hdr_ready) begin
         if (hdr_cur.opcode == OpRprobe) begin
-          automatic pend_t p = '{a: '0, probe: 1, at: cycle};
+          automatic pend_t p = '{a: '0, probe: 1, follow: 0, at: cycle};
           pend[hdr_cur.qp].push_back(p);
           probes_queued[hdr_cur.qp]--;
+          answering[hdr_cur.qp] = 1;
           hold_until[hdr_cur.qp] = cycle + 24;
         end else if (hdr_cur.opcode == OpEpReq && hdr_cur.ext[ExtHdrW-1-:8] == EpPathProbe) begin
           exp_reply.push_back(ep_reply(hdr_cur));
@@ -408,6 +419,7 @@ module lug_feedback_tb;
     if (!rst_n) begin
       snap_req_ready <= 1'b0;
       snap_pending.delete();
+      snap_probe_pending.delete();
       snap_wait.delete();
       req_at_pending.delete();
     end else begin
@@ -421,9 +433,10 @@ module lug_feedback_tb;
         s.mpr_blocks = 8'(rng.between(1, 16));
         s.imm_limit = 16'(rng.next());
         s.bp_level = 8'(rng.below(4));
-        s.more = force_more || (more_on && rng.chance(more_ppm));
-        force_more = 0;
+        s.more = force_more > 0 || (more_on && rng.chance(more_ppm));
+        if (force_more > 0) force_more--;
         snap_pending.push_back(s);
+        snap_probe_pending.push_back(snap_req_probe);
         req_at_pending.push_back(cycle);
         snap_wait.push_back(int'(cycle) + rng.between(1, 12));
       end
@@ -431,6 +444,7 @@ module lug_feedback_tb;
         snap <= snap_pending[0];
         snap_valid <= 1'b1;
         snap_sent.push_back(snap_pending.pop_front());
+        snap_probe_sent.push_back(snap_probe_pending.pop_front());
         snap_req_at.push_back(req_at_pending.pop_front());
         void'(snap_wait.pop_front());
       end
@@ -477,6 +491,8 @@ module lug_feedback_tb;
     bit trig[$];
     longint first_change = -1;
     longint req_at;
+    bit req_probe;
+    bit answer;
     s = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
     st = cc_state_t'(c.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
     last_cc[q] = st;
@@ -486,6 +502,7 @@ module lug_feedback_tb;
       return;
     end
     sn = snap_sent.pop_front();
+    req_probe = snap_probe_sent.pop_front();
     req_at = snap_req_at.pop_front();
     if (sn.qp != c.qp || c.psn != sn.cum_ack || s.cum_ack != sn.cum_ack ||
         s.placed_psn != sn.placed_psn || s.bitmap_base != sn.bitmap_base ||
@@ -504,6 +521,8 @@ module lug_feedback_tb;
     for (int i = 0; i < pend[q].size(); i++) begin
       arrival_t a = pend[q][i].a;
       if (pend[q][i].probe) begin
+        // only a probe's own SACK asks for the probe's snapshot
+        if (!pend[q][i].follow && !req_probe) break;
         trig.push_back(1);
         if (pkt == st.pkt_count && ecn == st.ecn_count && bytes == st.rx_bytes) k = i + 1;
         break;
@@ -594,8 +613,17 @@ module lug_feedback_tb;
            ));
     end
     if (!data_seen && st.service_time != 0) fail("service time without a data packet");
-    if (k > 0 && pend[q][k-1].probe) begin
+    answer = k > 0 && pend[q][k-1].probe;
+    if (req_probe != (answer && !pend[q][k-1].follow))
+      fail($sformatf("SACK QP %0d: snapshot request probe bit %0d", q, req_probe));
+    if (answer && pend[q][k-1].follow) begin
+      follow_sacks++;
+      if (cycle - pend[q][k-1].at > trigger_bound)
+        fail($sformatf("QP %0d: SACK %0d cycles after the one it follows", q,
+                       cycle - pend[q][k-1].at));
+    end else if (answer) begin
       probe_sacks++;
+      follows_left[q] = lug_feedback_pkg::ProbeFollows;
     end else if (k > 0 && trig[k-1]) begin
       trigger_sacks++;
       if (cycle - pend[q][k-1].at > trigger_bound) begin
@@ -622,12 +650,21 @@ module lug_feedback_tb;
     sacks[q]++;
     last_sack_at[q] = cycle;
     for (int i = 0; i < k; i++) void'(pend[q].pop_front());
-    if (sn.more) begin
+    // blocks left pending bring the next SACK at once while a probe's answer
+    // lasts, else a change
+    if (sn.more && answer && follows_left[q] > 0) begin
+      follows_left[q]--;
+      pend[q].push_back('{a: '0, probe: 1, follow: 1, at: cycle});
+    end else if (sn.more) begin
       arrival_t m = '0;
       m.kind = ArrPlaced;
       m.qp = QpW'(q);
-      pend[q].push_back('{a: m, probe: 0, at: cycle});
+      pend[q].push_back('{a: m, probe: 0, follow: 0, at: cycle});
       more_changes++;
+    end
+    if (answer && !(sn.more && pend[q].size() > 0 && pend[q][$].follow)) begin
+      answering[q] = 0;
+      hold_until[q] = cycle + 24;
     end
   endfunction
 
@@ -760,6 +797,7 @@ module lug_feedback_tb;
     hdr_q.delete();
     exp_reply.delete();
     snap_sent.delete();
+    snap_probe_sent.delete();
     snap_req_at.delete();
     for (int q = 0; q < NumQp; q++) begin
       pend[q].delete();
@@ -768,6 +806,8 @@ module lug_feedback_tb;
       hold_until[q] = 0;
       last_arrival_at[q] = -1000;
       probes_queued[q] = 0;
+      answering[q] = 0;
+      follows_left[q] = 0;
       arrivals_queued[q] = 0;
     end
     frame_ev = '0;
@@ -791,14 +831,15 @@ module lug_feedback_tb;
       int q = rng.below(num_qps);
       int roll = rng.below(100);
       if (roll < 94) begin
-        if (probes_queued[q] > 0 || cycle < hold_until[q]) begin
+        if (probes_queued[q] > 0 || answering[q] || cycle < hold_until[q]) begin
           @(posedge clk);
           continue;
         end
         push_arrival(make_arrival(q, random_kind()));
       end else if (roll < 97) begin
         // a probe waits until the QP's arrivals have gone through
-        if (arrivals_queued[q] > 0 || probes_queued[q] > 0 || cycle < last_arrival_at[q] + 24) begin
+        if (arrivals_queued[q] > 0 || probes_queued[q] > 0 || answering[q] ||
+            cycle < last_arrival_at[q] + 24) begin
           @(posedge clk);
           continue;
         end
@@ -898,6 +939,14 @@ module lug_feedback_tb;
     probes_queued[2]++;
     quiesce();
     if (probe_sacks != 1) fail("a reliability probe was not answered");
+    // blocks left pending by a probe's answer are reported at once
+    force_more = 2;
+    hdr_q.push_back(make_hdr(OpRprobe, 2, EpPathProbe));
+    probes_queued[2]++;
+    quiesce();
+    if (probe_sacks != 2 || follow_sacks != 2 || more_changes != 1)
+      fail($sformatf("a probe's answer: %0d probe SACKs, %0d after them, %0d changes", probe_sacks,
+                     follow_sacks, more_changes));
     // NACKs and endpoint replies
     for (int i = 0; i < 6; i++) push_arrival(make_arrival(3, ArrNack));
     for (int i = 0; i < 3; i++) hdr_q.push_back(make_hdr(OpEpReq, 0, EpPathProbe));
@@ -1083,9 +1132,9 @@ module lug_feedback_tb;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
-        "feedback %s: %0d arrivals, %0d SACKs (%0d trigger, %0d timeout, %0d probe), %0d NACKs, %0d replies",
-        test_name, arrivals, sack_frames, trigger_sacks, timeout_sacks, probe_sacks, nack_frames,
-        reply_frames);
+        "feedback %s: %0d arrivals, %0d SACKs (%0d trigger, %0d timeout, %0d probe, %0d after a probe), %0d NACKs, %0d replies",
+        test_name, arrivals, sack_frames, trigger_sacks, timeout_sacks, probe_sacks, follow_sacks,
+        nack_frames, reply_frames);
     finish_test();
   end
 
