@@ -702,6 +702,20 @@ begin
   send_reply(message);
 end;
 
+-- A probe marks every block that holds a received psn pending before its
+-- sack, so the sacks that answer it report them all. The model sends the
+-- first here and the rest by the coalescing rule, which runs before any
+-- timer because timers wait for a clear mask.
+procedure answer_probe();
+begin
+  for p: psn_t do
+    if !isundefined(rsp_received[p]) then
+      rsp_pending[block_of(p)] := true;
+    end;
+  end;
+  send_sack();
+end;
+
 procedure send_nack(kind: reply_kind_t; p: psn_t; attempt: attempt_t);
 var message: reply_t;
 begin
@@ -975,7 +989,7 @@ ruleset slot: request_slot_t do
     undefine request_channel[slot];
     if !rsp_error then
       if message.kind = PROBE then
-        send_sack();
+        answer_probe();
       else
         receive_data(message, false);
       end;
