@@ -751,13 +751,17 @@ is a round trip.
    then sees progress before its ACK timer expires (7.06 + 5.4 + 2 = 14.5 us).
 3. *P* > *A* + *S* + *R* (16 + 7.06 + 4 = 27.1 us). A QP that went quiet
    after its last SACK was lost is recovered by the ACK timer and its probe,
-   whose SACK arrives before any per-packet timer of a delivered packet
+   whose SACKs arrive before any per-packet timer of a delivered packet
    expires.
 
 While blocks stay pending, every fourth SACK of a QP reports the next block
 of its run in rotation, so the bits of a lost SACK are reported again within
 64 SACKs of the QP (four per block of a 16-block run), and within 16 SACKs
-when no block is pending.
+when no block is pending. A reliability probe is answered with one SACK for
+every block of the run that holds received PSNs above the cumulative ack,
+sent back to back, so after one probe no delivered PSN is left unreported by
+a single lost SACK. Because the rotation turn still applies, a full run of 16
+blocks may take up to 22 such SACKs.
 
 Registers
 ---------

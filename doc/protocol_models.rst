@@ -55,7 +55,10 @@ while a block is pending, which moves the turn but not the bound, and keeps
 the state count down. The coalescing timer may send a SACK
 at any moment while a bit is set, which covers every packet count and
 timeout. A duplicate, a probe, an MPR change and a move of the placed-through
-PSN send a SACK at once. Mask bits are cleared as the cumulative ack passes
+PSN send a SACK at once. A probe first marks every block that holds a
+received PSN pending, and the rest of its answer goes out under the
+coalescing rule, which runs before any timer because timers wait for a clear
+mask. Mask bits are cleared as the cumulative ack passes
 their blocks, and the whole mask on idle release and on a QP error. The
 responder grants one more block when an arrival reaches its top block and
 shrinks the MPR once when the QP is idle.
@@ -376,9 +379,9 @@ not apply fails the check.
      - what it shows
      - test of the same case
    * - ``mutation_no_probe``
-     - fails as expected
-     - 1,116,100
-     - 150 s
+     - the ACK timer runs only while a PSN is unacknowledged
+     - ``quiescent or qp error`` violated
+     - a requester whose last SACK is lost after every PSN was acknowledged
        never completes its Write
      - ``tracker_lost_last_sack``, ``top_lost_last_sack``
    * - ``mutation_probe_not_counted``
@@ -389,15 +392,15 @@ not apply fails the check.
        placed-through move leaves the requester probing forever
      - no test yet
    * - ``mutation_remote_error_by_attempt``
-     - fails as expected
-     - 412
-     - under 1 s
+     - a remote-error NACK whose PSN has no live entry is flagged
+     - ``remote error for a freed entry``
+     - a remote-error NACK usually arrives after the cumulative ack freed its
        entry, so it must be applied by PSN
      - ``tracker_nack_reasons``
    * - ``mutation_window_fields_by_sequence``
-     - fails as expected
-     - 1,351
-     - under 1 s
+     - window fields apply by sequence number alone
+     - an edge property
+     - see the findings below
      - no test, because the case lies outside the bound that the protocol
        chapter states
    * - ``mutation_mask_kept_past_cack``
@@ -408,50 +411,52 @@ not apply fails the check.
        block
      - ``top_idle_sack_quiet``, ``top_pending_mask_reset``
    * - ``mutation_sack_clears_mask``
-     - fails as expected
-     - 3,266
-     - under 1 s
+     - a SACK clears the whole pending mask instead of its own block's bit
+     - ``received psn never reported``
+     - with a hole at 12 and arrivals in two blocks, the SACK for the lower
        block also clears the upper one, whose bits are never sent, and the
        per-packet timer resends a placed PSN
      - ``top_hole_in_ack_block``
    * - ``mutation_no_forwarding``
-     - fails as expected
-     - 132
-     - under 1 s
+     - the tracker's read takes the row as it was before the previous write
+     - an ownership or order property
+     - a SACK read in the clock in which a commit of its QP is written
        writes the row back without the commit, leaving a live entry that no
        slot names
      - no test yet
    * - ``mutation_no_forwarding_sack``
-     - fails as expected
-     - 169
-     - under 1 s
+     - as above, for SACKs only
+     - an ownership property
+     - the same trace, so forwarding to a SACK alone is already needed
      - no test yet
    * - ``mutation_no_generation``
-     - fails as expected
-     - 6,620
-     - under 1 s
+     - a retransmit commit updates its entry whatever the generation
+     - ``retransmit write-back lands on another packet``
+     - an entry freed and reallocated while its retransmit was on its way
        takes another packet's attempt and timer
      - ``tracker_generation_race``
    * - ``mutation_release_unconfirmed``
-     - fails as expected
-     - 989
-     - under 1 s
+     - the scheduler confirms every release request
+     - ``release of a block in use``
+     - a release request racing a commit of the same QP must be dropped
      - ``sched_random`` (release requests racing commits, each confirmation
        checked against the QP's next PSN and the blocks it holds)
    * - ``mutation_release_before_marker``
-     - fails as expected
-     - 25,186
-     - 2 s
+     - the tracker releases a QP when it raises the error itself
+     - ``commit copy after the error marker``
+     - commits already on their way find their QP released
      - ``tracker_error_marker``
 
 Measured run
 ------------
 
-The figures below are from one run of ``make model`` with two threads, on a
-machine whose load average was above 100 on eight cores, so the times are
-upper figures. State counts of a passing check do not depend on the thread
-count. A failing check's count is the number of states explored when its
-error was found, which varies a little from run to run with two threads.
+The figures below are from one run of ``make model`` with two threads, after
+the delivery model began to answer a probe with every block that holds a
+received PSN. The machine's one-minute load average was between 13 and 24 on
+eight cores, so the times are upper figures. State counts of a passing check
+do not depend on the thread count. A failing check's count is the number of
+states explored when its error was found, which varies from run to run with
+two threads.
 
 .. list-table::
    :header-rows: 1
@@ -462,83 +467,83 @@ error was found, which varies a little from run to run with two threads.
      - checker time
    * - ``delivery``
      - no error
-     - 914,036
-     - 183 s
+     - 934,055
+     - 106 s
    * - ``delivery_trim``
      - no error
-     - 852,814
-     - 165 s
+     - 872,510
+     - 41 s
    * - ``delivery_shrink``
      - no error
-     - 498,433
-     - 90 s
+     - 514,366
+     - 24 s
    * - ``delivery_paths``
      - no error
-     - 764,544
-     - 134 s
+     - 798,590
+     - 38 s
    * - ``tracker``
      - no error
      - 839,787
-     - 186 s
+     - 74 s
    * - ``tracker_one_block``
      - no error
      - 90,789
-     - 18 s
+     - 13 s
    * - ``delivery_lost_report``
      - fails as expected
-     - 589
+     - 96
      - under 1 s
    * - ``mutation_no_probe``
      - fails as expected
-     - 942,658
-     - 37 s
+     - 1,141,574
+     - 55 s
    * - ``mutation_probe_not_counted``
      - fails as expected
-     - 199,325
-     - 26 s
+     - 208,682
+     - 10 s
    * - ``mutation_remote_error_by_attempt``
      - fails as expected
-     - 2,508
+     - 2,446
      - under 1 s
    * - ``mutation_window_fields_by_sequence``
      - fails as expected
-     - 670
+     - 1,069
      - under 1 s
    * - ``mutation_mask_kept_past_cack``
      - fails as expected
-     - 831
+     - 3,021
      - under 1 s
    * - ``mutation_sack_clears_mask``
      - fails as expected
-     - 277
+     - 2,934
      - under 1 s
    * - ``mutation_no_forwarding``
      - fails as expected
-     - 37
+     - 107
      - under 1 s
    * - ``mutation_no_forwarding_sack``
      - fails as expected
-     - 186
+     - 382
      - under 1 s
    * - ``mutation_no_generation``
      - fails as expected
-     - 5,909
+     - 3,583
      - under 1 s
    * - ``mutation_release_unconfirmed``
      - fails as expected
-     - 1,771
+     - 3,297
      - under 1 s
    * - ``mutation_release_before_marker``
      - fails as expected
-     - 17,207
-     - 1 s
+     - 3,009
+     - under 1 s
 
-The whole target took about 27 minutes under that load. Every mutation
-fails with the same message as before the model gained its second path and
-the rotation turn, and no trace was read again in this run. The traces of
-``delivery_lost_report``, ``mutation_mask_kept_past_cack`` and
-``mutation_sack_clears_mask`` were read in an earlier run and failed for the
-reasons given above.
+The whole target took about 9 minutes. Every configuration passed, and the
+lost-report check and every mutation failed with the expected message. The trace of
+``delivery_lost_report`` was read in this run and shows the single-packet
+case described below. The traces of ``mutation_mask_kept_past_cack`` and
+``mutation_sack_clears_mask`` were read in an earlier run and were not read
+again.
 
 With the MPR shrink in the same run as every fault, the delivery model grew
 past 3,300,000 states without finishing its exploration inside the time
@@ -562,10 +567,11 @@ defaults), and at them ``top_last_report_lost`` sees no per-packet resend,
 because the probe's SACK carries the final cumulative ack. The ACK timeout
 itself still retransmits the oldest unacknowledged PSN, which had arrived
 (known issues). The model does not order the two
-timers, so this check still fails. By the protocol's rules a case remains
-with the order kept, which the model was not run to show: the probe's SACK
-reports the rotation block, and when the lost report was of the other block
-of the run, a per-packet timer resends a delivered PSN after the probe. The assertion ``received psn never reported`` holds in
+timers, so this check still fails on the same case. With the order kept, the
+case in which the lost report was of one block of a run of several is closed
+by the rule that a probe is answered with every block that holds a received
+PSN, and ``top_lost_block_report`` drives it at top level. The model was not
+run with the timers ordered, so it does not show that case or its closure. The assertion ``received psn never reported`` holds in
 every configuration, so every arrival is sent in some SACK before the fabric
 falls quiet, and the weakness lies only in what follows a lost report.
 

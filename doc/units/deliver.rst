@@ -66,7 +66,8 @@ Ports
    * - ``snap_req_*``, ``snap_valid_o``, ``snap_o``
      - in/out
      - snapshot requests and answers; every request gets one ``snap_valid_o``
-       pulse, in request order
+       pulse, in request order. ``snap_req_probe_i`` marks the request made
+       for a reliability probe
    * - ``resp_cpl_*``
      - out
      - WriteIMM completions to the work engine
@@ -298,6 +299,14 @@ rotation slot then moves to the slot after the one reported. A 2-bit count
 in the QP row, cleared by ``QpReady``, picks the fourth snapshot. The
 snapshot clears the reported slot's pending bit and writes the row back, and
 ``more`` is set when other slots of the run are still pending.
+
+A snapshot requested for a reliability probe first sets the pending bit of
+every touched slot of the run, then chooses its block by the same rules. The
+feedback engine sends the SACKs for the slots left pending at once, so the
+answer to a probe reports every block that holds received PSNs, and a block
+whose only report was lost is reported again. The cumulative ack's slot is
+included whenever it is touched, even when all of its received bits lie
+below the cumulative ack, which costs at most one SACK.
 
 The rotation visits every block of the run within as many rotation
 snapshots as the run has blocks, so a block whose SACK was lost is reported
@@ -580,11 +589,12 @@ timeout.
    * - ``deliver_sack_blocks``, ``..._small``
      - a hole at PSN 0 with arrivals in blocks 0, 1 and 3: no SACK before the
        timeout, then SACKs for blocks 0, 1 and 3 in that order with exact
-       bits, then none; five probes report blocks 0, 1, 2, 3 and 0
+       bits, then none; each of three probes is answered by SACKs less than
+       half a timeout apart that cover blocks 0, 1 and 3 with exact bits
    * - ``deliver_sack_dropped``
      - the SACK that reported block 2 above the hole is discarded; a later
-       arrival in block 0 is reported, and probes report block 2 again with
-       the same bits
+       arrival in block 0 is reported and the QP goes quiet; the answer to
+       one probe reports blocks 0 and 2 with exact bits
    * - ``deliver_sack_dropped_busy``
      - the SACK that reported block 2 is discarded while duplicates keep
        block 1 pending; block 2 is reported again with the same bits within
@@ -624,7 +634,7 @@ timeout.
        SACK; once released it reaches 4, WriteIMM 4 follows and the five
        completions carry their own immediate data
 
-All 32 tests pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
+All 33 lines of the unit's test list pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
 further runs of the small build and 24 of the large one on other seeds passed
 by hand, as did every test in Verilator (``--binary --timing --assert``) on
 the seed of its line and runs from a random initial state of ``lug_deliver``
@@ -633,6 +643,9 @@ testbench has been built again in Verilator for the large build only, where
 ``deliver_back_to_back`` and ``deliver_mpr_dynamic`` pass. The other runs
 have not been repeated. Verilator ``-Wall`` and slang are clean on
 ``lug_deliver`` in both builds.
+
+A copy of the RTL outside the repository whose probe snapshots mark no
+block pending fails ``deliver_sack_blocks`` and ``deliver_sack_dropped``.
 
 ``deliver_mpr_dynamic`` assumes that no header is dropped at the receive
 parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run

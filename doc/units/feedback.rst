@@ -70,9 +70,9 @@ entry was queued (rearm).
    * - ``ArrNack``
      - a NACK request at once; no change
    * - reliability probe (``hdr_i``, ``OpRprobe`` with ``qp_valid``)
-     - a SACK at once
+     - a SACK at once, whose snapshot request has ``snap_req_probe_o`` set
    * - a SACK frame built from a snapshot with ``more`` set
-     - a change, never a SACK at once
+     - a SACK at once while a probe's answer lasts, else a change
 
 A threshold of 0 disables its rule. A SACK clears the three counts, the
 dirty and rearm flags, and takes the sequence number, which then increments
@@ -97,10 +97,21 @@ A SACK frame whose snapshot has ``more`` set pushes its QP into an
 eight-entry queue, and the frame waits while that queue is full. The queue
 is a source of the round robin, and its operation marks a change, so the
 delivery layer's pending blocks are reported one SACK at a time under the
-coalescing rules until its mask is clear. The operation never decides a SACK
-itself, even with ``sack_timeout`` 0 (it then arms an entry that is due at
-once), so it needs no room in the job or control queues and the queue always
-drains.
+coalescing rules until its mask is clear. Such an operation never decides a
+SACK itself, even with ``sack_timeout`` 0 (it then arms an entry that is due
+at once), so it needs no room in the job or control queues.
+
+A probe's answer is the exception. The delivery layer marks every touched
+block of the run pending for the probe's snapshot, and each SACK of the
+answer carries a count of the SACKs that may still follow, 31 for the
+probe's own. When its snapshot has ``more`` set, the queue entry keeps the
+count, and the operation decides a SACK at once with the count less one.
+It waits for room in the job queue, except when the queue of pending QPs is
+full, in which case it only marks a change and the answer goes on under the
+coalescing rules. A SACK frame may be waiting for that queue, and the job
+queue cannot drain past it, so the queue always drains. A full run of 16
+blocks needs at most 22 SACKs, so the count ends an answer only when new
+arrivals keep blocks pending.
 
 An ``ArrPlaced`` for a QP that is already dirty changes nothing, so the
 engine consumes it at the input in any cycle without a slot. A SACK decided
@@ -297,8 +308,9 @@ table or index is answered with ``err``.
    * - 5, 6, 7
      - SACKs, NACKs, endpoint replies
    * - 8 to 14
-     - SACK triggers: packet count, byte count, timeout, duplicate, probe,
-       new holes (counted only, no trigger), MPR change
+     - SACK triggers: packet count, byte count, timeout, duplicate, probe
+       (the SACKs that follow a probe's at once included), new holes
+       (counted only, no trigger), MPR change
    * - 15
      - received headers dropped
 
@@ -337,7 +349,10 @@ promptly, that any other frame came no earlier than the timeout after the
 run's first change, and that SETH carries that request's snapshot and the
 next sequence number and the snapshot's backpressure level. In the random
 tests one snapshot in ten has ``more`` set, and the model then expects one
-more change for the QP. NACKs and endpoint replies are compared field by
+more change for the QP, or, after a probe's SACK or one that followed it, a
+SACK within the trigger bound. The probe bit of every snapshot request must
+be set exactly for a probe's own SACK. The arrivals of a QP are held while
+its probe is answered. NACKs and endpoint replies are compared field by
 field (service times within a range), and the return plane and entropy
 value of every SACK and NACK are predicted exactly. A reliability probe is
 never sent while its QP has arrivals in flight, so its place among them is
@@ -352,8 +367,9 @@ total counters must match.
    * - ``feedback_directed``, ``feedback_directed_large``
      - packet and byte thresholds, a lone move reported by the timeout,
        duplicate and MPR triggers, a new hole left to the timeout, a
-       snapshot with ``more`` followed by one timeout SACK, a probe, NACK
-       formats, endpoint replies, and a change racing an armed timeout, with
+       snapshot with ``more`` followed by one timeout SACK, a probe, a probe
+       whose answer leaves blocks pending twice and brings two more SACKs at
+       once, NACK formats, endpoint replies, and a change racing an armed timeout, with
        a 1,500-cycle timeout so that a late trigger cannot pass for a
        timeout
    * - ``feedback_random``, ``feedback_random_small``
@@ -377,12 +393,15 @@ total counters must match.
        65,526 in 131,065 cycles); the second test starts ``now_i`` 70,000
        cycles before it wraps
 
-All 10 tests pass in the simulator, and the testbench builds and runs in
-Verilator (small build checked). Faults put into copies of the RTL outside
-the repository (packet threshold off by one, a return plane that ignores
-the egress mark, a wrong sequence number, no re-arming, a duplicate treated
-as a move, probes ignored, ECN marks not counted, row forwarding removed)
-each made at least one test fail.
+All 10 tests pass in the simulator. The testbench was built and run in
+Verilator (small build) before probe answers were added, and has not been
+built there since. Faults put into copies of the RTL outside the repository
+(packet threshold off by one, a return plane that ignores the egress mark, a
+wrong sequence number, no re-arming, a duplicate treated as a move, probes
+ignored, ECN marks not counted, row forwarding removed) each made at least
+one test fail. So did a copy in which the SACKs after a probe's never go out
+at once, which fails ``feedback_directed``, ``deliver_sack_blocks`` and
+``deliver_sack_dropped``.
 
 Known limits
 ------------
