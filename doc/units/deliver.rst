@@ -652,10 +652,12 @@ parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run
 with the committed testbench, seed 2 drops one header there and fails, and it
 dropped two before the header buffer was added. The listed seed 1 passes.
 
-``make synth`` of the large build (``SYNTH_TOPS=lug_deliver``) meets the
-clock with 70 ps of slack. The worst path runs from the context RAM's read
-register through the access window subtraction of stage 1, and the choice of
-a snapshot's block is not among the reported paths.
+``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
+meets the clock with 41 ps of slack in the synthesis estimate of the layout.
+The worst path runs from ``hdr_valid_i`` into the stage 1 register, the
+next from the context RAM's read register through the access window
+subtraction of stage 1 (58 ps), and the choice of a snapshot's block is not
+among the reported paths.
 
 Known limits
 ------------

@@ -392,8 +392,12 @@ total counters must match.
        than one timeout's worth of packets and stay short of 65,535 (it covers
        65,526 in 131,065 cycles); the second test starts ``now_i`` 70,000
        cycles before it wraps
+   * - ``feedback_probe_answers``
+     - random traffic with a probe in one of five operations, ``more`` in
+       half of all snapshots and 60% backpressure, so that answers run on
+       over several SACKs
 
-All 10 tests pass in the simulator. The testbench was built and run in
+All 11 tests pass in the simulator. The testbench was built and run in
 Verilator (small build) before probe answers were added, and has not been
 built there since. Faults put into copies of the RTL outside the repository
 (packet threshold off by one, a return plane that ignores the egress mark, a
@@ -402,6 +406,19 @@ ignored, ECN marks not counted, row forwarding removed) each made at least
 one test fail. So did a copy in which the SACKs after a probe's never go out
 at once, which fails ``feedback_directed``, ``deliver_sack_blocks`` and
 ``deliver_sack_dropped``.
+
+The case in which a probe's answer goes on under the coalescing rules
+because the queue of QPs with pending blocks is full is not reached by any
+test. The testbench counts it and printed 0 in every test, and in six further
+seeds of ``feedback_probe_answers`` with four times the budget. Under 90%
+backpressure with ``more`` in 90% of snapshots the model flags correct
+timeout SACKs as early, because it dates the change of a snapshot with
+``more`` from the frame at the output rather than from its operation, and
+the runs fail the same way without probe answers.
+
+``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
+meets the clock with 50 ps of slack in the synthesis estimate of the layout,
+on a path from ``now_i`` to the enable of the QP row RAM.
 
 Known limits
 ------------

@@ -122,6 +122,8 @@ module lug_feedback_tb;
   longint reset_at;
   int trigger_bound;
   int arr_ppm;
+  int probe_pct;
+  longint answers_cut = 0;
 
   // reference model of each QP's unreported arrivals
   // a reliability probe sits in the same order, because the testbench never
@@ -453,6 +455,12 @@ module lug_feedback_tb;
   end
 
   always @(posedge clk) ctrl_ready <= rng.chance(1_000_000 - bp_ppm);
+
+  // a probe's answer that goes on under the coalescing rules because the
+  // queue of QPs with pending blocks was full
+  always @(posedge clk) begin
+    if (rst_n && dut.more_pop && dut.more_follow != '0 && !dut.more_at_once) answers_cut++;
+  end
 
   // ---------------------------------------------------------------------
   // monitors
@@ -830,7 +838,7 @@ module lug_feedback_tb;
     for (int i = 0; i < count; i++) begin
       int q = rng.below(num_qps);
       int roll = rng.below(100);
-      if (roll < 94) begin
+      if (roll < 97 - probe_pct) begin
         if (probes_queued[q] > 0 || answering[q] || cycle < hold_until[q]) begin
           @(posedge clk);
           continue;
@@ -1113,6 +1121,7 @@ module lug_feedback_tb;
     more_ppm = int'(plusarg_int("more_ppm", 100_000));
     budget = int'(plusarg_int("budget", 3000));
     arr_ppm = int'(plusarg_int("arr_ppm", 800_000));
+    probe_pct = int'(plusarg_int("probe_pct", 3));
     num_qps = int'(plusarg_int("qps", 8));
     reset_at = plusarg_int("reset_at", 0);
     trigger_bound = int'(plusarg_int("trigger_bound", 100_000));
@@ -1135,6 +1144,8 @@ module lug_feedback_tb;
         "feedback %s: %0d arrivals, %0d SACKs (%0d trigger, %0d timeout, %0d probe, %0d after a probe), %0d NACKs, %0d replies",
         test_name, arrivals, sack_frames, trigger_sacks, timeout_sacks, probe_sacks, follow_sacks,
         nack_frames, reply_frames);
+    $display("feedback %s: %0d answers of a probe went on under the coalescing rules", test_name,
+             answers_cut);
     finish_test();
   end
 
