@@ -410,11 +410,12 @@ at once, which fails ``feedback_directed``, ``deliver_sack_blocks`` and
 The case in which a probe's answer goes on under the coalescing rules
 because the queue of QPs with pending blocks is full is not reached by any
 test. The testbench counts it and printed 0 in every test, and in six further
-seeds of ``feedback_probe_answers`` with four times the budget. Under 90%
-backpressure with ``more`` in 90% of snapshots the model flags correct
-timeout SACKs as early, because it dates the change of a snapshot with
-``more`` from the frame at the output rather than from its operation, and
-the runs fail the same way without probe answers.
+seeds of ``feedback_probe_answers`` with the budget raised from 3,000 to
+20,000. Under 90% backpressure with ``more`` in 90% of snapshots the model
+flags correct timeout SACKs as early, because it dates the change of a
+snapshot with ``more`` from the frame at the output rather than from its
+operation. The same run of the testbench and RTL from before probe answers
+fails the same way.
 
 ``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
 meets the clock with 50 ps of slack in the synthesis estimate of the layout,
