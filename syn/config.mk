@@ -28,6 +28,14 @@ ifeq ($(DESIGN_NAME),lug_ctrl)
 export CORE_UTILIZATION = 35
 endif
 export PLACE_DENSITY ?= 0.60
+
+# timing repair
+# Hold at BC after route fell up to 4.7 ps short on RAM write data in
+# lug_deliver and lug_feedback, where repair had aimed at zero, so hold is
+# repaired there with 10 ps to spare.
+ifneq ($(filter $(DESIGN_NAME),lug_deliver lug_feedback),)
+export HOLD_SLACK_MARGIN = 10
+endif
 export MACRO_PLACE_HALO = 4 4
 
 # pins
