@@ -153,8 +153,9 @@ Directed cases
      - ``top_last_report_lost``
    * - a hole held in block 0 of a three-block Write while the last SACK that
        reports block 2 is lost, so the QP is quiet and only the ACK timer's
-       probes bring SACKs, each reporting one block (the case of the protocol
-       models' check ``delivery_lost_report``). The QP timers are at their
+       probe brings SACKs, whose answer must report every block that holds
+       received PSNs (the case of the protocol models' check
+       ``delivery_lost_report``). The QP timers are at their
        defaults and the coalescing timeout at 1,000 cycles, so that the lost
        SACK leaves before the first probe. The test fails unless a SACK
        follows a probe while the lost PSNs are unreported. The Write
