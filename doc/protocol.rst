@@ -149,14 +149,17 @@ requester is missing. A SACK reports the lowest pending block at or above the
 cumulative ack's block and clears its bit. While bits remain pending, the
 responder treats them as an unreported change, so further SACKs follow under
 the coalescing rules until the mask is clear. A SACK sent with nothing
-pending (a probe, a placed-through move) reports the next block of the window
-in rotation, and so does every fourth SACK of the QP while blocks are
-pending. The bits of a lost SACK are therefore sent again within 64 SACKs of
-the QP (16 with nothing pending), whether or not steady traffic keeps blocks
+pending (a placed-through move) reports the next block of the window in
+rotation, and so does every fourth SACK of the QP while blocks are pending.
+The bits of a lost SACK are therefore sent again within 64 SACKs of the QP
+(16 with nothing pending), whether or not steady traffic keeps blocks
 pending. A QP that goes quiet after its last SACK was lost sends no further
-SACK on its own; the requester's ACK timer and probe recover it, and the
-per-packet timeout is longer than the ACK timeout, the coalescing timeout
-and a round trip together (interface chapter, Timer defaults). Pending bits are cleared as the cumulative ack passes and frees
+SACK on its own. The requester's ACK timer and probe recover it. A probe
+marks every block of the window that holds received bits pending, and the
+SACKs that report them follow the probe's own at once, up to 31 of them.
+The per-packet timeout is longer than the ACK timeout, the coalescing
+timeout and a round trip together (interface chapter, Timer defaults), so
+these SACKs arrive before a per-packet timer of a delivered PSN expires. Pending bits are cleared as the cumulative ack passes and frees
 their blocks, and the whole mask is cleared when the QP releases its window
 when idle, enters error or is reset. In the cumulative ack's block the bits
 below the cumulative ack are set. The sequence number of a QP starts at 0 when the QP
@@ -181,9 +184,10 @@ always newer. The sequence rule needs the requester's last applied number to
 stay less than 2^15 behind every SACK it receives. While no SACK of a QP
 reaches the requester, its responder sends at most four SACKs for each PSN
 of the window (its arrival, its placement, the pending block it marked and
-an MPR grant) and two for each duplicate and probe, and the retry limit
-bounds the duplicates and probes. With 1,024 PSNs and a retry limit of 15
-this is under 25,000 SACKs, within the bound.
+an MPR grant), two for each duplicate, and for each probe its own SACK and
+up to 31 that follow it. The retry limit bounds the duplicates and the
+probes, which number at most 16. With 1,024 PSNs and a retry limit of 15
+this is under 26,000 SACKs, within the bound.
 
 Every newly acknowledged PSN frees its in-flight entry and returns its
 credits. A message completes at the requester only when the placed-through
