@@ -136,9 +136,11 @@ fault. Whether each named test passes is kept in the known-issues list.
      - high
      - A SACK reports the lowest pending block at or above the cumulative
        ack's block, a duplicate marks its own block pending, and with nothing
-       pending the run's blocks are reported in rotation.
+       pending the run's blocks are reported in rotation. A probe is answered
+       with one SACK for every block that holds received PSNs.
      - ``top_hole_in_ack_block``, ``top_sack_drop_above_hole``,
-       ``top_two_holes``, ``top_lossy`` to ``top_lossy_5``
+       ``top_two_holes``, ``top_lossy`` to ``top_lossy_5``,
+       ``top_lost_block_report``, ``top_lost_block_report_2``
    * - DR-18
      - Pending-mask bits stay set after the cumulative ack passes their
        blocks, so an idle QP sends a SACK every coalescing timeout, and a
