@@ -133,13 +133,13 @@ pin.
      - ``u_mid.s2_q[47]``
      - ``u_mid.s3_skip_bound_q[10]``
    * - ``lug_feedback``
-     - 83fcac6
-     - 9
-     - 76,279
-     - 98,766
+     - 914008e
+     - 50
+     - 76,366
+     - 99,387
      - 32
-     - ``now_i[0]``
-     - ``deadline_q[31]``
+     - ``now_i[29]``
+     - ``u_row`` RAM enable
    * - ``lug_rx``
      - 83fcac6
      - 23
@@ -149,49 +149,62 @@ pin.
      - ``glb_i[121]``
      - ``count_q[745]``
    * - ``lug_deliver``
-     - 83fcac6
-     - 37
-     - 153,427
-     - 114,916
+     - 914008e
+     - 41
+     - 153,410
+     - 113,683
      - 81
-     - ``u_pipe.u_ctx.g_macro.read_row_q``
-     - ``u_pipe.s2_offset_q[63]``
+     - ``hdr_valid_i``
+     - ``u_pipe.s1_q[441]``
    * - ``lug_top``
-     - eae0ad3
-     - 135
-     - 1,178,925
-     - 1,320,729
+     - 914008e
+     - 67
+     - 1,179,049
+     - 1,326,199
      - 1,275
-     - ``u_tracker.u_walk.u_jobs.read_ptr_q[1]``
-     - ``u_tracker.u_ift.u_free_list.push_ready_q``
+     - ``u_path.u_mid.s2_q[48]``
+     - ``u_path.u_mid.s3_skip_lhs_q[9]``
 
 The RTL column gives the last commit of the RTL at the time of the run. The
-eight units of 83fcac6 have the same RTL in eae0ad3, which changed only the
-path manager. The units were run in calls of ``make synth`` that named them
+units of 83fcac6 have the same RTL in 914008e, except the path manager
+(8fcac7a), the delivery layer and the feedback engine (914008e). The units were run in calls of ``make synth`` that named them
 in ``SYNTH_TOPS``, and ``lug_top`` in a call of its own. Every unit and
 ``lug_top`` meet the clock in the synthesis estimate, ``lug_fetch`` by 6
-ps, ``lug_feedback`` by 9 ps and ``lug_ctrl`` by 10 ps. Synthesis spends spare
+ps, ``lug_ctrl`` by 10 ps and ``lug_sched`` by 12 ps. Synthesis spends spare
 time on area, so these figures stay close to zero whatever the logic depth.
 An earlier estimate of ``lug_path`` and ``lug_rx`` with the period cut to
 1,700 ps still met it, and it has not been repeated on this RTL. The margins
 of the small build after layout are in the next section.
 
-``lug_top`` has 1,320,729 cells, 293,052 of them registers, and meets the
-clock by 135 ps on a path inside the tracker. Its RTL instantiates 1,286
-macros and its netlist holds 1,275. ``make synth`` accepts a macro that the
+``lug_top`` has 1,326,199 cells, 293,160 of them registers, and meets the
+clock by 67 ps on the SKIP comparison of the path manager. Its RTL
+instantiates 1,286 macros and its netlist holds 1,275. ``make synth`` accepts a macro that the
 RTL instantiates and the netlist lacks only where ``syn/unread_macros.txt``
 names its memory. In ``lug_top`` the eleven removed macros are five tiles of
 the receive parser's dispatch queue to the delivery layer
 (``u_rx.u_merge.u_dl_fifo``) and six of its queue to the tracker
 (``u_rx.u_merge.u_trk_fifo``), which hold only header fields that those
-units never read. On the RTL of 83fcac6 ``lug_top`` had 1,316,386 cells and
-met the clock by 85 ps on the same path.
+units never read.
+
+The slack of the flat ``lug_top`` moves with changes in units that its worst
+path does not cross. On the RTL of 83fcac6 it met the clock by 85 ps, on
+eae0ad3 by 135 ps (1,320,729 cells), on 8fcac7a, which added one register
+in the path manager, by 12 ps (1,322,298 cells), and on 914008e by 67 ps.
+The runs on eae0ad3 and 8fcac7a both end on the tracker's path from its
+walk job queue to its free list (``u_tracker.u_walk.u_jobs.read_ptr_q`` to
+``u_tracker.u_ift.u_free_list.push_ready_q``), about 45 cells deep. Its
+logic took 1,988 ps in the netlist of eae0ad3 and 2,216 ps in that of
+8fcac7a, so synthesis built that cone differently once the design changed
+elsewhere. A second run on eae0ad3 gave the same 135 ps and cell count, so
+a run repeats on the same RTL. In the unit's own synthesis the tracker
+meets the clock by 80 ps on the same path.
 
 The small build's ``lug_top`` is synthesized for the gate-level run with
-``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``. On the RTL of 8fcac7a it
-has 905,913 cells, 227,730 of them registers, and an area of 275,081 um2,
-and its netlist holds 339 of the 350 macros of its RTL, less the same eleven
-tiles. It meets the clock by 46 ps in the estimate, on a path inside
+``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``. On the RTL of 914008e
+it has 901,711 cells, 227,838 of them registers, and an area of 274,950
+um2, and its netlist holds 339 of the 350 macros of its RTL, less the same
+eleven tiles. It meets the clock by 60 ps in the estimate, on the tracker's
+walk to free list path above. On 8fcac7a it met by 46 ps, on a path inside
 ``lug_cc`` (``u_cc.s1_row_valid_q`` to ``u_cc.u_law.s2_in_flight_q[1]``).
 On the RTL of eae0ad3 it missed by 19 ps, on a path from the time counter
 of ``lug_ctrl`` (``u_ctrl.u_regs.now_q[0]``) through the service time
@@ -199,7 +212,7 @@ subtraction of ``lug_path`` (34 cells, 29 of them one carry chain), which
 the flat netlist timed over the whole period across the unit boundary.
 ``lug_path`` now registers ``now_i`` at its port, so that subtraction starts
 at a register of the unit. Synthesis merged this register with the
-registered copy of the time in ``lug_feedback``, so the register count did
+registered copy of the time in ``lug_feedback``, so on 8fcac7a the register count did
 not change. The gate-level run of ``top_smoke`` on this netlist passes
 (``make gatesim``).
 
@@ -408,19 +421,19 @@ The core area and utilization come from the flow's final metrics.
      - 12.5
      - pass
    * - ``lug_feedback``
-     - eae0ad3
-     - 41,633
-     - 22,253
+     - 914008e
+     - 42,192
+     - 22,390
      - 54%
      - yes
      - 0
      - 0
-     - 158.1
-     - 671.0
-     - 14.5
-     - 3.8
+     - 149.6
+     - 675.2
+     - 1.1
+     - 6.8
      - equivalent
-     - 3.2
+     - 7.5
      - pass
    * - ``lug_rx``
      - eae0ad3
@@ -438,19 +451,19 @@ The core area and utilization come from the flow's final metrics.
      - 15.8
      - pass
    * - ``lug_deliver``
-     - eae0ad3
-     - 68,141
+     - 914008e
+     - 68,416
      - 49,907
      - 53%
      - yes
      - 0
      - 0
-     - 272.7
-     - 724.9
-     - 3.6
-     - 6.7
+     - 236.8
+     - 713.5
+     - 22.4
+     - 8.9
      - equivalent
-     - 11.6
+     - 6.2
      - pass
 
 The table is that of one run of ``make pnr PNR_UNITS=all PNR_JOBS=3
@@ -465,6 +478,16 @@ load averages between 2 and 75 read at the start and end of each run,
 ``lug_path``, ``lug_tracker`` and ``lug_sched`` on the same RTL and the
 others on that of 83fcac6, which differs from it only in the path manager.
 Those runs gave the same figures in every column but the minutes.
+
+The rows of ``lug_deliver`` and ``lug_feedback`` are of a later run of
+``make pnr PNR_UNITS='lug_deliver lug_feedback'`` on the RTL of 914008e,
+whose probe answer covers every block. On that RTL the first run missed hold
+at BC after route by 1.6 ps in ``lug_deliver`` (configuration to the ring
+RAM's write data) and 4.7 ps in ``lug_feedback`` (stage 3 to the row RAM's
+write data), where the repair had aimed at zero, and the RTL before it met
+hold there by 3.8 and 6.7 ps. Both units therefore repair hold with 10 ps
+to spare (``HOLD_SLACK_MARGIN`` in ``syn/config.mk``), and the table gives
+that run. Hold at WC in ``lug_feedback`` is met by 1.1 ps.
 
 The row of ``lug_path`` is of a later run of ``make pnr PNR_UNIT=lug_path``
 on the RTL of 8fcac7a, which registers the time at the unit's input. Its

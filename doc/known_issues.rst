@@ -95,13 +95,19 @@ Targets
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - met in the synthesis estimate of the large build (``make synth``) for
-       every unit and ``lug_top``: ``lug_fetch`` by 6 ps, ``lug_feedback`` 9,
-       ``lug_ctrl`` 10, ``lug_sched`` 12, ``lug_cc`` 13, ``lug_path`` 15,
-       ``lug_rx`` 23, ``lug_deliver`` 37, ``lug_work`` 57, ``lug_framer``
-       67, ``lug_tracker`` 80 and ``lug_top`` 135, on the final RTL. Synthesis
+       every unit and ``lug_top``: ``lug_fetch`` by 6 ps, ``lug_ctrl`` 10,
+       ``lug_sched`` 12, ``lug_cc`` 13, ``lug_path`` 15, ``lug_rx`` 23,
+       ``lug_deliver`` 41, ``lug_feedback`` 50, ``lug_work`` 57,
+       ``lug_framer`` 67, ``lug_tracker`` 80 and ``lug_top`` 67, on the
+       final RTL. Synthesis
        spends spare time on area, so these figures stay close to zero. The
        small build's ``lug_top``, synthesized for the gate-level run, meets
-       by 46 ps. It missed by 19 ps on a path from the time counter of
+       by 60 ps. The flat netlists' figures move with changes in units
+       their worst paths do not cross (135, 12 and 67 ps for the large
+       ``lug_top`` on the last three RTL versions), because synthesis
+       restructures the deepest cones, such as the tracker's 45-cell path
+       from its walk job queue to its free list, differently each time
+       (implementation chapter, Synthesis). It missed by 19 ps on a path from the time counter of
        ``lug_ctrl`` through the service time subtraction of ``lug_path``,
        until ``lug_path`` registered the time at its port (implementation
        chapter, Synthesis). After layout of the small build, setup at WC is
@@ -190,11 +196,12 @@ Sign-off targets
    * - ``make pnr``
      - met. Every unit of the small build routes with no router violation and
        none in the final design rule check, meets setup and hold at WC and BC,
-       and is proved equivalent to its RTL (``make pnr PNR_UNITS=all`` on the
-       final RTL, implementation chapter, Layout). Setup at WC is met by 138
-       ps (``lug_tracker``) to 480 ps (``lug_sched``), and hold by 3.6 ps or
-       more, the smallest being reset removal from ``rst_ni`` (3.6 ps at WC in
-       ``lug_deliver``, 3.8 ps at BC in ``lug_feedback``). The design rules
+       and is proved equivalent to its RTL (``make pnr PNR_UNITS=all``, and
+       runs of their own for ``lug_path``, ``lug_deliver`` and
+       ``lug_feedback`` on the final RTL, implementation chapter, Layout).
+       Setup at WC is met by 138 ps (``lug_tracker``) to 480 ps
+       (``lug_sched``), and hold by 1.1 ps or more, the smallest being
+       ``now_i`` to its register in ``lug_feedback`` at WC. The design rules
        are checked by the router's own checker only. No DRC of the merged GDS
        and no LVS were run, and the platform's SRAM macros have empty GDS.
    * - gate-level run of the synthesized netlist from X
@@ -231,12 +238,27 @@ Weaknesses
   timeout match over 400 cycles and the 32-cycle allowance of the
   retransmit count are unchanged (testbench README).
 - The bits of a lost SACK are reported again within 64 SACKs of the QP
-  (every fourth SACK takes the rotation block), but a QP that has gone
-  quiet sends no further SACK until the requester's probe, and the probe's
-  SACK reports one block. When the lost report was of another block of a
-  run of several, a per-packet timer can still resend a delivered PSN after
-  the probe (protocol models chapter, ``delivery_lost_report``). No
-  top-level test drives that case.
+  while traffic flows. A QP that has gone quiet sends nothing until the
+  requester's probe, which is answered with one SACK for every block that
+  holds received PSNs (``top_lost_block_report``, ``_2``). A per-packet
+  timer can still resend a delivered PSN when that answer is lost too, or
+  when it expires before the ACK timer, which the timer defaults prevent
+  and the delivery model does not order (protocol models chapter,
+  ``delivery_lost_report``). On the RTL before the probe's answer covered
+  every block, a run of the lost-block case at a coalescing timeout of
+  3,000 cycles, outside the test list, lost the probe's own SACK, which
+  carried the block's last report. The next probe came only after twice
+  the ACK timeout, so the per-packet timers resent 14 delivered PSNs. A lost
+  SACK of the probe's answer still does that now. It is a second lost SACK,
+  outside the one loss that the timer rules cover.
+- When the feedback engine's queue of QPs with pending blocks is full, a
+  probe's answer goes on under the coalescing rules instead of at once. No
+  test reaches that case, on the listed seeds or six more with a larger
+  budget.
+- The feedback engine's unit testbench flags correct timeout SACKs as
+  early at 90% output backpressure with blocks left pending in 90% of
+  snapshots, because it times the change from the frame's departure and
+  not from its operation. The listed lines do not use those settings.
 - SACKs that free two entries each are taken at about 0.34 per cycle, and
   entry credits return one per cycle, so a burst of frees reaches the
   scheduler late (394 cycles in ``tracker_rate``). The tracker's edge queue
