@@ -187,12 +187,14 @@ Sign-off targets
        SACKs is two timeouts. ``feedback_longest_window`` drives that worst
        case and reaches 65,526 packets, so the fault survives it.
    * - ``make model``
-     - the delivery model has two paths and passes in four configurations
-       (914,036, 852,814, 498,433 and 764,544 states, 90 to 183 s on a
-       machine with a load average above 100), each cut down to stay inside
-       the time limit (protocol models chapter). The pipeline model and the
-       deliberate mutations ran in the same run (see the chapter's Measured
-       run).
+     - the delivery model has two paths, answers a probe with every block
+       that holds a received PSN, and passes in four configurations
+       (934,055, 872,510, 514,366 and 798,590 states, 24 to 106 s at a load
+       average of 13 to 24), each cut down to stay inside the time limit
+       (protocol models chapter). The pipeline model and the deliberate
+       mutations ran in the same run (see the chapter's Measured run). The
+       model checker is installed from Debian's packages, and ``make
+       model`` is not part of CI.
    * - ``make pnr``
      - met. Every unit of the small build routes with no router violation and
        none in the final design rule check, meets setup and hold at WC and BC,

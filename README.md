@@ -115,10 +115,10 @@ make lint      # Verilator -Wall and slang on both builds
 make test      # every unit and top-level test in the simulator
 make perf      # the throughput tests on two more seeds each, dv/top/perf.txt (outside CI)
 make elab      # synthesis lint of both builds: no latch, loop, undriven or multiply driven net
-make mutants   # the 30 deliberate test bugs of dv/mutants/mutants.tsv, each against its test
+make mutants   # the 32 deliberate test bugs of dv/mutants/mutants.tsv, each against its test
 make formal    # the SymbiYosys proofs
 make coverage  # line, branch and plan cover-point coverage in Verilator on the chosen test lines
-make model     # the Murphi models of the delivery protocol and the pipeline (outside CI)
+make model     # the Murphi models of the delivery protocol and the pipeline, with rumur from Debian's packages (outside CI)
 make synth     # synthesis of every unit and of lug_top at the slow corner (outside CI)
 make pnr       # layout and equivalence of each unit of the small build; PNR_UNITS=all for all eleven (outside CI)
 make gatesim   # one unit or top-level test on a synthesized netlist, from X (outside CI)
