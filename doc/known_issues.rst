@@ -67,15 +67,23 @@ Targets
        the one-way budget of the timer defaults, so while the QPs start the
        ACK timers send 30 probes and 26 retransmissions of delivered PSNs.
    * - NACK to retransmit within 64 cycles
-     - met: 63 cycles (``top_nack_latency``). The path manager takes 4 to 5
+     - met: 60 cycles (``top_nack_latency``). The path manager takes 4 to 5
        cycles of the 3 in the plan's split, and the other stages make up for
        it.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
      - met at the timer defaults (interface chapter, Timer defaults), which
-       both traffic tests use: 0.978, 0.963, 0.943, 0.964 and 0.958
+       both traffic tests use: 0.969, 0.914, 0.948, 1.014 and 0.964
        (``top_lossy``, ``top_lossy_2`` to ``_5``, seeds 8 and 81 to 84,
-       ``make test``), each window of 80,000 cycles starting 34,000 cycles
-       after its phase begins, with no retransmission in the lossless window.
+       ``make test``, clean-clone run on the final RTL), each window of
+       80,000 cycles starting 34,000 cycles after its phase begins, with no
+       retransmission in the lossless window. On the RTL before the path
+       manager's time register and the probe answer the same seeds gave
+       0.978, 0.963, 0.943, 0.964 and 0.958. The figures moved by up to 5
+       points both ways, and seed 83 now counts more bytes in its lossy
+       window than in its lossless one. The bytes held behind holes at the
+       two ends of each window were not printed, so the edge effect below
+       was not measured for these runs, and the worst seed (81) is 1.4
+       points above the target.
        The goodput counts the bytes below the cumulative acks, and a drop
        holds its QP's cumulative ack for the per-packet timeout, a SACK
        interval and a round trip (about 16,600 cycles), so a window that
