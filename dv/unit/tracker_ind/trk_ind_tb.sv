@@ -2554,6 +2554,17 @@ module trk_ind_tb;
     repeat (n) @(posedge clk_i);
   endtask
 
+  // hold is raised for a random time after a random gap until the traffic is sent
+  task automatic hold_while_traffic(ref bit hold, input int gap_min, input int gap_max,
+                                    input int hold_min, input int hold_max);
+    while (data_commits < packets_target) begin
+      wait_cycles(pick(gap_min, gap_max));
+      hold = 1;
+      wait_cycles(pick(hold_min, hold_max));
+      hold = 0;
+    end
+  endtask
+
   task automatic wait_cfg_idle();
     while (cfg_q.size() > 0 || cfg_exp_q.size() > 0 || cfg_req_valid) @(posedge clk_i);
   endtask
@@ -3098,12 +3109,7 @@ module trk_ind_tb;
         while (data_commits < packets_target) @(posedge clk_i);
       end
       begin
-        while (data_commits < packets_target) begin
-          wait_cycles(pick(100, 400));
-          burst_hold = 1;
-          wait_cycles(pick(hold_min, hold_max));
-          burst_hold = 0;
-        end
+        hold_while_traffic(burst_hold, 100, 400, hold_min, hold_max);
       end
     join
     traffic_on = 0;
@@ -3137,12 +3143,7 @@ module trk_ind_tb;
     fork
       run_traffic();
       begin
-        while (data_commits < packets_target) begin
-          wait_cycles(pick(50, 300));
-          retx_hold = 1;
-          wait_cycles(pick(hold_min, hold_max));
-          retx_hold = 0;
-        end
+        hold_while_traffic(retx_hold, 50, 300, hold_min, hold_max);
       end
     join
     retx_hold = 0;
