@@ -46,10 +46,9 @@ Targets
    * - throughput within 3% of the plane rate at 256 bytes
      - met with the reads paced: ``top_throughput_256`` (seed 14, ``make
        test``) measures 0.992 a to b and 0.991 b to a over 40,000 cycles,
-       control frames 2.6% each way, no internal drop, on the scheduler
-       before its last change, which only registers the no-path mark of a
-       taken retransmit. On the final RTL seeds 24 and 34 (``make perf``)
-       measure 0.993 and 0.991 in the worse direction, control 2.6%, and
+       control frames 2.6% each way, no internal drop, in the clean-clone
+       run on the final RTL. Seeds 24 and 34 (``make perf``, final RTL)
+       measure 0.992 and 0.991 in the worse direction, control 2.6%, and
        pass. Before the pacing it measured
        0.936 and 0.931. The cause was the host
        returning reads out of order: the fetch unit issued bursts faster
