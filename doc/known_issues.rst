@@ -163,8 +163,8 @@ Sign-off targets
      - met, in CI. The selection (``COVERAGE_TESTS``: the unit lines of the
        design's units and 28 top-level lines) gives 99.0% of lines, 97.1% of
        branches, the control interface's branches at 99.2% and all 64 plan
-       cover points, from 249 runs that all passed, in 22.9 minutes on 8
-       jobs (123.8 processor-minutes) of a clean-clone run of CI on the final
+       cover points, from 250 runs that all passed, in 26.2 minutes on 8
+       jobs (125.1 processor-minutes) of a clean-clone run of CI on the final
        RTL. The long stress, throughput and lossy lines, ``top_random_init``
        and the independent testbenches are not in the selection (test plan,
        Test selection and measured figures).

@@ -642,7 +642,7 @@ not selected, because the unit lines of those units already run. ``make
 coverage COVERAGE_TESTS=. COVERAGE_SKIP=`` runs every line.
 
 The figures below come from one ``make coverage`` run of the selection, in
-a clean-clone run of CI on an 8-core machine on the final RTL: 249 runs,
+a clean-clone run of CI on an 8-core machine on the final RTL: 250 runs,
 all passed, with the two lines marked ``known_issue`` not run.
 
 .. list-table::
@@ -651,20 +651,25 @@ all passed, with the two lines marked ``known_issue`` not run.
    * - measure
      - figure
    * - lines
-     - 99.0% (4,239 of 4,280)
+     - 99.0% (4,250 of 4,291)
    * - branches
-     - 97.1% (2,872 of 2,957)
+     - 97.1% (2,882 of 2,967)
    * - control interface branches
      - 99.2% (252 of 254)
    * - plan cover points
      - 64 of 64
    * - wall time
-     - 22.9 minutes on 8 jobs
+     - 26.2 minutes on 8 jobs
    * - processor time
-     - 123.8 minutes
+     - 125.1 minutes
 
 Every unit is above 94% of branches. The lowest are the receive parser
-(94.5%) and the path manager (95.4%). The C++ of a top-level model takes
+(94.5%) and the path manager (95.5%). The C++ of a top-level model takes
 about 7.5 processor-minutes to compile at ``-O0``, and
 ``top_credits_zero_inflight``, the one line that empties the in-flight
 credits, is the longest run.
+
+The runner deletes a model's objects once the model is linked and its
+binary after its last run, so only models with runs still to do stay on the
+disk. A clean clone that ran ``make coverage`` alone held at most 1.4 GB,
+where a run that kept every build filled the last few GB of a full disk.

@@ -144,7 +144,7 @@ runs them on two more seeds.
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
 | worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +80 ps in the eleven units and +67 ps in `lug_top`, on the final RTL; the small build's `lug_top`, synthesized for the gate-level run, +60 ps | `make synth`, `make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top` |
 | layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check on the final RTL (`lug_path`, `lug_deliver` and `lug_feedback` in runs of their own): setup at WC +138 to +480 ps, hold +1.1 ps or more, no violation in the router's check of the final layout, each routed netlist proved equivalent | `make pnr PNR_UNITS=all`, `make pnr PNR_UNIT=lug_path`, `make pnr PNR_UNITS='lug_deliver lug_feedback'` |
-| RTL line and branch coverage: unit lines of the design's units and 28 top-level lines | 90% each, every plan cover point | 99.0% of lines, 97.1% of branches, 64 of 64 plan cover points, 249 runs, in a clean-clone run of CI on the final RTL | `make coverage` |
+| RTL line and branch coverage: unit lines of the design's units and 28 top-level lines | 90% each, every plan cover point | 99.0% of lines, 97.1% of branches, 64 of 64 plan cover points, 250 runs, in a clean-clone run of CI on the final RTL | `make coverage` |
 | synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of the final RTL | `make gatesim` |
 
 The version register reads 1.0. Every figure of the table meets its target.
