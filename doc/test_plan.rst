@@ -672,4 +672,4 @@ credits, is the longest run.
 The runner deletes a model's objects once the model is linked and its
 binary after its last run, so only models with runs still to do stay on the
 disk. A clean clone that ran ``make coverage`` alone held at most 1.4 GB,
-where a run that kept every build filled the last few GB of a full disk.
+and a run that kept every build ran out of space on a nearly full disk.
