@@ -208,15 +208,14 @@ def main():
 
     # one model per file list, top and initial state, largest first; builds go ahead of runs
     order = sorted(groups, key=lambda group: -sum(map(os.path.getsize, list_files(group[0])[0])))
-    queue = [(1, index, "verilate", group, os.path.join(args.out, "build", f"{index:02d}_{group[1]}"))
-             for index, group in enumerate(order)]
+    folders = [os.path.join(args.out, "build", f"{index:02d}_{group[1]}") for index, group in enumerate(order)]
+    queue = [(1, index, "verilate", group, folder) for index, (group, folder) in enumerate(zip(order, folders))]
     heapq.heapify(queue)
     results, times, free, uncompiled, condition = {}, [], [args.jobs], [len(order)], threading.Condition()
 
     # a model's objects go once it is linked, and its binary once its last run ends, which
     # keeps only the models that still have runs to do on the disk
-    left = {os.path.join(args.out, "build", f"{index:02d}_{group[1]}"): len(groups[group])
-            for index, group in enumerate(order)}
+    left = {folder: len(groups[group]) for group, folder in zip(order, folders)}
 
     def prune(folder, keep):
         for name in os.listdir(folder) if os.path.isdir(folder) else []:
