@@ -167,7 +167,8 @@ becomes ready and counts every SACK sent. SACKs of one QP can leave on
 different planes and pass each other, so the first SACK that the requester
 receives after the QP became ready may carry a later number than 0; the
 requester applies the fields of the first SACK it receives whatever its
-number.
+number. A QP in error or reset decides no SACK, so every SACK decided after a
+QP became ready belongs to that connection.
 
 The requester applies a SACK by these rules, which make stale and reordered
 SACKs harmless:

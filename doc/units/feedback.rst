@@ -86,7 +86,7 @@ still takes the old value.
 Because the timeout is one constant, the queue holds the entries in due
 order, and only its head is examined. When the head is due its operation
 clears armed. If the QP is dirty and rearm is set, the entry is queued again
-for one full timeout from now; if the QP is dirty without rearm, a SACK
+for one full timeout from now. If the QP is dirty without rearm, a SACK
 goes out. A timeout SACK is therefore never sent earlier than
 ``sack_timeout`` cycles after the first unreported change, and at most twice
 that when the change raced an older entry. With ``sack_timeout`` 0 every
@@ -112,6 +112,21 @@ coalescing rules. A SACK frame may be waiting for that queue, and the job
 queue cannot drain past it, so the queue always drains. A full run of 16
 blocks needs at most 22 SACKs, so the count ends an answer only when new
 arrivals keep blocks pending.
+
+QP state
+~~~~~~~~
+
+The row holds a ready bit, set by ``QpReady`` and cleared by ``QpError`` and
+``QpReset``. Every state event clears the dirty and rearm flags, and
+``QpReady`` writes the rest of the row with zeros. An armed entry stays in the
+queue and, when it falls due, finds the QP clean or, for a QP that is not
+ready, only clears its flags. While the ready bit is clear, arrivals, probes
+and the at-once SACKs of a probe's answer decide no SACK and mark no change,
+and a QP with blocks left pending only arms an entry that then does nothing.
+An ``ArrNack`` still produces its NACK, because the NACK of a failed
+placement can arrive after the error it caused. A QP in error or reset
+therefore sends no SACK after the ones already decided, and the first SACK of
+its next connection carries sequence 0 and that connection's counts.
 
 An ``ArrPlaced`` for a QP that is already dirty changes nothing, so the
 engine consumes it at the input in any cycle without a slot. A SACK decided
@@ -267,8 +282,8 @@ Memories
      - small
      - use per operation
    * - QP row
-     - 4,096 x 257
-     - 256 x 257
+     - 4,096 x 258
+     - 256 x 258
      - read in stage 0, written in stage 3
    * - timeout queue (QP, due cycle)
      - 4,096 x 44
@@ -276,8 +291,9 @@ Memories
      - one push per arming, one pop per due entry
 
 The row sits behind ``lug_ram_sp`` and the queue behind ``lug_fifo_ram``. The
-per-QP flags are flops, so reset leaves the timeout queue consistent; the
-row of a QP is written in full by ``QpReady``.
+per-QP flags are flops, so reset leaves the timeout queue consistent. The
+row of a QP is written in full by ``QpReady``, and every state event reads
+and writes it.
 
 Configuration tables
 --------------------
@@ -392,12 +408,19 @@ total counters must match.
        than one timeout's worth of packets and stay short of 65,535 (it covers
        65,526 in 131,065 cycles); the second test starts ``now_i`` 70,000
        cycles before it wraps
+   * - ``feedback_qp_reset``, ``feedback_qp_reset_large``
+     - a QP stopped (``QpError``, then ``QpReset`` 100 to 300 cycles later)
+       with a timeout SACK pending that falls due in reset; one made ready
+       again before its old entry is due; arrivals of every kind and a probe
+       after ``QpError``, of which only the NACK goes out; one stopped right
+       after a SACK that left blocks pending. No SACK may leave while a QP is
+       not ready, and each next connection's first SACK must carry sequence 0
    * - ``feedback_probe_answers``
      - random traffic with a probe in one of five operations, ``more`` in
        half of all snapshots and 60% backpressure, so that answers run on
        over several SACKs
 
-All 11 tests pass in the simulator. The testbench was built and run in
+All 13 tests pass in the simulator. The testbench was built and run in
 Verilator (small build) before probe answers were added, and has not been
 built there since. Faults put into copies of the RTL outside the repository
 (packet threshold off by one, a return plane that ignores the egress mark, a

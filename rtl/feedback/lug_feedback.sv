@@ -273,7 +273,7 @@ module lug_feedback
       op.kind = FopQp;
       op.qp = qp_evt.qp;
       op.qp_state = qp_evt.state;
-      op.rows = qp_evt.state == QpReady;
+      op.rows = 1'b1;
     end else if (src_gnt[SrcCfg]) begin
       op.kind = FopCfg;
       op.qp   = cfg_q.index[QpW-1:0];

@@ -70,6 +70,10 @@ module lug_feedback_update
   // decisions
   fb_row_t next;
   logic change;
+  logic quiet;
+
+  assign quiet = !row_i.ready && (op_i.kind == FopArr || op_i.kind == FopProbe ||
+                                  (op_i.kind == FopMore && op_i.follow != '0));
 
   always_comb begin
     next = row_i;
@@ -162,7 +166,10 @@ module lug_feedback_update
         FopTimeout: begin
           flags_we_o = 1'b1;
           armed_o = 1'b0;
-          if (dirty_i && rearm_i) begin
+          if (!row_i.ready) begin
+            dirty_o = 1'b0;
+            rearm_o = 1'b0;
+          end else if (dirty_i && rearm_i) begin
             arm_o   = 1'b1;
             armed_o = 1'b1;
             rearm_o = 1'b0;
@@ -173,13 +180,17 @@ module lug_feedback_update
           end
         end
 
+        // a queued entry stays and finds the QP clean when it falls due
         FopQp: begin
+          row_we_o = 1'b1;
+          flags_we_o = 1'b1;
+          dirty_o = 1'b0;
+          rearm_o = 1'b0;
           if (op_i.qp_state == QpReady) begin
-            row_we_o = 1'b1;
             next = '0;
-            flags_we_o = 1'b1;
-            dirty_o = 1'b0;
-            rearm_o = 1'b0;
+            next.ready = 1'b1;
+          end else begin
+            next.ready = 1'b0;
           end
         end
 
@@ -194,6 +205,17 @@ module lug_feedback_update
         default: begin
         end
       endcase
+
+      // Arrivals, probes and pending blocks that raced the QP's error or reset
+      // decide no SACK, because the QP has no connection to report. A NACK
+      // still goes out, because a failed placement's NACK can arrive after
+      // the error it caused.
+      if (quiet) begin
+        sack_o = 1'b0;
+        change = 1'b0;
+        row_we_o = nack_o;
+        count_o[FbTrigMpr:FbTrigPkt] = '0;
+      end
 
       // with no coalescing time a change is reported at once
       if (change && !dirty_i && !sack_o && timeout_i == '0 && op_i.kind != FopMore) begin

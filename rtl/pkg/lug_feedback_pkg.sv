@@ -6,6 +6,7 @@ package lug_feedback_pkg;
   // per-QP coalescing state and counters, one RAM row; ev and path are those
   // of the latest marked arrival since the last SACK, else of the latest arrival
   typedef struct packed {
+    logic                ready;
     logic [31:0]         nacks;
     logic [31:0]         sacks;
     logic                seen;

@@ -236,7 +236,20 @@ module lug_feedback_tb;
       sacks[q] = 0;
       nacks[q] = 0;
       pend[q].delete();
+    end else begin
+      // the QP's unreported arrivals are never reported
+      live[q] = 0;
+      pend[q].delete();
+      answering[q] = 0;
+      follows_left[q] = 0;
     end
+  endtask
+
+  // error, then reset a little later
+  task automatic stop_qp(int q);
+    qp_state(q, QpError);
+    wait_cycles(rng.between(100, 300));
+    qp_state(q, QpReset);
   endtask
 
   // ---------------------------------------------------------------------
@@ -370,7 +383,7 @@ module lug_feedback_tb;
       end
     endcase
     p = '{a: a, probe: 0, follow: 0, at: cycle};
-    pend[q].push_back(p);
+    if (live[q]) pend[q].push_back(p);
     last_arrival_at[q] = cycle;
     arrivals_queued[q]--;
   endfunction
@@ -395,10 +408,12 @@ module lug_feedback_tb;
       if (hdr_valid && hdr_ready) begin
         if (hdr_cur.opcode == OpRprobe) begin
           automatic pend_t p = '{a: '0, probe: 1, follow: 0, at: cycle};
-          pend[hdr_cur.qp].push_back(p);
           probes_queued[hdr_cur.qp]--;
-          answering[hdr_cur.qp] = 1;
-          hold_until[hdr_cur.qp] = cycle + 24;
+          if (live[hdr_cur.qp]) begin
+            pend[hdr_cur.qp].push_back(p);
+            answering[hdr_cur.qp] = 1;
+            hold_until[hdr_cur.qp] = cycle + 24;
+          end
         end else if (hdr_cur.opcode == OpEpReq && hdr_cur.ext[ExtHdrW-1-:8] == EpPathProbe) begin
           exp_reply.push_back(ep_reply(hdr_cur));
         end
@@ -680,6 +695,7 @@ module lug_feedback_tb;
     if (rst_n && ctrl_valid && ctrl_ready) begin
       case (ctrl.kind)
         CtrlSack: begin
+          if (!live[ctrl.qp]) fail($sformatf("SACK from QP %0d, which is not ready", ctrl.qp));
           check_plane_ev(ctrl);
           check_sack(ctrl);
         end
@@ -974,6 +990,79 @@ module lug_feedback_tb;
     check_stats();
   endtask
 
+  // arrivals that stay below every threshold
+  task automatic quiet_arrivals(int q, int count);
+    for (int i = 0; i < count; i++) begin
+      arrival_t a = make_arrival(q, ArrNew);
+      a.len  = 13'd100;
+      a.hole = 0;
+      push_arrival(a);
+    end
+    while (arr_q.size() > 0 || arr_valid) @(posedge clk);
+    wait_cycles(20);
+  endtask
+
+  // A QP in error or reset sends no SACK, whatever it had pending, and the
+  // first SACK after QpReady carries sequence 0.
+  task automatic test_qp_reset();
+    longint sacks_before;
+    more_ppm = 0;
+    setup(4);
+
+    // coalescing timeout due while the QP is in reset
+    quiet_arrivals(0, 3);
+    stop_qp(0);
+    wait_cycles(2 * glb.sack_timeout + 200);
+    qp_state(0, QpReady);
+    quiet_arrivals(0, 3);
+    quiesce();
+    if (sacks[0] != 1) fail($sformatf("QP 0: %0d SACKs after QpReady, expected 1", sacks[0]));
+
+    // made ready again before the old entry falls due
+    quiet_arrivals(1, 3);
+    stop_qp(1);
+    qp_state(1, QpReady);
+    quiet_arrivals(1, 2);
+    quiesce();
+    if (sacks[1] != 1) fail($sformatf("QP 1: %0d SACKs after QpReady, expected 1", sacks[1]));
+
+    // arrivals and a probe that reach the engine after the error; the NACK still goes out
+    quiet_arrivals(2, 3);
+    qp_state(2, QpError);
+    push_arrival(make_arrival(2, ArrNew));
+    push_arrival(make_arrival(2, ArrDup));
+    push_arrival(make_arrival(2, ArrMprChg));
+    push_arrival(make_arrival(2, ArrPlaced));
+    push_arrival(make_arrival(2, ArrNack));
+    hdr_q.push_back(make_hdr(OpRprobe, 2, EpPathProbe));
+    probes_queued[2]++;
+    while (arr_q.size() > 0 || arr_valid || hdr_q.size() > 0 || hdr_valid) @(posedge clk);
+    wait_cycles(rng.between(100, 300));
+    qp_state(2, QpReset);
+    wait_cycles(2 * glb.sack_timeout + 200);
+    if (exp_nack[2].size() != 0) fail("QP 2: the NACK after the error was not sent");
+
+    // blocks left pending by the last SACK before the error
+    sacks_before = sacks[3];
+    force_more = 1;
+    push_arrival(make_arrival(3, ArrDup));
+    while (sacks[3] == sacks_before) @(posedge clk);
+    stop_qp(3);
+    wait_cycles(2 * glb.sack_timeout + 200);
+
+    // new connections report from sequence 0
+    for (int q = 1; q < 4; q++) begin
+      qp_state(q, QpReady);
+      quiet_arrivals(q, 2);
+      push_arrival(make_arrival(q, ArrDup));
+    end
+    quiesce();
+    for (int q = 1; q < 4; q++)
+      if (sacks[q] != 1) fail($sformatf("QP %0d: %0d SACKs after QpReady, expected 1", q, sacks[q]));
+    check_drained("qp_reset");
+    check_stats();
+  endtask
+
   // more CE-marked packets than the counts hold, then a probe
   // The time input is held during the stream. At one arrival every two cycles
   // the timeout, at most twice 65,535 cycles, would otherwise report the QP
@@ -1136,6 +1225,7 @@ module lug_feedback_tb;
     case (test_name)
       "random": test_random();
       "directed": test_directed();
+      "qp_reset": test_qp_reset();
       "saturate": test_saturate();
       "longest_window": test_longest_window();
       default: fail($sformatf("unknown test %s", test_name));
