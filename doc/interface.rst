@@ -706,53 +706,60 @@ Timer defaults
 ~~~~~~~~~~~~~~
 
 The SACK coalescing count and timeout reset to the values below, and
-software gives every QP the context's timer defaults unless it has a reason
-to differ (``LUG_QPC_PKT_TIMEOUT_DEFAULT`` and ``LUG_QPC_ACK_TIMEOUT_DEFAULT``
-in ``sw/lug_regs.h``). The throughput and lossy-goodput targets are measured
-at this one setting. The ticks below are those of the reset tick of 425
-cycles (1 us). A tick of another length needs the same times, so the
-testbench, whose tick is 64 cycles, writes 107 and 186 ticks.
+software gives every QP the context's timer defaults of its build unless it
+has a reason to differ (``LUG_QPC_PKT_TIMEOUT_DEFAULT`` and
+``LUG_QPC_ACK_TIMEOUT_DEFAULT`` in ``sw/lug_regs.h``, with the suffix ``_2P``
+when ``CONST_PLANES`` reads 2). The throughput and lossy-goodput targets are
+measured at these settings. The ticks below are those of the reset tick of
+425 cycles (1 us). A tick of another length needs the same times, so the
+testbench, whose tick is 64 cycles, writes 107 and 186 ticks in the large
+build and 186 and 319 in the small build.
 
 .. list-table:: Coalescing and timer defaults
    :header-rows: 1
-   :widths: 34 22 22 22
+   :widths: 30 22 24 24
 
    * - Setting
      - Field
-     - Default
-     - Time at 425 MHz
+     - Large build (four planes)
+     - Small build (two planes)
    * - SACK count
      - ``sack_pkt_thresh``
      - 16 packets
-     -
+     - 16 packets
    * - SACK timeout *S*
      - ``sack_timeout``
-     - 3,000 cycles
-     - 7.06 us
+     - 3,000 cycles (7.06 us)
+     - 6,000 cycles (14.1 us)
    * - ACK timeout *A*
      - context word 11, bits 31:16
-     - 16 ticks
-     - 16 us
+     - 16 ticks (16 us)
+     - 28 ticks (28 us)
    * - per-packet timeout *P*, timer enabled
      - context word 11, bits 15:0, and word 0, bit 28
-     - 28 ticks
-     - 28 us
+     - 28 ticks (28 us)
+     - 48 ticks (48 us)
 
 The values follow three rules. *D* = 2 us is the budget for one way through
 the fabric, the framer's queue and the peer's receive path, and *R* = 2 *D*
-is a round trip.
+is a round trip. *G* is the gap between two packets of one QP when 64 QPs
+share the build's planes at 4,096 bytes, 5.4 us on four planes and 10.8 us
+on two.
 
-1. *S* lies between 6.3 us and 8 us. At 6.3 us or more, SACKs stay within 3%
-   of the wire at every payload with 64 QPs each way. Below 8 us, the time
-   in which such a QP sends its 16-packet count at 256 bytes, the timeout and
-   not the count sets the SACK rate at that load.
-2. *A* > *S* + *G* + *D*, where *G* = 5.4 us is the gap between two packets of
-   one QP when 64 QPs share four planes at 4,096 bytes. A busy QP without loss
-   then sees progress before its ACK timer expires (7.06 + 5.4 + 2 = 14.5 us).
-3. *P* > *A* + *S* + *R* (16 + 7.06 + 4 = 27.1 us). A QP that went quiet
-   after its last SACK was lost is recovered by the ACK timer and its probe,
-   whose SACKs arrive before any per-packet timer of a delivered packet
-   expires.
+1. *S* lies between 6.3 us and 8 us on four planes, and between 12.6 us and
+   16 us on two. At the lower bound or above, SACKs stay within 3% of the
+   wire at every payload with 64 QPs each way. The bound doubles on two
+   planes because the same SACK rate takes twice the share of half the
+   wire. Below the upper bound, the time in which such a QP receives its
+   16-packet count at 256 bytes, the timeout and not the count sets the SACK
+   rate at that load.
+2. *A* > *S* + *G* + *D*. A busy QP without loss then sees progress before
+   its ACK timer expires (7.06 + 5.4 + 2 = 14.5 us on four planes,
+   14.1 + 10.8 + 2 = 26.9 us on two).
+3. *P* > *A* + *S* + *R* (16 + 7.06 + 4 = 27.1 us on four planes,
+   28 + 14.1 + 4 = 46.1 us on two). A QP that went quiet after its last SACK
+   was lost is recovered by the ACK timer and its probe, whose SACKs arrive
+   before any per-packet timer of a delivered packet expires.
 
 While blocks stay pending, every fourth SACK of a QP reports the next block
 of its run in rotation, so the bits of a lost SACK are reported again within
@@ -930,7 +937,7 @@ The global settings are plain RW registers. Each field drives the
      - ``GLB_SACK_TIMEOUT``
      - 15:0
      - ``sack_timeout``
-     - 3000
+     - 3000 (large build), 6000 (small build)
      - cycles
    * - 0x0118
      - ``GLB_ACK_TIMEOUT``

@@ -162,10 +162,13 @@
 #define LUG_QPC_RX_START_PSN_WORD   14u
 #define LUG_QPC_START_PSN_MASK      0x00FFFFFFu
 
-/* QP context timer defaults, in ticks of the reset tick (1 us); word 11 */
+/* QP context timer defaults, in ticks of the reset tick (1 us); word 11.
+   The _2P values are those of a build whose LUG_CONST_PLANES reads 2. */
 #define LUG_QPC_TIMEOUT_WORD        11u
 #define LUG_QPC_PKT_TIMEOUT_DEFAULT 28u
 #define LUG_QPC_ACK_TIMEOUT_DEFAULT 16u
+#define LUG_QPC_PKT_TIMEOUT_DEFAULT_2P 48u
+#define LUG_QPC_ACK_TIMEOUT_DEFAULT_2P 28u
 #define LUG_QPC_PKT_TIMEOUT_SHIFT   0
 #define LUG_QPC_ACK_TIMEOUT_SHIFT   16
 

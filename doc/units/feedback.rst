@@ -140,26 +140,31 @@ Coalescing settings
 ~~~~~~~~~~~~~~~~~~~
 
 The reset values are a packet count of 16, a byte count of 64 KB and a
-timeout of 3,000 cycles (7.06 microseconds at 425 MHz). They are sized so
-that SACK frames, about 148 bytes of wire each, stay within 3% of the wire
-at every payload size.
+timeout of 12,000 cycles divided by the number of planes, 3,000 cycles
+(7.06 microseconds at 425 MHz) in the large build and 6,000 (14.1
+microseconds) in the small build. They are sized so that SACK frames, about
+148 bytes of wire each, stay within 3% of the wire at every payload size.
 
-With 64 QPs each way at the full rate, a QP receives one packet every 0.50
-microseconds at 256-byte payloads, every 1.48 at 1,024 and every 5.4 at
-4,096, so the timeout fires before the count or byte limit at all three
-sizes and sets the rate. Each QP then sends one SACK per 7.06 microseconds,
-9.1 million SACKs per second over 64 QPs, which is 10.7 Gb/s or 2.7% of the
-400 Gb/s of four planes whatever the payload size. With fewer QPs the count
-sets the rate instead, one SACK per 16 packets, which is 2.4% of the wire at
-256 bytes and less at larger payloads.
+With 64 QPs each way at the full rate of four planes, a QP receives one
+packet every 0.50 microseconds at 256-byte payloads, every 1.48 at 1,024 and
+every 5.4 at 4,096, so the timeout fires before the count or byte limit at
+all three sizes and sets the rate. Each QP then sends one SACK per 7.06
+microseconds, 9.1 million SACKs per second over 64 QPs, which is 10.7 Gb/s or
+2.7% of the 400 Gb/s of four planes whatever the payload size. On two planes
+a QP receives half as many packets, the timeout still fires first, and the
+doubled timeout halves the SACK rate to the same 2.7% of 200 Gb/s. With
+fewer QPs the count sets the rate instead, one SACK per 16 packets, which is
+2.4% of the wire at 256 bytes and less at larger payloads in either build.
 
 The delivery layer's tests ``deliver_wire_share_256``, ``_1024`` and
-``_4096`` (``make test``) run both units with the reset settings, 64 QPs and
-each QP's PSNs shuffled within groups of 16, and fail above 3%. They
-measured SACK shares of 2.53%, 2.65% and 1.72% of the wire. The testbench
-offers about 80%, 87% and 94% of the line rate at the three sizes, and a
-lower rate raises the share under a timeout, so these are upper figures for
-the full rate.
+``_4096`` (``make test``) run both units with the large build's reset
+settings, 64 QPs and each QP's PSNs shuffled within groups of 16, and fail
+above 3%. They measured SACK shares of 2.53%, 2.65% and 1.72% of the wire.
+The testbench offers about 80%, 87% and 94% of the line rate at the three
+sizes, and a lower rate raises the share under a timeout, so these are upper
+figures for the full rate. At top level the small build's control share is
+measured by ``top_throughput_4096_small``, ``_1024_small`` and
+``_256_small`` (``make test``).
 
 SACKs for pending blocks wait for the same timer, so under sustained traffic
 they add none. After a QP's traffic stops, it sends at most one SACK per

@@ -78,7 +78,9 @@ package lug_ctrl_pkg;
   localparam logic [15:0] TickCyclesReset = 16'd425;
   localparam logic [7:0] SackPktThreshReset = 8'd16;
   localparam logic [15:0] SackByteThreshKbReset = 16'd64;
-  localparam logic [15:0] SackTimeoutReset = 16'd3000;
+  // 3,000 cycles with four planes and 6,000 with two, so that SACKs take the
+  // same share of either build's wire
+  localparam logic [15:0] SackTimeoutReset = 16'(12_000 / NumPlanes);
   localparam logic [7:0] AckTimeoutLinearReset = 8'd4;
   localparam logic [15:0] AckTimeoutCapReset = 16'd1024;
   localparam logic [7:0] MprReserveBlocksReset = 8'd16;

@@ -38,8 +38,8 @@ package lug_ref_sw_pkg;
 
   // reset tick and the QP context's timer defaults, in ticks of that tick
   localparam int unsigned TickCyclesReset = 425;
-  localparam bit [15:0] QpcAckTimeoutDefault = 16'd16;
-  localparam bit [15:0] QpcPktTimeoutDefault = 16'd28;
+  localparam bit [15:0] QpcAckTimeoutDefault = lug_cfg_pkg::NumPlanes == 2 ? 16'd28 : 16'd16;
+  localparam bit [15:0] QpcPktTimeoutDefault = lug_cfg_pkg::NumPlanes == 2 ? 16'd48 : 16'd28;
 
   localparam bit [1:0] RespOkay = 2'b00;
   localparam bit [1:0] RespSlverr = 2'b10;

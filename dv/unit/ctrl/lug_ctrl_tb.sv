@@ -207,7 +207,7 @@ module lug_ctrl_tb;
     model_mask[glb_addr(3)]  = 32'hFFFF;
     model_value[glb_addr(4)] = {16'd64, 8'd0, 8'd16};
     model_mask[glb_addr(4)]  = 32'hFFFF_00FF;
-    model_value[glb_addr(5)] = 3000;
+    model_value[glb_addr(5)] = 12_000 / NumPlanes;
     model_mask[glb_addr(5)]  = 32'hFFFF;
     model_value[glb_addr(6)] = {16'd1024, 8'd0, 8'd4};
     model_mask[glb_addr(6)]  = 32'hFFFF_00FF;
