@@ -37,7 +37,9 @@ Targets
        measures 0.964 a to b and 0.962 b to a, data 0.946 each way, control
        1.8% and 1.6%, with no probe and no retransmission. With the SACK
        timeout at 3,000 cycles it measured 0.969 each way, data 0.947 and
-       control 2.3%, so the data share and not the SACKs falls short. The
+       control 2.3%, so the data share and not the SACKs falls short. With
+       64 KB posted per QP (``+depth=4``, outside the test list) it measured
+       0.964 and 0.963, so the posted depth does not limit it either. The
        stage that limits the data has not been found.
    * - end check of the throughput tests
      - the test ends without requiring every message complete, so a message
