@@ -99,6 +99,11 @@ module lug_ctrl
   logic state_rd_gnt;
   logic state_rd_valid;
   qp_state_e state_rd;
+  logic chk_req;
+  logic [QpW-1:0] chk_qp;
+  logic chk_gnt;
+  logic chk_valid;
+  qp_state_e chk_state;
   logic own_evt_valid;
   logic own_evt_ready;
   evt_t own_evt;
@@ -229,6 +234,11 @@ module lug_ctrl
       .psn_rd_gnt_i   (psn_rd_gnt),
       .psn_rd_valid_i (psn_rd_valid),
       .psn_rd_i       (psn_rd),
+      .chk_req_o      (chk_req),
+      .chk_qp_o       (chk_qp),
+      .chk_gnt_i      (chk_gnt),
+      .chk_valid_i    (chk_valid),
+      .chk_state_i    (chk_state),
       .cfg_req_valid_o(cfg_req_valid_o),
       .cfg_req_ready_i(cfg_req_ready_i),
       .cfg_req_o      (cfg_req_o),
@@ -251,6 +261,11 @@ module lug_ctrl
       .state_rd_gnt_o  (state_rd_gnt),
       .state_rd_valid_o(state_rd_valid),
       .state_rd_o      (state_rd),
+      .chk_req_i       (chk_req),
+      .chk_qp_i        (chk_qp),
+      .chk_gnt_o       (chk_gnt),
+      .chk_valid_o     (chk_valid),
+      .chk_state_o     (chk_state),
       .psn_we_i        (psn_we),
       .psn_wqp_i       (psn_wqp),
       .psn_wdata_i     (psn_wdata),

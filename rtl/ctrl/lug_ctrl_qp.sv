@@ -26,6 +26,13 @@ module lug_ctrl_qp
     output logic                state_rd_valid_o,
     output qp_state_e           state_rd_o,
 
+    // state check of the table engine, ahead of the readback
+    input  logic                chk_req_i,
+    input  logic      [QpW-1:0] chk_qp_i,
+    output logic                chk_gnt_o,
+    output logic                chk_valid_o,
+    output qp_state_e           chk_state_o,
+
     // starting PSNs, written by the table engine and read back through it
     input  logic              psn_we_i,
     input  logic    [QpW-1:0] psn_wqp_i,
@@ -87,9 +94,11 @@ module lug_ctrl_qp
   logic [NumUnits-1:0] acked_d;
   logic evt_all_ready;
   logic rd_pending_q;
+  logic chk_pending_q;
   logic [QpSlotW-1:0] rd_slot_q;
   logic rd_row_valid_q;
   logic [AxilDataW-1:0] rd_row;
+  logic [QpW-1:0] rd_qp;
   logic [NumQp-1:0] psn_written_q;
   logic psn_req;
   logic [QpW-1:0] psn_addr;
@@ -123,7 +132,7 @@ module lug_ctrl_qp
 
   // round robin over the sources and software, after any state readback so
   // that a stream of dropped requests cannot starve it
-  assign req = (phase_q == Idle && !state_rd_req_i && !psn_we_i && !psn_rd_req_i) ?
+  assign req = (phase_q == Idle && !state_rd_req_i && !chk_req_i && !psn_we_i && !psn_rd_req_i) ?
       {cmd_valid_i, fifo_valid} : '0;
   assign take = gnt_valid;
 
@@ -169,8 +178,8 @@ module lug_ctrl_qp
   // sixteen states per 32-bit row put the large build on two 128x64
   // register-file macros instead of 8,192 flops, and a row whose valid bit is
   // clear reads as all reset, which replaces a clearing loop at reset
-  assign ram_re = take || state_rd_gnt_o;
-  assign ram_raddr = take ? ram_row(chosen.qp) : ram_row(state_rd_qp_i);
+  assign ram_re = take || state_rd_gnt_o || chk_gnt_o;
+  assign ram_raddr = take ? ram_row(chosen.qp) : ram_row(rd_qp);
 
   lug_ram_1r1w #(
       .Depth      (QpRows),
@@ -280,27 +289,33 @@ module lug_ctrl_qp
   assign cmd_refused_o = phase_q == Lookup && !allowed;
   assign err_dropped_o = !sw_q && phase_q == Lookup && !allowed;
 
-  // readback, never in the cycle of a write
-  assign state_rd_gnt_o = state_rd_req_i && phase_q != Lookup;
+  // readback and table check, never in the cycle of a write
+  assign chk_gnt_o = chk_req_i && phase_q != Lookup;
+  assign state_rd_gnt_o = state_rd_req_i && phase_q != Lookup && !chk_req_i;
+  assign rd_qp = chk_req_i ? chk_qp_i : state_rd_qp_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_pending_q <= 1'b0;
+      rd_pending_q  <= 1'b0;
+      chk_pending_q <= 1'b0;
     end else begin
-      rd_pending_q <= state_rd_gnt_o;
+      rd_pending_q  <= state_rd_gnt_o;
+      chk_pending_q <= chk_gnt_o;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_rd_gnt_o) begin
-      rd_slot_q      <= state_rd_qp_i[QpSlotW-1:0];
-      rd_row_valid_q <= row_valid_q[ram_row(state_rd_qp_i)];
+    if (state_rd_gnt_o || chk_gnt_o) begin
+      rd_slot_q      <= rd_qp[QpSlotW-1:0];
+      rd_row_valid_q <= row_valid_q[ram_row(rd_qp)];
     end
   end
 
   assign rd_row = rd_row_valid_q ? ram_rdata : '0;
   assign state_rd_valid_o = rd_pending_q;
   assign state_rd_o = qp_state_e'(rd_row[2*rd_slot_q+:2]);
+  assign chk_valid_o = chk_pending_q;
+  assign chk_state_o = state_rd_o;
 
   // starting psn ram
   // A table write takes the port ahead of everything, and a table read ahead
@@ -362,7 +377,8 @@ module lug_ctrl_qp
   `LUG_ASSERT_HANDSHAKE(own_evt_hold, own_evt_valid_o, own_evt_ready_i, own_evt_o)
   `LUG_ASSERT(no_state_three, ram_we |-> target_q != qp_state_e'(2'd3))
   `LUG_ASSERT_ONEHOT0(one_grant, gnt)
-  `LUG_ASSERT(one_reader, !(take && state_rd_gnt_o))
+  `LUG_ASSERT(one_reader, $countones({take, state_rd_gnt_o, chk_gnt_o}) <= 1)
+  `LUG_ASSERT(chk_held, chk_req_i && !chk_gnt_o |=> chk_req_i && $stable(chk_qp_i))
   `LUG_ASSERT(one_psn_access, $countones({psn_we_i, psn_rd_gnt_o, take}) <= 1)
   `LUG_ASSERT(psn_wqp_in_range, psn_we_i |-> 32'(psn_wqp_i) < NumQp)
   `LUG_ASSERT(psn_rqp_in_range, psn_rd_req_i |-> 32'(psn_rd_qp_i) < NumQp)

@@ -40,6 +40,13 @@ module lug_ctrl_tbl
     input  logic              psn_rd_valid_i,
     input  qp_psn_t           psn_rd_i,
 
+    // QP state for the context write check
+    output logic                chk_req_o,
+    output logic      [QpW-1:0] chk_qp_o,
+    input  logic                chk_gnt_i,
+    input  logic                chk_valid_i,
+    input  qp_state_e           chk_state_i,
+
     // configuration bus
     output logic     [NumUnits-1:0] cfg_req_valid_o,
     input  logic     [NumUnits-1:0] cfg_req_ready_i,
@@ -79,6 +86,13 @@ module lug_ctrl_tbl
   logic local_qpc;
   logic qpc_write;
   logic qpc_read;
+  logic qpc_guard;
+  logic chk_req_q;
+  logic chk_wait_q;
+  logic chk_pass;
+  logic chk_fail;
+  logic psn_keep_q;
+  logic [NumUnits-1:0] targets_q;
   logic psn_we_q;
   logic psn_rd_q;
   logic psn_wait_q;
@@ -113,10 +127,27 @@ module lug_ctrl_tbl
       (cmd_local || cmd_unit == UnitAll);
   assign qpc_read = start_i && local_qpc && !cmd_write;
 
+  // a context write to a QP that is not in reset is refused with no request,
+  // so every unit keeps the context the QP was made ready with; the state
+  // cannot leave reset meanwhile, because QP commands wait while busy
+  assign qpc_guard = start_i && cmd_write && cmd_table == TblQpc && qpc_index_ok &&
+      (cmd_targets != '0 || cmd_local);
+  assign chk_pass = chk_valid_i && chk_state_i == QpReset;
+  assign chk_fail = chk_valid_i && chk_state_i != QpReset;
+
   // bus handshakes
   assign accepted = cfg_req_valid_o & cfg_req_ready_i;
   assign rsp_valid = cfg_rsp_valid_i & AllUnits;
-  assign req_valid_d = start_i ? cmd_targets : req_valid_q & ~cfg_req_ready_i;
+  always_comb begin
+    if (start_i) begin
+      req_valid_d = qpc_guard ? '0 : cmd_targets;
+    end else if (chk_pass) begin
+      req_valid_d = targets_q;
+    end else begin
+      req_valid_d = req_valid_q & ~cfg_req_ready_i;
+    end
+  end
+
   assign pending_d = (pending_q | accepted) & ~rsp_valid;
 
   always_comb begin
@@ -153,15 +184,42 @@ module lug_ctrl_tbl
         busy_q  <= cmd_targets != '0 || local_qpc;
         error_q <= cmd_targets == '0 && !local_ok;
       end else if (busy_q) begin
-        error_q <= error_q || rsp_err;
-        if (req_valid_d == '0 && pending_d == '0 && psn_done) begin
+        error_q <= error_q || rsp_err || chk_fail;
+        if (req_valid_d == '0 && pending_d == '0 && psn_done && (!chk_wait_q || chk_fail)) begin
           busy_q <= 1'b0;
         end
       end
     end
   end
 
-  // starting PSN write in the cycle after the command, read through the
+  // state check through the QP state machine's read port
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chk_req_q  <= 1'b0;
+      chk_wait_q <= 1'b0;
+      psn_keep_q <= 1'b0;
+      targets_q  <= '0;
+    end else begin
+      if (qpc_guard) begin
+        chk_req_q  <= 1'b1;
+        chk_wait_q <= 1'b1;
+        psn_keep_q <= qpc_write;
+        targets_q  <= cmd_targets;
+      end else begin
+        if (chk_gnt_i) begin
+          chk_req_q <= 1'b0;
+        end
+        if (chk_valid_i) begin
+          chk_wait_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign chk_req_o = chk_req_q;
+  assign chk_qp_o  = QpW'(index_q);
+
+  // starting PSN write in the cycle after the check, read through the
   // QP state machine's port
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,7 +227,7 @@ module lug_ctrl_tbl
       psn_rd_q   <= 1'b0;
       psn_wait_q <= 1'b0;
     end else begin
-      psn_we_q <= qpc_write;
+      psn_we_q <= chk_pass && psn_keep_q;
       if (qpc_read) begin
         psn_rd_q   <= 1'b1;
         psn_wait_q <= 1'b1;
@@ -282,13 +340,17 @@ module lug_ctrl_tbl
                           (cfg_req_valid_o & ~cfg_req_ready_i))
   `LUG_ASSERT(rsp_expected, (rsp_valid & ~(pending_q | accepted)) == '0)
   `LUG_ASSERT(rsp_within_64, 32'(rsp_wait_q) <= 64)
-  `LUG_ASSERT(busy_has_work,
-              busy_q |-> req_valid_q != '0 || pending_q != '0 || psn_we_q || psn_wait_q)
+  `LUG_ASSERT(busy_has_work, busy_q |-> req_valid_q != '0 || pending_q != '0 || psn_we_q ||
+                             psn_wait_q || chk_wait_q)
+  `LUG_ASSERT(chk_busy, chk_wait_q |-> busy_q)
+  `LUG_ASSERT(chk_gnt_expected, chk_gnt_i |-> chk_req_q)
+  `LUG_ASSERT(chk_rd_expected, chk_valid_i |-> chk_wait_q && !chk_req_q)
   `LUG_ASSERT(psn_write_busy, psn_we_q |-> busy_q)
   `LUG_ASSERT(psn_rd_expected, psn_rd_valid_i |-> psn_wait_q && !psn_rd_q)
   `LUG_ASSERT(psn_gnt_expected, psn_rd_gnt_i |-> psn_rd_q)
   `LUG_COVER(qpc_local_read, psn_rd_valid_i)
   `LUG_COVER(broadcast, start_i && cmd_targets == AllUnits)
+  `LUG_COVER(qpc_refused, chk_fail)
   `LUG_COVER(slow_answer, 32'(rsp_wait_q) > 32)
 
 endmodule

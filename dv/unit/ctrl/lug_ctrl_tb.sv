@@ -773,6 +773,13 @@ module lug_ctrl_tb;
     return '{qp: QpW'(qp), state: state, code: ErrNone, tx_psn: psn[23:0], rx_psn: psn[47:24]};
   endfunction
 
+  // a context write on units 0 to 10 or broadcast is refused unless the QP is in reset
+  function automatic bit qpc_refused(input int unsigned unit, input logic [7:0] table_id,
+                                     input logic [19:0] index);
+    return table_id == 8'h00 && 32'(index) < NumQp && (unit <= 10 || unit == 15) &&
+        model_state(32'(index)) != QpReset;
+  endfunction
+
   function automatic void model_qpc_write(input int unsigned qp, input logic [511:0] row);
     if (qp < NumQp) psn_model[qp] = {row[14*32+:24], row[13*32+:24]};
   endfunction
@@ -1161,7 +1168,9 @@ module lug_ctrl_tb;
       int unsigned unit;
       logic [7:0] table_id;
       logic [19:0] index;
+      logic [511:0] old_row;
       bit bad;
+      bit refused;
       unit = $urandom_range(1, NumUnits - 1);
       if ($urandom_range(0, 2) == 0) unit = SlowUnit;
       table_id = known_table(unit);
@@ -1176,20 +1185,24 @@ module lug_ctrl_tb;
       end
 
       // write, then read back into cleared staging words
+      refused = !bad && qpc_refused(unit, table_id, index);
+      old_row = unit_row(unit, table_id, index);
       row = random_row();
       stage_row(row);
       table_command(unit, table_id, index, 1'b1, status);
-      if (status[1] !== bad)
+      if (status[1] !== (bad || refused))
         fail($sformatf(
              "table write unit %0d table %h index %0d: status %h", unit, table_id, index, status));
       staged = random_row();
       stage_row(staged);
       table_command(unit, table_id, index, 1'b0, status);
       if (status[1] !== bad) fail($sformatf("table read unit %0d: status %h", unit, status));
-      check_staged(bad ? staged : row, "round trip");
+      check_staged(bad ? staged : (refused ? old_row : row), "round trip");
     end
 
     // writes refused while the slow unit is busy
+    make_reset(5);
+    make_reset(9);
     row = random_row();
     stage_row(row);
     write_expect(AddrTblIndex, 5, Okay);
@@ -1356,6 +1369,8 @@ module lug_ctrl_tb;
         row[13*32+:24] = 24'hFFFFFF;
         row[14*32+:24] = 24'hFFFFC0;
       end
+      evt_ready_percent = $urandom_range(30, 95);
+      make_reset(qp);
       for (int u = 0; u < NumUnits; u++) requests[u] = unit_requests[u];
       stage_row(row);
       table_command(own ? 0 : 15, 8'h00, 20'(qp), 1'b1, status);
@@ -1375,10 +1390,7 @@ module lug_ctrl_tb;
       expected[14*32+:24] = row[14*32+:24];
       check_staged(expected, "starting PSNs");
 
-      // the move to ready carries them, the moves to error and reset do not
-      evt_ready_percent = $urandom_range(30, 95);
-      if (model_state(qp) == QpReady) qp_command(qp, 32'(QpError), 1'b1, resp);
-      if (model_state(qp) == QpError) qp_command(qp, 32'(QpReset), 1'b1, resp);
+      // the move to ready carries them
       qp_command(qp, 32'(QpReady), 1'b1, resp);
       if (resp !== Okay) fail($sformatf("QP %0d not made ready", qp));
     end
@@ -1386,6 +1398,7 @@ module lug_ctrl_tb;
     // an error request racing the context write of another QP
     qp = $urandom_range(0, NumQp - 1);
     make_ready(qp);
+    make_reset((qp + 1) % NumQp);
     row = random_row();
     stage_row(row);
     fork
@@ -1414,6 +1427,98 @@ module lug_ctrl_tb;
         qp_command(qp, op, 1'b1, resp);
         check_qp_state(qp);
       end
+    end
+  endtask
+
+  // bring a QP to reset from any state
+  task automatic make_reset(input int unsigned qp);
+    logic [1:0] resp;
+    if (model_state(qp) == QpReady) qp_command(qp, 32'(QpError), 1'b1, resp);
+    if (model_state(qp) == QpError) qp_command(qp, 32'(QpReset), 1'b1, resp);
+  endtask
+
+  // context writes to a QP outside reset are refused on every unit choice,
+  // so the units and the starting PSNs keep what the QP was made ready with
+  task automatic step_qpc_guard();
+    logic [31:0] status;
+    logic [511:0] first;
+    logic [511:0] row;
+    logic [511:0] expected;
+    logic [1:0] resp;
+    int unsigned qp;
+    int unsigned units[3];
+    int unsigned requests[NumUnits];
+    qp = $urandom_range(0, NumQp - 1);
+    make_reset(qp);
+    first = random_row();
+    stage_row(first);
+    table_command(15, 8'h00, 20'(qp), 1'b1, status);
+    if (status !== 0) fail($sformatf("context write in reset: status %h", status));
+    model_qpc_write(qp, first);
+    qp_command(qp, 32'(QpReady), 1'b1, resp);
+
+    for (int state = 0; state < 2; state++) begin
+      units = '{0, $urandom_range(1, NumUnits - 1), 15};
+      foreach (units[k]) begin
+        for (int u = 0; u < NumUnits; u++) requests[u] = unit_requests[u];
+        row = random_row();
+        stage_row(row);
+        table_command(units[k], 8'h00, 20'(qp), 1'b1, status);
+        if (status !== 32'h2)
+          fail($sformatf("context write on unit %0d, QP in state %0d: status %h", units[k],
+                         model_state(qp), status));
+        for (int u = 1; u < NumUnits; u++) begin
+          if (unit_requests[u] != requests[u])
+            fail($sformatf("refused context write reached unit %0d", u));
+          if (unit_row(u, 8'h00, 20'(qp)) !== first)
+            fail($sformatf("unit %0d context changed outside reset", u));
+        end
+      end
+      stage_row(random_row());
+      table_command(0, 8'h00, 20'(qp), 1'b0, status);
+      if (status !== 0) fail($sformatf("unit 0 context read status %h", status));
+      expected = '0;
+      expected[13*32+:24] = first[13*32+:24];
+      expected[14*32+:24] = first[14*32+:24];
+      check_staged(expected, "starting PSNs after refused writes");
+
+      // an error request racing a refused write on the same QP
+      if (state == 0) begin
+        int unsigned prior;
+        prior = qp_seen.size();
+        row = random_row();
+        stage_row(row);
+        fork
+          table_command(15, 8'h00, 20'(qp), 1'b1, status);
+          send_err($urandom_range(0, NumErrSrcs - 1), QpW'(qp), ErrRemAccess);
+        join
+        if (status !== 32'h2) fail($sformatf("context write racing an error: status %h", status));
+        if (unit_row(1, 8'h00, 20'(qp)) !== first) fail("context changed racing an error");
+        wait_events(prior + 1);
+        if (qp_seen.size() != prior + 1 || qp_seen[prior].state !== QpError)
+          fail("error request racing a refused write");
+        qp_model[qp] = QpError;
+        expect_own(qp, ErrRemAccess);
+      end
+    end
+
+    // a QP command waits for a busy context write, which the QP in reset takes
+    qp_command(qp, 32'(QpReset), 1'b1, resp);
+    row = random_row();
+    stage_row(row);
+    write_expect(AddrTblIndex, qp, Okay);
+    model_write(AddrTblIndex, qp, 4'hF);
+    slow_min = 58;
+    write_expect(AddrTblCmd, {16'd0, 8'h00, 4'd15, 4'b0011}, Okay);
+    tbl_cmd_model = {16'd0, 8'h00, 4'd15, 4'b0010};
+    slow_min = 30;
+    model_qpc_write(qp, row);
+    qp_command(qp, 32'(QpReady), 1'b1, resp);
+    wait_table_idle(status);
+    if (status !== 0) fail($sformatf("context write before a QP command: status %h", status));
+    for (int u = 1; u < NumUnits; u++) begin
+      if (unit_row(u, 8'h00, 20'(qp)) !== row)
+        fail($sformatf("unit %0d missed the context written in reset", u));
     end
   endtask
 
@@ -1750,6 +1855,13 @@ module lug_ctrl_tb;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 2;
 
     do_reset(5);
+    if ($test$plusargs("qpc_guard")) begin
+      for (int r = 0; r < rounds; r++) begin
+        step_qp(20);
+        step_qpc_guard();
+      end
+      finish_test();
+    end
     step_identity();
     step_register_sweep();
     step_registers(150);
@@ -1760,6 +1872,7 @@ module lug_ctrl_tb;
       step_qp(40);
       step_qp_all_pairs();
       step_start_psn(6);
+      step_qpc_guard();
       step_errors();
       step_events();
       step_statistics();
