@@ -96,15 +96,20 @@ def synthesize(args, settings, top, out, stages=False):
     return run(command, out / "synth.log", timeout=args.timeout)
 
 
-def unread_prefixes(top):
-    prefixes = []
+def unread_waivers(top):
+    """Memory prefix and the number of its tiles that may be missing, for one top."""
+    waivers = {}
     for line in read_text(UNREAD_MACROS).splitlines():
         words = line.split("#", 1)[0].split()
-        if len(words) not in (0, 2):
+        if not words:
+            continue
+        if len(words) != 3 or not words[2].isdigit() or int(words[2]) == 0:
             raise ReportError(f"{UNREAD_MACROS}: cannot read '{line}'")
-        if words and words[0] == top:
-            prefixes.append(words[1])
-    return prefixes
+        if words[0] == top:
+            if words[1] in waivers:
+                raise ReportError(f"{UNREAD_MACROS}: {top} {words[1]} is listed twice")
+            waivers[words[1]] = int(words[2])
+    return waivers
 
 
 def check_macros(out, top):
@@ -120,10 +125,22 @@ def check_macros(out, top):
             raise ReportError(f"{out / 'macros.txt'}: cannot read '{line}'")
     if counts != {key: len(value) for key, value in names.items()}:
         raise ReportError(f"{out / 'macros.txt'}: the macro names do not add up to the counts")
-    prefixes = unread_prefixes(top)
-    lost = [name for name in names["rtl"] - names["netlist"]
-            if not any(name.startswith(prefix) for prefix in prefixes)]
-    problems = [f"missing from the netlist: {name}" for name in sorted(lost)]
+    waivers = unread_waivers(top)
+    waived = {prefix: [] for prefix in waivers}
+    lost = []
+    for name in sorted(names["rtl"] - names["netlist"]):
+        prefix = next((prefix for prefix in waivers if name.startswith(prefix)), None)
+        if prefix is None:
+            lost.append(name)
+        else:
+            waived[prefix].append(name)
+    problems = [f"missing from the netlist: {name}" for name in lost]
+    for prefix, tiles in waived.items():
+        for name in tiles:
+            print(f"synth {top}: unread macro removed: {name}")
+        if len(tiles) > waivers[prefix]:
+            problems.append(f"{len(tiles)} macros of {prefix} missing from the netlist, "
+                            f"{waivers[prefix]} waived")
     problems += [f"not in the RTL: {name}" for name in sorted(names["netlist"] - names["rtl"])]
     for line in read_text(out / "memories.txt").splitlines():
         match = MEMORY_LINE.match(line)
@@ -193,9 +210,8 @@ def command_units(args):
                        "Macros (RTL/netlist)"], rows) if rows else ""
     (out / "summary.rst").write_text(table + "\n", encoding="utf-8")
     print(table)
-    for unit in units:
-        if unit["slack"] < 0:
-            print(f"negative slack: {unit['top']} {unit['slack']:.0f} ps")
+    failures += [f"{unit['top']}: negative setup slack {unit['slack']:.0f} ps"
+                 for unit in units if unit["slack"] < 0]
     for failure in failures:
         print(f"failed: {failure}")
     return 1 if failures else 0
