@@ -685,8 +685,11 @@ value in the 24-bit PSN space is allowed. The controller keeps them and sends
 them with the QP state event of the move to ready (``tx_psn`` and ``rx_psn``
 of ``qp_state_evt_t``), from which every unit loads its PSN state. A QP whose
 context has not been written since reset starts at PSN 0 in both directions.
-A context written while the QP is ready takes effect at its next move to
-ready. Each unit keeps the fields it uses; a read of table 0x00 from one unit
+A context can be written only while the QP is in reset. A ``TblQpc`` write to
+a QP in ready or error, on unit 0, on any of units 1 to 10 or broadcast, is
+refused with the ``TBL_STATUS`` error bit set and no request to any unit, so
+every unit keeps the context the QP was made ready with until its next reset.
+Each unit keeps the fields it uses; a read of table 0x00 from one unit
 returns that unit's fields and zeros elsewhere.
 
 Packets and SACKs of an earlier connection on the same QP number can still be
@@ -1079,8 +1082,8 @@ with go, write, the unit and the table. To read, it writes ``TBL_INDEX`` and a
 command without the write bit, waits until ``TBL_STATUS`` busy is clear, and
 reads the row from the staging words.
 
-The write response to ``TBL_CMD`` returns as soon as the request is placed on
-the configuration bus, and busy stays set until the answer arrives. While busy,
+The write response to ``TBL_CMD`` returns as soon as the command has started,
+and busy stays set until the command is done. While busy,
 a write to ``TBL_CMD``, ``TBL_INDEX`` or a staging word is refused with SLVERR,
 because the staging words are the write row on the bus and the destination of
 the read row. The error bit is cleared when a command starts and records an
@@ -1110,15 +1113,21 @@ A broadcast write is meant for ``TblQpc``, whose row every unit keeps part of,
 but any table can be broadcast. Units that do not know the table answer with
 ``err``, which sets the error bit.
 
+A ``TblQpc`` write on unit 0 to 10 or 15 whose row is below ``NumQp`` first
+reads the QP's state, which keeps busy set for two cycles or more. If the QP
+is not in reset, the command ends there with the error bit set, and no unit
+receives a request and the starting PSNs are not written. Otherwise it
+proceeds as above.
+
 Controller tables
 ^^^^^^^^^^^^^^^^^
 
 The controller serves ``TblQpc`` rows 0 to ``NumQp`` - 1 and ``TblStats`` row 0
 on unit 0. Any other table or row on unit 0 completes at once with the error
 bit set. A ``TblQpc`` write, on unit 0 or broadcast on unit 15, stores words 13
-and 14 of the row, and a read on unit 0 returns them with every other bit
-zero. A ``TblQpc`` access on unit 0 keeps busy set for one cycle (write) or two
-(read).
+and 14 of the row unless it is refused, and a read on unit 0 returns them with
+every other bit zero. A ``TblQpc`` access on unit 0 keeps busy set for at
+least three cycles (write) or two (read).
  A read returns the row below
 and a write loads the four counters from staging words 0 to 3, so software can
 clear them by writing zeros. Every counter saturates at 0xFFFFFFFF. A count
@@ -1183,8 +1192,8 @@ Ordering
 The controller serializes software's writes. A write that acts downstream is
 answered only after the action has been accepted: a doorbell when the work
 engine takes it, a QP command when every unit has taken its state event (and
-the error event has been queued), a table command when its request is on the
-bus. Doorbells and QP commands also wait until any busy table command has been
+the error event has been queued), a table command when it has started.
+Doorbells and QP commands also wait until any busy table command has been
 answered, so a context written through the table path reaches its unit before
 a later doorbell or state change. A plain register write has taken effect by
 the time its response is valid.
@@ -1220,6 +1229,12 @@ the time its response is valid.
        request and a table command proceed side by side on their own buses.
    * - QP command while a table command is busy
      - waits until the table command has been answered
+   * - context write and QP command for one QP
+     - The state check of the write sees every QP command answered before
+       the ``TBL_CMD`` write, and a later QP command waits for the write to
+       finish. A write before the move to ready therefore reaches every unit
+       ahead of the state event, and one after it is refused. An error request
+       moves only a ready QP to error, so it cannot change the outcome.
    * - second table command while one is busy
      - SLVERR
    * - event queue full

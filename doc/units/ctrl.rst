@@ -20,7 +20,8 @@ The unit is built from five modules.
    * - ``lug_ctrl_regs``
      - address decode, plain registers, doorbells, timestamp, read data
    * - ``lug_ctrl_tbl``
-     - staging row, table commands, configuration bus master, own statistics
+     - staging row, table commands, context write check, configuration bus
+       master, own statistics
    * - ``lug_ctrl_qp``
      - QP state and starting PSN RAMs, error request queues, transitions and
        their broadcast
@@ -162,15 +163,27 @@ zero otherwise. For a move to error the controller then posts an ``EvtQpError`` 
 ``ErrNone`` for a software request, index the QP). The software write is
 answered once the event has been accepted, or at once with SLVERR if refused.
 A refused request holds the state machine for two cycles, an allowed one for at
-least three, and a move to error for at least four. A ``QP_STATE`` read takes
-the RAM read port ahead of a new request, so a stream of dropped error
-requests cannot hold it off.
+least three, and a move to error for at least four. The table engine's state
+check and a ``QP_STATE`` read take the RAM read port ahead of a new request,
+the check first, so a stream of dropped error requests cannot hold them off.
 
 ``qp_evt_valid_o`` has one bit per unit. Every bit rises with the event, and
 each falls in the cycle after its unit's ``qp_evt_ready_i`` bit was high, so
 every unit takes the event exactly once, as on any other channel, and the
 readies of different units may come in different cycles. The event stays
 unchanged until the last unit has taken it.
+
+Context writes
+--------------
+
+A ``TblQpc`` write on unit 0, units 1 to 10 or broadcast, to a row below
+``NumQp``, holds its bus requests while ``lug_ctrl_tbl`` reads the QP's state
+through the state RAM's read port. The state arrives two cycles after the
+command at the earliest. A QP in reset releases the requests and the starting
+PSN write in the next cycle. A QP in ready or error ends the command with the
+error bit set, and nothing is sent or written. The check cannot go stale,
+because a QP command waits for a busy table command and an error request only
+moves a ready QP to error.
 
 Storage
 -------
@@ -203,13 +216,13 @@ Storage
 Each transition is a read-modify-write of one state row. Requests are served
 one at a time, so no forwarding is needed. The write comes in the cycle after
 the read, and the next request's read comes at least two cycles after the
-write. A state readback from software takes the read port in any cycle other
-than a request's write cycle, ahead of a new request's read, and the RAM's
+write. A state check or readback takes the read port in any cycle other than a
+request's write cycle, ahead of a new request's read, and the RAM's
 no-collision assertion checks that no read meets a write.
 
-The table engine writes the starting PSNs of a ``TblQpc`` write (unit 0 or
-broadcast) in the cycle after the command, and reads them for a ``TblQpc``
-read on unit 0. The write takes the single port ahead of everything else and
+The table engine writes the starting PSNs of an accepted ``TblQpc`` write
+(unit 0 or broadcast) in the cycle after its state check, and reads them for
+a ``TblQpc`` read on unit 0. The write takes the single port ahead of everything else and
 a read ahead of a new request, and a request is served only in a cycle where
 neither is asked for. A QP command waits for the table command to finish, so
 a move to ready always sees the PSNs written before it.
@@ -237,12 +250,13 @@ Assertions
      - start only when idle, no staging write while busy, bit 0 never raised,
        request stable until accepted, valid bits dropped only on ready, no
        unexpected response, answer within 64 cycles of the last acceptance,
-       busy during a PSN write, PSN answers only when asked
+       busy during a PSN write or state check, PSN and state answers only when
+       asked
    * - ``lug_ctrl_qp``
      - state event held until every unit has taken it, own event handshake,
        no state 3 written, one grant, one RAM reader per cycle, one access of
-       the PSN RAM per cycle, PSN accesses within the QPs, PSN read request
-       held until granted
+       the PSN RAM per cycle, PSN accesses within the QPs, PSN read and state
+       check requests held until granted
    * - ``lug_ctrl_evtq``
      - pop only when not empty, drop only when full, no event with code 0
 
@@ -289,6 +303,10 @@ random backpressure. The steps cover the following.
   the PSN space), read back from unit 0, and checked in every state event; a
   QP never written since reset (after the mid-traffic reset) starting at 0;
   an error request racing a context write
+- context writes on unit 0, a random unit and broadcast to a QP in ready and
+  in error, refused with no request, the units' rows and the starting PSNs
+  unchanged, one of them racing an error request on the same QP, then a write
+  in reset with a QP command to ready waiting behind it
 - error requests from all four sources in one cycle, two for one QP in one
   cycle, one for a QP in reset, and one racing a software command
 - the event queue with interrupt enable, fill past 64 with the drop count
@@ -322,9 +340,17 @@ and drops right after.
    * - ``ctrl_long_small``
      - small
      - all steps, five rounds
+   * - ``ctrl_random_init``
+     - large
+     - all steps, two rounds, from a random two-state start of ``lug_ctrl``
+   * - ``ctrl_qpc_guard``
+     - large
+     - QP commands and the context write step only, four rounds
+   * - ``ctrl_qpc_guard_small``
+     - small
+     - QP commands and the context write step only, four rounds
 
-All four pass in the simulator and also build and pass in Verilator
-(``--binary --timing --assert``) in both builds. Beyond the list, 40 further
+All seven pass in the simulator. Beyond the list, 40 further
 seeds of five rounds were run by hand, a third of them from a random
 two-state start of the design, and all passed. As a check of the testbench,
 25 deliberate faults were planted one at a time in copies of the RTL outside
