@@ -180,7 +180,8 @@ of the small build after layout are in the next section.
 clock by 67 ps on the SKIP comparison of the path manager. Its RTL
 instantiates 1,286 macros and its netlist holds 1,275. ``make synth`` accepts a macro that the
 RTL instantiates and the netlist lacks only where ``syn/unread_macros.txt``
-names its memory. In ``lug_top`` the eleven removed macros are five tiles of
+names its memory, and only up to the number of tiles given there. In
+``lug_top`` the eleven removed macros are five tiles of
 the receive parser's dispatch queue to the delivery layer
 (``u_rx.u_merge.u_dl_fifo``) and six of its queue to the tracker
 (``u_rx.u_merge.u_trk_fifo``), which hold only header fields that those

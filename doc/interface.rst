@@ -53,9 +53,14 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk_i``. ``rst_ni`` is an asynchronous active-low reset
-whose release is synchronized inside the block, so the block leaves reset two
-cycles after ``rst_ni`` rises. Timestamps in frames and registers count
-``clk_i`` cycles in 32 bits and wrap.
+whose release is synchronized inside the block. The ready outputs rise at the
+third rising edge of ``clk_i`` after ``rst_ni`` rises, so the fourth edge is
+the first at which a transfer can be accepted. Timestamps in frames and
+registers count ``clk_i`` cycles in 32 bits and wrap.
+
+The AXI4 slaves and interconnect on ``m_axi_desc_*`` and ``m_axi_host_*`` must
+be reset together with ``rst_ni``. A reset of the block alone while a burst
+is outstanding is not allowed, and its outcome is undefined.
 
 While the block is in reset, every ready output and every valid output is
 low, so no port accepts or offers a transfer. Reset clears all control state,
@@ -122,7 +127,9 @@ header was taken is answered with a resource NACK.
 
 A transmit plane whose ``plane_up_i`` bit is low is drained at full rate:
 frames for it are discarded and counted, and ``tx_plane_tvalid_o`` of that
-plane stays low. Every data frame is held whole in its plane's egress buffer
+plane stays low. ``plane_up_i`` passes a two-flop synchronizer, so a new frame
+can still start on a plane in the two cycles after its bit falls. A frame
+that has started is sent whole. Every data frame is held whole in its plane's egress buffer
 before its first beat is offered, so once ``tx_plane_tvalid_o`` rises for a
 frame the frame continues with no idle beat while ``tx_plane_tready_i`` is
 high.
@@ -438,6 +445,9 @@ CC_STATE
    * - 16-19
      - service time: cycles the responder held that packet before this SACK
 
+A SACK that reflects no data packet carries zeros in bytes 8-9 and 11-19, and
+the requester takes no RTT sample from it.
+
 NETH, PETH, ERTH and EETH
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -559,7 +569,7 @@ phase.
    * - 16-19
      - byte length
    * - 20-23
-     - immediate data (Write with immediate)
+     - immediate data (responder Write with immediate), zero in requester CQEs
    * - 24-31
      - reserved
 
@@ -910,7 +920,7 @@ The global settings are plain RW registers. Each field drives the
      - 23:0
      - ``qpn_base``
      - 0x000100
-     - QPN of QP index 0
+     - QPN of QP index 0. The QPN of index i is (``qpn_base`` + i) modulo 2^24.
    * - 0x010C
      - ``GLB_TICK``
      - 15:0
@@ -974,8 +984,9 @@ The global settings are plain RW registers. Each field drives the
      - hops
 
 The settings take effect in the cycle after the write and are not
-synchronized with traffic in flight. Software changes the DSCP codepoints, the
-QPN base and the enables only while the affected traffic is stopped.
+synchronized with traffic in flight. Software changes the DSCP codepoints and
+the QPN base only while the affected traffic is stopped. ``tx_enable`` and
+``rx_enable`` are only stored and read back, and gate no traffic.
 
 Each plane p has a 32-byte slot at 0x0200 + 0x20 p with its local MAC and GID
 (``local_addr_o[p]``). All words are RW and reset to zero. Slots of planes
@@ -1084,9 +1095,9 @@ reads the row from the staging words.
 
 The write response to ``TBL_CMD`` returns as soon as the command has started,
 and busy stays set until the command is done. While busy,
-a write to ``TBL_CMD``, ``TBL_INDEX`` or a staging word is refused with SLVERR,
-because the staging words are the write row on the bus and the destination of
-the read row. The error bit is cleared when a command starts and records an
+a write to ``TBL_CMD``, ``TBL_INDEX`` or a staging word is refused with SLVERR
+and leaves the error bit unchanged, because the staging words are the write
+row on the bus and the destination of the read row. The error bit is cleared when a command starts and records an
 error answer or a refused command.
 
 .. list-table:: Command outcomes
@@ -1251,3 +1262,33 @@ source is never held back by a full queue, because events are dropped instead
 and the overflow bit is set. Reading ``EVT_DATA`` removes the oldest event.
 ``irq_o`` is high while the queue is not empty and ``EVT_IRQ_ENABLE`` is set.
 It follows the count combinationally from registers.
+
+A QP error event (code 1) carries the QP in its index and the cause in info
+bits 4:0 (``LUG_ERR_*`` in ``sw/lug_regs.h``).
+
+.. list-table:: QP error codes
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Code
+     - Cause
+   * - 0
+     - none, a software command to error
+   * - 1
+     - retry limit exceeded
+   * - 2
+     - resource (RNR) retry limit exceeded
+   * - 3
+     - remote access error
+   * - 4
+     - remote operation error
+   * - 5
+     - malformed WQE
+   * - 6
+     - WQE read error
+   * - 7
+     - payload read error
+   * - 8
+     - placement error
+   * - 9
+     - CQ overflow

@@ -232,6 +232,18 @@
 #define LUG_EVT_PATH_GOOD           0x8u
 #define LUG_EVT_PEER_MISS           0x9u
 
+/* error codes in bits 4:0 of the info field of LUG_EVT_QP_ERROR */
+#define LUG_ERR_NONE                0x0u
+#define LUG_ERR_RETRY_EXCEEDED      0x1u
+#define LUG_ERR_RNR_EXCEEDED        0x2u
+#define LUG_ERR_REMOTE_ACCESS       0x3u
+#define LUG_ERR_REMOTE_OP           0x4u
+#define LUG_ERR_MALFORMED_WQE       0x5u
+#define LUG_ERR_WQE_READ            0x6u
+#define LUG_ERR_PAYLOAD_READ        0x7u
+#define LUG_ERR_PLACEMENT           0x8u
+#define LUG_ERR_CQ_OVERFLOW         0x9u
+
 /* doorbells, full-word writes only */
 #define LUG_SQ_DB                   0x0700u
 #define LUG_SQ_DB_PRODUCER_SHIFT    0

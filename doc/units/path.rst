@@ -541,7 +541,7 @@ most for those commands.
    * - 5:4
      - loss count
    * - 7:6
-     - state (``path_state_e``)
+     - state (``path_state_e``): 0 GOOD, 1 SKIP, 2 DENIED, 3 ASSUMED_BAD
 
 A write sets all three fields. Writing ASSUMED_BAD queues the QP for probing,
 and writing GOOD or SKIP reopens a closed gate when the path is usable.
@@ -568,8 +568,8 @@ peer is unchanged. A write with valid clear removes the peer.
    * - bits
      - field
    * - 7:0
-     - the peer's port mask (all ones until an update is applied, zero for an
-       invalid peer)
+     - the peer's port mask (the build's planes, 0xF or 0x3, until an update
+       is applied, zero for an invalid peer)
    * - 8
      - a sequence has been applied
    * - 9
