@@ -53,9 +53,14 @@ Clock and reset
 ---------------
 
 There is one clock, ``clk_i``. ``rst_ni`` is an asynchronous active-low reset
-whose release is synchronized inside the block, so the block leaves reset two
-cycles after ``rst_ni`` rises. Timestamps in frames and registers count
-``clk_i`` cycles in 32 bits and wrap.
+whose release is synchronized inside the block. The ready outputs rise at the
+third rising edge of ``clk_i`` after ``rst_ni`` rises, so the fourth edge is
+the first at which a transfer can be accepted. Timestamps in frames and
+registers count ``clk_i`` cycles in 32 bits and wrap.
+
+The AXI4 slaves and interconnect on ``m_axi_desc_*`` and ``m_axi_host_*`` must
+be reset together with ``rst_ni``. A reset of the block alone while a burst
+is outstanding is not allowed, and its outcome is undefined.
 
 While the block is in reset, every ready output and every valid output is
 low, so no port accepts or offers a transfer. Reset clears all control state,
@@ -122,7 +127,9 @@ header was taken is answered with a resource NACK.
 
 A transmit plane whose ``plane_up_i`` bit is low is drained at full rate:
 frames for it are discarded and counted, and ``tx_plane_tvalid_o`` of that
-plane stays low. Every data frame is held whole in its plane's egress buffer
+plane stays low. ``plane_up_i`` passes a two-flop synchronizer, so a new frame
+can still start on a plane in the two cycles after its bit falls. A frame
+that has started is sent whole. Every data frame is held whole in its plane's egress buffer
 before its first beat is offered, so once ``tx_plane_tvalid_o`` rises for a
 frame the frame continues with no idle beat while ``tx_plane_tready_i`` is
 high.
@@ -438,6 +445,9 @@ CC_STATE
    * - 16-19
      - service time: cycles the responder held that packet before this SACK
 
+A SACK that reflects no data packet carries zeros in bytes 8-9 and 11-19, and
+the requester takes no RTT sample from it.
+
 NETH, PETH, ERTH and EETH
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -559,7 +569,7 @@ phase.
    * - 16-19
      - byte length
    * - 20-23
-     - immediate data (Write with immediate)
+     - immediate data (responder Write with immediate), zero in requester CQEs
    * - 24-31
      - reserved
 
@@ -685,8 +695,11 @@ value in the 24-bit PSN space is allowed. The controller keeps them and sends
 them with the QP state event of the move to ready (``tx_psn`` and ``rx_psn``
 of ``qp_state_evt_t``), from which every unit loads its PSN state. A QP whose
 context has not been written since reset starts at PSN 0 in both directions.
-A context written while the QP is ready takes effect at its next move to
-ready. Each unit keeps the fields it uses; a read of table 0x00 from one unit
+A context can be written only while the QP is in reset. A ``TblQpc`` write to
+a QP in ready or error, on unit 0, on any of units 1 to 10 or broadcast, is
+refused with the ``TBL_STATUS`` error bit set and no request to any unit, so
+every unit keeps the context the QP was made ready with until its next reset.
+Each unit keeps the fields it uses; a read of table 0x00 from one unit
 returns that unit's fields and zeros elsewhere.
 
 Packets and SACKs of an earlier connection on the same QP number can still be
@@ -914,7 +927,7 @@ The global settings are plain RW registers. Each field drives the
      - 23:0
      - ``qpn_base``
      - 0x000100
-     - QPN of QP index 0
+     - QPN of QP index 0. The QPN of index i is (``qpn_base`` + i) modulo 2^24.
    * - 0x010C
      - ``GLB_TICK``
      - 15:0
@@ -978,8 +991,9 @@ The global settings are plain RW registers. Each field drives the
      - hops
 
 The settings take effect in the cycle after the write and are not
-synchronized with traffic in flight. Software changes the DSCP codepoints, the
-QPN base and the enables only while the affected traffic is stopped.
+synchronized with traffic in flight. Software changes the DSCP codepoints and
+the QPN base only while the affected traffic is stopped. ``tx_enable`` and
+``rx_enable`` are only stored and read back, and gate no traffic.
 
 Each plane p has a 32-byte slot at 0x0200 + 0x20 p with its local MAC and GID
 (``local_addr_o[p]``). All words are RW and reset to zero. Slots of planes
@@ -1086,11 +1100,11 @@ with go, write, the unit and the table. To read, it writes ``TBL_INDEX`` and a
 command without the write bit, waits until ``TBL_STATUS`` busy is clear, and
 reads the row from the staging words.
 
-The write response to ``TBL_CMD`` returns as soon as the request is placed on
-the configuration bus, and busy stays set until the answer arrives. While busy,
-a write to ``TBL_CMD``, ``TBL_INDEX`` or a staging word is refused with SLVERR,
-because the staging words are the write row on the bus and the destination of
-the read row. The error bit is cleared when a command starts and records an
+The write response to ``TBL_CMD`` returns as soon as the command has started,
+and busy stays set until the command is done. While busy,
+a write to ``TBL_CMD``, ``TBL_INDEX`` or a staging word is refused with SLVERR
+and leaves the error bit unchanged, because the staging words are the write
+row on the bus and the destination of the read row. The error bit is cleared when a command starts and records an
 error answer or a refused command.
 
 .. list-table:: Command outcomes
@@ -1117,15 +1131,21 @@ A broadcast write is meant for ``TblQpc``, whose row every unit keeps part of,
 but any table can be broadcast. Units that do not know the table answer with
 ``err``, which sets the error bit.
 
+A ``TblQpc`` write on unit 0 to 10 or 15 whose row is below ``NumQp`` first
+reads the QP's state, which keeps busy set for two cycles or more. If the QP
+is not in reset, the command ends there with the error bit set, and no unit
+receives a request and the starting PSNs are not written. Otherwise it
+proceeds as above.
+
 Controller tables
 ^^^^^^^^^^^^^^^^^
 
 The controller serves ``TblQpc`` rows 0 to ``NumQp`` - 1 and ``TblStats`` row 0
 on unit 0. Any other table or row on unit 0 completes at once with the error
 bit set. A ``TblQpc`` write, on unit 0 or broadcast on unit 15, stores words 13
-and 14 of the row, and a read on unit 0 returns them with every other bit
-zero. A ``TblQpc`` access on unit 0 keeps busy set for one cycle (write) or two
-(read).
+and 14 of the row unless it is refused, and a read on unit 0 returns them with
+every other bit zero. A ``TblQpc`` access on unit 0 keeps busy set for at
+least three cycles (write) or two (read).
  A read returns the row below
 and a write loads the four counters from staging words 0 to 3, so software can
 clear them by writing zeros. Every counter saturates at 0xFFFFFFFF. A count
@@ -1190,8 +1210,8 @@ Ordering
 The controller serializes software's writes. A write that acts downstream is
 answered only after the action has been accepted: a doorbell when the work
 engine takes it, a QP command when every unit has taken its state event (and
-the error event has been queued), a table command when its request is on the
-bus. Doorbells and QP commands also wait until any busy table command has been
+the error event has been queued), a table command when it has started.
+Doorbells and QP commands also wait until any busy table command has been
 answered, so a context written through the table path reaches its unit before
 a later doorbell or state change. A plain register write has taken effect by
 the time its response is valid.
@@ -1227,6 +1247,12 @@ the time its response is valid.
        request and a table command proceed side by side on their own buses.
    * - QP command while a table command is busy
      - waits until the table command has been answered
+   * - context write and QP command for one QP
+     - The state check of the write sees every QP command answered before
+       the ``TBL_CMD`` write, and a later QP command waits for the write to
+       finish. A write before the move to ready therefore reaches every unit
+       ahead of the state event, and one after it is refused. An error request
+       moves only a ready QP to error, so it cannot change the outcome.
    * - second table command while one is busy
      - SLVERR
    * - event queue full
@@ -1243,3 +1269,33 @@ source is never held back by a full queue, because events are dropped instead
 and the overflow bit is set. Reading ``EVT_DATA`` removes the oldest event.
 ``irq_o`` is high while the queue is not empty and ``EVT_IRQ_ENABLE`` is set.
 It follows the count combinationally from registers.
+
+A QP error event (code 1) carries the QP in its index and the cause in info
+bits 4:0 (``LUG_ERR_*`` in ``sw/lug_regs.h``).
+
+.. list-table:: QP error codes
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Code
+     - Cause
+   * - 0
+     - none, a software command to error
+   * - 1
+     - retry limit exceeded
+   * - 2
+     - resource (RNR) retry limit exceeded
+   * - 3
+     - remote access error
+   * - 4
+     - remote operation error
+   * - 5
+     - malformed WQE
+   * - 6
+     - WQE read error
+   * - 7
+     - payload read error
+   * - 8
+     - placement error
+   * - 9
+     - CQ overflow
