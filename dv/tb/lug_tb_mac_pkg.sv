@@ -25,6 +25,13 @@ package lug_tb_mac_pkg;
     bit check_reset_quiet = 1;
     // a frame once started runs with no idle beat while tready is high
     bit check_no_gaps = 1;
+    // A slow MAC takes a beat with probability take_ppm. With hold_remaining
+    // at zero or above it stops taking beats, and sets hold, once a frame
+    // under way has at most that many bytes left after its accepted beats.
+    int unsigned take_ppm = 1_000_000;
+    int hold_remaining = -1;
+    bit hold = 0;
+    lug_tb_rng take_rng = new(64'd29);
     lug_tb_frame completed[$];
     longint frames = 0;
     longint beats = 0;
@@ -69,7 +76,23 @@ package lug_tb_mac_pkg;
       held_keep = keep;
       held_last = last;
       pacer.tick();
-      ready = pacer.ready();
+      if (hold_remaining >= 0 && remaining() > 0 && remaining() <= hold_remaining) begin
+        hold = 1;
+        hold_remaining = -1;
+      end
+      ready = pacer.ready() && !hold && (take_ppm >= 1_000_000 || take_rng.chance(take_ppm));
+    endfunction
+
+    function bit in_frame();
+      return partial.size() > 0;
+    endfunction
+
+    // bytes of the frame under way not yet taken, from its IPv6 payload
+    // length; -1 before that field has been taken
+    function int remaining();
+      if (partial.size() < Ipv6Offset + 6) return -1;
+      return Ipv6Offset + Ipv6Length + int'({partial[Ipv6Offset+4], partial[Ipv6Offset+5]}) -
+          partial.size();
     endfunction
 
     local function void accept(longint now, beat_data_t data, beat_keep_t keep, logic last);
