@@ -266,8 +266,10 @@ itself, because commits of the QP made before the scheduler closed it are
 still on their way to the tracker. The work engine writes an error CQE for the
 oldest uncompleted WQE and flush CQEs for every later WQE posted before the
 flush reads the producer index, then posts a QP-flushed event. A WQE posted
-after that read gets no CQE. A later error request for a QP already in error
-does nothing.
+after that read gets no CQE. A reset of the QP is applied after that flush,
+and if the reset comes before the marker has reached the tracker, the work
+engine flushes the QP itself, with the error's code. A later error request
+for a QP already in error does nothing.
 
 A QP in error drops every packet that reaches it without an answer, so its
 peer's requester sees only losses until software puts the peer's QP in error

@@ -290,11 +290,13 @@ Errors
    * - SLVERR or DECERR on a CQE write
      - ``EvtCqError`` with info 2, and the CQ keeps running
    * - ``qp_evt`` ``QpError``
-     - fetching stops for the QP, and nothing is released
+     - fetching stops for the QP, its error code is kept in the SQ context, and
+       nothing is released
    * - ``placed_evt`` with ``flush``
      - flush sequence below
    * - ``qp_evt`` ``QpReset``
-     - the QP is no longer live, and its messages are freed with no CQE
+     - the QP is no longer live, it is flushed unless it was flushed already,
+       and its messages are freed with no CQE
 
 A CQ in error stays in error until its context is written again. The rule for
 the other QPs of an overflowed CQ is therefore simple: each QP whose next CQE
@@ -377,8 +379,14 @@ A QP state event is applied from a copy registered from the port, which
 keeps the port off the QP compares and the list, SQ and job writes. The event
 must stay on the port until its ready. ``QpReset`` clears the QP's live bit
 as it is applied, so later doorbells are dropped.
-The reset then waits until no read tag of the QP is outstanding, passes a
-reset start through the link FIFO and frees the messages left in the list. A
+The reset then waits until no read tag of the QP is outstanding and runs the
+flush sequence, with the error code kept in the SQ context. A flush start for
+a QP already flushed does nothing, so this flush writes CQEs only when the
+reset arrived before the QP's flush request. That request is no longer sent
+if the reset reaches the tracker before the error marker, because the reset
+closes the QP there. The reset then waits until its flush has left the tail,
+passes a reset start through the link FIFO and frees the messages left in the
+list. A
 ``QpReady`` for a QP whose reset has not finished is held (its ready stays low)
 until it has. ``QpReady`` and ``QpReset`` of any QP are also held while the
 flush queue holds a request, so a reset never overtakes its QP's flush and a
@@ -480,8 +488,8 @@ RAMs
      - Access
      - Organization, large build
    * - SQ context
-     - 4,096 x 95
-     - 256 x 95
+     - 4,096 x 100
+     - 256 x 100
      - read and written per SQ operation
      - four banks
    * - link row
@@ -798,6 +806,14 @@ while a walk of its QP is due, and fail when there are fewer than
 ``+late_min``. The tracker never sends such a PSN, because it ignores the SACKs
 of a closed QP.
 
+The early reset tests (``+early_reset_ppm``) send the reset of a QP in error
+0 to 20 cycles after the flush request would have been sent, and send no flush
+request, or one time in two send it beside the reset, as the tracker does
+when the reset closes the QP before or after the error marker. Every WQE must
+still get its CQE, and the tests fail when a QP reset this way has no
+``EvtQpFlushed`` at the end or when fewer than ``+early_min`` such resets
+were made. The design before the reset made its own flush fails all three.
+
 The CQE hold tests (``+cqe_hold``) run 64 QPs and hold the write address
 and data channels of the descriptor master from cycle 2,000 for the given
 number of cycles. They fail when a CQE write is taken inside the hold or
@@ -939,6 +955,9 @@ Known limits
   every free credit while others wait their turn in the fetch ring.
 * ``TblSqCtx`` of a QP that was never made ready returns RAM contents that
   were never written.
+* A flush made by a reset takes the code of the ``QpError`` event, and one
+  requested by the tracker takes the tracker's code. They differ only when the
+  tracker raised its own error for a QP already in error.
 * The error CQE status for ``ErrPlacement`` and ``ErrCqOverflow`` (local write
   and CQ overflow) goes beyond the minimum mapping, which gives them
   ``CqeStatusFlush``.

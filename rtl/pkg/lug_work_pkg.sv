@@ -47,6 +47,7 @@ package lug_work_pkg;
     logic [SqIdxW-1:0]  producer;
     logic [SqIdxW-1:0]  fetch;
     logic               stop;
+    err_code_e          code;
   } sq_row_t;
 
   // link side of a QP's message list
@@ -219,6 +220,7 @@ package lug_work_pkg;
     logic [SqIdxW-1:0] remain;
     logic              first;
     cqe_status_e       status;
+    err_code_e         code;
   } sq_ctl_t;
 
   // Init goes to both sides, Next reads a scheduler link on the link side,

@@ -114,6 +114,7 @@ module lug_work
   logic sq_ctl_done;
   logic [SqIdxW-1:0] sq_ctl_remain;
   logic [ChunkW-1:0] sq_ctl_count;
+  err_code_e sq_ctl_code;
   logic [1:0] credit_ret;
   logic [MsgCountW-1:0] credit;
   logic [NumRdIds-1:0] rd_free;
@@ -273,6 +274,7 @@ module lug_work
       .sq_done_i             (sq_ctl_done),
       .sq_remain_i           (sq_ctl_remain),
       .sq_count_i            (sq_ctl_count),
+      .sq_code_i             (sq_ctl_code),
       .list_valid_o          (list_ctl_valid),
       .list_ready_i          (list_ctl_ready),
       .list_o                (list_ctl),
@@ -370,6 +372,7 @@ module lug_work
       .ctl_done_o    (sq_ctl_done),
       .ctl_remain_o  (sq_ctl_remain),
       .ctl_count_o   (sq_ctl_count),
+      .ctl_code_o    (sq_ctl_code),
       .cfg_valid_i   (sq_cfg_valid),
       .cfg_ready_o   (sq_cfg_ready),
       .cfg_write_i   (cfg_sq_write),

@@ -30,7 +30,10 @@ module lug_work_cfg
     output logic    [SqBaseW-1:0] sq_base_o,
     output logic    [        3:0] sq_log2_o,
     input  logic                  sq_done_i,
+    // the stored error code is not in TblSqCtx
+    /* verilator lint_off UNUSEDSIGNAL */
     input  sq_row_t               sq_row_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                  sq_queued_i,
 
     // list tables, read only

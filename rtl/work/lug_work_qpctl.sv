@@ -14,7 +14,7 @@ module lug_work_qpctl
     // QP state events and flush requests
     input  logic                      qp_evt_valid_i,
     output logic                      qp_evt_ready_o,
-    // the error code comes with the flush request instead
+    // the receive PSN belongs to the responder
     /* verilator lint_off UNUSEDSIGNAL */
     input  qp_state_evt_t             qp_evt_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -35,6 +35,7 @@ module lug_work_qpctl
     input  logic                 sq_done_i,
     input  logic    [SqIdxW-1:0] sq_remain_i,
     input  logic    [ChunkW-1:0] sq_count_i,
+    input  err_code_e            sq_code_i,
 
     // list pipeline
     output logic                      list_valid_o,
@@ -131,6 +132,7 @@ module lug_work_qpctl
   logic [QpW-1:0] evt_qp_q;
   qp_state_e evt_state_q;
   logic [PsnW-1:0] evt_psn_q;
+  err_code_e evt_code_q;
 
   // job queue, searched by QP so that a QP is not made ready under its own reset
   job_t job_q[JobDepth];
@@ -186,6 +188,7 @@ module lug_work_qpctl
       evt_qp_q    <= qp_evt_i.qp;
       evt_state_q <= qp_evt_i.state;
       evt_psn_q   <= qp_evt_i.tx_psn;
+      evt_code_q  <= qp_evt_i.code;
     end
   end
 
@@ -295,6 +298,8 @@ module lug_work_qpctl
   logic fence_q;
   logic job_sq;
   logic job_list;
+  logic reset_flush_q;
+  logic flushing;
 
   // a flush tag is free again only when its tail entry has left
   logic tail_push;
@@ -324,6 +329,7 @@ module lug_work_qpctl
       sq_o = '0;
       sq_o.qp = evt_qp_q;
       sq_o.op = evt_ready ? SqCtlInit : SqCtlStop;
+      sq_o.code = evt_code_q;
     end
   end
 
@@ -343,9 +349,12 @@ module lug_work_qpctl
     end
   end
 
+  // a reset first flushes its QP, which does nothing if the QP was flushed already
+  assign flushing = !active_q.reset || reset_flush_q;
+
   always_comb begin
     start_o = '0;
-    start_o.kind = active_q.reset ? LinkReset : LinkFlush;
+    start_o.kind = flushing ? LinkFlush : LinkReset;
     start_o.qp = active_q.qp;
   end
 
@@ -408,6 +417,7 @@ module lug_work_qpctl
       remain_q <= '0;
       first_q <= 1'b0;
       fence_q <= 1'b0;
+      reset_flush_q <= 1'b0;
     end else begin
       if (fence_done_i) begin
         fence_q <= 1'b1;
@@ -417,6 +427,7 @@ module lug_work_qpctl
           if (job_pop) begin
             active_q <= job_q[job_rd_q];
             fence_q  <= 1'b0;
+            reset_flush_q <= job_q[job_rd_q].reset;
             // a reset waits until no read of the QP can still link a message,
             // and a flush until the completions already placed are written
             state_q  <= job_q[job_rd_q].reset ? StDrain : StWalks;
@@ -430,7 +441,7 @@ module lug_work_qpctl
         // a reset also waits for the flushes still in the tail
         StDrain: begin
           if (!qp_busy_i && tail_count == '0) begin
-            state_q <= StStart;
+            state_q <= reset_flush_q ? StWalks : StStart;
           end
         end
         StStart: begin
@@ -452,8 +463,9 @@ module lug_work_qpctl
         // one when that one belongs to the current chain, and is the chain head
         // otherwise. It is read before anything is freed.
         StCplWait: begin
-          if (cpl_start_done_i && !active_q.reset && was_flushed_q) begin
-            state_q <= StIdle;
+          if (cpl_start_done_i && flushing && was_flushed_q) begin
+            reset_flush_q <= 1'b0;
+            state_q <= active_q.reset ? StDrain : StIdle;
           end else if (cpl_start_done_i) begin
             msg_q <= cpl_start_head_i;
             left_q <= cpl_start_count_i;
@@ -520,14 +532,14 @@ module lug_work_qpctl
         end
         StHeld: begin
           if (!held_valid_q) begin
-            state_q <= active_q.reset ? StIdle : StInfo;
+            state_q <= flushing ? StInfo : StIdle;
           end else if (list_ready_i && !front_list) begin
             state_q <= StHeldWait;
           end
         end
         StHeldWait: begin
           if (list_done_i) begin
-            state_q <= active_q.reset ? StIdle : StInfo;
+            state_q <= flushing ? StInfo : StIdle;
           end
         end
         StInfo: begin
@@ -540,6 +552,10 @@ module lug_work_qpctl
             remain_q <= sq_remain_i;
             first_q  <= 1'b1;
             state_q  <= StFence;
+            // no flush request came, so the code is the one of the QP's error event
+            if (active_q.reset) begin
+              active_q.code <= sq_code_i;
+            end
           end
         end
         StFence: begin
@@ -564,7 +580,8 @@ module lug_work_qpctl
         end
         StTags: begin
           if (tail_push_ready) begin
-            state_q <= StIdle;
+            reset_flush_q <= 1'b0;
+            state_q <= active_q.reset ? StDrain : StIdle;
           end
         end
         default: state_q <= StIdle;

@@ -21,6 +21,7 @@ module lug_work_sq
     output logic                 ctl_done_o,
     output logic    [SqIdxW-1:0] ctl_remain_o,
     output logic    [ChunkW-1:0] ctl_count_o,
+    output err_code_e            ctl_code_o,
 
     // configuration
     input  logic                  cfg_valid_i,
@@ -68,6 +69,7 @@ module lug_work_sq
     logic [SqIdxW-1:0] remain;
     logic              first;
     cqe_status_e       status;
+    err_code_e         code;
   } op_t;
 
   // doorbell skid
@@ -161,6 +163,7 @@ module lug_work_sq
         start_op.remain = ctl_i.remain;
         start_op.first = ctl_i.first;
         start_op.status = ctl_i.status;
+        start_op.code = ctl_i.code;
         case (ctl_i.op)
           SqCtlInit: start_op.op = OpInit;
           SqCtlStop: start_op.op = OpStop;
@@ -311,9 +314,11 @@ module lug_work_sq
         s1_row.producer = '0;
         s1_row.fetch = '0;
         s1_row.stop = 1'b0;
+        s1_row.code = ErrNone;
       end
       OpStop: begin
         s1_row.stop = 1'b1;
+        s1_row.code = s1_q.code;
       end
       OpFlushInfo: begin
         s1_row.stop = 1'b1;
@@ -398,6 +403,7 @@ module lug_work_sq
 
   assign ctl_done_o = s2_valid_q && s2_op_q inside {OpFlushInfo, OpFlushRead};
   assign ctl_remain_o = s2_remain_q;
+  assign ctl_code_o = s2_row_q.code;
   assign ctl_count_o = s2_issue_q ? s2_count_q : '0;
 
   assign cfg_done_o = s2_valid_q && s2_op_q inside {OpCfgWrite, OpCfgRead};

@@ -41,6 +41,14 @@ module tb_lug_work;
   // start, and the starts the test must see held behind a walk of their QP
   int late_placed_ppm = int'(plusarg_int("late_placed_ppm", 0));
   int late_min = int'(plusarg_int("late_min", 0));
+  // chance per flush that the reset follows the error within 20 cycles, before
+  // the tracker has seen the error marker, so no flush request comes (or, one
+  // time in two, it comes beside the reset); the resets of this kind the test
+  // must see
+  int early_reset_ppm = int'(plusarg_int("early_reset_ppm", 0));
+  int early_min = int'(plusarg_int("early_min", 0));
+  int early_resets = 0;
+  int early_flushed = 0;
   // the last CQ is configured only after the QPs are ready, and a responder
   // record aimed at it follows the context write at the ports by one cycle,
   // so that its job reads the CQ right behind the write
@@ -399,6 +407,10 @@ module tb_lug_work;
   bit tb_live[MaxSlots];
   bit eager[MaxSlots];
   bit reborn[MaxSlots];
+  bit early[MaxSlots];
+  bit early_sent[MaxSlots];
+  bit early_taken[MaxSlots];
+  longint early_at[MaxSlots];
   bit force_offer;
   bit resp_force;
   bit db_offer;
@@ -496,6 +508,9 @@ module tb_lug_work;
       cqes_written[s] = 0;
       tb_live[s] = 0;
       reborn[s] = 0;
+      early[s] = 0;
+      early_sent[s] = 0;
+      early_taken[s] = 0;
     end
     for (int c = 0; c < NumTbCqs; c++) begin
       cq_prod[c] = 0;
@@ -1253,6 +1268,12 @@ module tb_lug_work;
         wait_next[s] = 0;
       end
       default: begin
+        if (early[s]) begin
+          // the QP is remade once its flush has ended
+          tb_live[s] = 0;
+          early_taken[s] = 1;
+          return;
+        end
         state[s] = QpResetting;
         state_time[s] = cycle;
         tb_live[s] = 0;
@@ -1279,7 +1300,7 @@ module tb_lug_work;
       if (!u_mem.error_rules[k].fired && u_mem.error_rules[k].low == sq_base[s])
         u_mem.error_rules.delete(k);
     end
-    qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpError, code: ErrNone, tx_psn: '0, rx_psn: '0});
+    qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpError, code: code, tx_psn: '0, rx_psn: '0});
   endfunction
 
   function automatic bit placed_pending(int s);
@@ -1394,7 +1415,10 @@ module tb_lug_work;
               ok_until[s] = k;
               flush_until[s] = rung[s];
               while (posted[s].size() > rung[s]) void'(posted[s].pop_back());
-              if (tight_flush) begin
+              early[s] = early_reset_ppm > 0 && rng.chance(early_reset_ppm);
+              if (early[s]) begin
+                early_at[s] = cycle + longint'(rng.below(21));
+              end else if (tight_flush) begin
                 // right behind the QP's own placed-through PSNs, ahead of other QPs
                 automatic int at = placed_offer ? 1 : 0;
                 for (int m = 0; m < placed_q.size(); m++)
@@ -1409,12 +1433,34 @@ module tb_lug_work;
               end
               state[s] = QpFlushing;
               state_time[s] = cycle;
-              late_armed[s] = late_placed_ppm > 0 && placed_psn[s] < next_psn[s] &&
+              late_armed[s] = !early[s] && late_placed_ppm > 0 && placed_psn[s] < next_psn[s] &&
                   rng.chance(late_placed_ppm);
             end
           end
+          QpFlushing: begin
+            if (early[s] && !early_sent[s] && cycle >= early_at[s]) begin
+              qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
+              early_sent[s] = 1;
+              early_resets++;
+              if (rng.chance(500_000))
+                placed_q.insert(placed_offer ? 1 : 0, '{qp: QpW'(qp_id[s]), flush: 1'b1,
+                                                        code: flush_code[s], placed_psn: '0});
+            end
+          end
           QpFlushed: begin
-            if (cycle > state_time[s] + 30 && !late_armed[s] && !placed_pending(s)) begin
+            if (early[s]) begin
+              if (early_taken[s] && !placed_pending(s)) begin
+                early[s] = 0;
+                early_sent[s] = 0;
+                early_taken[s] = 0;
+                early_flushed++;
+                fresh_qp(s);
+                reborn[s] = 1;
+                cfg_push(qpc_write(s), 1000 + s);
+                state[s] = QpConfiguring;
+                state_time[s] = cycle;
+              end
+            end else if (cycle > state_time[s] + 30 && !late_armed[s] && !placed_pending(s)) begin
               qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
               state[s] = QpResetting;
               fresh_qp(s);
@@ -1908,6 +1954,16 @@ module tb_lug_work;
         fail("the overflowed CQ is not full");
     end
     if (errors_injected != 0) $display("%0d QP errors injected", errors_injected);
+    if (early_reset_ppm > 0) begin
+      $display("%0d resets right behind their error, %0d of them flushed", early_resets,
+               early_flushed);
+      if (early_flushed != early_resets)
+        fail($sformatf("%0d QPs reset right behind their error were never flushed",
+                       early_resets - early_flushed));
+      if (early_resets < early_min)
+        fail($sformatf("%0d resets right behind their error, fewer than %0d", early_resets,
+                       early_min));
+    end
     $display("longest wait of placed_evt for ready: %0d cycles", placed_wait_longest);
     if (cqe_hold != 0) begin
       $display("CQE hold: %0d cycles with a write waiting, %0d transfers taken inside", cqe_hold_waiting,
