@@ -264,8 +264,9 @@ consumer, so a ring of ``2^log2`` entries holds ``2^log2 - 1`` CQEs.
 
 Every CQE is one 32-byte beat (``awsize`` 5, ``awlen`` 0, all strobes) on AXI
 ID 0, and address and data are offered together, so CQEs reach memory in the
-order they were decided. The unit keeps up to 32 writes awaiting their
-response. Write responses pass a two-entry skid buffer, so ``bready`` comes
+order they were decided. The unit keeps up to 256 writes awaiting their
+response, in a RAM FIFO, which covers 0.31 CQEs per cycle at a write response
+latency of 510 cycles with room to spare. Write responses pass a two-entry skid buffer, so ``bready`` comes
 from a flop and a response is matched one cycle after it is taken. The CQN in a CQE is ``qpn_base + QP index``.
 
 Errors

@@ -58,7 +58,8 @@ module lug_work_cq_write
     output logic write_error_o
 );
 
-  localparam int unsigned BDepth = 32;
+  // enough for a CQE every three cycles at the host memory's write latency
+  localparam int unsigned BDepth = 256;
   localparam int unsigned BCountW = $clog2(BDepth + 1);
   localparam logic [11:0] InfoOverflow = 12'd1;
   localparam logic [11:0] InfoWriteError = 12'd2;
@@ -236,7 +237,7 @@ module lug_work_cq_write
   assign m_axi_wlast_o = 1'b1;
 
   // writes awaiting their response, in order on one ID
-  lug_fifo #(
+  lug_fifo_ram #(
       .Depth(BDepth),
       .Width(PendingW)
   ) u_pending (
