@@ -468,6 +468,11 @@ task automatic test_throughput(int payload);
   quick_setup();
   u_top.u_host_mem_a.cfg.read_latency = 510;
   u_top.u_host_mem_b.cfg.read_latency = 510;
+  // write response latencies, after the last W beat
+  u_top.u_desc_mem_a.cfg.write_latency = int'(plusarg_int("desc_write_latency", 20));
+  u_top.u_desc_mem_b.cfg.write_latency = int'(plusarg_int("desc_write_latency", 20));
+  u_top.u_host_mem_a.cfg.write_latency = int'(plusarg_int("host_write_latency", 20));
+  u_top.u_host_mem_b.cfg.write_latency = int'(plusarg_int("host_write_latency", 20));
   u_top.u_fabric.model.default_cfg.delay = fabric_delay;
   start();
   for (int qp = 0; qp < qps; qp++) setup_pair(qp, mtu, 0);
