@@ -1897,8 +1897,8 @@ module tb_lug_work;
                                               (race_test || hold_test || hazard_test) ? 2 : 30));
     u_mem.cfg.read_jitter = int'(plusarg_int("mem_jitter",
                                              (race_test || hold_test || hazard_test) ? 8 : 60));
-    u_mem.cfg.write_latency = 10;
-    u_mem.cfg.write_jitter = 20;
+    u_mem.cfg.write_latency = int'(plusarg_int("mem_write_latency", 10));
+    u_mem.cfg.write_jitter = int'(plusarg_int("mem_write_jitter", 20));
     u_mem.cfg.interleave = 1;
     u_mem.cfg.backpressure(mem_ready_ppm);
     u_mem.rng.set_seed(rng.next());
