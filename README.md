@@ -136,7 +136,7 @@ runs them on two more seeds.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles | 0.97, control frames at most 3% | 0.999 (a to b), 1.000 (b to a), control 1.7% each way; worst of seeds 22 and 32 0.999 | `make test` (`top_throughput_4096`), `make perf` (`top_throughput_4096_s2`, `_s3`) |
+| aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles, reads of both AXI masters answered after 510 cycles and writes after 20 | 0.97, control frames at most 3% | 0.999 (a to b), 1.000 (b to a), control 1.7% each way; worst of seeds 22 and 32 0.999 | `make test` (`top_throughput_4096`), `make perf` (`top_throughput_4096_s2`, `_s3`) |
 | same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.998, control 2.3% each way; worst of seeds 23 and 33 0.997 | `make test` (`top_throughput_1024`), `make perf` (`top_throughput_1024_s2`, `_s3`) |
 | same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.991, control 2.6% each way; worst of seeds 24 and 34 0.991 | `make test` (`top_throughput_256`), `make perf` (`top_throughput_256_s2`, `_s3`) |
 | NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 60 cycles | `make test` (`top_nack_latency`) |
