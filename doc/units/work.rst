@@ -837,13 +837,15 @@ The following was run on this design, with the results given.
 
    * - Run
      - Result
-   * - the 34 tests of ``dv/unit/work/tests.txt`` in the simulator, both
+   * - the 45 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
        16 QPs, a burst of 64 flushes, malformed WQE, WQE read error, CQ
        overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
-       window, the hazard tests, the rate tests, a random initial state)
-     - 34 passed; the longest wait of ``placed_evt`` in the flush burst
-       tests is 12 and 13 cycles
+       window, the hazard tests, the rate tests with reads and with CQE writes
+       at 510 cycles, a random initial state, the CQE hold, the first CQ, late
+       placed-through PSNs, resets right behind the error)
+     - 45 passed; the longest wait of ``placed_evt`` in the flush burst
+       tests is 6 and 12 cycles
    * - the same 34 tests with the list order assertion, and the four added
        tests (first CQ in both builds, late placed-through PSNs on seeds 3
        and 2)
