@@ -264,8 +264,9 @@ consumer, so a ring of ``2^log2`` entries holds ``2^log2 - 1`` CQEs.
 
 Every CQE is one 32-byte beat (``awsize`` 5, ``awlen`` 0, all strobes) on AXI
 ID 0, and address and data are offered together, so CQEs reach memory in the
-order they were decided. The unit keeps up to 32 writes awaiting their
-response. Write responses pass a two-entry skid buffer, so ``bready`` comes
+order they were decided. The unit keeps up to 256 writes awaiting their
+response, in a RAM FIFO, which covers 0.31 CQEs per cycle at a write response
+latency of 510 cycles with room to spare. Write responses pass a two-entry skid buffer, so ``bready`` comes
 from a flop and a response is matched one cycle after it is taken. The CQN in a CQE is ``qpn_base + QP index``.
 
 Errors
@@ -290,11 +291,13 @@ Errors
    * - SLVERR or DECERR on a CQE write
      - ``EvtCqError`` with info 2, and the CQ keeps running
    * - ``qp_evt`` ``QpError``
-     - fetching stops for the QP, and nothing is released
+     - fetching stops for the QP, its error code is kept in the SQ context, and
+       nothing is released
    * - ``placed_evt`` with ``flush``
      - flush sequence below
    * - ``qp_evt`` ``QpReset``
-     - the QP is no longer live, and its messages are freed with no CQE
+     - the QP is no longer live, it is flushed unless it was flushed already,
+       and its messages are freed with no CQE
 
 A CQ in error stays in error until its context is written again. The rule for
 the other QPs of an overflowed CQ is therefore simple: each QP whose next CQE
@@ -377,8 +380,14 @@ A QP state event is applied from a copy registered from the port, which
 keeps the port off the QP compares and the list, SQ and job writes. The event
 must stay on the port until its ready. ``QpReset`` clears the QP's live bit
 as it is applied, so later doorbells are dropped.
-The reset then waits until no read tag of the QP is outstanding, passes a
-reset start through the link FIFO and frees the messages left in the list. A
+The reset then waits until no read tag of the QP is outstanding and runs the
+flush sequence, with the error code kept in the SQ context. A flush start for
+a QP already flushed does nothing, so this flush writes CQEs only when the
+reset arrived before the QP's flush request. That request is no longer sent
+if the reset reaches the tracker before the error marker, because the reset
+closes the QP there. The reset then waits until its flush has left the tail,
+passes a reset start through the link FIFO and frees the messages left in the
+list. A
 ``QpReady`` for a QP whose reset has not finished is held (its ready stays low)
 until it has. ``QpReady`` and ``QpReset`` of any QP are also held while the
 flush queue holds a request, so a reset never overtakes its QP's flush and a
@@ -465,7 +474,9 @@ Throughput
 With 64 QPs and every input offered each cycle, the ``work_rate_cycle`` test
 measured 0.388 requester completions per cycle, with responder records at 0.15
 per cycle, against the 0.30 it requires (``make test``). The ``work_rate`` test
-(64 QPs, 510 cycles of read latency) measured 0.398.
+(64 QPs, 510 cycles of read latency) measured 0.398, and
+``work_rate_late_write`` (CQE write responses also at 510 cycles) 0.3975 in
+both builds.
 
 RAMs
 ----
@@ -480,8 +491,8 @@ RAMs
      - Access
      - Organization, large build
    * - SQ context
-     - 4,096 x 95
-     - 256 x 95
+     - 4,096 x 100
+     - 256 x 100
      - read and written per SQ operation
      - four banks
    * - link row
@@ -772,7 +783,10 @@ messages in batches (``+placed_ppm``) and also fail when fewer than
 are seen. The rate tests offer every input
 each cycle on 48 or 64 QPs, with responder records at 0.15 per cycle, and fail
 when fewer than ``+perf_target_ppm`` requester completions per million cycles
-are written in the second half of the run. The flush burst tests
+are written in the second half of the run. The late write rate tests
+(``work_rate_late_write`` in both builds) answer reads and CQE writes after
+510 cycles and require 0.31 requester completions per cycle. They measured
+0.0612 per cycle with 32 writes awaiting their response, and fail so. The flush burst tests
 (``+flush_burst``) put 64 of 64 QPs (56 of 64 in the small build) in error in
 one cycle with a descriptor read latency of 510 cycles, and fail when a
 placed-through PSN or flush request waits ``+placed_wait_max`` (64) cycles for
@@ -798,6 +812,14 @@ while a walk of its QP is due, and fail when there are fewer than
 ``+late_min``. The tracker never sends such a PSN, because it ignores the SACKs
 of a closed QP.
 
+The early reset tests (``+early_reset_ppm``) send the reset of a QP in error
+0 to 20 cycles after the flush request would have been sent, and send no flush
+request, or one time in two send it beside the reset, as the tracker does
+when the reset closes the QP before or after the error marker. Every WQE must
+still get its CQE, and the tests fail when a QP reset this way has no
+``EvtQpFlushed`` at the end or when fewer than ``+early_min`` such resets
+were made. The design before the reset made its own flush fails all three.
+
 The CQE hold tests (``+cqe_hold``) run 64 QPs and hold the write address
 and data channels of the descriptor master from cycle 2,000 for the given
 number of cycles. They fail when a CQE write is taken inside the hold or
@@ -815,13 +837,15 @@ The following was run on this design, with the results given.
 
    * - Run
      - Result
-   * - the 34 tests of ``dv/unit/work/tests.txt`` in the simulator, both
+   * - the 45 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
        16 QPs, a burst of 64 flushes, malformed WQE, WQE read error, CQ
        overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
-       window, the hazard tests, the rate tests, a random initial state)
-     - 34 passed; the longest wait of ``placed_evt`` in the flush burst
-       tests is 12 and 13 cycles
+       window, the hazard tests, the rate tests with reads and with CQE writes
+       at 510 cycles, a random initial state, the CQE hold, the first CQ, late
+       placed-through PSNs, resets right behind the error)
+     - 45 passed; the longest wait of ``placed_evt`` in the flush burst
+       tests is 6 and 12 cycles
    * - the same 34 tests with the list order assertion, and the four added
        tests (first CQ in both builds, late placed-through PSNs on seeds 3
        and 2)
@@ -939,6 +963,9 @@ Known limits
   every free credit while others wait their turn in the fetch ring.
 * ``TblSqCtx`` of a QP that was never made ready returns RAM contents that
   were never written.
+* A flush made by a reset takes the code of the ``QpError`` event, and one
+  requested by the tracker takes the tracker's code. They differ only when the
+  tracker raised its own error for a QP already in error.
 * The error CQE status for ``ErrPlacement`` and ``ErrCqOverflow`` (local write
   and CQ overflow) goes beyond the minimum mapping, which gives them
   ``CqeStatusFlush``.
