@@ -374,8 +374,8 @@ Plane egress
 Each plane has a data queue of 8 KB (``EgressLines``, 64 lines large, 128
 small), a control queue of two frames and an ICRC queue of two. Lines enter
 at ``DpW`` bits and leave as 256-bit beats, the last beat of a frame partial
-with ``tkeep`` contiguous from lane 0. Beats leave through a skid buffer, so
-every ``tx_*`` output comes from a register.
+with ``tkeep`` contiguous from lane 0. Beats leave through a port register
+with one spare entry behind it, so every ``tx_*`` output comes from a register.
 
 At each frame boundary the egress picks:
 
@@ -383,12 +383,15 @@ At each frame boundary the egress picks:
 2. otherwise the oldest data frame, from the cycle its last line enters the
    queue.
 
-A frame that has been offered to the plane is finished under the plane's
-handshake. While ``plane_up_i`` is low, frames are not offered: control frames
-are dropped one per cycle and data lines one per cycle, including lines of a
-frame still arriving, and each dropped frame is counted. The shared pipeline
-therefore never waits on a plane that is down, unless a frame was already
-offered when the link went down and the MAC stops taking it.
+A frame whose first beat has reached the port register is finished under the
+plane's handshake. While ``plane_up_i`` is low, no frame is started: control
+frames are dropped one per cycle and data lines one per cycle, including lines
+of a frame still arriving, and each dropped frame is counted. A frame whose
+first beat is still in the spare entry behind a stalled port when
+``plane_up_i`` falls is taken back and dropped in the same way, and that beat
+is not counted in the bytes sent. The shared pipeline therefore never waits on
+a plane that is down, unless the MAC stops taking the frame that was at the
+port when the link went down.
 
 Plane backlog
 ~~~~~~~~~~~~~
@@ -567,7 +570,8 @@ Besides the held payload of every output channel, the framer asserts:
 
 Covers record back-to-back frames, the two-line first beat, the ICRC spilling
 into a beat of its own, a control frame between data frames, a control frame
-waiting for its ICRC and a dropped data frame.
+waiting for its ICRC, a dropped data frame and a first beat taken back from
+the spare entry.
 
 Verification
 ------------
@@ -622,8 +626,15 @@ reset.
      - a slow plane 0 with whole data frames queued as control frames
        arrive. A data frame may not start once a control frame could be
        queued, and some control frame must overtake an older data frame.
+   * - ``txdp_linkdrop``, ``_small``
+     - two QPs on every plane, with control frames. Eighty times, the MAC of
+       plane 1 takes beats with probability 0.3, holds ``tready`` low in
+       mid-frame, its link falls 1 to 30 cycles later, and the MAC takes
+       beats again 30 to 400 cycles after that with the link still down.
+       The sinks of every mode fail a frame whose first beat reaches the
+       port after a cycle in which the plane was down.
 
-All fourteen tests pass in the simulator. Before the fill reports and the
+All sixteen tests pass in the simulator. Before the fill reports and the
 owner tags were added, the testbench was built with Verilator (``--binary --timing --assert``) for both builds and passed the
 random, planedown, preempt and 256-byte back-to-back modes there. The frames of
 one random run of the large build (411 frames) and one plane-down run of the
@@ -687,8 +698,8 @@ Known limits
   at zero, so every other plane with a backlog is reported high and the path
   manager no longer balances the planes. Control frames are not counted in
   the backlog.
-* A plane that goes down while a frame is offered finishes that frame under
-  the MAC's handshake. A MAC that then holds ``tready`` low stalls the plane's
+* A plane that goes down while a frame is at its port finishes that frame
+  under the MAC's handshake. A MAC that then holds ``tready`` low stalls the plane's
   queue and, once it is full, the shared datapath.
 * A resident retransmit reads its lines whether or not they were ever
   fetched. It relies on the scheduler, which makes a retransmit resident only

@@ -1,7 +1,7 @@
 `include "lug_assert.svh"
 
-// A frame already offered to the plane is finished under the MAC's handshake
-// even if the plane goes down meanwhile.
+// A frame whose first beat has reached the port is finished under the MAC's
+// handshake even if the plane goes down meanwhile.
 module lug_framer_egress
   import lug_cfg_pkg::*;
   import lug_pkg::*;
@@ -110,7 +110,7 @@ module lug_framer_egress
   // already at the head
   assign data_avail = whole_q != '0 || (line_valid_i && line_i.last);
 
-  // frame selection, held once offered to the plane. A queued control frame
+  // frame selection, held once its first beat is taken. A queued control frame
   // wins the boundary even while its ICRC is still on the way, and waits.
   egress_mode_e mode_q;
   egress_mode_e mode;
@@ -162,13 +162,14 @@ module lug_framer_egress
       (PlaneByteW + 1)'(ctrl_left);
   assign ctrl_end = ctrl_left <= (CtrlLenW + 1)'(PlaneBytes);
 
-  // plane output, registered through a skid
+  // plane output
   plane_beat_t out_beat;
   logic out_valid;
   logic out_ready;
   logic [PlaneByteW:0] beat_bytes;
   logic beat_take;
   logic frame_end;
+  logic frame_first;
 
   always_comb begin
     out_valid = 1'b0;
@@ -194,25 +195,62 @@ module lug_framer_egress
 
   assign beat_take = out_valid && out_ready;
   assign frame_end = beat_take && out_beat.last;
+  assign frame_first = beat_take && mode_q == ModeIdle;
 
-  plane_beat_t tx_beat;
+  // port register and one spare entry, so every tx_* output comes from a register
+  logic port_valid_q;
+  plane_beat_t port_beat_q;
+  logic spare_valid_q;
+  logic spare_first_q;
+  plane_beat_t spare_beat_q;
+  logic out_ready_q;
+  logic port_free;
+  logic withdraw;
+  logic withdraw_q;
 
-  lug_skid #(
-      .Width($bits(plane_beat_t))
-  ) u_out_skid (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (out_valid),
-      .in_ready_o (out_ready),
-      .in_data_i  (out_beat),
-      .out_valid_o(tx_tvalid_o),
-      .out_ready_i(tx_tready_i),
-      .out_data_o (tx_beat)
-  );
+  // A frame whose first beat is still in the spare entry has not reached the port, so it is
+  // taken back when the link goes down and then dropped like any queued frame.
+  assign withdraw = spare_valid_q && spare_first_q && !plane_up_i;
+  assign port_free = tx_tready_i || !port_valid_q;
+  assign out_ready = out_ready_q;
 
-  assign tx_tdata_o = tx_beat.data;
-  assign tx_tkeep_o = tx_beat.keep;
-  assign tx_tlast_o = tx_beat.last;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_valid_q  <= 1'b0;
+      spare_valid_q <= 1'b0;
+      spare_first_q <= 1'b0;
+      out_ready_q   <= 1'b0;
+      withdraw_q    <= 1'b0;
+    end else begin
+      if (port_free) begin
+        port_valid_q  <= (spare_valid_q && !withdraw) || beat_take;
+        spare_valid_q <= 1'b0;
+        out_ready_q   <= 1'b1;
+      end else if (beat_take) begin
+        spare_valid_q <= 1'b1;
+        spare_first_q <= frame_first;
+        out_ready_q   <= 1'b0;
+      end else begin
+        spare_valid_q <= spare_valid_q && !withdraw;
+        out_ready_q   <= !spare_valid_q || withdraw;
+      end
+      withdraw_q <= withdraw;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_free) begin
+      port_beat_q <= spare_valid_q ? spare_beat_q : out_beat;
+    end
+    if (!port_free && beat_take) begin
+      spare_beat_q <= out_beat;
+    end
+  end
+
+  assign tx_tvalid_o = port_valid_q;
+  assign tx_tdata_o  = port_beat_q.data;
+  assign tx_tkeep_o  = port_beat_q.keep;
+  assign tx_tlast_o  = port_beat_q.last;
 
   // drops while the plane is down
   logic drop_ctrl;
@@ -230,14 +268,18 @@ module lug_framer_egress
       mode_q <= ModeIdle;
       sub_q  <= '0;
     end else begin
-      if (frame_end) begin
+      if (withdraw) begin
         mode_q <= ModeIdle;
-      end else if (out_valid) begin
+      end else if (frame_end) begin
+        mode_q <= ModeIdle;
+      end else if (beat_take) begin
         mode_q <= mode;
       end else if (drop_line) begin
         mode_q <= line_head.last ? ModeIdle : ModeDrop;
       end
-      if (beat_take) begin
+      if (withdraw) begin
+        sub_q <= '0;
+      end else if (beat_take) begin
         sub_q <= (mode == ModeData ? data_line_end : ctrl_end) ? '0 : sub_q + 1'b1;
       end
     end
@@ -263,8 +305,12 @@ module lug_framer_egress
     end
   end
 
-  // statistics
+  // statistics, less the first beat of a frame taken back
   plane_stats_t stats_q;
+  logic signed [PlaneByteW+1:0] bytes_delta;
+
+  assign bytes_delta = (beat_take ? (PlaneByteW + 2)'(beat_bytes) : '0) -
+      (withdraw_q ? (PlaneByteW + 2)'(PlaneBytes) : '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,14 +318,13 @@ module lug_framer_egress
     end else begin
       stats_q.data_frames <= stats_q.data_frames + 64'(frame_end && mode == ModeData);
       stats_q.ctrl_frames <= stats_q.ctrl_frames + 64'(frame_end && mode == ModeCtrl);
-      stats_q.bytes <= stats_q.bytes + (beat_take ? 64'(beat_bytes) : 64'd0);
+      stats_q.bytes <= stats_q.bytes + 64'(bytes_delta);
       stats_q.drops <= stats_q.drops + 64'(drop_ctrl || (drop_line && line_head.last));
     end
   end
 
   assign stats_o = stats_q;
 
-  `LUG_ASSERT_HANDSHAKE(beat_hold, out_valid, out_ready, out_beat)
   `LUG_ASSERT_HANDSHAKE(tx_hold, tx_tvalid_o, tx_tready_i, {tx_tdata_o, tx_tkeep_o, tx_tlast_o})
   `LUG_ASSERT(line_push_room, !line_valid_i || line_ready)
   `LUG_ASSERT(ctrl_push_room, !ctrl_valid_i || ctrl_ready)
@@ -287,6 +332,9 @@ module lug_framer_egress
   `LUG_ASSERT(icrc_follows_frame, !icrc_head_valid || ctrl_head_valid)
   `LUG_ASSERT(whole_in_range, 32'(whole_q) <= 32'(line_count))
   `LUG_ASSERT(no_gap_in_frame, mode_q != ModeData || line_head_valid)
+  `LUG_ASSERT(spare_only_when_stalled, !spare_valid_q || port_valid_q)
+  `LUG_ASSERT(first_beat_whole, !frame_first || (!out_beat.last && out_beat.keep == '1))
+  `LUG_ASSERT(withdraw_only_first, !withdraw || mode_q != ModeDrop)
   `LUG_ASSERT(line_not_empty, !line_head_valid || line_head.bytes != '0)
   `LUG_ASSERT(
       ctrl_len_range,
@@ -296,5 +344,6 @@ module lug_framer_egress
   `LUG_COVER(ctrl_waits_icrc, mode == ModeCtrl && !ctrl_avail)
   `LUG_COVER(ctrl_between_data, $past(frame_end && mode == ModeData) && mode == ModeCtrl)
   `LUG_COVER(drop_data_frame, drop_line && line_head.last)
+  `LUG_COVER(first_beat_withdrawn, withdraw)
 
 endmodule

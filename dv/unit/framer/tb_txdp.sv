@@ -319,6 +319,13 @@ module tb_txdp;
   bit allow_skip[NumPlanes];
   int down_plane = 1;
 
+  // link failures under a stalled MAC
+  int link_episodes = int'(plusarg_int("episodes", 80));
+  bit mac_hold = 0;
+  bit mid_frame[NumPlanes];
+  int late_offers = 0;
+  int episodes_done = 0;
+
   // datapath activity
   longint emit_cycles[$];
   real min_load = real'(plusarg_int("min_load_permille", 0)) / 1000.0;
@@ -552,7 +559,8 @@ module tb_txdp;
   task automatic gen_command(bit b2b, int index, int my_epoch);
     tx_cmd_t c = '0;
     int len;
-    int choice = b2b ? 0 : rng.below(100);
+    bit linkdrop = mode == "linkdrop";
+    int choice = b2b || linkdrop ? 0 : rng.below(100);
     longint unsigned addr;
     bit error_cmd = 0;
     int lines;
@@ -596,7 +604,8 @@ module tb_txdp;
     end
 
     len = pick_len(b2b);
-    if (!b2b && err_every > 0 && err_pages < 64 && rng.below(err_every) == 0 && len > 0) begin
+    if (!b2b && !linkdrop && err_every > 0 && err_pages < 64 && rng.below(err_every) == 0 &&
+        len > 0) begin
       error_cmd = 1;
       addr = ErrBase + 64'(err_pages) * 8192 + 64'(rng.below(4096));
       err_pages++;
@@ -634,11 +643,12 @@ module tb_txdp;
     c.lap = LapW'(alloc_abs / PbufLines);
     c.lines = (LineW + 1)'(lines);
     c.ts = now;
-    c.no_path = !b2b && rng.chance(40_000);
+    c.no_path = !b2b && !linkdrop && rng.chance(40_000);
     c.path = PathW'(rng.next());
     c.ev = 16'(rng.next());
     c.plane = b2b ? PlaneIdxW'(index % NumPlanes) : PlaneIdxW'(rng.below(NumPlanes));
     if (mode == "preempt") c.plane = '0;
+    if (linkdrop) c.qp = QpW'(rng.below(2));
     if (plane_failed && c.plane == PlaneIdxW'(down_plane)) c.no_path = 1'b1;
 
     // a lost packet goes again from the host once its plane is back
@@ -757,7 +767,7 @@ module tb_txdp;
         plane_up[down_plane] <= 1'b1;
       end
       gen_command(b2b, n, my_epoch);
-      if (mode == "random" || mode == "planedown" || mode == "nopath") begin
+      if (mode == "random" || mode == "planedown" || mode == "nopath" || mode == "linkdrop") begin
         if (rng.chance(150_000)) gen_ctrl(rng.below(NumPlanes));
       end else if (mode == "preempt" && n % 6 == 5) begin
         // the data frames ahead of it are queued whole on a slow plane
@@ -769,7 +779,10 @@ module tb_txdp;
         if (n == (2 * count) / 3) plane_up[down_plane] <= 1'b1;
       end
       if (!b2b && rng.chance(20_000)) repeat (rng.between(1, 300)) @(posedge clk);
+      if (mode == "linkdrop" && n == count - 1 && episodes_done < link_episodes) n -= 200;
     end
+    // a frame dropped on the failed link is seen as missing only once a later one arrives
+    if (mode == "linkdrop" && epoch == my_epoch) gen_ctrl(down_plane);
     flush_lost = 1;
     while (lost.size() > 0 && epoch == my_epoch) gen_command(b2b, count, my_epoch);
   endtask
@@ -985,17 +998,32 @@ module tb_txdp;
     logic [PlaneKeepW-1:0] held_keep;
     logic held_last;
     longint frame_start = -1;
+    logic offered = 1'b0;
+    logic up_before = 1'b1;
+    longint down_since = -1;
 
     always @(posedge clk) begin
       if (!rst_n) begin
         partial.delete();
         held = 1'b0;
+        offered = 1'b0;
+        mid_frame[p] = 1'b0;
         tready[p] <= 1'b0;
         if (tvalid[p] !== 1'b0) fail($sformatf("plane %0d tvalid not low in reset", p));
       end else begin
         if (held && (tvalid[p] !== 1'b1 || tdata[p] !== held_data || tkeep[p] !== held_keep ||
                      tlast[p] !== held_last))
           fail($sformatf("plane %0d beat changed before tready", p));
+        // only a frame whose first beat reached the port while the link was up may be sent
+        if (tvalid[p] && !offered && !up_before) begin
+          late_offers++;
+          fail($sformatf("plane %0d: frame offered %0d cycles after its link went down", p,
+                         cycle - down_since));
+        end
+        if (tvalid[p]) offered = 1'b1;
+        if (tvalid[p] && tready[p] && tlast[p]) offered = 1'b0;
+        if (up_before && !plane_up[p]) down_since = cycle;
+        up_before = plane_up[p];
         if (tvalid[p] && tready[p]) begin
           if (partial.size() == 0) frame_start = cycle;
           if (!keep_ok(tkeep[p])) fail($sformatf("plane %0d tkeep %h", p, tkeep[p]));
@@ -1008,12 +1036,14 @@ module tb_txdp;
             partial.delete();
           end
         end
+        mid_frame[p] = partial.size() != 0;
         held = tvalid[p] && !tready[p];
         held_data = tdata[p];
         held_keep = tkeep[p];
         held_last = tlast[p];
         if (mode == "preempt" && p == 0) tready[p] <= rng.chance(150_000);
         else if (mode == "b2b") tready[p] <= 1'b1;
+        else if (mode == "linkdrop" && p == down_plane) tready[p] <= !mac_hold && rng.chance(300_000);
         else tready[p] <= rng.chance(tready_ppm);
       end
     end
@@ -1039,6 +1069,23 @@ module tb_txdp;
       fail($sformatf(
            "data frame started at %0d ahead of a control frame queued by %0d", start, ready_at));
   endfunction
+
+  // The MAC of the down plane stops in mid-frame, its link falls 1 to 30 cycles later, and the
+  // MAC takes beats again 30 to 400 cycles after that with the link still down.
+  task automatic run_link_episodes(int my_epoch);
+    while (episodes_done < link_episodes && epoch == my_epoch) begin
+      while (!mid_frame[down_plane] && epoch == my_epoch) @(posedge clk);
+      mac_hold <= 1'b1;
+      repeat (rng.between(1, 30)) @(posedge clk);
+      plane_up[down_plane] <= 1'b0;
+      repeat (rng.between(30, 400)) @(posedge clk);
+      mac_hold <= 1'b0;
+      repeat (rng.between(100, 600)) @(posedge clk);
+      plane_up[down_plane] <= 1'b1;
+      repeat (rng.between(50, 300)) @(posedge clk);
+      episodes_done++;
+    end
+  endtask
 
   // ---------------------------------------------------------------------
   // test sequence
@@ -1209,7 +1256,7 @@ module tb_txdp;
     plane_up = '1;
     err_ready = 1'b0;
     for (int p = 0; p < NumPlanes; p++) allow_skip[p] = 0;
-    if (mode == "planedown" || mode == "nopath") allow_skip[down_plane] = 1;
+    if (mode == "planedown" || mode == "nopath" || mode == "linkdrop") allow_skip[down_plane] = 1;
 
     u_mem.cfg.read_latency = mem_latency;
     u_mem.cfg.read_jitter = mem_jitter;
@@ -1262,7 +1309,14 @@ module tb_txdp;
     end
 
     phase_packets = packets;
-    run_traffic(phase_packets);
+    if (mode == "linkdrop") begin
+      fork
+        run_traffic(phase_packets);
+        run_link_episodes(epoch);
+      join
+    end else begin
+      run_traffic(phase_packets);
+    end
     final_checks();
 
     if (mode == "b2b") begin
@@ -1286,6 +1340,11 @@ module tb_txdp;
     $display("commands without a path %0d holding %0d lines; host read beats %0d",
              no_path_cmds, no_path_lines, u_mem.read_beat_count - mem_beats_base);
     if (tags_seen == 0) fail("no owner tag was emitted");
+    if (mode == "linkdrop") begin
+      $display("link failures under a stalled MAC %0d, frames offered after the fall %0d",
+               episodes_done, late_offers);
+      if (skipped[down_plane] == 0) fail("no frame was dropped on the failed link");
+    end
     if (mode == "preempt") begin
       $display("control frames ahead of older data frames: %0d", overtakes);
       if (overtakes == 0) fail("no control frame went ahead of a queued data frame");
