@@ -123,9 +123,10 @@ header was taken is answered with a resource NACK.
 A transmit plane whose ``plane_up_i`` bit is low is drained at full rate:
 frames for it are discarded and counted, and ``tx_plane_tvalid_o`` of that
 plane stays low. Every data frame is held whole in its plane's egress buffer
-before its first beat is offered, so once ``tx_plane_tvalid_o`` rises for a
-frame the frame continues with no idle beat while ``tx_plane_tready_i`` is
-high.
+before its first beat is offered, except a retransmit framed from the payload
+buffer, whose lines follow its first faster than the plane takes them. Once
+``tx_plane_tvalid_o`` rises for a frame, the frame continues with no idle
+beat while ``tx_plane_tready_i`` is high.
 
 AXI4 masters
 ~~~~~~~~~~~~

@@ -66,7 +66,9 @@ Targets
        the one-way budget of the timer defaults, so while the QPs start the
        ACK timers send 30 probes and 26 retransmissions of delivered PSNs.
    * - NACK to retransmit within 64 cycles
-     - met: 60 cycles (``top_nack_latency``). The path manager takes 4 to 5
+     - met at every MTU with one packet filling it: 53 cycles on the large
+       build and 50 to 52 on the small build (``top_nack_latency`` and its
+       five variants, ``make test``). The path manager takes 4 to 5
        cycles of the 3 in the plan's split, and the other stages make up for
        it.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering

@@ -76,8 +76,10 @@ Targets
        then the drop counters of the unit chapters read over the control
        slave; ``make perf`` runs two more seeds of each
    * - NACK at the receive port to retransmit first beat within 64 cycles,
-       plane idle, 1,024 bytes, memory at 1.2 microseconds
-     - ``top_nack_latency``
+       plane idle, one packet filling each MTU, both builds, memory at 1.2
+       microseconds
+     - ``top_nack_latency``, ``_2048``, ``_4096``,
+       ``top_nack_latency_small``, ``_small_2048``, ``_small_4096``
    * - 1% drop, 5% trim, reordering up to 256 packets over 64 paths: goodput
        at least 90% of the lossless figure, each phase measured over 80,000
        cycles after 34,000 of settling, so that the bytes held behind open

@@ -381,7 +381,16 @@ At each frame boundary the egress picks:
 
 1. a queued control frame, waiting for its ICRC if it is still on the way,
 2. otherwise the oldest data frame, from the cycle its last line enters the
-   queue.
+   queue, or from the cycle its first line is at the head for a resident
+   retransmit.
+
+A resident retransmit may start early because its lines are read one per
+cycle with no host read to wait for, and the beat stage passes them on at the
+same rate. The plane takes a line in four beats (two in the small build), so
+the lines stay ahead of the port. Once the frame is at the head, every line
+counted against the plane's room is its own, so room never holds them back.
+Every other data frame is held whole, because a host read may leave a gap
+between its lines.
 
 A frame whose first beat has reached the port register is finished under the
 plane's handshake. While ``plane_up_i`` is low, no frame is started: control
@@ -475,19 +484,19 @@ RAMs
      - one write and one read per command, ``lug_fifo_ram`` on 16 (8)
        128x64 register files
    * - delay line
-     - 8 x 1049
-     - 8 x 535
+     - 8 x 1050
+     - 8 x 536
      - one write and one read per cycle, ``lug_ram_1r1w`` on 23 (12) 32x46
        register files
    * - plane data queue (per plane)
-     - 64 x 1033
-     - 128 x 520
+     - 64 x 1034
+     - 128 x 521
      - one write per beat and one read per line, ``lug_fifo_ram`` on 17
        64x64 (9 128x64) register files
 
 Both single-port RAMs see one access per lookup slot, and configuration
 accesses take slots of their own. The line queue (4 x ``DpW``), beat
-descriptors (4 x 949 bits), the carry, the plane backlogs and the stage
+descriptors (4 x 950 bits), the carry, the plane backlogs and the stage
 registers are flops.
 
 Per-QP state
@@ -632,9 +641,16 @@ reset.
        mid-frame, its link falls 1 to 30 cycles later, and the MAC takes
        beats again 30 to 400 cycles after that with the link still down.
        The sinks of every mode fail a frame whose first beat reaches the
-       port after a cycle in which the plane was down.
+       port after a cycle in which the plane was down, and ``tvalid`` low in
+       mid-frame.
+   * - ``txdp_rtx_latency``, ``_small``
+     - packets of 1 to 4,096 bytes, each sent and then retransmitted from
+       the payload buffer alone in the framer. The retransmit's first beat
+       must leave within 21 cycles of its command at ``cmd_i``, the buffer
+       read, framer and plane egress share of the NACK-to-retransmit split
+       in the design document. Measured 13 to 17 cycles at every length.
 
-All sixteen tests pass in the simulator. Before the fill reports and the
+All eighteen tests pass in the simulator. Before the fill reports and the
 owner tags were added, the testbench was built with Verilator (``--binary --timing --assert``) for both builds and passed the
 random, planedown, preempt and 256-byte back-to-back modes there. The frames of
 one random run of the large build (411 frames) and one plane-down run of the

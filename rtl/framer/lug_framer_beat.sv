@@ -163,6 +163,7 @@ module lug_framer_beat
     meta_d.icrc_here   = beat_q == desc.crc_last_beat;
     meta_d.icrc_next   = beat_q == desc.crc_last_beat + 1'b1;
     meta_d.icrc_offset = desc.crc_last_bytes;
+    meta_d.resident    = desc.resident;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -276,6 +277,7 @@ module lug_framer_beat
       delay_out.data | icrc_lanes : delay_out.data;
   assign out_line_o.last = delay_out.meta.last;
   assign out_line_o.bytes = delay_out.meta.bytes;
+  assign out_line_o.resident = delay_out.meta.resident;
 
   // status
   assign emit_o = emit;

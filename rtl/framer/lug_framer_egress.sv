@@ -106,9 +106,12 @@ module lug_framer_egress
   logic data_avail;
 
   assign ctrl_avail = ctrl_head_valid && icrc_head_valid;
-  // a frame counts as whole in the cycle its last line is pushed, since its first line is
-  // already at the head
-  assign data_avail = whole_q != '0 || (line_valid_i && line_i.last);
+
+  // A frame counts as whole in the cycle its last line is pushed, since its first line is
+  // already at the head. A resident retransmit starts with its first line, because its lines
+  // are read one per cycle without waiting on the host and so outrun the plane.
+  assign data_avail = whole_q != '0 || (line_valid_i && line_i.last) ||
+      (line_head_valid && line_head.resident);
 
   // frame selection, held once its first beat is taken. A queued control frame
   // wins the boundary even while its ICRC is still on the way, and waits.

@@ -165,6 +165,7 @@ module lug_framer_hdr
     beat_desc.crc_last_bytes = LineBytesW'(data_last[DpByteW-1:0]) + 1'b1;
     beat_desc.last_bytes     = LineBytesW'(frame_end[DpByteW-1:0]) + 1'b1;
     beat_desc.plane          = cmd.plane;
+    beat_desc.resident       = cmd.resident;
   end
 
   // descriptor queues, room reserved by the lookup's credits

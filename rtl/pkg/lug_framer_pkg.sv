@@ -97,12 +97,14 @@ package lug_framer_pkg;
     logic [LineBytesW-1:0] crc_last_bytes;
     logic [LineBytesW-1:0] last_bytes;
     logic [PlaneIdxW-1:0]  plane;
+    logic                  resident;
   } beat_desc_t;
 
   typedef struct packed {
     logic [DpW-1:0]        data;
     logic                  last;
     logic [LineBytesW-1:0] bytes;
+    logic                  resident;
   } egress_line_t;
 
   typedef struct packed {
@@ -148,6 +150,7 @@ package lug_framer_pkg;
     logic                  icrc_here;
     logic                  icrc_next;
     logic [LineBytesW-1:0] icrc_offset;
+    logic                  resident;
   } beat_meta_t;
 
   typedef struct packed {

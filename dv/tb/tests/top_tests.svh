@@ -19,7 +19,7 @@ task automatic run_test(string name);
     "placement_error": test_placement_error();
     "plane_failover": test_plane_failover();
     "throughput": test_throughput(int'(plusarg_int("payload", 4096)));
-    "nack_latency": test_nack_latency();
+    "nack_latency": test_nack_latency(int'(plusarg_int("mtu", 1024)));
     "mpr_shrink": test_mpr_shrink();
     "lost_last_sack": test_lost_last_sack();
     "dead_peer": test_dead_peer();
@@ -551,19 +551,21 @@ function automatic bit messages_open();
   return 0;
 endfunction
 
-// idle plane, 1,024 bytes, memory at 1.2 us: NACK first beat at the
-// receive port to the retransmit's first beat at the transmit port
-task automatic test_nack_latency();
+// idle plane, one packet filling the MTU, memory at 1.2 us: NACK first beat
+// at the receive port to the retransmit's first beat at the transmit port
+task automatic test_nack_latency(int mtu_bytes);
   lug_tb_path_cfg trim_all = new();
   longint nack_at = -1;
   longint retransmit_at = -1;
+  bit [1:0] mtu = mtu_bytes == 4096 ? 2'd2 : mtu_bytes == 2048 ? 2'd1 : 2'd0;
+  if (mtu_bytes != 1024 << mtu) fail($sformatf("MTU of %0d bytes", mtu_bytes));
   define_profile(1, 1, 0, 1);
   start();
   sb.tracing = 1;
-  setup_pair(0, 2'd0, 1);
+  setup_pair(0, mtu, 1);
   trim_all.trim_ppm = 1_000_000;
   u_top.u_fabric.model.set_path(DirAToB, 0, AnyEntropy, trim_all);
-  void'(post(0, 0, 1024, 0));
+  void'(post(0, 0, mtu_bytes, 0));
   sw[0].ring_sq(0);
   while (total_trimmed() < 1) u_top.wait_cycles(1);
   u_top.u_fabric.model.clear_paths();
@@ -578,7 +580,8 @@ task automatic test_nack_latency();
   end
   if (nack_at < 0 || retransmit_at < 0) fail("no NACK and retransmit pair seen");
   else begin
-    $display("NACK to retransmit: %0d cycles (target 64)", retransmit_at - nack_at);
+    $display("NACK to retransmit, %0d planes, MTU %0d: %0d cycles (target 64)", Planes, mtu_bytes,
+             retransmit_at - nack_at);
     if (retransmit_at - nack_at > 64) fail("NACK to retransmit latency above 64 cycles");
   end
   finish();

@@ -326,6 +326,14 @@ module tb_txdp;
   int late_offers = 0;
   int episodes_done = 0;
 
+  // resident retransmits on an idle framer, from the command to the first beat
+  int rtx_len = 0;
+  bit rtx_next = 0;
+  int rtx_made = 0;
+  longint rtx_cmd_at = -1;
+  longint rtx_latency = -1;
+  int max_rtx_latency = int'(plusarg_int("max_rtx_latency", 21));
+
   // datapath activity
   longint emit_cycles[$];
   real min_load = real'(plusarg_int("min_load_permille", 0)) / 1000.0;
@@ -498,6 +506,7 @@ module tb_txdp;
   function automatic int pick_len(bit b2b);
     int mtu;
     if (b2b && b2b_len > 0) return b2b_len;
+    if (mode == "rtx_latency") return rtx_len;
     if (b2b) begin
       case (rng.below(
           3
@@ -560,7 +569,8 @@ module tb_txdp;
     tx_cmd_t c = '0;
     int len;
     bit linkdrop = mode == "linkdrop";
-    int choice = b2b || linkdrop ? 0 : rng.below(100);
+    bit quiet = linkdrop || mode == "rtx_latency";
+    int choice = b2b || quiet ? 0 : rng.below(100);
     longint unsigned addr;
     bit error_cmd = 0;
     int lines;
@@ -575,15 +585,16 @@ module tb_txdp;
     end
 
     // resident retransmit of a packet whose lines are still in the ring
+    if (rtx_next) choice = 90;
     if (choice >= 85 && sent.size() > 0) begin
-      sent_t s = sent[rng.below(sent.size())];
+      sent_t s = rtx_next ? sent[$] : sent[rng.below(sent.size())];
       owner_t o = owner[s.cmd.line];
       if (o.valid && o.ift == s.cmd.ift && o.gen == s.cmd.gen) begin
         c = s.cmd;
         c.kind = CmdRtx;
         c.resident = 1'b1;
         c.attempt = c.attempt + 1'b1;
-        c.no_path = rng.chance(100_000);
+        c.no_path = !rtx_next && rng.chance(100_000);
         c.ev = 16'(rng.next());
         c.plane = PlaneIdxW'(rng.below(NumPlanes));
         c.ts = now;
@@ -599,12 +610,13 @@ module tb_txdp;
         end
         cmd_queue.push_back(c);
         generated++;
+        rtx_made++;
         return;
       end
     end
 
     len = pick_len(b2b);
-    if (!b2b && !linkdrop && err_every > 0 && err_pages < 64 && rng.below(err_every) == 0 &&
+    if (!b2b && !quiet && err_every > 0 && err_pages < 64 && rng.below(err_every) == 0 &&
         len > 0) begin
       error_cmd = 1;
       addr = ErrBase + 64'(err_pages) * 8192 + 64'(rng.below(4096));
@@ -643,7 +655,7 @@ module tb_txdp;
     c.lap = LapW'(alloc_abs / PbufLines);
     c.lines = (LineW + 1)'(lines);
     c.ts = now;
-    c.no_path = !b2b && !linkdrop && rng.chance(40_000);
+    c.no_path = !b2b && !quiet && rng.chance(40_000);
     c.path = PathW'(rng.next());
     c.ev = 16'(rng.next());
     c.plane = b2b ? PlaneIdxW'(index % NumPlanes) : PlaneIdxW'(rng.below(NumPlanes));
@@ -796,6 +808,7 @@ module tb_txdp;
       cmd_valid  <= 1'b0;
       ctrl_valid <= 1'b0;
     end else begin
+      if (fr_cmd_valid && fr_cmd_ready && fr_cmd.resident && !fr_cmd.no_path) rtx_cmd_at = cycle;
       if (cmd_valid && cmd_ready) begin
         commands_sent++;
         cmd_valid <= 1'b0;
@@ -1020,6 +1033,12 @@ module tb_txdp;
           fail($sformatf("plane %0d: frame offered %0d cycles after its link went down", p,
                          cycle - down_since));
         end
+        if (!tvalid[p] && partial.size() != 0)
+          fail($sformatf("plane %0d: tvalid low in mid-frame", p));
+        if (tvalid[p] && !offered && rtx_cmd_at >= 0) begin
+          rtx_latency = cycle - rtx_cmd_at;
+          rtx_cmd_at = -1;
+        end
         if (tvalid[p]) offered = 1'b1;
         if (tvalid[p] && tready[p] && tlast[p]) offered = 1'b0;
         if (up_before && !plane_up[p]) down_since = cycle;
@@ -1042,7 +1061,7 @@ module tb_txdp;
         held_keep = tkeep[p];
         held_last = tlast[p];
         if (mode == "preempt" && p == 0) tready[p] <= rng.chance(150_000);
-        else if (mode == "b2b") tready[p] <= 1'b1;
+        else if (mode == "b2b" || mode == "rtx_latency") tready[p] <= 1'b1;
         else if (mode == "linkdrop" && p == down_plane) tready[p] <= !mac_hold && rng.chance(300_000);
         else tready[p] <= rng.chance(tready_ppm);
       end
@@ -1084,6 +1103,37 @@ module tb_txdp;
       plane_up[down_plane] <= 1'b1;
       repeat (rng.between(50, 300)) @(posedge clk);
       episodes_done++;
+    end
+  endtask
+
+  // Each packet is sent once and then again as a resident retransmit, alone in the framer, and
+  // the retransmit's first beat must follow its command within the budget whatever its length.
+  task automatic run_rtx_latency();
+    int lengths[] = '{1, 100, 1024, 2048, 4096};
+    for (int round = 0; round < 4; round++) begin
+      foreach (lengths[i]) begin
+        int made = rtx_made;
+        rtx_len = lengths[i];
+        gen_command(0, 0, epoch);
+        while (!drained()) @(posedge clk);
+        repeat (20) @(posedge clk);
+        rtx_next = 1;
+        rtx_latency = -1;
+        gen_command(0, 0, epoch);
+        rtx_next = 0;
+        if (rtx_made == made) begin
+          fail($sformatf("packet of %0d bytes could not be made resident", rtx_len));
+          continue;
+        end
+        while (!drained()) @(posedge clk);
+        repeat (20) @(posedge clk);
+        $display("resident retransmit of %0d bytes: first beat %0d cycles after its command",
+                 rtx_len, rtx_latency);
+        if (rtx_latency < 0) fail("no first beat seen for the retransmit");
+        else if (rtx_latency > max_rtx_latency)
+          fail($sformatf("retransmit of %0d bytes: first beat after %0d cycles, budget %0d",
+                         rtx_len, rtx_latency, max_rtx_latency));
+      end
     end
   endtask
 
@@ -1314,6 +1364,8 @@ module tb_txdp;
         run_traffic(phase_packets);
         run_link_episodes(epoch);
       join
+    end else if (mode == "rtx_latency") begin
+      run_rtx_latency();
     end else begin
       run_traffic(phase_packets);
     end

@@ -139,7 +139,7 @@ runs them on two more seeds.
 | aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles | 0.97, control frames at most 3% | 0.999 (a to b), 1.000 (b to a), control 1.7% each way; worst of seeds 22 and 32 0.999 | `make test` (`top_throughput_4096`), `make perf` (`top_throughput_4096_s2`, `_s3`) |
 | same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.998, control 2.3% each way; worst of seeds 23 and 33 0.997 | `make test` (`top_throughput_1024`), `make perf` (`top_throughput_1024_s2`, `_s3`) |
 | same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.991, control 2.6% each way; worst of seeds 24 and 34 0.991 | `make test` (`top_throughput_256`), `make perf` (`top_throughput_256_s2`, `_s3`) |
-| NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 60 cycles | `make test` (`top_nack_latency`) |
+| NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 cycles at 1,024, 2,048 and 4,096 bytes on the large build, 50, 50 and 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.914 to 1.014 on five seeds, 80,000 cycles measured after 34,000 of settling (known-issues list) | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
 | worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +80 ps in the eleven units and +67 ps in `lug_top`, on the final RTL; the small build's `lug_top`, synthesized for the gate-level run, +60 ps | `make synth`, `make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top` |
