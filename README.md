@@ -142,7 +142,7 @@ runs them on two more seeds.
 | small build, 4,096-byte payloads, as above | 0.97, control at most 3% | 0.964, 0.962, control 1.8% and 1.6%, missed (known-issues list) | `make test` (`top_throughput_4096_small`) |
 | small build, 1,024-byte payloads | 0.97, control at most 3% | 0.998, 0.998, control 2.2% each way | `make test` (`top_throughput_1024_small`) |
 | small build, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.993, 0.992, control 2.6% each way | `make test` (`top_throughput_256_small`) |
-| NACK at the receive port to retransmit first beat, plane idle | at most 64 cycles | 60 cycles | `make test` (`top_nack_latency`) |
+| NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 cycles at 1,024, 2,048 and 4,096 bytes on the large build, 50, 50 and 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.914 to 1.014 on five seeds, 80,000 cycles measured after 34,000 of settling (known-issues list) | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
 | worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +80 ps in the eleven units and +67 ps in `lug_top`, on the final RTL; the small build's `lug_top`, synthesized for the gate-level run, +60 ps | `make synth`, `make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top` |
