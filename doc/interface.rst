@@ -715,6 +715,19 @@ the old connection sends PSNs that the peer takes for duplicates; their SACKs
 are dropped the same way, so the requester's QP ends by its retry limit and
 never completes a Write.
 
+Frames of the old connection can also still leave the block after the QP has
+been reset and made ready again, because neither move waits for them. Data
+packets and retransmits committed before the QP entered error wait in the
+payload fetch unit and the framer only for their payload reads, and SACKs and
+NACKs already queued for the framer wait only for their plane. The block sets
+no limit on how long this lasts. A data packet leaves once the host has
+answered the payload reads issued for it and its plane has taken it. Every
+frame is built with the header context the framer holds when the frame's
+lookup slot comes, which can be a context written between the reset and the
+ready. These frames carry PSNs of the old connection. The 2^23 distance of
+the rule above keeps them outside the peer's new window, and the packet
+lifetime of the rule counts from the last of them.
+
 Timer defaults
 ~~~~~~~~~~~~~~
 
@@ -1138,10 +1151,9 @@ on unit 0. Any other table or row on unit 0 completes at once with the error
 bit set. A ``TblQpc`` write, on unit 0 or broadcast on unit 15, stores words 13
 and 14 of the row unless it is refused, and a read on unit 0 returns them with
 every other bit zero. A ``TblQpc`` access on unit 0 keeps busy set for at
-least three cycles (write) or two (read).
- A read returns the row below
-and a write loads the four counters from staging words 0 to 3, so software can
-clear them by writing zeros. Every counter saturates at 0xFFFFFFFF. A count
+least three cycles (write) or two (read). A ``TblStats`` read on unit 0
+returns the row below, and a write loads the four counters from staging words
+0 to 3, so software can clear them by writing zeros. Every counter saturates at 0xFFFFFFFF. A count
 reaches its counter one cycle after the error, and one that arrives in the
 cycle of a write is lost.
 

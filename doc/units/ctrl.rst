@@ -350,14 +350,16 @@ and drops right after.
      - small
      - QP commands and the context write step only, four rounds
 
-All seven pass in the simulator. Beyond the list, 40 further
-seeds of five rounds were run by hand, a third of them from a random
-two-state start of the design, and all passed. As a check of the testbench,
-25 deliberate faults were planted one at a time in copies of the RTL outside
-the repository (for example a write response that ignores the decode, strobes
-ignored, a broadcast that skips unit 10, an event dropped in the cycle a full
-queue is popped, a timestamp that skips a count), and each made the test
-fail.
+All seven pass in the simulator. Beyond the list, the 40 further seeds of
+five rounds in ``dv/unit/ctrl/seeds.txt`` (``make test
+TEST_LISTS=dv/unit/ctrl/seeds.txt``), 14 in the large build, 13 in the small
+build and 13 from a random two-state start of ``lug_ctrl``, all pass. As a
+check of the testbench, 25 deliberate faults were planted one at a time in
+copies of the RTL outside the repository (for example a write response that
+ignores the decode, strobes ignored, a broadcast that skips unit 10, an event
+dropped in the cycle a full queue is popped, a timestamp that skips a count),
+and each made the test fail. That run used the RTL without the context write
+check and has not been repeated on the current RTL.
 
 The unit is lint clean under Verilator ``-Wall`` and slang in both builds,
 and the synthesis lint finds no latch, loop or undriven net. Formal proofs

@@ -450,7 +450,8 @@ Other rows and tables are answered with ``err``. Counters saturate.
    * - Bits
      - Field
    * - 31:0
-     - packets placed
+     - packets placed, counted when a data packet is classified new, before
+       its write, and including packets of zero length
    * - 47:32
      - duplicates
    * - 63:48

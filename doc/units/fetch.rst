@@ -215,7 +215,8 @@ A request is taken when the unit is idle and answered in the next cycle.
    * - Bits
      - Counter since reset
    * - 63:0
-     - commands passed to the framer
+     - commands passed to the framer, markers and commands with ``no_path``
+       included
    * - 127:64
      - read bursts issued
    * - 191:128

@@ -615,7 +615,7 @@ wrap.
    * - 1
      - commands without a path
    * - 2
-     - markers
+     - markers (``CmdErr``, ``CmdRelease``) passed on, whatever the QP's state
    * - 3, 4
      - gate closes, gate opens
    * - 5

@@ -769,6 +769,9 @@ Row 0x80000 holds the unit totals, 32-bit counters that wrap.
    * - 383:352
      - packets acknowledged by SACKs
 
+The NACK counters of both rows count each NACK by its reason when it is
+looked up, so they include NACKs then dropped at lookup or at apply.
+
 Row 0x80001 counts what the tracker drops, by reason, in 32-bit counters that
 wrap. Nothing is dropped for lack of room: the header input waits instead, and
 the last word counts the cycles it waited.
