@@ -631,6 +631,7 @@ module top_tb;
   `include "top_recovery_tests.svh"
   `include "top_steer_tests.svh"
   `include "top_perf_tests.svh"
+  `include "top_port_flow_tests.svh"
 
   initial begin
     rng.set_seed({$urandom, $urandom});
