@@ -80,6 +80,52 @@ class swallow_replies extends lug_tb_frame_filter;
   endfunction
 endclass
 
+// holds each first transmission of one direction's data until the next one
+// to the same QP has passed, so packets arrive in reversed pairs; a frame
+// with no successor within hold_cycles goes alone
+class swap_pairs extends lug_tb_frame_filter;
+  int direction;
+  int hold_cycles = 64;
+  lug_tb_frame held[int];
+  lug_tb_frame due[$];
+  lug_tb_frame releasing;
+  longint swapped = 0;
+
+  virtual function bit drop(int direction, lug_tb_frame frame);
+    int qpn = int'(frame.dest_qp());
+    if (direction != this.direction || !frame.is_data() || frame.rtx() || frame == releasing)
+      return 0;
+    if (!held.exists(qpn)) begin
+      held[qpn] = frame.copy();
+      return 1;
+    end
+    due.push_back(held[qpn]);
+    held.delete(qpn);
+    swapped++;
+    return 0;
+  endfunction
+
+  function void expire(longint now);
+    foreach (held[qpn])
+      if (now - held[qpn].ingress_cycle > hold_cycles) begin
+        due.push_back(held[qpn]);
+        held.delete(qpn);
+      end
+  endfunction
+endclass
+
+task automatic run_swap(swap_pairs swap);
+  forever begin
+    u_top.wait_cycles(1);
+    swap.expire(u_top.cycle);
+    while (swap.due.size() != 0) begin
+      swap.releasing = swap.due.pop_front();
+      u_top.u_fabric.model.ingress(swap.direction, swap.releasing.plane, swap.releasing,
+                                   u_top.cycle);
+    end
+  end
+endtask
+
 function automatic lug_ref_endpoint endpoint_of(int side);
   lug_ref_endpoint endpoint = new(Planes);
   for (int plane = 0; plane < Planes; plane++) begin
@@ -103,17 +149,19 @@ task automatic show_wall_clock(string label);
 endtask
 
 // One-byte, zero-length or zero-length immediate Writes from a to several of
-// b's QPs in turn, every packet new and in order, host memory answering every
-// placement write OKAY. The run goes past 2^15 cumulative-ack moves summed
-// over b's delivery unit, and every Write must complete with its requester
-// CQE and, for Writes with immediate, its responder CQE. A run whose
-// completions stop for progress_limit cycles is failed at once with both
-// sides' view of every QP.
+// b's QPs in turn, every packet new and in order (or, with +reversed=1, in
+// reversed pairs), host memory answering every placement write OKAY. The run
+// goes past 2^15 cumulative-ack moves summed over b's delivery unit, and
+// every Write must complete with its requester CQE and, for Writes with
+// immediate, its responder CQE. A run whose completions stop for
+// progress_limit cycles is failed at once with both sides' view of every QP.
 task automatic test_placed_mark_wrap();
   int qps = int'(plusarg_int("qps", 4));
   int messages = int'(plusarg_int("messages", 36_000));
   int length = int'(plusarg_int("length", 1));
   bit imm = plusarg_int("imm", 0) != 0;
+  bit reversed = plusarg_int("reversed", 0) != 0;
+  swap_pairs swap = new();
   int depth = int'(plusarg_int("depth", 128));
   longint progress_limit = plusarg_int("progress_limit", 40_000);
   int per_qp = (messages + qps - 1) / qps;
@@ -129,6 +177,13 @@ task automatic test_placed_mark_wrap();
   for (int qp = 0; qp < qps; qp++) begin
     setup_pair(qp, 2'd0, 0, .imm_log2(imm ? 6 : 3), .init_window_kb(4096));
     posted[qp] = 0;
+  end
+  if (reversed) begin
+    swap.direction = DirAToB;
+    u_top.u_fabric.model.filters.push_back(swap);
+    fork
+      run_swap(swap);
+    join_none
   end
   show_wall_clock("traffic starts");
   begun = u_top.cycle;
@@ -161,6 +216,7 @@ task automatic test_placed_mark_wrap();
 
   $display("%0d of %0d Writes completed at the requester, %0d responder CQEs, after %0d cycles",
            last_done, qps * per_qp, sb.counts.responder_cqes[1], u_top.cycle - begun);
+  if (reversed) $display("%0d pairs reversed", swap.swapped);
   for (int qp = 0; qp < qps; qp++) begin
     lug_ref_flow flow = pairs[qp].flow[0];
     bit [23:0] cum;
