@@ -101,8 +101,10 @@ the cumulative ack has passed it. The frees of up to four blocks wait in the
 walk's block queue, so the walk runs ahead of them and starts the next job
 before the last one's frees are done. The free generator takes the PSNs of a
 block two at a time, an even and an odd one, which sit in different slot
-banks and are read together. The last free of the job sends ``ack_evt_o``
-with the bytes of the freed entries and, for the newest SACK, RTT (now minus
+banks and are read together. Each queued block carries whether its job is a
+SACK, and the statistics count its frees by that bit, because a job enters
+the walk's retire queue only when its last block is walked. The last free of
+the job sends ``ack_evt_o`` with the bytes of the freed entries and, for the newest SACK, RTT (now minus
 reflected timestamp minus service time), ECN and packet counts, the
 backpressure level and the reflected path of CC_STATE (``refl_valid`` set,
 ``refl_marked`` from ``ev_marked`` and ``refl_path`` from ``path``). An older
@@ -915,6 +917,12 @@ including those of the read's cycle. Outputs see random backpressure.
        acknowledgment must carry exactly the bytes freed and the SACK's ECN
        count, the newer SACKs their reflected path and marked flag, the older
        one no reflected path, and none a path bitmask
+   * - ``tracker_acked_count``
+     - 700 one-packet messages of one QP with no SACK, then one SACK whose
+       cumulative ack covers them all; the QP's and the unit's counters of
+       packets acknowledged must each grow by 700. Then 500 packets of a
+       second QP are freed by an error job behind four SACK jobs, and neither
+       counter may change
    * - ``tracker_placed_stall``, ``tracker_placed_stall_long``
      - 30% trims with the placed-through output held for 6,000 cycles, and
        32 QPs with 10% trims and a retry limit of 3 with the output held for
@@ -998,7 +1006,7 @@ including those of the read's cycle. Outputs see random backpressure.
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 44 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 45 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no

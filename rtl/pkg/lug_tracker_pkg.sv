@@ -198,6 +198,7 @@ package lug_tracker_pkg;
 
   // data of a block walk and of the frees it produces
   typedef struct packed {
+    logic                 acked;
     logic                 done;
     logic                 release_blk;
     logic [PsnW-1:0]      start;
@@ -207,6 +208,7 @@ package lug_tracker_pkg;
 
   // a free covers the even and odd PSN of one pair
   typedef struct packed {
+    logic       acked;
     logic       done;
     logic       release_blk;
     logic [1:0] has_entry;

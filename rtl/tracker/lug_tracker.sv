@@ -350,6 +350,7 @@ module lug_tracker
   logic [BlockPsns-1:0] fg_frees;
   logic fg_release;
   logic fg_done;
+  logic fg_acked;
   logic free_valid;
   op_t free_op;
   logic free_take;
@@ -372,6 +373,7 @@ module lug_tracker
       .fg_frees_i  (fg_frees),
       .fg_release_i(fg_release),
       .fg_done_i   (fg_done),
+      .fg_acked_i  (fg_acked),
       .free_valid_o(free_valid),
       .free_op_o   (free_op),
       .free_take_i (free_take)
@@ -499,6 +501,7 @@ module lug_tracker
       .fg_frees_o       (fg_frees),
       .fg_release_o     (fg_release),
       .fg_done_o        (fg_done),
+      .fg_acked_o       (fg_acked),
       .join_o           (join_valid),
       .join_qp_o        (join_qp),
       .offer_done_o     (offer_done),

@@ -64,6 +64,7 @@ module lug_tracker_engine
     output logic      [BlockPsns-1:0] fg_frees_o,
     output logic                      fg_release_o,
     output logic                      fg_done_o,
+    output logic                      fg_acked_o,
 
     // retransmit queue
     output logic            join_o,
@@ -482,6 +483,7 @@ module lug_tracker_engine
   assign fg_qp_o = e2_q.qp;
   assign fg_blk_o = e2_q.blk;
   assign fg_start_o = e2_q.psn;
+  assign fg_acked_o = op_view(e2_q.data).walk.acked;
   assign live_set_o = live_set;
   assign live_set_ift_o = e2_q.ift;
   assign ift_free_o = ift_free;

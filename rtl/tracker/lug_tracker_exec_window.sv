@@ -325,7 +325,7 @@ module lug_tracker_exec_window
           out.ift_free = freed;
           if (freed != '0) begin
             out.row_we = 1'b1;
-            if (job_i.kind == JobSack) begin
+            if (view.free.acked) begin
               row.st_acked  = row_i.st_acked + 32'(freed[0]) + 32'(freed[1]);
               out.inc_acked = 2'(freed[0]) + 2'(freed[1]);
             end

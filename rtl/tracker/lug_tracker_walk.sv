@@ -28,6 +28,7 @@ module lug_tracker_walk
     input logic [BlockPsns-1:0] fg_frees_i,
     input logic                 fg_release_i,
     input logic                 fg_done_i,
+    input logic                 fg_acked_i,
 
     output logic free_valid_o,
     output op_t  free_op_o,
@@ -47,6 +48,7 @@ module lug_tracker_walk
     logic [BlockPsns-1:0] frees;
     logic                 release_blk;
     logic                 done;
+    logic                 acked;
   } fg_rec_t;
 
   // walker job queue
@@ -250,6 +252,7 @@ module lug_tracker_walk
   assign fg_room = 32'(fg_count) + 32'(inflight_q) < FgDepth;
 
   always_comb begin
+    walk_data.acked = wjob.kind == JobSack;
     walk_data.done = last;
     walk_data.release_blk = emit && release_blk;
     walk_data.start = start;
@@ -308,6 +311,7 @@ module lug_tracker_walk
     fg_push_rec.frees = fg_frees_i;
     fg_push_rec.release_blk = fg_release_i;
     fg_push_rec.done = fg_done_i;
+    fg_push_rec.acked = fg_acked_i;
   end
 
   lug_fifo #(
@@ -353,6 +357,7 @@ module lug_tracker_walk
     free_data.has_entry = pair_found ? cur_q.frees[2*pair+:2] : 2'b00;
     free_data.release_blk = cur_last && cur_q.release_blk;
     free_data.done = cur_last && cur_q.done;
+    free_data.acked = cur_q.acked;
     free_op_o = '0;
     free_op_o.kind = ActFree;
     free_op_o.qp = cur_q.qp;

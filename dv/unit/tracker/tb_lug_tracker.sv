@@ -556,6 +556,19 @@ module tb_lug_tracker;
     return h;
   endfunction
 
+  // counters of packets acknowledged by SACKs: one QP's row and the unit row
+  task automatic read_acked(int q, output int qp_acked, output int unit_acked);
+    cfg_rsp_t rsp;
+    unit_stats_t unit;
+    cfg_read(TblStats, q, rsp);
+    if (rsp.err) fail($sformatf("statistics row of qp %0d answered with an error", q));
+    qp_acked = int'(rsp.rdata[31:0]);
+    cfg_read(TblStats, int'(StatsUnitRow), rsp);
+    if (rsp.err) fail("unit statistics row answered with an error");
+    unit = unit_stats_t'(rsp.rdata[$bits(unit_stats_t)-1:0]);
+    unit_acked = int'(unit.acked);
+  endtask
+
   // The one acknowledgment since the log was cleared must hold the bytes of the given
   // PSNs, the SACK's ECN count, and its reflected path when refl is set, and no path bitmask.
   task automatic check_ack_refl(int q, int psns[$], int ecn, bit refl, bit marked, int path);
@@ -1926,6 +1939,79 @@ module tb_lug_tracker;
       if (!s_closed[0]) fail("no error with placed-through behind and no reply");
       if (probes < retry_limit) fail($sformatf("%0d probes before the error", probes));
       $display("probes before the error: %0d", probes);
+      run_traffic(run_limit);
+    end else if (test_name == "acked_count") begin
+      // a full window of one-packet writes with the SACKs held and one SACK over all of them,
+      // then ordinary traffic, then an error job over many blocks
+      automatic int qp_before;
+      automatic int unit_before;
+      automatic int qp_after;
+      automatic int unit_after;
+      automatic int packets = 700;
+      automatic longint bytes;
+      automatic longint stop;
+      read_acked(0, qp_before, unit_before);
+      send_qp0(packets, step(s_next[0], packets));
+      bytes = s_acked[0];
+      for (int i = 0; i < packets; i++) bytes += longint'(s_len[0][step(s_next[0], i - packets)]);
+      inject_q.push_back(make_sack_at(0, s_next[0], s_next[0], block_of(s_next[0]), '0, r_seq[0],
+                                      r_mpr[0], 64));
+      r_seq[0]++;
+      r_cum[0] = s_next[0];
+      r_placed[0] = s_next[0];
+      r_rot[0] = block_of(s_next[0]);
+      r_high[0] = s_next[0];
+      r_rx[0].delete();
+      r_unrep[0].delete();
+      stop = cycle + 5000;
+      while ((s_placed[0] != s_next[0] || ift_credit != IftEntries) && cycle < stop) @(posedge clk);
+      repeat (50) @(posedge clk);
+      check_acked(0, bytes, IftEntries, "SACK over the held window");
+      read_acked(0, qp_after, unit_after);
+      $display("one SACK over %0d packets: qp row counted %0d, unit row %0d", packets,
+               qp_after - qp_before, unit_after - unit_before);
+      if (qp_after - qp_before != packets || unit_after - unit_before != packets) begin
+        fail($sformatf("%0d packets acknowledged, counted %0d in the qp row and %0d in the unit row",
+                       packets, qp_after - qp_before, unit_after - unit_before));
+      end
+
+      // entries freed by an error job are not counted
+      dead_qp = -1;
+      s_left[0] = budget;
+      s_left[1] = budget;
+      run_traffic(run_limit);
+      dead_qp = 1;
+      s_left[1] = 500;
+      traffic_on = 1'b1;
+      while (s_left[1] != 0 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      // SACK jobs that free nothing go ahead of the error job in the walk
+      for (int i = 0; i < 4; i++) begin
+        inject_q.push_back(make_sack_at(0, s_next[0], s_next[0], block_of(s_next[0]), '0, r_seq[0],
+                                        r_mpr[0], 64));
+        r_seq[0]++;
+      end
+      repeat (100) @(posedge clk);
+      read_acked(1, qp_before, unit_before);
+      begin
+        tx_cmd_t c;
+        c = '0;
+        c.kind = CmdErr;
+        c.qp = QpW'(1);
+        c.imm_msn = ImmMsnW'(ErrRemAccess);
+        s_closed[1] = 1'b1;
+        s_code[1] = ErrRemAccess;
+        cmd_q.push_back(c);
+      end
+      stop = cycle + 5000;
+      while ((s_flushes[1] == 0 || ift_credit != IftEntries) && cycle < stop) @(posedge clk);
+      repeat (50) @(posedge clk);
+      if (ift_credit != IftEntries) fail("entries not freed by the error job");
+      read_acked(1, qp_after, unit_after);
+      $display("error job over 500 packets: qp row counted %0d, unit row %0d",
+               qp_after - qp_before, unit_after - unit_before);
+      if (qp_after != qp_before || unit_after != unit_before) fail("an error job's frees were counted");
+      dead_qp = -1;
       run_traffic(run_limit);
     end else if (test_name == "rate") begin
       // every QP's window in flight, then SACKs back to back that each move one
