@@ -438,6 +438,11 @@ CC_STATE
    * - 16-19
      - service time: cycles the responder held that packet before this SACK
 
+A QP that has received no data packet since it became ready sends 0 in bytes
+8-9 and 11-19. The requester takes an RTT sample and the reflected path only
+from a SACK whose packet count (bytes 2-3) is not 0, because any other SACK
+reflects either no packet or one that an earlier SACK already reflected.
+
 NETH, PETH, ERTH and EETH
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 

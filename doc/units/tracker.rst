@@ -104,14 +104,15 @@ block two at a time, an even and an odd one, which sit in different slot
 banks and are read together. Each queued block carries whether its job is a
 SACK, and the statistics count its frees by that bit, because a job enters
 the walk's retire queue only when its last block is walked. The last free of
-the job sends ``ack_evt_o`` with the bytes of the freed entries and, for the newest SACK, RTT (now minus
-reflected timestamp minus service time), ECN and packet counts, the
-backpressure level and the reflected path of CC_STATE (``refl_valid`` set,
-``refl_marked`` from ``ev_marked`` and ``refl_path`` from ``path``). An older
-SACK that frees entries sends the bytes with ``refl_valid`` clear. The
-``paths`` bitmask is left at zero. If the QP is then
-idle (cumulative ack equal to
-next PSN) and still holds its last block, the same operation sends
+the job sends ``ack_evt_o`` with the bytes of the freed entries and, for the
+newest SACK, its ECN and packet counts and the backpressure level. If that
+SACK counts at least one data packet, the event also carries the RTT (now
+minus reflected timestamp minus service time, ``rtt_valid`` set) and the
+reflected path of CC_STATE (``refl_valid`` set, ``refl_marked`` from
+``ev_marked`` and ``refl_path`` from ``path``). Every other acknowledgment
+has ``rtt_valid`` and ``refl_valid`` clear (interface chapter, CC_STATE).
+The ``paths`` bitmask is left at zero. If the QP is then idle (cumulative ack
+equal to next PSN) and still holds its last block, the same operation sends
 ``release_o``. The release queue holds one request per QP and frees never wait
 for it, because the scheduler takes releases only in admission slots that can
 wait on other units. A release that finds the queue full is not sent and is
@@ -917,6 +918,13 @@ including those of the read's cycle. Outputs see random backpressure.
        acknowledgment must carry exactly the bytes freed and the SACK's ECN
        count, the newer SACKs their reflected path and marked flag, the older
        one no reflected path, and none a path bitmask
+   * - ``tracker_no_reflection``
+     - four SACKs of an idle QP shrinking MPR 16 to 1 with no packet counted
+       and timestamp and service time 0, a SACK that reports PSN 1 received
+       with the same fields, and a SACK that counts no packet after one that
+       counted two; none may carry an RTT sample or a reflected path, and
+       the SACKs that count packets must carry both, with the RTT within 100
+       cycles of its expected value
    * - ``tracker_acked_count``
      - 700 one-packet messages of one QP with no SACK, then one SACK whose
        cumulative ack covers them all; the QP's and the unit's counters of
@@ -1006,7 +1014,7 @@ including those of the read's cycle. Outputs see random backpressure.
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 45 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 46 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no

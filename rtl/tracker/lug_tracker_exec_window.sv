@@ -57,6 +57,7 @@ module lug_tracker_exec_window
     logic [BlockPsns-1:0] frees;
     logic [1:0] freed;
     logic [31:0] freed_bytes;
+    logic reflected;
 
     row = row_i;
     bits = bits_i;
@@ -72,6 +73,7 @@ module lug_tracker_exec_window
     frees = '0;
     freed = '0;
     freed_bytes = '0;
+    reflected = 1'b0;
 
     out = exec_idle(
       op_i.qp,
@@ -338,15 +340,18 @@ module lug_tracker_exec_window
             out.retire = 1'b1;
             unique case (job_i.kind)
               JobSack: begin
+                // A SACK that counts no data packet reflects none, or one that an earlier SACK
+                // already reflected, so it gives no RTT sample and no path.
+                reflected = job_i.newest && job_i.pkt_count != '0;
                 out.ack.acked_bytes = freed_bytes;
-                out.ack.rtt_valid = job_i.newest;
+                out.ack.rtt_valid = reflected;
                 out.ack.rtt = job_i.rtt;
                 out.ack.ecn_count = job_i.newest ? job_i.ecn_count : '0;
                 out.ack.pkt_count = job_i.newest ? job_i.pkt_count : '0;
                 out.ack.bp_level = job_i.bp_level;
-                out.ack.refl_valid = job_i.newest;
-                out.ack.refl_marked = job_i.newest && job_i.refl_marked;
-                out.ack.refl_path = job_i.newest ? job_i.refl_path : '0;
+                out.ack.refl_valid = reflected;
+                out.ack.refl_marked = reflected && job_i.refl_marked;
+                out.ack.refl_path = reflected ? job_i.refl_path : '0;
                 out.ack_valid = job_i.newest || freed_bytes != '0;
                 if (terms_i.active && row_i.cum_ack == row_i.next_psn && row_i.blk_valid != '0 &&
                     !row_i.release_sent) begin

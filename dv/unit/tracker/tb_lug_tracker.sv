@@ -556,6 +556,45 @@ module tb_lug_tracker;
     return h;
   endfunction
 
+  function automatic rx_hdr_t with_reflection(rx_hdr_t h, int pkts, logic [TsW-1:0] ts,
+                                              logic [TsW-1:0] service_time);
+    cc_state_t cc;
+    cc = cc_state_t'(h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+    cc.pkt_count = 16'(pkts);
+    cc.ts = ts;
+    cc.service_time = service_time;
+    h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)] = cc;
+    return h;
+  endfunction
+
+  // The one acknowledgment since the log was cleared must carry the bytes of the given PSNs,
+  // and an RTT sample and reflected path exactly when sample is set, the RTT within bounds.
+  task automatic check_ack_sample(int q, int psns[$], bit sample, int rtt_min, int rtt_max,
+                                  string what);
+    longint bytes;
+    bytes = 0;
+    foreach (psns[i]) bytes += longint'(s_len[q][psns[i]]);
+    if (ack_log.size() != 1) begin
+      fail($sformatf("%s: %0d acknowledgments for one SACK", what, ack_log.size()));
+    end else begin
+      $display("%s: %0d bytes, RTT valid %0d RTT %0d, reflected %0d", what,
+               ack_log[0].acked_bytes, ack_log[0].rtt_valid, ack_log[0].rtt,
+               ack_log[0].refl_valid);
+      if (longint'(ack_log[0].acked_bytes) != bytes) begin
+        fail($sformatf("%s: %0d bytes acknowledged, %0d expected", what, ack_log[0].acked_bytes,
+                       bytes));
+      end
+      if (ack_log[0].rtt_valid != sample) fail($sformatf("%s: RTT valid %0d", what, ack_log[0].rtt_valid));
+      if (ack_log[0].refl_valid != sample) begin
+        fail($sformatf("%s: reflected path valid %0d", what, ack_log[0].refl_valid));
+      end
+      if (sample && (int'(ack_log[0].rtt) < rtt_min || int'(ack_log[0].rtt) > rtt_max)) begin
+        fail($sformatf("%s: RTT %0d outside %0d to %0d", what, ack_log[0].rtt, rtt_min, rtt_max));
+      end
+    end
+    ack_log.delete();
+  endtask
+
   // counters of packets acknowledged by SACKs: one QP's row and the unit row
   task automatic read_acked(int q, output int qp_acked, output int unit_acked);
     cfg_rsp_t rsp;
@@ -1939,6 +1978,51 @@ module tb_lug_tracker;
       if (!s_closed[0]) fail("no error with placed-through behind and no reply");
       if (probes < retry_limit) fail($sformatf("%0d probes before the error", probes));
       $display("probes before the error: %0d", probes);
+      run_traffic(run_limit);
+    end else if (test_name == "no_reflection") begin
+      // SACKs of an idle QP's MPR shrink reflect no packet: timestamp and service time 0
+      automatic logic [TsW-1:0] ts;
+      faults_off(1'b1);
+      s_left[0] = 0;
+      traffic_on = 1'b1;
+      ack_log.delete();
+      for (int i = 0; i < 4; i++) begin
+        inject_q.push_back(with_reflection(make_sack_at(0, 0, 0, 0, '0, i, 16 >> (i + 1), 64), 0,
+                                           '0, '0));
+        repeat (100) @(posedge clk);
+        check_ack_sample(0, {}, 1'b0, 0, 0, $sformatf("idle shrink SACK %0d", i));
+      end
+
+      // a SACK that reports PSN 1 received but counts no packet and reflects none
+      send_qp0(4, 4);
+      ack_log.delete();
+      inject_q.push_back(with_reflection(make_sack_at(0, 0, 0, 0, 64'h2, 4, mpr_max, 64), 0, '0,
+                                         '0));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, '{1}, 1'b0, 0, 0, "SACK racing its first arrival");
+
+      // a SACK that counts no packet but reflects one an earlier SACK counted
+      ts = now - 32'd500;
+      inject_q.push_back(with_reflection(make_sack_at(0, 0, 0, 0, 64'h3, 5, mpr_max, 64), 2, ts,
+                                         32'd100));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, '{0}, 1'b1, 400, 500, "SACK counting two packets");
+      inject_q.push_back(with_reflection(make_sack_at(0, 2, 2, 0, 64'h3, 6, mpr_max, 64), 0, ts,
+                                         32'd300));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, {}, 1'b0, 0, 0, "SACK counting no packet after traffic");
+
+      // the newest of the packets counted gives the sample
+      ts = now - 32'd40;
+      inject_q.push_back(with_reflection(make_sack_at(0, 4, 4, 0, 64'hF, 7, mpr_max, 64), 2, ts,
+                                         32'd8));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, '{2, 3}, 1'b1, 32, 132, "SACK counting the last two packets");
+      dead_qp = -1;
+      r_cum[0] = 4;
+      r_placed[0] = 4;
+      r_seq[0] = 8;
+      s_left[0] = 100;
       run_traffic(run_limit);
     end else if (test_name == "acked_count") begin
       // a full window of one-packet writes with the SACKs held and one SACK over all of them,
