@@ -556,6 +556,58 @@ module tb_lug_tracker;
     return h;
   endfunction
 
+  function automatic rx_hdr_t with_reflection(rx_hdr_t h, int pkts, logic [TsW-1:0] ts,
+                                              logic [TsW-1:0] service_time);
+    cc_state_t cc;
+    cc = cc_state_t'(h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)]);
+    cc.pkt_count = 16'(pkts);
+    cc.ts = ts;
+    cc.service_time = service_time;
+    h.ext[ExtHdrW-$bits(seth_t)-1-:$bits(cc_state_t)] = cc;
+    return h;
+  endfunction
+
+  // The one acknowledgment since the log was cleared must carry the bytes of the given PSNs,
+  // and an RTT sample and reflected path exactly when sample is set, the RTT within bounds.
+  task automatic check_ack_sample(int q, int psns[$], bit sample, int rtt_min, int rtt_max,
+                                  string what);
+    longint bytes;
+    bytes = 0;
+    foreach (psns[i]) bytes += longint'(s_len[q][psns[i]]);
+    if (ack_log.size() != 1) begin
+      fail($sformatf("%s: %0d acknowledgments for one SACK", what, ack_log.size()));
+    end else begin
+      $display("%s: %0d bytes, RTT valid %0d RTT %0d, reflected %0d", what,
+               ack_log[0].acked_bytes, ack_log[0].rtt_valid, ack_log[0].rtt,
+               ack_log[0].refl_valid);
+      if (longint'(ack_log[0].acked_bytes) != bytes) begin
+        fail($sformatf("%s: %0d bytes acknowledged, %0d expected", what, ack_log[0].acked_bytes,
+                       bytes));
+      end
+      if (ack_log[0].rtt_valid != sample) fail($sformatf("%s: RTT valid %0d", what, ack_log[0].rtt_valid));
+      if (ack_log[0].refl_valid != sample) begin
+        fail($sformatf("%s: reflected path valid %0d", what, ack_log[0].refl_valid));
+      end
+      if (sample && (int'(ack_log[0].rtt) < rtt_min || int'(ack_log[0].rtt) > rtt_max)) begin
+        fail($sformatf("%s: RTT %0d outside %0d to %0d", what, ack_log[0].rtt, rtt_min, rtt_max));
+      end
+    end
+    ack_log.delete();
+  endtask
+
+  // counters of packets acknowledged by SACKs: one QP's row and the unit row
+  task automatic read_acked(int q, output int qp_acked, output int unit_acked);
+    cfg_rsp_t rsp;
+    unit_stats_t unit;
+    cfg_read(TblStats, q, rsp);
+    if (rsp.err) fail($sformatf("statistics row of qp %0d answered with an error", q));
+    qp_acked = int'(rsp.rdata[31:0]);
+    cfg_read(TblStats, int'(StatsUnitRow), rsp);
+    if (rsp.err) fail("unit statistics row answered with an error");
+    unit = unit_stats_t'(rsp.rdata[$bits(unit_stats_t)-1:0]);
+    unit_acked = int'(unit.acked);
+  endtask
+
   // The one acknowledgment since the log was cleared must hold the bytes of the given
   // PSNs, the SACK's ECN count, and its reflected path when refl is set, and no path bitmask.
   task automatic check_ack_refl(int q, int psns[$], int ecn, bit refl, bit marked, int path);
@@ -1926,6 +1978,124 @@ module tb_lug_tracker;
       if (!s_closed[0]) fail("no error with placed-through behind and no reply");
       if (probes < retry_limit) fail($sformatf("%0d probes before the error", probes));
       $display("probes before the error: %0d", probes);
+      run_traffic(run_limit);
+    end else if (test_name == "no_reflection") begin
+      // SACKs of an idle QP's MPR shrink reflect no packet: timestamp and service time 0
+      automatic logic [TsW-1:0] ts;
+      faults_off(1'b1);
+      s_left[0] = 0;
+      traffic_on = 1'b1;
+      ack_log.delete();
+      for (int i = 0; i < 4; i++) begin
+        inject_q.push_back(with_reflection(make_sack_at(0, 0, 0, 0, '0, i, 16 >> (i + 1), 64), 0,
+                                           '0, '0));
+        repeat (100) @(posedge clk);
+        check_ack_sample(0, {}, 1'b0, 0, 0, $sformatf("idle shrink SACK %0d", i));
+      end
+
+      // a SACK that reports PSN 1 received but counts no packet and reflects none
+      send_qp0(4, 4);
+      ack_log.delete();
+      inject_q.push_back(with_reflection(make_sack_at(0, 0, 0, 0, 64'h2, 4, mpr_max, 64), 0, '0,
+                                         '0));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, '{1}, 1'b0, 0, 0, "SACK racing its first arrival");
+
+      // a SACK that counts no packet but reflects one an earlier SACK counted
+      ts = now - 32'd500;
+      inject_q.push_back(with_reflection(make_sack_at(0, 0, 0, 0, 64'h3, 5, mpr_max, 64), 2, ts,
+                                         32'd100));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, '{0}, 1'b1, 400, 500, "SACK counting two packets");
+      inject_q.push_back(with_reflection(make_sack_at(0, 2, 2, 0, 64'h3, 6, mpr_max, 64), 0, ts,
+                                         32'd300));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, {}, 1'b0, 0, 0, "SACK counting no packet after traffic");
+
+      // the newest of the packets counted gives the sample
+      ts = now - 32'd40;
+      inject_q.push_back(with_reflection(make_sack_at(0, 4, 4, 0, 64'hF, 7, mpr_max, 64), 2, ts,
+                                         32'd8));
+      repeat (100) @(posedge clk);
+      check_ack_sample(0, '{2, 3}, 1'b1, 32, 132, "SACK counting the last two packets");
+      dead_qp = -1;
+      r_cum[0] = 4;
+      r_placed[0] = 4;
+      r_seq[0] = 8;
+      s_left[0] = 100;
+      run_traffic(run_limit);
+    end else if (test_name == "acked_count") begin
+      // a full window of one-packet writes with the SACKs held and one SACK over all of them,
+      // then ordinary traffic, then an error job over many blocks
+      automatic int qp_before;
+      automatic int unit_before;
+      automatic int qp_after;
+      automatic int unit_after;
+      automatic int packets = 700;
+      automatic longint bytes;
+      automatic longint stop;
+      read_acked(0, qp_before, unit_before);
+      send_qp0(packets, step(s_next[0], packets));
+      bytes = s_acked[0];
+      for (int i = 0; i < packets; i++) bytes += longint'(s_len[0][step(s_next[0], i - packets)]);
+      inject_q.push_back(make_sack_at(0, s_next[0], s_next[0], block_of(s_next[0]), '0, r_seq[0],
+                                      r_mpr[0], 64));
+      r_seq[0]++;
+      r_cum[0] = s_next[0];
+      r_placed[0] = s_next[0];
+      r_rot[0] = block_of(s_next[0]);
+      r_high[0] = s_next[0];
+      r_rx[0].delete();
+      r_unrep[0].delete();
+      stop = cycle + 5000;
+      while ((s_placed[0] != s_next[0] || ift_credit != IftEntries) && cycle < stop) @(posedge clk);
+      repeat (50) @(posedge clk);
+      check_acked(0, bytes, IftEntries, "SACK over the held window");
+      read_acked(0, qp_after, unit_after);
+      $display("one SACK over %0d packets: qp row counted %0d, unit row %0d", packets,
+               qp_after - qp_before, unit_after - unit_before);
+      if (qp_after - qp_before != packets || unit_after - unit_before != packets) begin
+        fail($sformatf("%0d packets acknowledged, counted %0d in the qp row and %0d in the unit row",
+                       packets, qp_after - qp_before, unit_after - unit_before));
+      end
+
+      // entries freed by an error job are not counted
+      dead_qp = -1;
+      s_left[0] = budget;
+      s_left[1] = budget;
+      run_traffic(run_limit);
+      dead_qp = 1;
+      s_left[1] = 500;
+      traffic_on = 1'b1;
+      while (s_left[1] != 0 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      repeat (30) @(posedge clk);
+      // SACK jobs that free nothing go ahead of the error job in the walk
+      for (int i = 0; i < 4; i++) begin
+        inject_q.push_back(make_sack_at(0, s_next[0], s_next[0], block_of(s_next[0]), '0, r_seq[0],
+                                        r_mpr[0], 64));
+        r_seq[0]++;
+      end
+      repeat (100) @(posedge clk);
+      read_acked(1, qp_before, unit_before);
+      begin
+        tx_cmd_t c;
+        c = '0;
+        c.kind = CmdErr;
+        c.qp = QpW'(1);
+        c.imm_msn = ImmMsnW'(ErrRemAccess);
+        s_closed[1] = 1'b1;
+        s_code[1] = ErrRemAccess;
+        cmd_q.push_back(c);
+      end
+      stop = cycle + 5000;
+      while ((s_flushes[1] == 0 || ift_credit != IftEntries) && cycle < stop) @(posedge clk);
+      repeat (50) @(posedge clk);
+      if (ift_credit != IftEntries) fail("entries not freed by the error job");
+      read_acked(1, qp_after, unit_after);
+      $display("error job over 500 packets: qp row counted %0d, unit row %0d",
+               qp_after - qp_before, unit_after - unit_before);
+      if (qp_after != qp_before || unit_after != unit_before) fail("an error job's frees were counted");
+      dead_qp = -1;
       run_traffic(run_limit);
     end else if (test_name == "rate") begin
       // every QP's window in flight, then SACKs back to back that each move one
