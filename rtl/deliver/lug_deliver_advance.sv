@@ -98,6 +98,7 @@ module lug_deliver_advance
     row_o.edge_psn = psn_edge(row_i.edge_psn, cum_new, mpr_new);
     row_o.run_len = release_all_i ? '0 : row_i.run_len - freed;
     row_o.pend = row_i.pend & ~release_o.mask;
+    row_o.marks = row_i.marks + MarkNumW'(moved_o);
     if (new_i) begin
       row_o.high = psn_max(row_i.high, psn_i + 1'b1);
     end

@@ -10,6 +10,7 @@ module lug_deliver_class
 
     input dl_op_e                                 op_i,
     input logic                                   live_i,
+    input logic                                   used_i,
     input logic                                   probe_i,
     // placement fields pass this stage unread
     /* verilator lint_off UNUSEDSIGNAL */
@@ -269,6 +270,7 @@ module lug_deliver_class
         row_o.mpr = mpr_max_o;
         row_o.edge_psn = psn_block_start(psn) + (PsnW'(mpr_max_o) << BlockPsnW);
         row_o.last_tick = tick_i;
+        row_o.marks = ready_marks(used_i, row_i.marks);
       end
       DlSnap: begin
         if (snap_read) begin

@@ -117,6 +117,7 @@ module lug_deliver_issue
   logic issue_cfg;
   logic issue_evt;
   logic issue_snap;
+  logic ready_quiet_q;
   logic issue_sweep;
   logic issue_data;
   logic sweep_forced;
@@ -159,9 +160,11 @@ module lug_deliver_issue
 
   assign room = room_i;
   assign sweep_forced = sweep_on_q && starve_q == '1;
-  assign issue_cfg = !phase_q && cfg_pend_q;
+  // The slot after a QpReady leaves the placed-through row to that event's
+  // write in S2, so no snapshot or configuration request issues in it.
+  assign issue_cfg = !phase_q && cfg_pend_q && !ready_quiet_q;
   assign issue_evt = !phase_q && !cfg_pend_q && evt_pend_q && pipe_empty_i && !walk_busy_i && room;
-  assign issue_snap = !phase_q && !cfg_pend_q && !evt_pend_q && snap_pend_q;
+  assign issue_snap = !phase_q && !cfg_pend_q && !evt_pend_q && snap_pend_q && !ready_quiet_q;
   assign data_slot = !phase_q && !cfg_pend_q && !evt_pend_q && !snap_pend_q && !sweep_forced &&
       room && started_q;
   assign issue_data = data_slot && hdr_present;
@@ -264,6 +267,8 @@ module lug_deliver_issue
 
   // QP liveness, in flops so that reset needs no pass over the rows
   logic [NumQp-1:0] live_q;
+  // QPs made ready since reset; the mark count in any other state row is unknown
+  logic [NumQp-1:0] used_q;
 
   // cfg decode
   logic cfg_qp_row;
@@ -322,13 +327,26 @@ module lug_deliver_issue
       s0.qp = sweep_qp_q;
     end
     s0.live = live_q[s0.qp];
+    s0.used = used_q[s0.qp];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
-    end else if (issue_evt) begin
-      live_q[evt_q.qp] <= evt_q.state == QpReady || (evt_q.state == QpError && live_q[evt_q.qp]);
+      used_q <= '0;
+      ready_quiet_q <= 1'b0;
+    end else begin
+      if (issue_evt) begin
+        live_q[evt_q.qp] <= evt_q.state == QpReady || (evt_q.state == QpError && live_q[evt_q.qp]);
+      end
+      if (issue_evt && evt_q.state == QpReady) begin
+        used_q[evt_q.qp] <= 1'b1;
+      end
+      if (issue_evt) begin
+        ready_quiet_q <= evt_q.state == QpReady;
+      end else if (!phase_q) begin
+        ready_quiet_q <= 1'b0;
+      end
     end
   end
 

@@ -32,8 +32,6 @@ module lug_deliver_out
     output dl_cmd_t              cmd_o,
     output logic                 mark_valid_o,
     output dl_mark_t             mark_o,
-    output logic     [SeqW-1:0]  write_seq_o,
-    output logic     [SeqW-1:0]  mark_count_o,
     output logic                 arr_valid_o,
     output arrival_t             arr_o,
     output logic                 snap_valid_o,
@@ -43,21 +41,20 @@ module lug_deliver_out
 );
 
   logic [SeqW-1:0] write_seq_q;
-  logic [SeqW-1:0] mark_count_q;
-
-  assign write_seq_o  = write_seq_q;
-  assign mark_count_o = mark_count_q;
 
   logic [RxLineCountW-1:0] lines;
   logic write;
   logic [1:0] bursts;
   logic data_drop;
+  logic [MarkNumW-1:0] mark_number;
 
   // a data packet for a QP that is not ready gets no arrival, only its lines back
   assign data_drop = op_i.op == DlData && !(res_i.is_new || res_i.dup || res_i.nack);
   assign lines = (!op_i.pkt.trimmed && !op_i.pkt.no_buf) ?
       RxLineCountW'((32'(op_i.pkt.len) + PlaneBytes - 1) / PlaneBytes) : '0;
   assign write = res_i.is_new && op_i.pkt.len != '0;
+  // the QP's mark count ahead of this operation's own mark
+  assign mark_number = row_i.marks - MarkNumW'(res_i.moved);
   assign bursts = !write ? 2'd0 : (13'(op_i.pkt.va[11:0]) + 13'(op_i.pkt.len) > 13'd4096) ?
       2'd2 : 2'd1;
 
@@ -72,19 +69,23 @@ module lug_deliver_out
           qp: op_i.qp,
           psn: op_i.pkt.psn,
           attempt: op_i.pkt.attempt,
-          ev: op_i.pkt.ev
+          ev: op_i.pkt.ev,
+          mark_number: mark_number
       };
 
   assign mark_valid_o = valid_i && res_i.moved;
-  assign mark_o = '{qp: op_i.qp, cum_ack: row_i.cum_ack, seq: write_seq_q + SeqW'(bursts)};
+  assign mark_o = '{
+          qp: op_i.qp,
+          cum_ack: row_i.cum_ack,
+          seq: write_seq_q + SeqW'(bursts),
+          number: mark_number
+      };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      write_seq_q  <= '0;
-      mark_count_q <= '0;
+      write_seq_q <= '0;
     end else if (valid_i) begin
-      write_seq_q  <= write_seq_q + SeqW'(bursts);
-      mark_count_q <= mark_count_q + SeqW'(mark_valid_o);
+      write_seq_q <= write_seq_q + SeqW'(bursts);
     end
   end
 

@@ -182,25 +182,6 @@ module lug_deliver_pipe
       .rdata_o(ctx_rdata)
   );
 
-  // placed-through rows, ahead of the placed engine
-  logic [SeqW-1:0] mark_count_q;
-  logic [SeqW-1:0] write_seq_q;
-
-  // QpError leaves the row alone, so the placed-through PSN that later SACKs report never moves
-  // back
-  always_comb begin
-    pl_req_o = issue && s0.op inside {DlSnap, DlStatRead, DlReady, DlReset};
-    pl_we_o = s0.op inside {DlReady, DlReset};
-    pl_qp_o = s0.qp;
-    pl_wdata_o = '0;
-    pl_wdata_o.placed = (s0.op == DlReady) ? s0.pkt.psn : '0;
-    pl_wdata_o.failed = s0.op != DlReady;
-    pl_wdata_o.mark_floor = mark_count_q;
-    pl_wdata_o.write_floor = write_seq_q;
-    ring_we_o = issue && s0.op == DlQpcWrite;
-    ring_wdata_o = '{base: cfg_ctx.imm_ring_base, log2: cfg_ctx.imm_ring_log2};
-  end
-
   // pipeline registers
   dl_state_t s2_row_q;
   dl_ctx_t s2_ctx_q;
@@ -213,11 +194,33 @@ module lug_deliver_pipe
   logic [BlkW-1:0] s3_rd1_addr_q;
   dl_placed_t s4_placed_q;
   dl_ctx_t s4_ctx_q;
-  // the floors are written here and read by the placed engine only
+  // the floor is read by the placed engine only
   /* verilator lint_off UNUSEDSIGNAL */
   dl_placed_t s5_placed_q;
   /* verilator lint_on UNUSEDSIGNAL */
   dl_ctx_t s5_ctx_q;
+
+  // placed-through rows, ahead of the placed engine; QpReady writes its row in S2, where the
+  // state row gives the QP's mark count
+  logic ready_write;
+
+  // QpError leaves the row alone, so the placed-through PSN that later SACKs report never moves
+  // back
+  always_comb begin
+    ready_write = s2_valid_q && s2_q.op == DlReady;
+    pl_req_o = (issue && s0.op inside {DlSnap, DlStatRead, DlReset}) || ready_write;
+    pl_we_o = ready_write || s0.op == DlReset;
+    pl_qp_o = ready_write ? s2_q.qp : s0.qp;
+    pl_wdata_o = '0;
+    if (ready_write) begin
+      pl_wdata_o.placed = s2_q.pkt.psn;
+      pl_wdata_o.mark_floor = ready_marks(s2_q.used, s2_row_q.marks);
+    end else begin
+      pl_wdata_o.failed = 1'b1;
+    end
+    ring_we_o = issue && s0.op == DlQpcWrite;
+    ring_wdata_o = '{base: cfg_ctx.imm_ring_base, log2: cfg_ctx.imm_ring_log2};
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -365,6 +368,7 @@ module lug_deliver_pipe
       .rst_ni        (rst_ni),
       .op_i          (s3_valid_q ? s3_q.op : DlNone),
       .live_i        (s3_q.live),
+      .used_i        (s3_q.used),
       .probe_i       (s3_q.probe),
       .pkt_i         (s3_q.pkt),
       .row_i         (s3_row),
@@ -596,8 +600,6 @@ module lug_deliver_pipe
       .cmd_o          (cmd_o),
       .mark_valid_o   (mark_valid_o),
       .mark_o         (mark_o),
-      .write_seq_o    (write_seq_q),
-      .mark_count_o   (mark_count_q),
       .arr_valid_o    (arr_valid_o),
       .arr_o          (arr_o),
       .snap_valid_o   (snap_valid_o),

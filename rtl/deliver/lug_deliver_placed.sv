@@ -60,7 +60,7 @@ module lug_deliver_placed
     logic            fail;
     logic [QpW-1:0]  qp;
     logic [PsnW-1:0] target;
-    logic [SeqW-1:0] index;
+    logic [MarkNumW-1:0] number;
     dl_burst_t       burst;
   } pass_t;
 
@@ -90,16 +90,13 @@ module lug_deliver_placed
   assign mark_room_o = 32'(mark_count) + MarkInFlight < WriteSeqDepth;
 
   dl_mark_t [1:0] win_q;
-  logic [1:0][SeqW-1:0] win_index_q;
   logic [1:0] win_valid_q;
   logic [1:0] win_fly_q;
-  logic [SeqW-1:0] pop_count_q;
   logic [SeqW-1:0] b_count_q;
 
   // write responses; an error waits for its pass
   logic err_pend_q;
   dl_burst_t err_burst_q;
-  logic [SeqW-1:0] err_index_q;
   logic fail_fly_q;
   logic b_take;
 
@@ -121,7 +118,7 @@ module lug_deliver_placed
   logic p2_valid_q;
   pass_t p2_q;
   logic p3_valid_q;
-  // the target and index are spent by P3
+  // the target and number are spent by P3
   /* verilator lint_off UNUSEDSIGNAL */
   pass_t p3_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -143,11 +140,11 @@ module lug_deliver_placed
     if (start_fail) begin
       start_pass.qp = err_burst_q.qp;
       start_pass.burst = err_burst_q;
-      start_pass.index = err_index_q;
+      start_pass.number = err_burst_q.mark_number;
     end else begin
       start_pass.qp = win_q[seq_slot].qp;
       start_pass.target = win_q[seq_slot].cum_ack;
-      start_pass.index = win_index_q[seq_slot];
+      start_pass.number = win_q[seq_slot].number;
     end
   end
 
@@ -312,12 +309,13 @@ module lug_deliver_placed
 
   assign p2_live = p2_valid_q;
   assign cancel = pl_req_i && pl_we_i && pl_qp_i == p2_q.qp;
-  assign stale = p2_row_q.failed || !seq_reached(p2_q.index, p2_row_q.mark_floor);
+  // marks of a QP come in number order, so the floor is the number of its next live mark
+  assign stale = p2_row_q.failed || p2_q.number != p2_row_q.mark_floor;
   assign rec_hit = rec_valid_q[p2_slot_q/64][p2_slot_q%64] && rec_rdata.qp == p2_q.qp &&
       rec_rdata.msn == p2_row_q.next_msn && psn_lt(
       rec_rdata.last_psn, p2_q.target
   );
-  assign fail_hit = !p2_row_q.failed && seq_reached(p2_q.index, p2_row_q.write_floor);
+  assign fail_hit = !p2_row_q.failed && mark_reached(p2_q.number, p2_row_q.mark_floor);
   assign cpl = p2_live && !cancel && !p2_q.fail && !stale && rec_hit;
   assign done = p2_live && !cancel && !cpl;
   assign rec_clear = cpl;
@@ -338,7 +336,8 @@ module lug_deliver_placed
         p2_we = 1'b1;
       end else begin
         p2_row.placed = psn_max(p2_row_q.placed, p2_q.target);
-        p2_we = p2_row.placed != p2_row_q.placed;
+        p2_row.mark_floor = p2_q.number + 1'b1;
+        p2_we = 1'b1;
       end
     end
   end
@@ -411,7 +410,6 @@ module lug_deliver_placed
     if (!rst_ni) begin
       win_valid_q <= '0;
       win_fly_q   <= '0;
-      pop_count_q <= '0;
       b_count_q   <= '0;
       err_pend_q  <= 1'b0;
       fail_fly_q  <= 1'b0;
@@ -427,7 +425,6 @@ module lug_deliver_placed
       if (fifo_pop) begin
         valid_next[fill_high] = 1'b1;
         fly_next[fill_high]   = 1'b0;
-        pop_count_q <= pop_count_q + 1'b1;
       end
       win_valid_q <= valid_next;
       win_fly_q   <= fly_next;
@@ -450,15 +447,12 @@ module lug_deliver_placed
   always_ff @(posedge clk_i) begin
     if (win_pop) begin
       win_q[0] <= win_q[1];
-      win_index_q[0] <= win_index_q[1];
     end
     if (fifo_pop) begin
       win_q[fill_high] <= fifo_head;
-      win_index_q[fill_high] <= pop_count_q;
     end
     if (b_take && bresp_i != 2'b00) begin
       err_burst_q <= burst_i;
-      err_index_q <= b_count_q;
     end
   end
 
@@ -559,6 +553,8 @@ module lug_deliver_placed
   `LUG_ASSERT(record_read_on_odd, !rec_re || phase_i)
   `LUG_ASSERT(write_on_odd, !(p3_valid_q && p3_we_q) || phase_i)
   `LUG_ASSERT(arrival_room, !arr_push || arr_push_ready)
+  `LUG_ASSERT(mark_not_ahead, !(p2_live && !p2_q.fail && !p2_row_q.failed) ||
+              !mark_reached(p2_q.number, p2_row_q.mark_floor + 1'b1))
   `LUG_ASSERT(window_packed, !win_valid_q[1] || win_valid_q[0])
   `LUG_ASSERT(fly_only_valid, (win_fly_q & ~win_valid_q) == '0)
   `LUG_ASSERT(one_fail_pass, !(start_fail && fail_fly_q))

@@ -163,7 +163,8 @@ module lug_deliver_write
           psn: dec_q.psn,
           attempt: dec_q.attempt,
           ev: dec_q.ev,
-          plane: dec_q.plane
+          plane: dec_q.plane,
+          mark_number: dec_q.mark_number
       };
 
   lug_fifo #(

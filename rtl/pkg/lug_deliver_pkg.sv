@@ -9,8 +9,13 @@ package lug_deliver_pkg;
   localparam int unsigned StashW = $clog2(WinSlots + 1);
   localparam int unsigned PoolCountW = BlkW + 1;
 
-  // write sequence numbers and entry indexes, compared in 16-bit serial arithmetic
+  // write sequence numbers, compared in 16-bit serial arithmetic
   localparam int unsigned SeqW = 16;
+
+  // Mark numbers count a QP's own marks and QpReady events. The numbers of a
+  // QP's outstanding marks and bursts stay within WriteSeqDepth + 4 of its
+  // floor, so 10 bits compare exactly however long the QP runs.
+  localparam int unsigned MarkNumW = 10;
 
   // placement writes and cumulative-ack marks outstanding
   localparam int unsigned WriteSeqDepth = 256;
@@ -90,6 +95,7 @@ package lug_deliver_pkg;
     dl_op_e         op;
     logic [QpW-1:0] qp;
     logic           live;
+    logic           used;
     logic           probe;
     dl_pkt_t        pkt;
     dl_qp_stats_t   wr_stats;
@@ -112,6 +118,7 @@ package lug_deliver_pkg;
     logic [1:0]                    turn;
     logic [15:0]                   last_tick;
     logic                          error;
+    logic [MarkNumW-1:0]           marks;
     dl_qp_stats_t                  stats;
   } dl_state_t;
 
@@ -138,8 +145,7 @@ package lug_deliver_pkg;
     logic [PsnW-1:0]    placed;
     logic [ImmMsnW-1:0] next_msn;
     logic               failed;
-    logic [SeqW-1:0]    mark_floor;
-    logic [SeqW-1:0]    write_floor;
+    logic [MarkNumW-1:0] mark_floor;
   } dl_placed_t;
 
   // WriteIMM record, written when the last packet of the message is new
@@ -163,6 +169,7 @@ package lug_deliver_pkg;
     logic [PsnW-1:0]         psn;
     logic [AttemptW-1:0]     attempt;
     logic [EvW-1:0]          ev;
+    logic [MarkNumW-1:0]     mark_number;
   } dl_cmd_t;
 
   // cumulative-ack move waiting for its writes to complete
@@ -170,6 +177,7 @@ package lug_deliver_pkg;
     logic [QpW-1:0]  qp;
     logic [PsnW-1:0] cum_ack;
     logic [SeqW-1:0] seq;
+    logic [MarkNumW-1:0] number;
   } dl_mark_t;
 
   // a placement burst in flight
@@ -179,6 +187,7 @@ package lug_deliver_pkg;
     logic [AttemptW-1:0]  attempt;
     logic [EvW-1:0]       ev;
     logic [PlaneIdxW-1:0] plane;
+    logic [MarkNumW-1:0]  mark_number;
   } dl_burst_t;
 
   // release of up to one window of blocks
@@ -241,6 +250,20 @@ package lug_deliver_pkg;
     logic [SeqW-1:0] diff;
     diff = count - seq;
     return !diff[SeqW-1];
+  endfunction
+
+  // A QpReady counts as a mark, so the floor it sets lies above the number of
+  // every mark and burst of the QP's earlier life.
+  function automatic logic [MarkNumW-1:0] ready_marks(input logic used,
+                                                      input logic [MarkNumW-1:0] marks);
+    return used ? marks + 1'b1 : '0;
+  endfunction
+
+  function automatic logic mark_reached(input logic [MarkNumW-1:0] number,
+                                        input logic [MarkNumW-1:0] floor);
+    logic [MarkNumW-1:0] diff;
+    diff = number - floor;
+    return !diff[MarkNumW-1];
   endfunction
 
 endpackage

@@ -821,6 +821,94 @@ module lug_deliver_tb;
     sacks.delete();
   endtask
 
+
+  // placed-through PSNs of each QP as the arrivals report them
+  bit [PsnW-1:0] placed_seen[int];
+  int cpls_of[int];
+
+  always @(posedge clk) begin
+    if (rst_n && arr_valid && arr_ready && arr.kind == ArrPlaced) placed_seen[int'(arr.qp)] = arr.psn;
+    if (rst_n && resp_cpl_valid && resp_cpl_ready) cpls_of[int'(resp_cpl.qp)]++;
+  end
+
+  // Four QPs in turn, every packet new and in order, each moving the
+  // cumulative ack (or every second one when pairs come reversed), for more
+  // than 2^16 moves. Each QP's placed-through PSN must keep up with its
+  // cumulative ack, and every WriteIMM must complete once, in order.
+  task automatic test_placed_long();
+    int qps = int'(plusarg_int("qps", 4));
+    int packets = int'(plusarg_int("packets", 70_000));
+    int len = int'(plusarg_int("len", 1));
+    bit imm = plusarg_int("imm", 0) != 0;
+    bit pairs = plusarg_int("pairs", 0) != 0;
+    int lag = 64;
+    int sent[int];
+    int cpl_msn[int];
+    bit [PsnW-1:0] start[int];
+    sack_t s;
+    bit got;
+    for (int q = 0; q < qps; q++) begin
+      start[q] = PsnW'(24'h000100 + 24'h1000 * q);
+      open_qp(q, start[q]);
+      sent[q] = 0;
+      cpl_msn[q] = 0;
+      placed_seen[q] = start[q];
+      cpls_of[q] = 0;
+    end
+    for (int n = 0; n < packets; n += pairs ? 2 : 1) begin
+      int q = (pairs ? n / 2 : n) % qps;
+      int k = sent[q];
+      longint stop_at = cycle + 4000;
+      // the requester's window and WriteIMM limit, which a stopped placed-through PSN closes
+      while (PsnW'(start[q] + PsnW'(k) - placed_seen[q]) > PsnW'(lag) ||
+             (imm && k - cpls_of[q] > 8)) begin
+        if (cycle > stop_at) begin
+          fail($sformatf("placed: QP %0d placed-through %h, %0d completions, after %0d packets of its own and %0d in all",
+                         q, placed_seen[q], cpls_of[q], k, n));
+          return;
+        end
+        @(posedge clk);
+      end
+      if (pairs) begin
+        send(q, start[q] + PsnW'(k + 1), len);
+        send(q, start[q] + PsnW'(k), len);
+        sent[q] += 2;
+      end else begin
+        send(q, start[q] + PsnW'(k), len, imm ? (k % 65536) : -1);
+        sent[q]++;
+      end
+      while (cpls.size() > 0) begin
+        resp_cpl_t c = cpls.pop_front();
+        int cq = int'(c.qp);
+        if (int'(c.imm_msn) != cpl_msn[cq] % 65536 || c.status != CqeStatusOk)
+          fail($sformatf("placed: QP %0d completion %p, expected message %0d", cq, c, cpl_msn[cq]));
+        cpl_msn[cq]++;
+      end
+      if (n % 4096 == 0) begin
+        arrivals.delete();
+        sacks.delete();
+      end
+    end
+    wait_cycles(3 * timeout);
+    sacks.delete();
+    for (int q = 0; q < qps; q++) begin
+      bit [PsnW-1:0] expected = start[q] + PsnW'(sent[q]);
+      if (placed_seen[q] != expected)
+        fail($sformatf("placed: QP %0d placed-through %h at the end, expected %h", q,
+                       placed_seen[q], expected));
+      if (imm && cpls_of[q] != sent[q])
+        fail($sformatf("placed: QP %0d has %0d completions for %0d WriteIMMs", q, cpls_of[q],
+                       sent[q]));
+      probe(q);
+      next_sack(q, 200, s, got);
+      if (!got) fail($sformatf("placed: probe of QP %0d not answered", q));
+      else if (s.seth.cum_ack != expected || s.seth.placed_psn != expected)
+        fail($sformatf("placed: QP %0d SACK cum %h placed %h, expected %h", q, s.seth.cum_ack,
+                       s.seth.placed_psn, expected));
+    end
+    $display("placed: %0d packets on %0d QPs", packets, qps);
+  endtask
+
   initial begin
     string test_name;
     test_name = plusarg_string("test", "blocks");
@@ -848,6 +936,7 @@ module lug_deliver_tb;
       "wrap": test_wrap();
       "imm_record": test_imm_record();
       "wire_share": test_wire_share();
+      "placed_long": test_placed_long();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("deliver %s: %0d SACKs left unread, %0d NACKs", test_name, sacks.size(), nacks);
