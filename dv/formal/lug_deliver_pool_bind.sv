@@ -12,7 +12,7 @@ bind lug_deliver_pool lug_deliver_pool_props #(
     .release_mask_i (release_i.mask),
     .release_room_o (release_room_o),
     .list_push      (list_push),
-    .list_pop       (list_pop),
+    .list_pops      (lug_deliver_pkg::StashW'(refill_listed)),
     .drain_blk      (drain_blk),
     .fresh_q        (fresh_q),
     .used_o         (used_o)

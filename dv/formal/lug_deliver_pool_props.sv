@@ -19,7 +19,7 @@ module lug_deliver_pool_props #(
     input logic [   Slots-1:0]         release_mask_i,
     input logic                        release_room_o,
     input logic                        list_push,
-    input logic                        list_pop,
+    input logic [  StashW-1:0]         list_pops,
     input logic [    BlkW-1:0]         drain_blk,
     input logic [   UsedW-1:0]         fresh_q,
     input logic [   UsedW-1:0]         used_o
@@ -81,7 +81,7 @@ module lug_deliver_pool_props #(
     if (!rst_ni) begin
       listed_q <= '0;
     end else begin
-      listed_q <= listed_q + CountW'(list_push) - CountW'(list_pop);
+      listed_q <= listed_q + CountW'(list_push) - CountW'(list_pops);
     end
   end
 

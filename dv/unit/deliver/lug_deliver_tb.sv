@@ -909,6 +909,57 @@ module lug_deliver_tb;
     $display("placed: %0d packets on %0d QPs", packets, qps);
   endtask
 
+
+  // blocks in use and refusals for want of blocks, from the unit row
+  task automatic unit_blocks(output int used, output int refused);
+    bit e;
+    logic [CfgRowW-1:0] row;
+    u_cfg.access(PortDl, UnitDeliver, 0, TblStats, int'(lug_deliver_pkg::StatsUnitRow), '0, e,
+                 row);
+    if (e) fail("unit row read refused");
+    used = int'(row[31:0]);
+    refused = int'(row[287:256]);
+  endtask
+
+  // One packet 15 blocks above the cumulative ack on each of four QPs, a
+  // set number of cycles apart, first from never-used blocks and then, after
+  // the QPs are reset, from blocks that came back to the free list. Every
+  // packet must be taken while the pool holds the blocks.
+  task automatic test_pool_refill();
+    int gap = int'(plusarg_int("gap", 10));
+    int qps = 4;
+    int offset = 1000;
+    int used;
+    int refused;
+    for (int round = 0; round < 2; round++) begin
+      for (int q = 0; q < qps; q++) begin
+        if (round == 1) begin
+          qp_event(q, QpError);
+          qp_event(q, QpReset);
+        end
+        open_qp(q, PsnW'(24'h010000 * (q + 1) + 24'h001000 * round));
+      end
+      wait_cycles(100);
+      arrivals.delete();
+      for (int q = 0; q < qps; q++) begin
+        send(q, PsnW'(24'h010000 * (q + 1) + 24'h001000 * round + offset), 64);
+        if (gap > 0) wait_cycles(gap);
+      end
+      wait_cycles(100);
+      foreach (arrivals[i]) begin
+        if (arrivals[i].kind == ArrNack)
+          fail($sformatf("pool: round %0d, QP %0d PSN %h refused with reason %0d", round,
+                         arrivals[i].qp, arrivals[i].psn, arrivals[i].reason));
+      end
+      unit_blocks(used, refused);
+      $display("pool: round %0d, %0d blocks in use, %0d refusals for want of blocks", round, used,
+               refused);
+      if (used != qps * MaxMprBlocks || refused != 0)
+        fail($sformatf("pool: round %0d, %0d blocks in use and %0d refusals, expected %0d and 0",
+                       round, used, refused, qps * MaxMprBlocks));
+    end
+  endtask
+
   initial begin
     string test_name;
     test_name = plusarg_string("test", "blocks");
@@ -937,6 +988,7 @@ module lug_deliver_tb;
       "imm_record": test_imm_record();
       "wire_share": test_wire_share();
       "placed_long": test_placed_long();
+      "pool_refill": test_pool_refill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("deliver %s: %0d SACKs left unread, %0d NACKs", test_name, sacks.size(), nacks);
