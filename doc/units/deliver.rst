@@ -28,8 +28,8 @@ of the delivery protocol chapter; this chapter gives the hardware.
      - stage 5: placement commands, cumulative-ack marks, arrivals,
        snapshot answers, configuration answers, unit counter increments
    * - ``lug_deliver_pool``
-     - free blocks: a 16-entry stash in front of a free list, and the drain of
-       released windows
+     - free blocks: a 16-entry stash in front of a free list in eight banks,
+       and the drain of released windows
    * - ``lug_deliver_write``
      - placement writes: burst split, address channel, payload reads,
        rotation, data channel, buffer line release
@@ -87,7 +87,7 @@ Responder state
 Each QP has one state row: cumulative ack, edge, one above the highest PSN
 received, advertised MPR, the block run, the block map, a full bit, a
 touched bit and a pending bit per map slot, the rotation slot, the tick of
-the last data packet, an error bit and the QP's counters. Map slot ``s`` holds the block of the PSNs whose bits 9:6
+the last data packet, an error bit, the QP's mark count and its counters. Map slot ``s`` holds the block of the PSNs whose bits 9:6
 equal ``s``. The run is the ``run_len`` slots starting at the cumulative
 ack's slot; only they hold allocated blocks. A block's bits live in the
 bitmap RAM. A slot whose touched bit is clear reads as empty, so a block
@@ -100,8 +100,8 @@ the event's ``rx_psn``, an empty run, no pending block, and the advertised
 MPR equal to the context's maximum (0 counts as 1, above 16 as 16). The edge
 is set to the start of ``rx_psn``'s block plus ``64 * MPR`` directly, not
 through the larger-of rule, so no edge of an earlier connection survives.
-The placed-through row is written with ``rx_psn`` and the first WriteIMM
-message number 0. ``QpError`` releases the run, clears the pending bits and
+The placed-through row is written in S2 with ``rx_psn``, the first WriteIMM
+message number 0 and the mark floor (see below). ``QpError`` releases the run, clears the pending bits and
 sets the error bit; ``QpReset`` releases what is left and marks the QP not
 live. ``QpError`` leaves the placed-through row as it
 is, so the placed-through PSN in a later snapshot never moves back, and the
@@ -138,6 +138,14 @@ A data header of a live QP without the error bit is classified in this order:
 A header of a QP that is not live, or is in error, is dropped without an
 arrival; its buffer lines are given back and the unit row counts it.
 
+The stash takes up to eight blocks per cycle, from the free list first and
+then from a counter of never-used blocks. The free list is striped over eight
+banks in the order blocks come back, so its eight oldest blocks can leave in
+one cycle. The stash therefore holds a whole window again two cycles after
+any allocation, in time for the next operation, whenever the pool has that
+many free blocks. A released block counts as used until the drain, one block
+per cycle, has put it back in the list.
+
 A new packet takes the missing blocks of the run from the stash in one cycle,
 sets its bit, marks its block pending and writes its word back. A duplicate
 whose block is in the run also marks its block pending. When its PSN equals the cumulative
@@ -167,6 +175,8 @@ The state row is read on even cycles and written on odd ones, so one
 single-port RAM serves both. Operations are, in order of priority: a
 configuration request, a QP event (issued only into an empty pipeline and
 after any record clearing), a snapshot, a data header, and the idle sweep.
+``QpReady`` writes the placed-through row in its S2, so the slot after it
+issues no configuration request or snapshot.
 Data headers and sweeps are issued only while the command, mark, arrival and
 release queues can take everything the operations in flight may produce, so
 no stage ever stalls.
@@ -189,13 +199,14 @@ written.
      - Work
    * - S0
      - choose the operation; read the state and context rows; read or write
-       the placed-through and ring rows for snapshots, QP events and context
-       writes
+       the placed-through and ring rows for snapshots, ``QpReset`` and
+       context writes
    * - S1
      - capture the rows; start the access window check (``va - rx_base``)
    * - S2
      - finish the access check; read the arrival's bitmap word, at the block
-       named by the newest map of the QP
+       named by the newest map of the QP; write the placed-through row of
+       ``QpReady``
    * - S3
      - take the newest row of the QP; classify, allocate, build the new word;
        choose a snapshot's block; read the second word (the block after a
@@ -247,11 +258,12 @@ Placed-through PSN and completions
 
 Each burst has a sequence number, the count of bursts assigned before it.
 When an operation moves a QP's cumulative ack, S5 queues a mark: the QP, the
-new cumulative ack, and the sequence number of the QP's last burst so far.
+new cumulative ack, the sequence number of the last burst so far, and the
+QP's mark number.
 Write responses come back in order on ID 0 and are counted. Once the count
 reaches a mark's sequence number, the mark is applied by a pass of the placed
 engine, which reads the QP's placed-through row (placed-through PSN, next
-WriteIMM message number, failed bit, and two floors) and its WriteIMM ring on
+WriteIMM message number, failed bit and mark floor) and its WriteIMM ring on
 an even cycle, reads the ring slot of the next message number on the odd
 cycle after, decides on the next even cycle and writes the row on the next odd
 one. A pass starts every other cycle at most, on even cycles that the main
@@ -267,17 +279,26 @@ message length from RETH, status OK) to ``resp_cpl_o``, clears the record and
 keeps the mark. No pass starts until the work engine has taken the
 completion, so the placed-through PSN never passes a WriteIMM whose completion
 was not accepted, and a record slot is never reused before that. Otherwise the
-placed-through PSN becomes the mark, an ``ArrPlaced`` arrival is queued if it
-moved, and the mark is done.
+placed-through PSN becomes the mark, the floor moves on by one, an
+``ArrPlaced`` arrival is queued if the PSN moved, and the mark is done.
 
 A write response with SLVERR or DECERR stops the response count until a fail
 pass has set the QP's failed bit, so no mark after that burst is applied. The
 first failure of a QP queues a remote-error NACK arrival for the burst's PSN
 (with its attempt, entropy value and plane) and an ``ErrPlacement`` request.
-Marks of a failed QP are dropped. The floors written by ``QpReady`` (the mark
-and burst counts at that moment) make the engine ignore marks and failed
-bursts of a QP's earlier life. ``QpReset`` clears the valid bits of the QP's
-ring, one word of 64 records per cycle.
+Marks of a failed QP are dropped. ``QpReset`` clears the valid bits of the
+QP's ring, one word of 64 records per cycle.
+
+Marks and failed bursts of a QP's earlier life are told apart by mark
+numbers. The state row counts the QP's marks, and ``QpReady`` counts as one
+(a QP made ready for the first time since reset starts at 0, which a flop
+per QP tells). A mark carries the count before it, and so does every burst
+of its operation. ``QpReady`` writes its count as the floor of the
+placed-through row. A mark is applied only when its number equals the
+floor, and a failed burst fails the QP only when its number is at or above
+the floor in 10-bit serial arithmetic. The numbers of a QP's outstanding
+marks and bursts stay within 260 of its floor, so the compare holds however
+long the QP runs.
 
 Hazards of the placed-through row: the pass behind another on the same QP
 reads the row before the pass ahead writes it, and takes the row from the
@@ -401,14 +422,14 @@ RAMs
      - Size (large; small)
      - Implementation and use
    * - state rows
-     - 4096 x 391; 256 x 359
+     - 4096 x 401; 256 x 369
      - ``lug_ram_sp``, 22 macros of 2048 x 39; 2 of 256 x 256. One read and
        one write per operation on alternate cycles
    * - context rows
      - 4096 x 153; 256 x 153
      - ``lug_ram_sp``; read per operation, written by ``TblQpc``
    * - placed rows
-     - 4096 x 73; 256 x 73
+     - 4096 x 51; 256 x 51
      - ``lug_ram_sp``; main pipeline on even cycles first, engine reads on
        even and writes on odd cycles
    * - ring rows
@@ -423,8 +444,9 @@ RAMs
      - ``lug_ram_1r1w`` on register files; two reads and one write per data
        operation
    * - free list
-     - 512 x 9; 128 x 7
-     - ``lug_fifo_ram``; never-used blocks come from a counter
+     - 8 banks of 64 x 9; 8 of 16 x 7
+     - ``lug_fifo`` in flops, striped in push order; never-used blocks come
+       from a counter
    * - marks, bursts
      - 256 entries each
      - ``lug_fifo_ram``
@@ -516,8 +538,10 @@ meet, that every allocation fits the stash and every new PSN its window, that
 no state row of a live or newly ready QP is written with its edge more than
 16 blocks above the cumulative ack's block, and that a completed block is
 never followed by a full one in the ack scan. The unit checks that no write
-response arrives without an outstanding burst. The pool checks its counts
-and that the free list never overflows. The write engine checks that bursts
+response arrives without an outstanding burst. The pool checks its counts,
+that the free list never overflows and that its banks hold it in order.
+The placed engine checks that no mark of a QP that has not failed is ahead
+of its floor. The write engine checks that bursts
 fit a 4 KB page, that the data FIFO never overflows and that at most one plane
 gets lines back per cycle. The placed engine checks the cycle parity of its
 RAM use, that every response has its burst, and that one fail pass runs at a
@@ -633,8 +657,26 @@ timeout.
        for 6,000 cycles: the placed-through PSN stays at 0 in every probe
        SACK; once released it reaches 4, WriteIMM 4 follows and the five
        completions carry their own immediate data
+   * - ``deliver_placed_long``, ``..._small``
+     - four QPs in turn, 70,000 one-byte Writes, every packet new and in
+       order: each QP's placed-through PSN stays within 64 PSNs of its next
+       PSN throughout, and ends at its cumulative ack in the arrivals and in
+       a probe SACK
+   * - ``deliver_placed_long_pairs``
+     - the same with 140,000 packets arriving in reversed pairs, one move
+       per pair
+   * - ``deliver_placed_long_imm``
+     - the same with 70,000 zero-length WriteIMMs, no placement write at
+       all: every message completes once, in order, with status OK
+   * - ``deliver_pool_refill``, ``..._small``
+     - four QPs at MPR 16, one packet each 15 blocks above the cumulative
+       ack, 10 cycles apart, first from never-used blocks and again, after a
+       reset of the QPs, from blocks back in the free list: every packet is
+       new, 64 blocks in use, no refusal for want of blocks
+   * - ``deliver_pool_refill_burst``, ``..._small``
+     - the same with the four packets back to back
 
-All 33 lines of the unit's test list pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
+All 41 lines of the unit's test list pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
 further runs of the small build and 24 of the large one on other seeds passed
 by hand, as did every test in Verilator (``--binary --timing --assert``) on
 the seed of its line and runs from a random initial state of ``lug_deliver``
@@ -653,11 +695,12 @@ with the committed testbench, seed 2 drops one header there and fails, and it
 dropped two before the header buffer was added. The listed seed 1 passes.
 
 ``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
-meets the clock with 41 ps of slack in the synthesis estimate of the layout.
-The worst path runs from ``hdr_valid_i`` into the stage 1 register, the
-next from the context RAM's read register through the access window
-subtraction of stage 1 (58 ps), and the choice of a snapshot's block is not
-among the reported paths.
+on the RTL of 914008e met the clock with 41 ps of slack in the synthesis
+estimate of the layout. The worst path ran from ``hdr_valid_i`` into the
+stage 1 register, the next from the context RAM's read register through the
+access window subtraction of stage 1 (58 ps), and the choice of a snapshot's
+block was not among the reported paths. The mark numbers and the banked free
+list came later and have not been synthesized.
 
 Known limits
 ------------
@@ -665,9 +708,6 @@ Known limits
 - One operation every two cycles gives at most one data header per two
   cycles, above the 0.3 per cycle of the 256-byte budget but below the
   arrival rate of very small packets on all planes.
-- The stash holds 16 blocks. An arrival that needs more blocks than the stash
-  holds at that moment is refused for want of blocks even when the free list
-  has them; this happens only near an empty pool.
 - While the work engine does not take a completion, no mark of any QP is
   applied. After 256 marks the pipeline stops taking data headers, and the
   receive parser then drops them.
