@@ -662,12 +662,20 @@ timeout.
        order: each QP's placed-through PSN stays within 64 PSNs of its next
        PSN throughout, and ends at its cumulative ack in the arrivals and in
        a probe SACK
+   * - ``deliver_placed_long_one``
+     - the same on one QP, so passes of its marks follow each other every
+       other cycle
    * - ``deliver_placed_long_pairs``
      - the same with 140,000 packets arriving in reversed pairs, one move
        per pair
    * - ``deliver_placed_long_imm``
      - the same with 70,000 zero-length WriteIMMs, no placement write at
        all: every message completes once, in order, with status OK
+   * - ``deliver_placed_long_error``
+     - 50,000 packets in reversed pairs, where the write of the packet after
+       the first 40,000 gets SLVERR: its QP raises one ``ErrPlacement`` and
+       one remote-error NACK for that PSN, its placed-through PSN stays at or
+       below it, and the other QPs go on
    * - ``deliver_pool_refill``, ``..._small``
      - four QPs at MPR 16, one packet each 15 blocks above the cumulative
        ack, 10 cycles apart, first from never-used blocks and again, after a
@@ -676,7 +684,7 @@ timeout.
    * - ``deliver_pool_refill_burst``, ``..._small``
      - the same with the four packets back to back
 
-All 41 lines of the unit's test list pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
+All 43 lines of the unit's test list pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
 further runs of the small build and 24 of the large one on other seeds passed
 by hand, as did every test in Verilator (``--binary --timing --assert``) on
 the seed of its line and runs from a random initial state of ``lug_deliver``

@@ -338,14 +338,12 @@ module lug_deliver_issue
     end else begin
       if (issue_evt) begin
         live_q[evt_q.qp] <= evt_q.state == QpReady || (evt_q.state == QpError && live_q[evt_q.qp]);
-      end
-      if (issue_evt && evt_q.state == QpReady) begin
-        used_q[evt_q.qp] <= 1'b1;
-      end
-      if (issue_evt) begin
         ready_quiet_q <= evt_q.state == QpReady;
       end else if (!phase_q) begin
         ready_quiet_q <= 1'b0;
+      end
+      if (issue_evt && evt_q.state == QpReady) begin
+        used_q[evt_q.qp] <= 1'b1;
       end
     end
   end

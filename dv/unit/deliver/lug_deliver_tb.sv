@@ -84,6 +84,11 @@ module lug_deliver_tb;
   logic [NumPlanes-1:0][RxLineCountW-1:0] rxb_free_lines;
   bit b_stall = 0;
   int b_owed = 0;
+  logic [1:0] bresp = 2'b00;
+  // the next write response carries SLVERR, for one QP that must then fail
+  bit slverr_next = 0;
+  int err_qp = -1;
+  int errs_seen = 0;
 
   lug_tb_cfg_driver #(
       .Ports(2),
@@ -150,7 +155,7 @@ module lug_deliver_tb;
       .m_axi_wvalid_o  (wvalid),
       .m_axi_wready_i  (1'b1),
       .m_axi_bid_i     ('0),
-      .m_axi_bresp_i   (2'b00),
+      .m_axi_bresp_i   (bresp),
       .m_axi_bvalid_i  (bvalid),
       .m_axi_bready_o  (bready)
   );
@@ -196,9 +201,14 @@ module lug_deliver_tb;
       if (wvalid && wlast) b_owed++;
       if (bvalid && bready) begin
         bvalid <= 1'b0;
+        bresp <= 2'b00;
         b_owed--;
       end else if (!bvalid && b_owed > 0 && !b_stall) begin
         bvalid <= 1'b1;
+        if (slverr_next) begin
+          bresp <= 2'b10;
+          slverr_next = 0;
+        end
       end
     end
   end
@@ -232,12 +242,14 @@ module lug_deliver_tb;
       sacks.push_back(s);
     end
     if (rst_n && ctrl_valid && ctrl_ready && ctrl.kind == CtrlNack) nacks++;
+    // a remote-error NACK comes from the write response and carries no path
     if (rst_n && arr_valid && arr_ready && arr.kind inside {ArrNew, ArrDup, ArrNack} &&
-        arr.path != path_of(EvW'(arr.psn)))
+        arr.reason != NackRemoteErr && arr.path != path_of(EvW'(arr.psn)))
       fail($sformatf("arrival of PSN %h carries path %0d", arr.psn, arr.path));
     if (rst_n && arr_valid && arr_ready) arrivals.push_back(arr);
     if (rst_n && resp_cpl_valid && resp_cpl_ready) cpls.push_back(resp_cpl);
-    if (rst_n && err_valid) fail($sformatf("placement error raised for QP %0d", err.qp));
+    if (rst_n && err_valid && int'(err.qp) == err_qp && err.code == ErrPlacement) errs_seen++;
+    else if (rst_n && err_valid) fail($sformatf("placement error raised for QP %0d", err.qp));
   end
 
   // ---------------------------------------------------------------------
@@ -825,16 +837,22 @@ module lug_deliver_tb;
   // placed-through PSNs of each QP as the arrivals report them
   bit [PsnW-1:0] placed_seen[int];
   int cpls_of[int];
+  bit [PsnW-1:0] remote_err_psn[int];
 
   always @(posedge clk) begin
     if (rst_n && arr_valid && arr_ready && arr.kind == ArrPlaced) placed_seen[int'(arr.qp)] = arr.psn;
+    if (rst_n && arr_valid && arr_ready && arr.kind == ArrNack && arr.reason == NackRemoteErr)
+      remote_err_psn[int'(arr.qp)] = arr.psn;
     if (rst_n && resp_cpl_valid && resp_cpl_ready) cpls_of[int'(resp_cpl.qp)]++;
   end
 
   // Four QPs in turn, every packet new and in order, each moving the
   // cumulative ack (or every second one when pairs come reversed), for more
   // than 2^16 moves. Each QP's placed-through PSN must keep up with its
-  // cumulative ack, and every WriteIMM must complete once, in order.
+  // cumulative ack, and every WriteIMM must complete once, in order. With
+  // fail_after, the write of the packet after that many gets SLVERR: its QP
+  // must raise one placement error and one remote-error NACK for that PSN,
+  // its placed-through PSN must stay at or below it, and the others go on.
   task automatic test_placed_long();
     int qps = int'(plusarg_int("qps", 4));
     int packets = int'(plusarg_int("packets", 70_000));
@@ -842,6 +860,9 @@ module lug_deliver_tb;
     bit imm = plusarg_int("imm", 0) != 0;
     bit pairs = plusarg_int("pairs", 0) != 0;
     int lag = 64;
+    int fail_after = int'(plusarg_int("fail_after", -1));
+    int failed_qp = -1;
+    bit [PsnW-1:0] failed_psn = '0;
     int sent[int];
     int cpl_msn[int];
     bit [PsnW-1:0] start[int];
@@ -859,6 +880,16 @@ module lug_deliver_tb;
       int q = (pairs ? n / 2 : n) % qps;
       int k = sent[q];
       longint stop_at = cycle + 4000;
+      if (q == failed_qp) continue;
+      if (n == fail_after) begin
+        // every earlier write answered, so the next response is this packet's
+        wait_cycles(200);
+        while (b_owed > 0 || bvalid) @(posedge clk);
+        slverr_next = 1;
+        err_qp = q;
+        failed_qp = q;
+        failed_psn = start[q] + PsnW'(pairs ? k + 1 : k);
+      end
       // the requester's window and WriteIMM limit, which a stopped placed-through PSN closes
       while (PsnW'(start[q] + PsnW'(k) - placed_seen[q]) > PsnW'(lag) ||
              (imm && k - cpls_of[q] > 8)) begin
@@ -893,6 +924,16 @@ module lug_deliver_tb;
     sacks.delete();
     for (int q = 0; q < qps; q++) begin
       bit [PsnW-1:0] expected = start[q] + PsnW'(sent[q]);
+      if (q == failed_qp) begin
+        if (errs_seen != 1)
+          fail($sformatf("placed: %0d placement errors for QP %0d, expected 1", errs_seen, q));
+        if (!remote_err_psn.exists(q) || remote_err_psn[q] != failed_psn)
+          fail($sformatf("placed: no remote-error NACK for PSN %h of QP %0d", failed_psn, q));
+        if (!psn_le(placed_seen[q], failed_psn))
+          fail($sformatf("placed: QP %0d placed-through %h passed the failed PSN %h", q,
+                         placed_seen[q], failed_psn));
+        continue;
+      end
       if (placed_seen[q] != expected)
         fail($sformatf("placed: QP %0d placed-through %h at the end, expected %h", q,
                        placed_seen[q], expected));
