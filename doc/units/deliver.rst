@@ -695,7 +695,9 @@ have not been repeated. Verilator ``-Wall`` and slang are clean on
 ``lug_deliver`` in both builds.
 
 A copy of the RTL outside the repository whose probe snapshots mark no
-block pending fails ``deliver_sack_blocks`` and ``deliver_sack_dropped``.
+block pending fails ``deliver_sack_blocks`` and ``deliver_sack_dropped``. A copy without the forwarding of the placed-through row from the pass ahead
+fails ``deliver_placed_long_one`` on its assertion that no mark is ahead of
+its floor.
 
 ``deliver_mpr_dynamic`` assumes that no header is dropped at the receive
 parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run
@@ -724,7 +726,4 @@ Known limits
   as busy until the count wraps again.
 - ``ArrMprChg`` carries the cumulative ack; the feedback engine reads the new
   MPR from a snapshot.
-- The forwarding of the placed-through row from a pass ahead matters only for
-  a fail pass right behind a mark pass of the same QP, which the tests are not
-  known to reach.
 - Pool exhaustion has been reached only on the small build.
