@@ -84,6 +84,11 @@ module lug_deliver_tb;
   logic [NumPlanes-1:0][RxLineCountW-1:0] rxb_free_lines;
   bit b_stall = 0;
   int b_owed = 0;
+  logic [1:0] bresp = 2'b00;
+  // the next write response carries SLVERR, for one QP that must then fail
+  bit slverr_next = 0;
+  int err_qp = -1;
+  int errs_seen = 0;
 
   lug_tb_cfg_driver #(
       .Ports(2),
@@ -150,7 +155,7 @@ module lug_deliver_tb;
       .m_axi_wvalid_o  (wvalid),
       .m_axi_wready_i  (1'b1),
       .m_axi_bid_i     ('0),
-      .m_axi_bresp_i   (2'b00),
+      .m_axi_bresp_i   (bresp),
       .m_axi_bvalid_i  (bvalid),
       .m_axi_bready_o  (bready)
   );
@@ -196,9 +201,14 @@ module lug_deliver_tb;
       if (wvalid && wlast) b_owed++;
       if (bvalid && bready) begin
         bvalid <= 1'b0;
+        bresp <= 2'b00;
         b_owed--;
       end else if (!bvalid && b_owed > 0 && !b_stall) begin
         bvalid <= 1'b1;
+        if (slverr_next) begin
+          bresp <= 2'b10;
+          slverr_next = 0;
+        end
       end
     end
   end
@@ -232,12 +242,14 @@ module lug_deliver_tb;
       sacks.push_back(s);
     end
     if (rst_n && ctrl_valid && ctrl_ready && ctrl.kind == CtrlNack) nacks++;
+    // a remote-error NACK comes from the write response and carries no path
     if (rst_n && arr_valid && arr_ready && arr.kind inside {ArrNew, ArrDup, ArrNack} &&
-        arr.path != path_of(EvW'(arr.psn)))
+        arr.reason != NackRemoteErr && arr.path != path_of(EvW'(arr.psn)))
       fail($sformatf("arrival of PSN %h carries path %0d", arr.psn, arr.path));
     if (rst_n && arr_valid && arr_ready) arrivals.push_back(arr);
     if (rst_n && resp_cpl_valid && resp_cpl_ready) cpls.push_back(resp_cpl);
-    if (rst_n && err_valid) fail($sformatf("placement error raised for QP %0d", err.qp));
+    if (rst_n && err_valid && int'(err.qp) == err_qp && err.code == ErrPlacement) errs_seen++;
+    else if (rst_n && err_valid) fail($sformatf("placement error raised for QP %0d", err.qp));
   end
 
   // ---------------------------------------------------------------------
@@ -821,6 +833,174 @@ module lug_deliver_tb;
     sacks.delete();
   endtask
 
+
+  // placed-through PSNs of each QP as the arrivals report them
+  bit [PsnW-1:0] placed_seen[int];
+  int cpls_of[int];
+  bit [PsnW-1:0] remote_err_psn[int];
+
+  always @(posedge clk) begin
+    if (rst_n && arr_valid && arr_ready && arr.kind == ArrPlaced) placed_seen[int'(arr.qp)] = arr.psn;
+    if (rst_n && arr_valid && arr_ready && arr.kind == ArrNack && arr.reason == NackRemoteErr)
+      remote_err_psn[int'(arr.qp)] = arr.psn;
+    if (rst_n && resp_cpl_valid && resp_cpl_ready) cpls_of[int'(resp_cpl.qp)]++;
+  end
+
+  // Four QPs in turn, every packet new and in order, each moving the
+  // cumulative ack (or every second one when pairs come reversed), for more
+  // than 2^16 moves. Each QP's placed-through PSN must keep up with its
+  // cumulative ack, and every WriteIMM must complete once, in order. With
+  // fail_after, the write of the packet after that many gets SLVERR: its QP
+  // must raise one placement error and one remote-error NACK for that PSN,
+  // its placed-through PSN must stay at or below it, and the others go on.
+  task automatic test_placed_long();
+    int qps = int'(plusarg_int("qps", 4));
+    int packets = int'(plusarg_int("packets", 70_000));
+    int len = int'(plusarg_int("len", 1));
+    bit imm = plusarg_int("imm", 0) != 0;
+    bit pairs = plusarg_int("pairs", 0) != 0;
+    int lag = 64;
+    int fail_after = int'(plusarg_int("fail_after", -1));
+    int failed_qp = -1;
+    bit [PsnW-1:0] failed_psn = '0;
+    int sent[int];
+    int cpl_msn[int];
+    bit [PsnW-1:0] start[int];
+    sack_t s;
+    bit got;
+    for (int q = 0; q < qps; q++) begin
+      start[q] = PsnW'(24'h000100 + 24'h1000 * q);
+      open_qp(q, start[q]);
+      sent[q] = 0;
+      cpl_msn[q] = 0;
+      placed_seen[q] = start[q];
+      cpls_of[q] = 0;
+    end
+    for (int n = 0; n < packets; n += pairs ? 2 : 1) begin
+      int q = (pairs ? n / 2 : n) % qps;
+      int k = sent[q];
+      longint stop_at = cycle + 4000;
+      if (q == failed_qp) continue;
+      if (n == fail_after) begin
+        // every earlier write answered, so the next response is this packet's
+        wait_cycles(200);
+        while (b_owed > 0 || bvalid) @(posedge clk);
+        slverr_next = 1;
+        err_qp = q;
+        failed_qp = q;
+        failed_psn = start[q] + PsnW'(pairs ? k + 1 : k);
+      end
+      // the requester's window and WriteIMM limit, which a stopped placed-through PSN closes
+      while (PsnW'(start[q] + PsnW'(k) - placed_seen[q]) > PsnW'(lag) ||
+             (imm && k - cpls_of[q] > 8)) begin
+        if (cycle > stop_at) begin
+          fail($sformatf("placed: QP %0d placed-through %h, %0d completions, after %0d packets of its own and %0d in all",
+                         q, placed_seen[q], cpls_of[q], k, n));
+          return;
+        end
+        @(posedge clk);
+      end
+      if (pairs) begin
+        send(q, start[q] + PsnW'(k + 1), len);
+        send(q, start[q] + PsnW'(k), len);
+        sent[q] += 2;
+      end else begin
+        send(q, start[q] + PsnW'(k), len, imm ? (k % 65536) : -1);
+        sent[q]++;
+      end
+      while (cpls.size() > 0) begin
+        resp_cpl_t c = cpls.pop_front();
+        int cq = int'(c.qp);
+        if (int'(c.imm_msn) != cpl_msn[cq] % 65536 || c.status != CqeStatusOk)
+          fail($sformatf("placed: QP %0d completion %p, expected message %0d", cq, c, cpl_msn[cq]));
+        cpl_msn[cq]++;
+      end
+      if (n % 4096 == 0) begin
+        arrivals.delete();
+        sacks.delete();
+      end
+    end
+    wait_cycles(3 * timeout);
+    sacks.delete();
+    for (int q = 0; q < qps; q++) begin
+      bit [PsnW-1:0] expected = start[q] + PsnW'(sent[q]);
+      if (q == failed_qp) begin
+        if (errs_seen != 1)
+          fail($sformatf("placed: %0d placement errors for QP %0d, expected 1", errs_seen, q));
+        if (!remote_err_psn.exists(q) || remote_err_psn[q] != failed_psn)
+          fail($sformatf("placed: no remote-error NACK for PSN %h of QP %0d", failed_psn, q));
+        if (!psn_le(placed_seen[q], failed_psn))
+          fail($sformatf("placed: QP %0d placed-through %h passed the failed PSN %h", q,
+                         placed_seen[q], failed_psn));
+        continue;
+      end
+      if (placed_seen[q] != expected)
+        fail($sformatf("placed: QP %0d placed-through %h at the end, expected %h", q,
+                       placed_seen[q], expected));
+      if (imm && cpls_of[q] != sent[q])
+        fail($sformatf("placed: QP %0d has %0d completions for %0d WriteIMMs", q, cpls_of[q],
+                       sent[q]));
+      probe(q);
+      next_sack(q, 200, s, got);
+      if (!got) fail($sformatf("placed: probe of QP %0d not answered", q));
+      else if (s.seth.cum_ack != expected || s.seth.placed_psn != expected)
+        fail($sformatf("placed: QP %0d SACK cum %h placed %h, expected %h", q, s.seth.cum_ack,
+                       s.seth.placed_psn, expected));
+    end
+    $display("placed: %0d packets on %0d QPs", packets, qps);
+  endtask
+
+
+  // blocks in use and refusals for want of blocks, from the unit row
+  task automatic unit_blocks(output int used, output int refused);
+    bit e;
+    logic [CfgRowW-1:0] row;
+    u_cfg.access(PortDl, UnitDeliver, 0, TblStats, int'(lug_deliver_pkg::StatsUnitRow), '0, e,
+                 row);
+    if (e) fail("unit row read refused");
+    used = int'(row[31:0]);
+    refused = int'(row[287:256]);
+  endtask
+
+  // One packet 15 blocks above the cumulative ack on each of four QPs, a
+  // set number of cycles apart, first from never-used blocks and then, after
+  // the QPs are reset, from blocks that came back to the free list. Every
+  // packet must be taken while the pool holds the blocks.
+  task automatic test_pool_refill();
+    int gap = int'(plusarg_int("gap", 10));
+    int qps = 4;
+    int offset = 1000;
+    int used;
+    int refused;
+    for (int round = 0; round < 2; round++) begin
+      for (int q = 0; q < qps; q++) begin
+        if (round == 1) begin
+          qp_event(q, QpError);
+          qp_event(q, QpReset);
+        end
+        open_qp(q, PsnW'(24'h010000 * (q + 1) + 24'h001000 * round));
+      end
+      wait_cycles(100);
+      arrivals.delete();
+      for (int q = 0; q < qps; q++) begin
+        send(q, PsnW'(24'h010000 * (q + 1) + 24'h001000 * round + offset), 64);
+        if (gap > 0) wait_cycles(gap);
+      end
+      wait_cycles(100);
+      foreach (arrivals[i]) begin
+        if (arrivals[i].kind == ArrNack)
+          fail($sformatf("pool: round %0d, QP %0d PSN %h refused with reason %0d", round,
+                         arrivals[i].qp, arrivals[i].psn, arrivals[i].reason));
+      end
+      unit_blocks(used, refused);
+      $display("pool: round %0d, %0d blocks in use, %0d refusals for want of blocks", round, used,
+               refused);
+      if (used != qps * MaxMprBlocks || refused != 0)
+        fail($sformatf("pool: round %0d, %0d blocks in use and %0d refusals, expected %0d and 0",
+                       round, used, refused, qps * MaxMprBlocks));
+    end
+  endtask
+
   initial begin
     string test_name;
     test_name = plusarg_string("test", "blocks");
@@ -848,6 +1028,8 @@ module lug_deliver_tb;
       "wrap": test_wrap();
       "imm_record": test_imm_record();
       "wire_share": test_wire_share();
+      "placed_long": test_placed_long();
+      "pool_refill": test_pool_refill();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("deliver %s: %0d SACKs left unread, %0d NACKs", test_name, sacks.size(), nacks);
