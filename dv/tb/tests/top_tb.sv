@@ -243,6 +243,13 @@ module top_tb;
   bit ack_every_packet = plusarg_int("ack_all", 0) != 0;
   bit checking = 1;
   longint cqes_discarded = 0;
+
+  // Tests that match CQEs to their WQEs themselves set keep_cqes, and every
+  // CQE found then goes to cqes_kept instead of the scoreboard.
+  bit keep_cqes = 0;
+  lug_ref_cqe cqes_kept[$];
+  int cqe_sides[$];
+  longint cqe_cycles[$];
   int paths_per_profile[int];
   bit [15:0] profile_ev[int][int];
   int profile_plane[int][int];
@@ -344,7 +351,11 @@ module top_tb;
           automatic lug_ref_cqe found[$];
           sw[side].poll_cq(cq, found);
           foreach (found[index]) begin
-            if (checking) sb.on_cqe(side, found[index]);
+            if (keep_cqes) begin
+              cqes_kept.push_back(found[index]);
+              cqe_sides.push_back(side);
+              cqe_cycles.push_back(u_top.cycle);
+            end else if (checking) sb.on_cqe(side, found[index]);
             else cqes_discarded++;
           end
         end
@@ -633,6 +644,7 @@ module top_tb;
   `include "top_perf_tests.svh"
   `include "top_port_state_tests.svh"
   `include "top_port_flow_tests.svh"
+  `include "top_port_reuse_tests.svh"
 
   initial begin
     rng.set_seed({$urandom, $urandom});
