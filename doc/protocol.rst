@@ -167,8 +167,11 @@ becomes ready and counts every SACK sent. SACKs of one QP can leave on
 different planes and pass each other, so the first SACK that the requester
 receives after the QP became ready may carry a later number than 0; the
 requester applies the fields of the first SACK it receives whatever its
-number. A QP in error or reset decides no SACK, so every SACK decided after a
-QP became ready belongs to that connection.
+number. A QP in error or reset decides no SACK, not even for placements that
+complete after the error, so every SACK decided after a QP became ready
+belongs to that connection. A placement write of the old connection that
+completes after the QP is made ready again can make it send a SACK of the new
+connection, which carries the new connection's fields.
 
 The requester applies a SACK by these rules, which make stale and reordered
 SACKs harmless:
