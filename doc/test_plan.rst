@@ -70,7 +70,12 @@ Targets
        control frames at most 3% of the wire, and no drop inside either
        instance, at 4,096, 1,024 and 256 bytes
      - ``top_throughput_4096``, ``top_throughput_1024``,
-       ``top_throughput_256``; each measures 40,000 cycles and reports the
+       ``top_throughput_256``, and the same on the small build
+       (``top_throughput_4096_small``, ``_1024_small``, ``_256_small``); at
+       256 bytes also with the write responses of the descriptor memory at
+       510 cycles and of both memories at 100 and at 510 cycles
+       (``top_throughput_256_desc_write_510``, ``_write_100``,
+       ``_write_510``); each measures 40,000 cycles and reports the
        busy fraction, the data share and the control share of every plane
        and direction, the slot account of the probe ``dv/tb/lug_tb_perf.sv``,
        then the drop counters of the unit chapters read over the control
@@ -428,6 +433,46 @@ Directed cases
        every data frame is lost: one flushed event and every Write flushed
        once for each, and a fresh QP completes a Write afterwards
      - ``top_error_at_start``
+   * - a QP with Writes the peer never answers put in error, then reset 0 to
+       80 cycles later: every Write gets its CQE and the QP its flushed event
+     - ``top_error_reset_flush``
+   * - a QP put in error, reset and made ready again after its QP errors,
+       from 0 to a few hundred cycles apart, with its new starting PSN 2^23
+       past the old one: every old Write gets exactly one CQE and every new
+       one completes, also with the transmit path congested by slow host
+       reads, slow MACs and many queued commands, and with the SQ base moved
+       in the new context
+     - ``top_reuse_after_error``, ``top_reuse_congested``,
+       ``top_reuse_congested_large_writes``, ``top_reuse_after_error_moved_sq``
+   * - a responder QP with a SACK waiting for its coalescing timeout put in
+       error, reset and made ready again in three timings: no SACK before the
+       ready, and the SACKs after it numbered from 0 with the new fields
+     - ``top_sack_after_reset``
+   * - QP context rows written to a ready QP on unit 0, units 1 to 10 and
+       broadcast: each refused with the error bit, every row unchanged, and
+       the frames keep the destination, peer and MTU of the ready
+     - ``top_qpc_write_ready``, ``top_qpc_write_ready_large``
+   * - a pair left idle through the responder's MPR shrink, then 60 Writes of
+       256 bytes: no RTT sample before the Writes and both RTT estimates
+       within the fabric's round trip after them
+     - ``top_idle_rtt``
+   * - 64 cases of a MAC stalled in mid-frame when its link falls, half of
+       them within the frame's last four beats: no frame offered on the plane
+       after the one under way
+     - ``top_plane_down_offer``
+   * - one-byte Writes to four QPs in turn past 2^15 cumulative-ack moves
+       summed over the delivery layer, also with packets in reversed pairs,
+       zero-length, and zero-length with immediate: every Write completes
+     - ``top_placed_mark_wrap``, ``_large``, ``_reversed``, ``_empty``,
+       ``_imm``
+   * - 800 (650 large) one-packet Writes acknowledged by one SACK: both
+       acknowledged-packet counters of the tracker grow by that number
+     - ``top_sack_walk_count``, ``top_sack_walk_count_large``
+   * - one packet 1,000 PSNs above the start of each of four QPs, 10 cycles
+       apart (20 in the last line): no resource NACK while the free list
+       holds the blocks
+     - ``top_stash_refusal``, ``top_stash_refusal_large``,
+       ``top_stash_refusal_spaced``
 
 Cover points
 ------------
