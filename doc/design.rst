@@ -202,7 +202,9 @@ The datapath has about 8% headroom, so the scheduler, fetch unit and framer
 must sustain back-to-back frames with no idle beat between them. With host
 memory at 1.2 microseconds (510 cycles), 256-byte packets need about 154 reads
 outstanding, and a packet's lines are freed as they are read, so the 512 lines
-of the payload buffer cover every packet size. Per-packet tables see about
+of the large build's payload buffer cover every packet size. The small build
+has 1,024 lines of 64 bytes, because a 4,096-byte packet there takes 65 lines
+at once (payload fetch chapter, Payload buffer). Per-packet tables see about
 0.3 packets per cycle; a single-port table read and written per packet runs
 at about 0.6 accesses per cycle, and any table touched more often is split or
 banked. A SACK frame costs about 148 wire bytes, so coalescing sends one per

@@ -36,7 +36,7 @@ of the configuration package and take the values of the build.
      - 512
    * - payload buffer
      - 64 KB
-     - 32 KB
+     - 64 KB
    * - ``ReadTags``
      - 256
      - 128

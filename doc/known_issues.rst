@@ -33,14 +33,10 @@ Targets
        4,096 bytes 0.999 each, control 1.7%, all passing on the final RTL
        (``make perf``).
    * - throughput within 3% of the plane rate at 4,096 bytes, small build
-     - missed: ``top_throughput_4096_small`` (seed 25, ``make test``)
-       measures 0.964 a to b and 0.962 b to a, data 0.946 each way, control
-       1.8% and 1.6%, with no probe and no retransmission. With the SACK
-       timeout at 3,000 cycles it measured 0.969 each way, data 0.947 and
-       control 2.3%, so the data share and not the SACKs falls short. With
-       64 KB posted per QP (``+depth=4``, outside the test list) it measured
-       0.964 and 0.963, so the posted depth does not limit it either. The
-       stage that limits the data has not been found.
+     - met: ``top_throughput_4096_small`` (seed 25, ``make test``) measures
+       0.998 a to b and 1.000 b to a, control 1.7% each way, with the
+       payload buffer at 64 KB. The payload fetch chapter (Payload buffer)
+       gives the account at 32 KB, where the line credits limited it.
    * - end check of the throughput tests
      - the test ends without requiring every message complete, so a message
        that stalls with every PSN sent would pass it. The end check failure

@@ -138,11 +138,12 @@ interface holds ``err_ready_i`` low.
 Payload buffer
 --------------
 
-The buffer holds ``PbufLines`` (512) lines of ``DpW`` bits in two single-port
-banks interleaved on line bit 0. A framer read owns its bank for the cycle. A
-write goes to the queue of its bank (two entries) and retires in the next
-cycle that leaves the bank free, so the buffer sustains a read and a write per
-cycle whenever reads step through consecutive lines. Read data comes from the
+The buffer holds 64 KB in both builds, ``PbufLines`` lines of ``DpW`` bits
+(512 large, 1,024 small), in two single-port banks interleaved on line bit 0.
+A framer read owns its bank for the cycle. A write goes to the queue of its
+bank (two entries) and retires in the next cycle that leaves the bank free,
+so the buffer sustains a read and a write per cycle whenever reads step
+through consecutive lines. Read data comes from the
 bank in the cycle after the read and is registered once more.
 
 A write that retires into bank *b* in cycle *t* is reported on
@@ -150,6 +151,14 @@ A write that retires into bank *b* in cycle *t* is reported on
 framer keeps the presence of every line from these reports and may read the
 line in that cycle, so the bank read follows the write by two cycles. The
 unit keeps its own presence bits in simulation only, for the checks below.
+
+A line is held from the commit that allocates it until the framer reads it,
+which takes the host latency plus the line's place in its bursts. At 4,096
+bytes a small-build packet takes 65 lines, so the scheduler waits until that
+many are free and holds about 32 lines idle on average. With 512 lines of
+64 bytes, ``top_throughput_4096_small`` (``make test``) measured 0.964 and
+0.962 with the commit stage waiting for line credits in 95% of its slots and
+a mean of 475 lines held. The small build therefore has the same 64 KB as the large one.
 
 Between two uses of a line the sequence is fixed: the framer's freeing read
 returns the line credit in the same cycle as it reads the bank, and the line
@@ -170,16 +179,16 @@ RAMs
      - Use per packet, mapping
    * - buffer banks (2)
      - 256 x 1024 each
-     - 256 x 512 each
-     - one write and one read per line, ``lug_ram_sp`` on four (two)
-       256x256 macros per bank
+     - 512 x 512 each
+     - one write and one read per line, ``lug_ram_sp`` on four 256x256
+       macros per bank
    * - tag QP
      - 256 x 12
      - 128 x 8
      - one write per burst and one read per failed burst, flops
    * - tag next line
      - 256 x 9
-     - 128 x 9
+     - 128 x 10
      - flop array, read and written per beat
 
 Per-QP state

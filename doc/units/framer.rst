@@ -480,7 +480,7 @@ RAMs
        on four 256x256 (three 128x64) macros
    * - command queue
      - 256 x 480
-     - 128 x 472
+     - 128 x 474
      - one write and one read per command, ``lug_fifo_ram`` on 16 (8)
        128x64 register files
    * - delay line
@@ -623,6 +623,10 @@ reset.
      - fixed or mixed lengths on all planes in turn, no plane backpressure,
        memory at 60 cycles. The fixed lengths must reach the datapath load
        of the design's budget (below).
+   * - ``txdp_b2b_4096_small``
+     - 4,096 bytes on the small build with memory at 510 cycles, so the
+       payload ring must cover the host latency at the datapath load of the
+       budget
    * - ``txdp_planedown``, ``_small``
      - plane 1 down for the middle third of the traffic
    * - ``txdp_nopath``, ``_small``
@@ -650,7 +654,7 @@ reset.
        read, framer and plane egress share of the NACK-to-retransmit split
        in the design document. Measured 13 to 17 cycles at every length.
 
-All eighteen tests pass in the simulator. Before the fill reports and the
+All nineteen tests pass in the simulator. Before the fill reports and the
 owner tags were added, the testbench was built with Verilator (``--binary --timing --assert``) for both builds and passed the
 random, planedown, preempt and 256-byte back-to-back modes there. The frames of
 one random run of the large build (411 frames) and one plane-down run of the
@@ -685,6 +689,11 @@ latency and drains, and is the figure checked against the budget.
      - 200
      - 0.924
      - 0.993
+     - 0.92
+   * - ``txdp_b2b_4096_small``
+     - 300
+     - 0.975
+     - 1.000
      - 0.92
    * - ``txdp_b2b_mixed_small``
      - 300

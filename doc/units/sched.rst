@@ -439,6 +439,11 @@ makes an unwritten cursor row read as zeros, and a valid bit per gate row
 RAM is cleared at reset. The owner tag valid bits (``PbufLines`` bits) and
 the path-closed bits (``NumQp`` bits) are flops and are cleared at reset.
 
+The owner tags stay in register files at the small build's 1,024 lines,
+where ``lug_ram_1r1w`` would otherwise use two single-port banks. Resident
+retransmits write tags at any line, up to one per cycle, and the write buffer
+of the banked form can hold only one write that meets a read of its bank.
+
 Configuration tables
 --------------------
 

@@ -9,7 +9,7 @@ package lug_cfg_pkg;
   localparam int unsigned IftEntries = 1024;
   localparam int unsigned MsgEntries = 1152;
   localparam int unsigned ImmRecords = 512;
-  localparam int unsigned PbufBytes = 32768;
+  localparam int unsigned PbufBytes = 65536;
   localparam int unsigned ReadTags = 128;
   localparam int unsigned NumCq = 64;
   localparam int unsigned NumPeers = 32;

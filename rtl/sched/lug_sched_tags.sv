@@ -98,9 +98,12 @@ module lug_sched_tags
 
   logic [OwnerW-1:0] rdata;
 
+  // Resident retransmits write tags at any line, possibly three in a row to one bank, which a
+  // banked RAM cannot absorb, so the tags stay in register files at every depth.
   lug_ram_1r1w #(
-      .Depth(PbufLines),
-      .Width(OwnerW)
+      .Depth          (PbufLines),
+      .Width          (OwnerW),
+      .RegfileMaxDepth(PbufLines)
   ) u_tags (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
