@@ -140,8 +140,8 @@ runs them on two more seeds.
 | same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.998, control 2.3% each way; worst of seeds 23 and 33 0.997 | `make test` (`top_throughput_1024`), `make perf` (`top_throughput_1024_s2`, `_s3`) |
 | same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.991, control 2.6% each way; worst of seeds 24 and 34 0.991 | `make test` (`top_throughput_256`), `make perf` (`top_throughput_256_s2`, `_s3`) |
 | small build, 4,096-byte payloads, as above | 0.97, control at most 3% | 0.998, 1.000, control 1.7% each way | `make test` (`top_throughput_4096_small`) |
-| small build, 1,024-byte payloads | 0.97, control at most 3% | 0.998, 0.998, control 2.2% each way | `make test` (`top_throughput_1024_small`) |
-| small build, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.993, 0.992, control 2.6% each way | `make test` (`top_throughput_256_small`) |
+| small build, 1,024-byte payloads | 0.97, control at most 3% | 0.998, 0.997, control 2.2% each way | `make test` (`top_throughput_1024_small`) |
+| small build, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.992, control 2.6% each way | `make test` (`top_throughput_256_small`) |
 | NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 cycles at 1,024, 2,048 and 4,096 bytes on the large build, 50, 50 and 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.914 to 1.014 on five seeds, 80,000 cycles measured after 34,000 of settling (known-issues list) | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
