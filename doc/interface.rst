@@ -450,6 +450,12 @@ A QP that has received no data packet since it became ready sends 0 in bytes
 8-9 and 11-19. The requester takes an RTT sample and the reflected path only
 from a SACK whose packet count (bytes 2-3) is not 0, because any other SACK
 reflects either no packet or one that an earlier SACK already reflected.
+Bytes 0-3 and 8-19 cover the data packets that the feedback engine took from
+the delivery layer up to the cycle in which it took the SACK's snapshot. A
+packet that SETH reports as received is therefore counted by this SACK or an
+earlier one, and a SACK that counts it reflects the newest packet it counts,
+provided the delivery layer handed the packet's arrival over no later than
+that snapshot.
 
 NETH, PETH, ERTH and EETH
 ~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -10,9 +10,12 @@ returns on, independently of the forward path.
 Every operation (an arrival, a received header, a coalescing timeout, a QP
 state event or a configuration access) runs through one in-order pipeline
 that reads the QP's row in the even cycle it issues and writes it in the odd
-cycle three cycles later, one operation every two cycles. A SACK's
-SETH comes from the delivery layer's snapshot of the QP, requested when the
-SACK is decided and matched in order when it returns.
+cycle three cycles later, one operation every two cycles. A SACK is decided
+by one operation, which requests the delivery layer's snapshot of the QP.
+When the snapshot returns, a frame operation takes the QP's counts and newest
+packet from the row at the snapshot's place among the arrivals and builds the
+frame, so the frame counts and reflects exactly the arrivals taken up to the
+snapshot.
 
 .. list-table:: Module files
    :header-rows: 1
@@ -23,7 +26,8 @@ SACK is decided and matched in order when it returns.
      - input registers, slot arbitration, the QP row RAM, per-QP flags, the
        timeout queue, NACK and reply frames, configuration answers, totals
    * - ``lug_feedback_update``
-     - stage 2: counters, triggers and the timeout flags
+     - stage 2: counters, triggers, the timeout flags and what a frame takes
+       from the row
    * - ``lug_feedback_out``
      - SACK jobs, snapshot requests and answers, SACK frames, the return
        plane and entropy value, the control request queue, the queue of QPs
@@ -40,9 +44,9 @@ number, the transmit timestamp and arrival timestamp of the newest data
 packet, a reflected entropy value and path index with a marked bit, and its
 SACK and NACK counters. A data packet with ``ecn_ce`` set writes its entropy
 value and path into the reflected pair and sets the marked bit. One without
-writes them only while the marked bit is clear. A SACK carries the pair and
-the bit and clears the bit, so the SACK names the latest marked packet since
-the previous SACK, or, when none was marked, the newest data packet. The data packet and
+writes them only while the marked bit is clear. A SACK frame carries the pair
+and the bit and clears the bit, so the SACK names the latest marked packet
+since the previous frame, or, when none was marked, the newest data packet. The data packet and
 ECN-marked counts saturate at 65,535, the limit of their CC_STATE fields.
 Three flops per QP hold
 whether a change is waiting to be reported (dirty), whether the QP has an
@@ -58,7 +62,8 @@ entry was queued (rearm).
      - counts the packet, its ECN mark and its length, adds the length to
        the received bytes, records the packet as the newest; a change; a
        SACK at once when the packet count reaches ``sack_pkt_thresh`` or
-       when the byte count reaches ``sack_byte_thresh_kb`` times 1,024
+       when the byte count reaches ``sack_byte_thresh_kb`` times 1,024, that
+       is, with this packet passing from below the threshold to it or above
        (``hole`` is counted but is no trigger)
    * - ``ArrDup``
      - counts the packet and its ECN mark (not its bytes), records it as the
@@ -74,9 +79,14 @@ entry was queued (rearm).
    * - a SACK frame built from a snapshot with ``more`` set
      - a SACK at once while a probe's answer lasts, else a change
 
-A threshold of 0 disables its rule. A SACK clears the three counts, the
-dirty and rearm flags, and takes the sequence number, which then increments
-(the first SACK after ``QpReady`` carries 0). The first change after a SACK
+A threshold of 0 disables its rule. A SACK decision clears the dirty and
+rearm flags and takes the sequence number, which then increments (the first
+SACK after ``QpReady`` carries 0). The counts keep running until the frame
+operation takes them, clears them and the marked bit, and clears the dirty
+and rearm flags again, because the frame reports every change taken before
+its snapshot. A threshold therefore triggers once as the count crosses it,
+and the packets that arrive before the frame are counted in that SACK. The
+first change after a SACK
 sets dirty and, when the QP has no queue entry, queues one due
 ``sack_timeout`` cycles later. A change while an entry is already queued sets
 rearm instead. The due time is summed one cycle ahead from the free-running
@@ -129,12 +139,11 @@ therefore sends no SACK after the ones already decided, and the first SACK of
 its next connection carries sequence 0 and that connection's counts.
 
 An ``ArrPlaced`` for a QP that is already dirty changes nothing, so the
-engine consumes it at the input in any cycle without a slot. A SACK decided
-for that QP in the pipeline at that moment still reports the move, because
-its snapshot is requested afterwards; this relies on the delivery layer
-answering a snapshot with state at least as new as every arrival it reported
-before the request. The fast path keeps the engine at one data packet every
-two cycles when every packet also moves the placed-through PSN.
+engine consumes it at the input in any cycle without a slot, unless it lies
+beyond the place of a snapshot that waits for its frame. A SACK decided for
+that QP in the pipeline at that moment still reports the move, because its
+snapshot is answered afterwards. The fast path keeps the engine at one data
+packet every two cycles when every packet also moves the placed-through PSN.
 
 Coalescing settings
 ~~~~~~~~~~~~~~~~~~~
@@ -174,11 +183,27 @@ MPR changes come on top of the figures above.
 SACK frames
 -----------
 
-A SACK decision pushes a job with the QP's counts, received bytes, newest
-packet fields and sequence number, and a snapshot request for the QP. Both
-queues hold eight entries, so at most eight snapshots are outstanding and
-the snapshot queue, which has no ready, always has room. The frame is built
-when the oldest job and the oldest snapshot are both present.
+A SACK decision pushes a job with the QP, the probe bit, the count of SACKs
+that may still follow a probe's and the sequence number, and a snapshot
+request for the QP. Both queues hold eight entries, so at most eight
+snapshots are outstanding and the snapshot queue, which has no ready, always
+has room.
+
+Each snapshot is queued with a 2-bit count of the arrivals taken by the input
+skid up to its cycle, that cycle included. The arrivals ahead of the oldest
+snapshot issue first. Once the count of arrivals issued equals the
+snapshot's, the remaining arrivals, the fast path included, are held, and
+the frame operation issues after state events and ahead of every other
+source. It reads the row, hands its counts, received bytes and newest packet
+to the frame in stage 3, and pops the job and the snapshot. At most one frame
+operation is in the pipeline.
+
+An arrival ahead of a snapshot may itself decide a SACK, and it can issue
+only before that snapshot's frame frees a job. Every other operation that
+may decide a SACK, and the input when it takes a new arrival, therefore
+leaves room in the job queue for the jobs already queued, those of
+operations in flight and one for each arrival taken but not issued. An
+arrival offered to the skid stays offered until it is taken.
 
 .. list-table:: SACK request (``ctrl_o``)
    :header-rows: 1
@@ -194,9 +219,10 @@ when the oldest job and the oldest snapshot are both present.
        and WriteIMM limit from the snapshot, reserved bytes zero, the job's
        sequence number
    * - CC_STATE
-     - ECN and packet counts and received bytes of the job, the reflected
-       entropy value, path index and marked bit, the newest data packet's
-       transmit timestamp, the snapshot's backpressure level,
+     - ECN and packet counts and received bytes from the row at the
+       snapshot's place, the reflected entropy value, path index and marked
+       bit, the newest data packet's transmit timestamp, the snapshot's
+       backpressure level,
        service time, the registered time minus the newest data packet's
        arrival timestamp when the frame is built (0 when the QP has received
        no data packet since ``QpReady``)
@@ -257,15 +283,14 @@ Pipeline
        triggers, flag updates
    * - 3
      - odd
-     - write the row, push a NACK or reply, a SACK job and snapshot
-       request, a timeout entry; answer a configuration request
+     - write the row, push a NACK, reply or SACK frame, a SACK job and
+       snapshot request, a timeout entry; answer a configuration request
 
-State events issue first; configuration, received headers, arrivals, due
-timeouts and QPs left with pending blocks share a round robin. An operation that may push a frame issues only
-when the control queue has room for it, the operation ahead of it and two
-SACK frames; one that may decide a SACK issues only when the job queue has
-room for it and the operation ahead. SACK frames enter the control queue in
-cycles the pipeline does not push.
+State events issue first and frame operations second. Configuration,
+received headers, arrivals, due timeouts and QPs left with pending blocks
+share a round robin. An operation that may push a frame issues only when the
+control queue has room for it and the operation ahead of it. Every frame
+enters the control queue from stage 3.
 
 Read-modify-write hazards
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,12 +388,14 @@ The testbench ``dv/unit/feedback`` drives arrivals, reliability probes and
 endpoint requests over eight QPs with random backpressure on the snapshot
 request and control outputs, answers snapshot requests in order after a
 random delay with random snapshots, and checks every frame against a model
-of the rules above. For each SACK it finds the run of unreported arrivals
-whose counts, bytes and newest packet the frame carries, checks that no
-trigger lies inside the run, that a frame ending at a trigger followed it
-promptly, that any other frame came no earlier than the timeout after the
-run's first change, and that SETH carries that request's snapshot and the
-next sequence number and the snapshot's backpressure level. In the random
+of the rules above. The run of a SACK is the unreported arrivals taken up to
+the cycle in which the engine took its snapshot, and the frame must carry
+exactly their counts, bytes and newest packet. The cause of every decision
+is read from the pipeline's trigger counters. Every arrival the model finds
+to be a trigger must be answered promptly by a SACK decided at once, every
+such SACK needs a trigger, and a timeout SACK must come no earlier than the
+timeout after its run's first change. SETH must carry the request's
+snapshot, the next sequence number and the snapshot's backpressure level. In the random
 tests one snapshot in ten has ``more`` set, and the model then expects one
 more change for the QP, or, after a probe's SACK or one that followed it, a
 SACK within the trigger bound. The probe bit of every snapshot request must
@@ -424,8 +451,15 @@ total counters must match.
      - random traffic with a probe in one of five operations, ``more`` in
        half of all snapshots and 60% backpressure, so that answers run on
        over several SACKs
+   * - ``feedback_snapshot_race``, ``feedback_snapshot_race_large``
+     - random traffic without duplicates at the full arrival rate, with
+       snapshots whose cumulative ack covers exactly the new packets of the
+       QP taken up to the answer, in PSN order; the packet counts of a QP's
+       SACKs must add up to the packets its cumulative ack reports, and a
+       SACK must reflect the transmit timestamp of the newest of them (20%
+       and 50% backpressure)
 
-All 13 tests pass in the simulator. The testbench was built and run in
+All 15 tests pass in the simulator. The testbench was built and run in
 Verilator (small build) before probe answers were added, and has not been
 built there since. Faults put into copies of the RTL outside the repository
 (packet threshold off by one, a return plane that ignores the egress mark, a
@@ -462,3 +496,6 @@ Known limits
   due order until they drain.
 - The random test sends few reliability probes (it waits for a QP to be idle
   first); the directed test covers them.
+- A SACK counts the arrivals the engine took up to its snapshot's answer. An
+  arrival that the delivery layer queued before the snapshot but had not yet
+  handed over is reported in SETH and counted only by the next SACK.

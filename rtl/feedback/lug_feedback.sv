@@ -80,6 +80,9 @@ module lug_feedback
   logic arr_valid;
   logic arr_take;
   arrival_t arr;
+  logic arr_open;
+  logic arr_offered_q;
+  logic arr_skid_ready;
 
   lug_skid #(
       .Width($bits(cfg_req_t))
@@ -125,8 +128,8 @@ module lug_feedback
   ) u_arr_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (arrival_valid_i),
-      .in_ready_o (arrival_ready_o),
+      .in_valid_i (arrival_valid_i && arr_open),
+      .in_ready_o (arr_skid_ready),
       .in_data_i  (arrival_i),
       .out_valid_o(arr_valid),
       .out_ready_i(arr_take),
@@ -150,6 +153,7 @@ module lug_feedback
   erth_t hdr_erth;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  assign arrival_ready_o = arr_skid_ready && arr_open;
   assign cfg_take = cfg_valid && !cfg_full_q;
   assign hdr_take = hdr_valid && !hdr_full_q;
   assign hdr_erth = erth_t'(hdr_q.ext[ExtHdrW-1-:ErthBytes*8]);
@@ -165,8 +169,7 @@ module lug_feedback
   logic job_room;
   logic ctrl_room;
 
-  assign job_room  = 32'(job_count) + 2 <= JobDepth;
-  assign ctrl_room = 32'(ctrl_count) + 4 <= CtrlDepth;
+  assign ctrl_room = 32'(ctrl_count) + 2 <= CtrlDepth;
 
   // coalescing timeouts in arming order
   logic timeout_push;
@@ -207,6 +210,23 @@ module lug_feedback
   logic more_full;
   logic more_at_once;
 
+  // oldest snapshot waiting for its frame
+  logic frame_valid;
+  logic [ArrMarkW-1:0] frame_mark;
+  logic [QpW-1:0] frame_qp;
+  logic frame_more;
+
+  // A snapshot reports the arrivals the engine took up to its own cycle.
+  // Its frame issues right after them, ahead of any later arrival, so the
+  // counts and newest packet cover every packet the snapshot reports.
+  logic [ArrMarkW-1:0] arr_in_q;
+  logic [ArrMarkW-1:0] arr_out_q;
+  logic [ArrMarkW-1:0] arr_in_next;
+  logic arr_hold;
+  logic frame_due;
+  logic s2_valid_q;
+  fb_op_t s2_q;
+
   // ---------------------------------------------------------------------
   // stage 0: issue
 
@@ -215,6 +235,7 @@ module lug_feedback
   logic [NumSrc-1:0] src_gnt;
   logic src_any;
   logic issue_qp;
+  logic issue_frame;
   logic issue_src;
   logic issue;
   logic fast_placed;
@@ -229,7 +250,7 @@ module lug_feedback
 
   assign src_req[SrcCfg] = cfg_full_q && !cfg_issued_q;
   assign src_req[SrcHdr] = hdr_full_q && !hdr_issued_q && ctrl_room && job_room;
-  assign src_req[SrcArr] = arr_valid && ctrl_room && job_room;
+  assign src_req[SrcArr] = arr_valid && !arr_hold && ctrl_room;
   assign src_req[SrcTimeout] = timeout_due && job_room;
   // A QP answering a probe sends its next SACK at once when the job queue has
   // room. When the pending queue is full it only marks a change, because a
@@ -251,9 +272,26 @@ module lug_feedback
       .gnt_valid_o(src_any)
   );
 
+  // one frame in the pipeline at a time, because it pops the queue heads in stage 3
+  assign arr_in_next = arr_in_q + ArrMarkW'(arrival_valid_i && arrival_ready_o);
+  assign arr_hold = frame_valid && frame_mark == arr_out_q;
+  assign frame_due = arr_hold && ctrl_room && !(s2_valid_q && s2_q.kind == FopFrame) &&
+      !(frame_more && more_full);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arr_in_q  <= '0;
+      arr_out_q <= '0;
+    end else begin
+      arr_in_q  <= arr_in_next;
+      arr_out_q <= arr_out_q + ArrMarkW'(arr_take);
+    end
+  end
+
   assign issue_qp = even_q && qp_valid;
-  assign issue_src = even_q && !qp_valid && src_any;
-  assign issue = issue_qp || issue_src;
+  assign issue_frame = even_q && !qp_valid && frame_due;
+  assign issue_src = even_q && !qp_valid && !frame_due && src_any;
+  assign issue = issue_qp || issue_frame || issue_src;
   assign qp_take = issue_qp;
   assign timeout_pop = issue_src && src_gnt[SrcTimeout];
   assign more_pop = issue_src && src_gnt[SrcMore];
@@ -261,7 +299,7 @@ module lug_feedback
   // A placed-through move of a QP that already waits to report changes nothing,
   // so it is consumed here without a slot. A SACK decided for the QP in the
   // pipeline still covers it, because its snapshot is requested later.
-  assign fast_placed = arr_valid && arr.kind == ArrPlaced && dirty_q[arr.qp] &&
+  assign fast_placed = arr_valid && !arr_hold && arr.kind == ArrPlaced && dirty_q[arr.qp] &&
       !(issue_src && src_gnt[SrcArr]);
   assign arr_take = (issue_src && src_gnt[SrcArr]) || fast_placed;
 
@@ -273,6 +311,10 @@ module lug_feedback
       op.kind = FopQp;
       op.qp = qp_evt.qp;
       op.qp_state = qp_evt.state;
+      op.rows = 1'b1;
+    end else if (frame_due) begin
+      op.kind = FopFrame;
+      op.qp   = frame_qp;
       op.rows = 1'b1;
     end else if (src_gnt[SrcCfg]) begin
       op.kind = FopCfg;
@@ -348,8 +390,6 @@ module lug_feedback
   fb_row_t row_rdata;
   logic s1_valid_q;
   fb_op_t s1_q;
-  logic s2_valid_q;
-  fb_op_t s2_q;
   fb_row_t s2_row_q;
   logic s3_valid_q;
   // the state of a QP event is used in stage 2 only
@@ -402,6 +442,7 @@ module lug_feedback
   fb_row_t upd_row;
   logic upd_sack;
   fb_job_t upd_job;
+  fb_take_t upd_take;
   logic upd_nack;
   logic upd_arm;
   logic [TsW-1:0] upd_deadline;
@@ -444,6 +485,7 @@ module lug_feedback
       .row_o           (upd_row),
       .sack_o          (upd_sack),
       .job_o           (upd_job),
+      .take_o          (upd_take),
       .nack_o          (upd_nack),
       .arm_o           (upd_arm),
       .deadline_o      (upd_deadline),
@@ -470,6 +512,7 @@ module lug_feedback
   fb_row_t s3_row_q;
   logic s3_sack_q;
   fb_job_t s3_job_q;
+  fb_take_t s3_take_q;
   logic s3_nack_q;
   logic s3_arm_q;
   logic [TsW-1:0] s3_deadline_q;
@@ -491,11 +534,44 @@ module lug_feedback
       s3_row_q      <= upd_row;
       s3_sack_q     <= upd_sack;
       s3_job_q      <= upd_job;
+      s3_take_q     <= upd_take;
       s3_nack_q     <= upd_nack;
       s3_arm_q      <= upd_arm;
       s3_deadline_q <= upd_deadline;
       s3_count_q    <= upd_count;
       s3_rdata_q    <= CfgRowW'({s2_row.nacks, s2_row.sacks});
+    end
+  end
+
+  // Jobs the queue may yet have to take: its own, those of operations in flight
+  // and one per arrival taken but not issued. An arrival ahead of a snapshot
+  // must issue before that snapshot's frame frees a job, so every other
+  // decision and every newly taken arrival leaves room for those already taken.
+  logic [3:0] flight_jobs;
+  logic [ArrMarkW-1:0] skid_count;
+
+  assign skid_count = arr_in_q - arr_out_q;
+
+  always_comb begin
+    flight_jobs = 4'(s3_valid_q && s3_sack_q);
+    if (s1_valid_q && s1_q.kind inside {FopArr, FopProbe, FopMore, FopTimeout}) begin
+      flight_jobs = flight_jobs + 4'd1;
+    end
+    if (s2_valid_q && s2_q.kind inside {FopArr, FopProbe, FopMore, FopTimeout}) begin
+      flight_jobs = flight_jobs + 4'd1;
+    end
+  end
+
+  assign job_room = 32'(job_count) + 32'(flight_jobs) + 32'(skid_count) + 2 <= JobDepth;
+
+  // an arrival once offered to the skid stays offered until taken
+  assign arr_open = job_room || arr_offered_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      arr_offered_q <= 1'b0;
+    end else begin
+      arr_offered_q <= arrival_valid_i && arr_open && !arr_skid_ready;
     end
   end
 
@@ -581,6 +657,13 @@ module lug_feedback
       .job_push_i      (s3_valid_q && s3_sack_q),
       .job_i           (s3_job_q),
       .job_count_o     (job_count),
+      .snap_mark_i     (arr_in_next),
+      .frame_valid_o   (frame_valid),
+      .frame_mark_o    (frame_mark),
+      .frame_qp_o      (frame_qp),
+      .frame_more_o    (frame_more),
+      .frame_push_i    (s3_valid_q && s3_q.kind == FopFrame),
+      .frame_take_i    (s3_take_q),
       .snap_req_valid_o(snap_req_valid_o),
       .snap_req_ready_i(snap_req_ready_i),
       .snap_req_qp_o   (snap_req_qp_o),
@@ -643,6 +726,8 @@ module lug_feedback
   `LUG_ASSERT(issue_in_even_cycle, !issue || even_q)
   `LUG_ASSERT(write_in_odd_cycle, !row_we || !even_q)
   `LUG_ASSERT(timeout_room, !timeout_push || timeout_push_ready)
+  `LUG_ASSERT(job_bound,
+              32'(job_count) + 32'(flight_jobs) + 32'(skid_count) <= JobDepth)
   `LUG_ASSERT(cfg_done_when_issued, !cfg_done || (cfg_full_q && cfg_issued_q))
   `LUG_ASSERT(hdr_done_when_issued, !hdr_done || (hdr_full_q && hdr_issued_q))
   `LUG_ASSERT_KNOWN(outputs_known, {ctrl_valid_o, snap_req_valid_o, cfg_rsp_valid_o})

@@ -25,6 +25,16 @@ module lug_feedback_out
     input  fb_job_t                 job_i,
     output logic    [JobCountW-1:0] job_count_o,
 
+    // the oldest snapshot and its place among the arrivals; the pipeline
+    // builds its frame from the row
+    input  logic [ArrMarkW-1:0] snap_mark_i,
+    output logic                frame_valid_o,
+    output logic [ArrMarkW-1:0] frame_mark_o,
+    output logic [     QpW-1:0] frame_qp_o,
+    output logic                frame_more_o,
+    input  logic                frame_push_i,
+    input  fb_take_t            frame_take_i,
+
     output logic                snap_req_valid_o,
     input  logic                snap_req_ready_i,
     output logic      [QpW-1:0] snap_req_qp_o,
@@ -57,6 +67,7 @@ module lug_feedback_out
   logic snap_head_valid;
   logic snap_push_ready;
   snapshot_t snap;
+  logic [ArrMarkW-1:0] snap_mark;
 
   lug_fifo #(
       .Depth(JobDepth),
@@ -95,17 +106,17 @@ module lug_feedback_out
   // a snapshot has no ready: one slot per job already waits for it
   lug_fifo #(
       .Depth(JobDepth),
-      .Width($bits(snapshot_t))
+      .Width(ArrMarkW + $bits(snapshot_t))
   ) u_snap (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clr_i       (1'b0),
       .push_valid_i(snap_valid_i),
       .push_ready_o(snap_push_ready),
-      .push_data_i (snap_i),
+      .push_data_i ({snap_mark_i, snap_i}),
       .pop_valid_o (snap_head_valid),
       .pop_ready_i (job_pop),
-      .pop_data_o  (snap),
+      .pop_data_o  ({snap_mark, snap}),
       /* verilator lint_off PINCONNECTEMPTY */  /* bounded by the job queue */
       .count_o     ()
       /* verilator lint_on PINCONNECTEMPTY */
@@ -162,8 +173,11 @@ module lug_feedback_out
 
   logic more_push_ready;
 
-  assign sack_push = job_valid && snap_head_valid && !pipe_push_i &&
-      32'(ctrl_count_o) + 3 <= CtrlDepth && (more_push_ready || !snap.more);
+  assign frame_valid_o = snap_head_valid;
+  assign frame_mark_o = snap_mark;
+  assign frame_qp_o = snap.qp;
+  assign frame_more_o = snap.more;
+  assign sack_push = frame_push_i;
   assign job_pop = sack_push;
 
   lug_fifo #(
@@ -196,15 +210,15 @@ module lug_feedback_out
     seth.imm_limit = snap.imm_limit;
     seth.sack_seq = job.sack_seq;
     cc = '0;
-    cc.ecn_count = job.ecn_count;
-    cc.pkt_count = job.pkt_count;
-    cc.rx_bytes = job.rx_bytes;
-    cc.ev = job.ev;
-    cc.ev_marked = job.marked;
-    cc.path = job.path;
+    cc.ecn_count = frame_take_i.ecn_count;
+    cc.pkt_count = frame_take_i.pkt_count;
+    cc.rx_bytes = frame_take_i.rx_bytes;
+    cc.ev = frame_take_i.ev;
+    cc.ev_marked = frame_take_i.marked;
+    cc.path = frame_take_i.path;
     cc.bp_level = snap.bp_level;
-    cc.ts = job.tx_ts;
-    cc.service_time = job.seen ? now_i - job.arrival_ts : '0;
+    cc.ts = frame_take_i.tx_ts;
+    cc.service_time = frame_take_i.seen ? now_i - frame_take_i.arrival_ts : '0;
     sack = '0;
     sack.kind = CtrlSack;
     sack.qp = job.qp;
@@ -261,6 +275,8 @@ module lug_feedback_out
   `LUG_ASSERT(snap_room, !snap_valid_i || snap_push_ready)
   `LUG_ASSERT(ctrl_room, !ctrl_push || ctrl_push_ready)
   `LUG_ASSERT(snap_matches_job, !job_pop || snap.qp == job.qp)
+  `LUG_ASSERT(frame_has_snapshot, !frame_push_i || (job_valid && snap_head_valid))
+  `LUG_ASSERT(one_push, !(frame_push_i && pipe_push_i))
   `LUG_ASSERT(snap_only_when_asked, !snap_head_valid || job_valid)
   `LUG_ASSERT_HANDSHAKE(snap_req_hold, snap_req_valid_o, snap_req_ready_i,
                         {snap_req_qp_o, snap_req_probe_o})

@@ -25,6 +25,7 @@ module lug_feedback_update
 
     output logic    sack_o,
     output fb_job_t job_o,
+    output fb_take_t take_o,
     output logic    nack_o,
 
     output logic           arm_o,
@@ -59,8 +60,12 @@ module lug_feedback_update
   assign ecn_new = ecn_sum[16] ? '1 : ecn_sum[15:0];
   assign bytes_new = byte_sum[32] ? '1 : byte_sum[31:0];
   assign byte_limit = {6'd0, byte_thresh_kb_i, 10'd0};
-  assign over_pkt = pkt_thresh_i != '0 && pkt_new >= 16'(pkt_thresh_i);
-  assign over_byte = byte_thresh_kb_i != '0 && bytes_new >= byte_limit;
+  // Counts run on until the SACK frame takes them, so a threshold triggers
+  // when the count crosses it rather than while the count lies above it.
+  assign over_pkt = pkt_thresh_i != '0 && pkt_new >= 16'(pkt_thresh_i) &&
+      row_i.pkt_count < 16'(pkt_thresh_i);
+  assign over_byte = byte_thresh_kb_i != '0 && bytes_new >= byte_limit &&
+      row_i.byte_count < byte_limit;
 
   // a marked arrival replaces any reflected one, an unmarked one only an unmarked one
   assign reflect = op_i.arr.ecn_ce || !row_i.marked;
@@ -161,6 +166,18 @@ module lug_feedback_update
           count_o[FbTrigProbe] = 1'b1;
         end
 
+        // the frame reports every change up to its snapshot
+        FopFrame: begin
+          row_we_o = 1'b1;
+          next.pkt_count = '0;
+          next.ecn_count = '0;
+          next.byte_count = '0;
+          next.marked = 1'b0;
+          flags_we_o = 1'b1;
+          dirty_o = 1'b0;
+          rearm_o = 1'b0;
+        end
+
         // the entry leaves the queue; a change made after it was queued waits
         // one more full timeout
         FopTimeout: begin
@@ -223,12 +240,8 @@ module lug_feedback_update
         count_o[FbTrigTimeout] = 1'b1;
       end
 
-      // a SACK reports everything so far; a first unreported change arms the timer
+      // a first unreported change arms the timer
       if (sack_o) begin
-        next.pkt_count = '0;
-        next.ecn_count = '0;
-        next.byte_count = '0;
-        next.marked = 1'b0;
         next.sack_seq = row_i.sack_seq + 1'b1;
         next.sacks = row_i.sacks + 32'd1;
         count_o[FbTotSack] = 1'b1;
@@ -261,23 +274,24 @@ module lug_feedback_update
     end
   end
 
-  always_comb begin
-    job_o = '{
-        qp: op_i.qp,
-        probe: op_i.kind == FopProbe,
-        follow: follow_next,
-        ecn_count: is_data && op_i.kind == FopArr ? ecn_new : row_i.ecn_count,
-        pkt_count: is_data && op_i.kind == FopArr ? pkt_new : row_i.pkt_count,
-        rx_bytes: next.rx_bytes,
-        seen: next.seen,
-        marked: marked_new,
-        path: next.path,
-        ev: next.ev,
-        tx_ts: next.tx_ts,
-        arrival_ts: next.arrival_ts,
-        sack_seq: row_i.sack_seq
-    };
-  end
+  assign job_o = '{
+          qp: op_i.qp,
+          probe: op_i.kind == FopProbe,
+          follow: follow_next,
+          sack_seq: row_i.sack_seq
+      };
+
+  assign take_o = '{
+          ecn_count: row_i.ecn_count,
+          pkt_count: row_i.pkt_count,
+          rx_bytes: row_i.rx_bytes,
+          seen: row_i.seen,
+          marked: row_i.marked,
+          path: row_i.path,
+          ev: row_i.ev,
+          tx_ts: row_i.tx_ts,
+          arrival_ts: row_i.arrival_ts
+      };
 
   `LUG_ASSERT_COMB(sack_or_nack, $isunknown({valid_i, op_i}) || !(sack_o && nack_o))
   `LUG_ASSERT_COMB(arm_once, $isunknown({valid_i, op_i, armed_i})

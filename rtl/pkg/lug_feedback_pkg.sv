@@ -32,6 +32,11 @@ package lug_feedback_pkg;
     logic [QpW-1:0]      qp;
     logic                probe;
     logic [FollowW-1:0]  follow;
+    logic [SackSeqW-1:0] sack_seq;
+  } fb_job_t;
+
+  // counts and newest packet a SACK frame takes from the row
+  typedef struct packed {
     logic [15:0]         ecn_count;
     logic [15:0]         pkt_count;
     logic [31:0]         rx_bytes;
@@ -41,18 +46,21 @@ package lug_feedback_pkg;
     logic [EvW-1:0]      ev;
     logic [TsW-1:0]      tx_ts;
     logic [TsW-1:0]      arrival_ts;
-    logic [SackSeqW-1:0] sack_seq;
-  } fb_job_t;
+  } fb_take_t;
 
-  typedef enum logic [2:0] {
-    FopArr     = 3'd0,
-    FopProbe   = 3'd1,
-    FopEpReply = 3'd2,
-    FopTimeout = 3'd3,
-    FopQp      = 3'd4,
-    FopCfg     = 3'd5,
-    FopDrop    = 3'd6,
-    FopMore    = 3'd7
+  // arrivals taken modulo four, which marks a snapshot's place among them
+  localparam int unsigned ArrMarkW = 2;
+
+  typedef enum logic [3:0] {
+    FopArr     = 4'd0,
+    FopProbe   = 4'd1,
+    FopEpReply = 4'd2,
+    FopTimeout = 4'd3,
+    FopQp      = 4'd4,
+    FopCfg     = 4'd5,
+    FopDrop    = 4'd6,
+    FopMore    = 4'd7,
+    FopFrame   = 4'd8
   } fb_op_e;
 
   typedef struct packed {

@@ -123,6 +123,7 @@ module lug_feedback_tb;
   int trigger_bound;
   int arr_ppm;
   int probe_pct;
+  bit consistent;
   longint answers_cut = 0;
 
   // reference model of each QP's unreported arrivals
@@ -159,6 +160,8 @@ module lug_feedback_tb;
   ctrl_req_t exp_nack[NumQp][$];
   ctrl_req_t exp_reply[$];
   snapshot_t snap_sent[$];
+  longint snap_ans_at[$];
+  int snap_reported[$];
   bit snap_probe_sent[$];
   bit snap_probe_pending[$];
   longint snap_req_at[$];
@@ -167,6 +170,25 @@ module lug_feedback_tb;
   snapshot_t snap_pending[$];
   bit [EvW-1:0] frame_ev;
   int plane_ptr;
+
+  // SACK decisions as the pipeline makes them, and the triggers the model expects
+  typedef enum int {
+    DecTrigger,
+    DecTimeout,
+    DecProbe
+  } dec_kind_e;
+  typedef struct {
+    dec_kind_e kind;
+    longint at;
+  } dec_t;
+  dec_t decisions[NumQp][$];
+  longint triggers[NumQp][$];
+
+  // consistent snapshots: new packets of a QP in PSN order from a start PSN
+  bit [PsnW-1:0] start_psn[NumQp];
+  int next_new[NumQp];
+  bit [TsW-1:0] new_tx_ts[NumQp][$];
+  longint counted[NumQp];
 
   // stimulus
   arrival_t arr_q[$];
@@ -236,10 +258,16 @@ module lug_feedback_tb;
       sacks[q] = 0;
       nacks[q] = 0;
       pend[q].delete();
+      triggers[q].delete();
+      start_psn[q] = PsnW'(rng.next());
+      next_new[q] = 0;
+      new_tx_ts[q].delete();
+      counted[q] = 0;
     end else begin
       // the QP's unreported arrivals are never reported
       live[q] = 0;
       pend[q].delete();
+      triggers[q].delete();
       answering[q] = 0;
       follows_left[q] = 0;
     end
@@ -272,11 +300,22 @@ module lug_feedback_tb;
     a.plane = PlaneIdxW'(rng.below(NumPlanes));
     a.tx_ts = rng.next();
     a.arrival_ts = now - TsW'(rng.below(8));
+    if (consistent && kind == ArrNew) begin
+      a.psn = start_psn[q] + PsnW'(next_new[q]);
+      next_new[q]++;
+    end
     return a;
   endfunction
 
   function automatic arrival_kind_e random_kind();
     int r = rng.below(100);
+    // no duplicates, so every data packet reports one more PSN
+    if (consistent) begin
+      if (r < 65) return ArrNew;
+      if (r < 82) return ArrPlaced;
+      if (r < 88) return ArrNack;
+      return ArrMprChg;
+    end
     if (r < 62) return ArrNew;
     if (r < 84) return ArrPlaced;
     if (r < 89) return ArrDup;
@@ -384,16 +423,20 @@ module lug_feedback_tb;
     endcase
     p = '{a: a, probe: 0, follow: 0, at: cycle};
     if (live[q]) pend[q].push_back(p);
+    if (live[q] && consistent && a.kind == ArrNew) new_tx_ts[q].push_back(a.tx_ts);
     last_arrival_at[q] = cycle;
     arrivals_queued[q]--;
   endfunction
 
-  // an arrival that must cut a SACK at once, counted from the last cut
-  function automatic bit cuts(arrival_t a, int pkt, int bytes);
+  // an arrival that decides a SACK at once; the counts run from the last
+  // frame, before and after the arrival
+  function automatic bit cuts(arrival_t a, int pkt_before, int pkt, int bytes_before, int bytes);
+    int limit = 1024 * glb.sack_byte_thresh_kb;
     case (a.kind)
       ArrNew: begin
-        return (glb.sack_pkt_thresh != 0 && pkt >= glb.sack_pkt_thresh) ||
-            (glb.sack_byte_thresh_kb != 0 && bytes >= 1024 * glb.sack_byte_thresh_kb);
+        return (glb.sack_pkt_thresh != 0 && pkt >= glb.sack_pkt_thresh &&
+                pkt_before < glb.sack_pkt_thresh) ||
+            (glb.sack_byte_thresh_kb != 0 && bytes >= limit && bytes_before < limit);
       end
       ArrDup, ArrMprChg: return 1;
       default: return 0;
@@ -455,6 +498,7 @@ module lug_feedback_tb;
         snap_pending.push_back(s);
         snap_probe_pending.push_back(snap_req_probe);
         req_at_pending.push_back(cycle);
+
         snap_wait.push_back(int'(cycle) + rng.between(1, 12));
       end
       if (snap_pending.size() > 0 && int'(cycle) >= snap_wait[0]) begin
@@ -463,6 +507,8 @@ module lug_feedback_tb;
         snap_sent.push_back(snap_pending.pop_front());
         snap_probe_sent.push_back(snap_probe_pending.pop_front());
         snap_req_at.push_back(req_at_pending.pop_front());
+        snap_ans_at.push_back(cycle);
+        snap_reported.push_back(0);
         void'(snap_wait.pop_front());
       end
       snap_req_ready <= rng.chance(1_000_000 - bp_ppm);
@@ -470,6 +516,38 @@ module lug_feedback_tb;
   end
 
   always @(posedge clk) ctrl_ready <= rng.chance(1_000_000 - bp_ppm);
+
+  // A consistent snapshot reports every new packet of its QP that the engine
+  // takes up to the cycle in which it takes the answer, as the delivery layer's
+  // snapshot does, and nothing else.
+  always @(negedge clk) begin
+    if (rst_n && consistent && snap_valid) begin
+      automatic snapshot_t sn = snap;
+      automatic int q = snap.qp;
+      automatic int n = new_tx_ts[q].size();
+      automatic bit [PsnW-1:0] cum;
+      if (arr_valid && arr_ready && arr_cur.qp == snap.qp && arr_cur.kind == ArrNew && live[q]) n++;
+      cum = start_psn[q] + PsnW'(n);
+      sn.cum_ack = cum;
+      sn.bitmap_base = cum & ~PsnW'(63);
+      sn.bitmap = cum[5:0] == 0 ? '0 : (64'd1 << cum[5:0]) - 64'd1;
+      snap <= sn;
+      snap_sent[$] = sn;
+      snap_reported[$] = n;
+    end
+  end
+
+  // the cause of every SACK decision, from the pipeline's counters
+  always @(posedge clk) begin
+    if (rst_n && dut.s3_valid_q && dut.s3_sack_q) begin
+      automatic dec_t d;
+      d.at = cycle;
+      if (dut.s3_count_q[lug_feedback_pkg::FbTrigProbe]) d.kind = DecProbe;
+      else if (dut.s3_count_q[lug_feedback_pkg::FbTrigTimeout]) d.kind = DecTimeout;
+      else d.kind = DecTrigger;
+      decisions[dut.s3_q.qp].push_back(d);
+    end
+  end
 
   // a probe's answer that goes on under the coalescing rules because the
   // queue of QPs with pending blocks was full
@@ -509,13 +587,15 @@ module lug_feedback_tb;
     bit [TsW-1:0] ts = last_tx_ts[q];
     bit [TsW-1:0] ats = last_arrival_ts[q];
     bit data_seen = seen[q];
-    int k = -1;
+    int k;
     int run_bytes = 0;
-    bit trig[$];
     longint first_change = -1;
     longint req_at;
+    longint ans_at;
+    int reported;
     bit req_probe;
     bit answer;
+    dec_t dec;
     s = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
     st = cc_state_t'(c.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
     last_cc[q] = st;
@@ -539,71 +619,41 @@ module lug_feedback_tb;
     if (st.bp_level != sn.bp_level || st.resv1 != 0)
       fail("CC_STATE backpressure level differs from the snapshot or reserved field set");
 
-    // the SACK covers a prefix of the arrivals not yet reported
-    if (st.pkt_count == 0 && st.ecn_count == 0 && st.rx_bytes == bytes) k = 0;
+    // The SACK covers the arrivals taken up to the cycle its snapshot was
+    // answered in, and one taken in the next cycle, when the engine takes the
+    // answer. A probe's SACK ends at the probe, and any other stops before it.
+    ans_at = snap_ans_at.pop_front();
+    reported = snap_reported.pop_front();
+    k = 0;
+    pkt = 0;
+    ecn = 0;
     for (int i = 0; i < pend[q].size(); i++) begin
       arrival_t a = pend[q][i].a;
-      if (pend[q][i].probe) begin
-        // only a probe's own SACK asks for the probe's snapshot
-        if (!pend[q][i].follow && !req_probe) break;
-        trig.push_back(1);
-        if (pkt == st.pkt_count && ecn == st.ecn_count && bytes == st.rx_bytes) k = i + 1;
+      int pkt_before = pkt;
+      int bytes_before = run_bytes;
+      if (pend[q][i].probe && !pend[q][i].follow) begin
+        if (req_probe) k = i + 1;
         break;
       end
-      // packet and ECN counts saturate
+      if (pend[q][i].at > ans_at + 1) break;
+      k = i + 1;
+      if (pend[q][i].probe) break;
       if (a.kind == ArrNew || a.kind == ArrDup) begin
         if (pkt < CountMax) pkt++;
         if (a.ecn_ce && ecn < CountMax) ecn++;
-        ev = a.ev;
-        ts = a.tx_ts;
-        ats = a.arrival_ts;
-        data_seen = 1;
       end
-      if (a.kind == ArrNew) begin
-        bytes += a.len;
-        run_bytes += a.len;
-      end
-      trig.push_back(cuts(a, pkt, run_bytes));
-      // A boundary at a trigger is exact. Otherwise the cut lies before the
-      // snapshot request, and a move accepted just before it may still have
-      // been in flight, so it is left for the next SACK.
-      if (pkt == st.pkt_count && ecn == st.ecn_count && bytes == st.rx_bytes) begin
-        if (k < 0 || trig[i] || pend[q][i].at + 16 < req_at) k = i + 1;
-      end else if (k >= 0) begin
-        break;
-      end
-      if (trig[i]) break;
-    end
-    if (k < 0) begin
-      fail($sformatf(
-           "SACK QP %0d counts pkt %0d ecn %0d bytes %0d match no prefix of %0d arrivals",
-           q,
-           st.pkt_count,
-           st.ecn_count,
-           st.rx_bytes,
-           pend[q].size()
-           ));
-      pend[q].delete();
-      return;
+      if (a.kind == ArrNew) run_bytes += a.len;
+      if (cuts(a, pkt_before, pkt, bytes_before, run_bytes)) triggers[q].push_back(pend[q][i].at);
     end
 
-    // recompute over exactly the prefix
-    pkt = 0;
     bytes = rx_bytes[q];
-    ev = last_ev[q];
-    path = last_path[q];
-    marked = 0;
-    ts = last_tx_ts[q];
-    ats = last_arrival_ts[q];
-    data_seen = seen[q];
     first_change = -1;
     last_run_pkts[q] = 0;
     for (int i = 0; i < k; i++) begin
       arrival_t a = pend[q][i].a;
-      if (!pend[q][i].probe && (a.kind == ArrNew || a.kind == ArrDup)) last_run_pkts[q]++;
-      if (trig[i] && i != k - 1) fail($sformatf("QP %0d: a trigger did not cut a SACK", q));
       if (pend[q][i].probe) continue;
       if (a.kind == ArrNew || a.kind == ArrDup) begin
+        last_run_pkts[q]++;
         // the latest marked arrival, else the latest arrival
         if (a.ecn_ce || !marked) begin
           ev   = a.ev;
@@ -618,6 +668,18 @@ module lug_feedback_tb;
       if ((a.kind == ArrNew || a.kind == ArrPlaced) && first_change < 0)
         first_change = pend[q][i].at;
     end
+    if (st.pkt_count != pkt || st.ecn_count != ecn || st.rx_bytes != bytes)
+      fail($sformatf(
+           "SACK QP %0d counts pkt %0d ecn %0d bytes %0d, expected %0d %0d %0d over %0d arrivals",
+           q,
+           st.pkt_count,
+           st.ecn_count,
+           st.rx_bytes,
+           pkt,
+           ecn,
+           bytes,
+           k
+           ));
     if (st.ev != ev || st.path != path || st.ev_marked != marked || st.ts != ts)
       fail($sformatf(
            "SACK QP %0d reflects ev %h path %0d marked %0d ts %h, expected %h %0d %0d %h",
@@ -636,9 +698,30 @@ module lug_feedback_tb;
            ));
     end
     if (!data_seen && st.service_time != 0) fail("service time without a data packet");
+
+    // Every packet the cumulative ack reports must be counted by this SACK or
+    // an earlier one, and the SACK reflects the newest of them.
+    if (consistent) begin
+      counted[q] += st.pkt_count;
+      if (counted[q] != reported)
+        fail($sformatf("SACK QP %0d reports %0d packets, its counts and earlier ones %0d",
+                       q, reported, counted[q]));
+      if (reported > 0 && reported <= new_tx_ts[q].size() && st.ts != new_tx_ts[q][reported-1])
+        fail($sformatf("SACK QP %0d reflects ts %h, the newest packet it reports has %h",
+                       q, st.ts, new_tx_ts[q][reported-1]));
+    end
+
     answer = k > 0 && pend[q][k-1].probe;
     if (req_probe != (answer && !pend[q][k-1].follow))
       fail($sformatf("SACK QP %0d: snapshot request probe bit %0d", q, req_probe));
+    if (decisions[q].size() == 0) begin
+      fail($sformatf("SACK QP %0d without a decision", q));
+      dec = '{kind: DecTimeout, at: cycle};
+    end else begin
+      dec = decisions[q].pop_front();
+    end
+    if ((dec.kind == DecProbe) != answer)
+      fail($sformatf("SACK QP %0d decided as kind %0d, probe answer %0d", q, dec.kind, answer));
     if (answer && pend[q][k-1].follow) begin
       follow_sacks++;
       if (cycle - pend[q][k-1].at > trigger_bound)
@@ -647,10 +730,14 @@ module lug_feedback_tb;
     end else if (answer) begin
       probe_sacks++;
       follows_left[q] = lug_feedback_pkg::ProbeFollows;
-    end else if (k > 0 && trig[k-1]) begin
+    end else if (dec.kind == DecTrigger) begin
       trigger_sacks++;
-      if (cycle - pend[q][k-1].at > trigger_bound) begin
-        fail($sformatf("QP %0d: SACK %0d cycles after its trigger", q, cycle - pend[q][k-1].at));
+      if (triggers[q].size() == 0) begin
+        fail($sformatf("QP %0d: SACK decided at once without a trigger", q));
+      end else begin
+        longint t = triggers[q].pop_front();
+        if (cycle - t > trigger_bound)
+          fail($sformatf("QP %0d: SACK %0d cycles after its trigger", q, cycle - t));
       end
     end else begin
       timeout_sacks++;
@@ -768,6 +855,10 @@ module lug_feedback_tb;
         end
       end
       if (exp_nack[q].size() != 0) fail($sformatf("%s: QP %0d NACK missing", what, q));
+      if (triggers[q].size() != 0)
+        fail($sformatf("%s: QP %0d %0d triggers without a SACK", what, q, triggers[q].size()));
+      if (decisions[q].size() != 0)
+        fail($sformatf("%s: QP %0d %0d SACKs decided, never sent", what, q, decisions[q].size()));
 
     end
     if (snap_sent.size() != 0) fail($sformatf("%s: snapshot without a SACK", what));
@@ -823,8 +914,12 @@ module lug_feedback_tb;
     snap_sent.delete();
     snap_probe_sent.delete();
     snap_req_at.delete();
+    snap_ans_at.delete();
+    snap_reported.delete();
     for (int q = 0; q < NumQp; q++) begin
       pend[q].delete();
+      decisions[q].delete();
+      triggers[q].delete();
       exp_nack[q].delete();
       live[q] = 0;
       hold_until[q] = 0;
@@ -1211,6 +1306,7 @@ module lug_feedback_tb;
     budget = int'(plusarg_int("budget", 3000));
     arr_ppm = int'(plusarg_int("arr_ppm", 800_000));
     probe_pct = int'(plusarg_int("probe_pct", 3));
+    consistent = plusarg_int("consistent", 0) != 0;
     num_qps = int'(plusarg_int("qps", 8));
     reset_at = plusarg_int("reset_at", 0);
     trigger_bound = int'(plusarg_int("trigger_bound", 100_000));
