@@ -269,7 +269,9 @@ oldest uncompleted WQE and flush CQEs for every later WQE posted before the
 flush reads the producer index, then posts a QP-flushed event. A WQE posted
 after that read gets no CQE. A reset of the QP is applied after that flush,
 and if the reset comes before the marker has reached the tracker, the work
-engine flushes the QP itself, with the error's code. A later error request
+engine flushes the QP itself, with the error's code. The tracker applies the QP's
+next move to ready only after the marker has reached it, so a late marker
+never closes the next connection. A later error request
 for a QP already in error does nothing.
 
 A QP in error drops every packet that reaches it without an answer, so its

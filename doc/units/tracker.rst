@@ -129,7 +129,7 @@ work engine in order and intermediate moves of a held output are merged. An
 error job's flush follows the same path behind the QP's pending move, so a
 flush never overtakes a move of its QP. A QP ready event waits at the input
 while any flush has not yet left, so the moves of a new connection never meet
-a flush of the previous one in the queue. With ``placed_evt_ready_i`` held
+a flush of the previous one in the queue (`Errors and release`_). With ``placed_evt_ready_i`` held
 low, SACKs, commands and packet-done events keep being taken
 (``tracker_placed_stall_long``).
 
@@ -462,7 +462,24 @@ cumulative ack to the next PSN and every block the QP holds, with credits
 returned as each is freed, and then sends ``placed_evt_o`` with ``flush`` set
 and an error code. The code is the one the tracker raised, or the one the
 marker carries in ``imm_msn`` when another unit raised the error. SACKs, NACKs and timers of a closed QP are ignored until the QP is
-reset and made ready again. A release commit (``CmdRelease``) of an idle QP
+reset and made ready again.
+
+The scheduler sends exactly one marker for each ``QpError`` event, in event
+order, but the marker can reach the tracker long after the event, for
+example behind a stalled framer queue, while the QP is reset and made ready
+again. The tracker therefore counts the ``QpError`` events it has taken less
+the markers it has taken, and a ``QpReady`` event waits at the input while
+that count is above zero, while any flush has not yet left, or while a marker
+is in E1 or E2. A marker therefore never meets the row of a later
+connection. The count may fall below zero for a few cycles, because a
+marker can arrive before its event leaves the input register. While no marker
+is owed, a command of the QP whose ``QpReady`` waits belongs to the new
+connection and waits at issue until the event has issued. While markers are
+owed, the scheduler's order keeps the new connection's commands behind them,
+so the old connection's commands and marker pass (``tracker_late_marker``,
+``tracker_flush_before_ready``).
+
+A release commit (``CmdRelease``) of an idle QP
 starts a job that returns its last block. Because every job runs behind the
 jobs before it, a block is never returned while a walk still reads its
 slots.
@@ -1012,12 +1029,22 @@ including those of the read's cycle. Outputs see random backpressure.
      - QP 0's path gate closed from the start and its peer silent; no offer
        of QP 0 may be taken and it must reach ``ErrRetryExc`` within the sum
        of the ACK timer intervals
+   * - ``tracker_flush_before_ready``
+     - the flush of an error job waits in the tracker behind queued
+       placed-through moves while its QP is reset and made ready again; no
+       edge event may leave for 300 cycles, the flush must leave once, and
+       the new connection must complete without a flush
+   * - ``tracker_late_marker``
+     - an idle QP's ``QpError``, ``QpReset`` and ``QpReady`` events are taken
+       with the error marker held back for 300 cycles; no edge event may leave
+       before the marker, the marker must flush nothing, and the new
+       connection must complete without a flush
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 46 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 48 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
@@ -1064,8 +1091,9 @@ Known limits
   retransmit copy is followed by exactly one packet-done event. A copy whose
   event never comes holds the QP's placed-through moves, across reuse too,
   and keeps one credit of the command input.
-- A QP reset without an error marker (a QP made ready again while it still
-  holds entries) leaks its entries and blocks.
+- A QP reset that reaches the tracker before the QP's error marker closes
+  the row, so the marker then starts no error job and the QP's entries and
+  blocks of that connection are never freed.
 - A retransmit offered before an error marker reaches the tracker is still
   offered; the scheduler must drop retransmits of a QP it has closed.
 - The ACK timer generation restarts at 0 when a QP becomes ready, so a stale
@@ -1088,8 +1116,9 @@ Known limits
 - A path gate event for a QP that has never been made ready since reset is
   lost at its first QP ready, which starts with the gate open.
 - A QP ready event waits at the input while any error job's flush has not
-  left the tracker, so a held placed-through output also holds the QP ready
-  events behind an error.
+  left the tracker or any error marker is owed, so a held placed-through
+  output or a stalled command path holds every QP ready event behind an
+  error, of any QP.
 - The QP table (2.6 Mbit in the large build) uses register files, which cost
   more area than single-port SRAM; a two-bank or double-width single-port
   table was not tried.

@@ -158,6 +158,8 @@ module lug_tracker_engine
     output logic         [1:0] blk_ret_o
 );
 
+  localparam int unsigned MarkerCountW = $clog2(NumQp) + 3;
+
   // pipeline registers
   logic e1_valid_q;
   op_t e1_q;
@@ -189,6 +191,7 @@ module lug_tracker_engine
   logic dirty_take;
   logic [QpW-1:0] dirty_qp;
   logic [$clog2(NumQp+1)-1:0] flush_owed_q;
+  logic signed [MarkerCountW-1:0] markers_owed_q;
   logic placed_room;
   logic recirc_valid;
   op_t recirc_head;
@@ -238,6 +241,7 @@ module lug_tracker_engine
       .dirty_take_o     (dirty_take),
       .dirty_qp_i       (dirty_qp),
       .flush_owed_i     (flush_owed_q != '0),
+      .marker_owed_i    (markers_owed_q > 0),
       .free_valid_i     (free_valid_i),
       .free_take_o      (free_take_o),
       .free_op_i        (free_op_i),
@@ -535,9 +539,29 @@ module lug_tracker_engine
     end
   end
 
+  // Error markers owed for the QP error events taken. The scheduler sends exactly one marker
+  // for each error event, in event order, and a marker can arrive before its event is taken,
+  // so the count may fall below zero for a while.
+  logic marker_owed_up;
+  logic marker_owed_down;
+
+  assign marker_owed_up   = qp_evt_take_o && qp_evt_i.state == QpError;
+  assign marker_owed_down = cmd_take_o && cmd_i.kind == CmdErr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      markers_owed_q <= '0;
+    end else begin
+      markers_owed_q <= markers_owed_q + $signed(MarkerCountW'(marker_owed_up)) -
+          $signed(MarkerCountW'(marker_owed_down));
+    end
+  end
+
   `LUG_ASSERT(dirty_has_room, !dirty_push || dirty_push_ready)
   `LUG_ASSERT(dirty_bounded, 32'(dirty_count) <= NumQp)
   `LUG_ASSERT(flush_owed_bounded, !(flush_owed_down && flush_owed_q == '0 && !flush_owed_up))
+  `LUG_ASSERT(markers_owed_bounded, markers_owed_q >= -$signed(MarkerCountW'(2)) &&
+                                    markers_owed_q <= $signed(MarkerCountW'(2 * NumQp)))
 
   // recirculated operations
   lug_fifo #(

@@ -43,6 +43,7 @@ module lug_tracker_issue
     output logic                dirty_take_o,
     input  logic      [QpW-1:0] dirty_qp_i,
     input  logic                flush_owed_i,
+    input  logic                marker_owed_i,
     input  logic                free_valid_i,
     output logic                free_take_o,
     input  op_t                 free_op_i,
@@ -279,10 +280,19 @@ module lug_tracker_issue
       if (reads_static(src_op[s].kind) && e1_valid_i && e1_kind_i == ActCmdData) begin
         ok = 1'b0;
       end
-      // a QP becomes ready only once every flush of an error marker has left, so no
-      // placed-through move of a new connection reaches the dirty queue ahead of one
-      if (src_op[s].kind == ActQpInit && (flush_owed_i || (e1_valid_i && e1_kind_i == ActCmdErr) ||
+      // A QP becomes ready only once every error marker owed has arrived and every flush has
+      // left. A late marker would otherwise close the new connection, and a flush would reach
+      // the dirty queue behind a move of the new connection.
+      if (src_op[s].kind == ActQpInit && (marker_owed_i || flush_owed_i ||
+                                          (e1_valid_i && e1_kind_i == ActCmdErr) ||
                                           (e2_valid_i && e2_kind_i == ActCmdErr))) begin
+        ok = 1'b0;
+      end
+      // With no marker owed, a command of the QP whose ready event waits belongs to the new
+      // connection, so it waits for that event. While markers are owed, the scheduler's order
+      // keeps such commands behind them, and the old connection's commands must pass.
+      if (s == SrcCmd && qp_evt_valid_i && qp_evt_i.state == QpReady &&
+          cmd_i.qp == qp_evt_i.qp && !marker_owed_i) begin
         ok = 1'b0;
       end
       cmd = op_cmd(src_op[s].data);

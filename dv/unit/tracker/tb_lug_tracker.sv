@@ -67,6 +67,14 @@ module tb_lug_tracker;
   int stall_hdr_wait_max;
   int dirty_max;
   bit hold_tags = 1'b0;
+  bit hold_placed = 1'b0;
+  // QP state events in order, with the count of those taken
+  qp_state_evt_t evt_q[$];
+  int evts_pushed = 0;
+  int evts_taken = 0;
+  // edge events and flushes per QP since reset
+  int edges_seen[MaxQps];
+  int flushes_seen[MaxQps];
   bit stale_reply = 1'b0;
   // the scheduler model declines every offer of these QPs
   bit decline_on[MaxQps];
@@ -704,19 +712,50 @@ module tb_lug_tracker;
     rsp = cfg_rsp;
   endtask
 
-  task automatic send_qp_state(int q, qp_state_e state);
+  function automatic void push_qp_state(int q, qp_state_e state, err_code_e code);
     qp_state_evt_t evt;
     evt = '0;
     evt.qp = QpW'(q);
     evt.state = state;
-    evt.code = ErrNone;
-    @(posedge clk);
-    qp_evt <= evt;
-    qp_evt_valid <= 1'b1;
-    do @(negedge clk); while (!qp_evt_ready);
-    @(posedge clk);
-    qp_evt_valid <= 1'b0;
+    evt.code = code;
+    evt_q.push_back(evt);
+    evts_pushed++;
+  endfunction
+
+  task automatic send_qp_state(int q, qp_state_e state);
+    int target;
+    push_qp_state(q, state, ErrNone);
+    target = evts_pushed;
+    while (evts_taken < target) @(posedge clk);
   endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      qp_evt_valid <= 1'b0;
+    end else begin
+      if (qp_evt_valid && qp_evt_ready) begin
+        qp_evt_valid <= 1'b0;
+        evts_taken++;
+      end
+      if ((!qp_evt_valid || qp_evt_ready) && evt_q.size() > 0) begin
+        qp_evt <= evt_q.pop_front();
+        qp_evt_valid <= 1'b1;
+      end
+    end
+  end
+
+  // the controller's error event, then the scheduler's marker
+  function automatic void close_qp(int q, err_code_e code, bit raised);
+    tx_cmd_t c;
+    s_closed[q] = 1'b1;
+    s_code[q] = code;
+    push_qp_state(q, QpError, code);
+    c = '0;
+    c.kind = CmdErr;
+    c.qp = QpW'(q);
+    c.imm_msn = raised ? '0 : ImmMsnW'(code);
+    cmd_q.push_back(c);
+  endfunction
 
   task automatic qp_ready(int q);
     send_qp_state(q, QpReady);
@@ -1051,6 +1090,7 @@ module tb_lug_tracker;
       end
       s_edge[q] = int'(edge_evt.edge_psn);
       s_imm[q]  = int'(edge_evt.imm_limit);
+      edges_seen[q]++;
       if (verbose) $display("%0d edge qp %0d psn %0d", cycle, q, edge_evt.edge_psn);
     end
 
@@ -1129,9 +1169,11 @@ module tb_lug_tracker;
 
     if (placed_valid && placed_ready) begin
       int q = int'(placed.qp);
+      if (verbose) $display("%0d placed qp %0d psn %0d flush %0d", cycle, q, placed.placed_psn, placed.flush);
       if (s_flushes[q] > 0) fail($sformatf("qp %0d placed-through event after its flush", q));
       if (placed.flush) begin
         s_flushes[q]++;
+        flushes_seen[q]++;
         if (!s_closed[q]) fail($sformatf("qp %0d flushed without an error marker", q));
         if (placed.code != s_code[q]) begin
           fail($sformatf("qp %0d flush code %0d, expected %0d", q, placed.code, s_code[q]));
@@ -1160,16 +1202,10 @@ module tb_lug_tracker;
 
     if (err_valid && err_ready) begin
       int q = int'(err.qp);
-      tx_cmd_t c;
       errors_seen++;
       if (check_bound && q == dead_qp) check_retry_bound(q);
       if (s_closed[q]) fail($sformatf("qp %0d error raised twice", q));
-      s_closed[q] = 1'b1;
-      s_code[q] = err.code;
-      c = '0;
-      c.kind = CmdErr;
-      c.qp = err.qp;
-      cmd_q.push_back(c);
+      close_qp(q, err.code, 1'b1);
     end
 
     if (race_on) race_step();
@@ -1335,7 +1371,7 @@ module tb_lug_tracker;
     edge_ready <= !rng.chance(bp_ppm);
     release_ready <= !rng.chance(bp_ppm);
     ctrl_ready <= !rng.chance(bp_ppm);
-    placed_ready <= !rng.chance(bp_ppm) &&
+    placed_ready <= !hold_placed && !rng.chance(bp_ppm) &&
         !(cycle >= placed_stall_at && cycle < placed_stall_at + placed_stall_len);
     ack_ready <= !rng.chance(bp_ppm);
     path_ready <= !rng.chance(bp_ppm);
@@ -1441,7 +1477,11 @@ module tb_lug_tracker;
     traffic_on = 1'b0;
     rst_n <= 1'b0;
     cfg_req_valid <= 1'b0;
-    qp_evt_valid <= 1'b0;
+    evt_q.delete();
+    evts_pushed = 0;
+    evts_taken = 0;
+    edges_seen = '{default: 0};
+    flushes_seen = '{default: 0};
     repeat (cycles) @(posedge clk);
     if (cmd_ready || hdr_ready || cfg_req_ready || qp_evt_ready) fail("ready high in reset");
     if (retx_valid || edge_valid || release_valid || ctrl_valid || placed_valid || ack_valid ||
@@ -2077,16 +2117,7 @@ module tb_lug_tracker;
       end
       repeat (100) @(posedge clk);
       read_acked(1, qp_before, unit_before);
-      begin
-        tx_cmd_t c;
-        c = '0;
-        c.kind = CmdErr;
-        c.qp = QpW'(1);
-        c.imm_msn = ImmMsnW'(ErrRemAccess);
-        s_closed[1] = 1'b1;
-        s_code[1] = ErrRemAccess;
-        cmd_q.push_back(c);
-      end
+      close_qp(1, ErrRemAccess, 1'b0);
       stop = cycle + 5000;
       while ((s_flushes[1] == 0 || ift_credit != IftEntries) && cycle < stop) @(posedge clk);
       repeat (50) @(posedge clk);
@@ -2206,16 +2237,7 @@ module tb_lug_tracker;
       repeat (20) @(posedge clk);
 
       // close and reuse the QP while that retransmit is unfinished
-      begin
-        tx_cmd_t c;
-        c = '0;
-        c.kind = CmdErr;
-        c.qp = '0;
-        c.imm_msn = ImmMsnW'(ErrRemAccess);
-        s_closed[0] = 1'b1;
-        s_code[0] = ErrRemAccess;
-        cmd_q.push_back(c);
-      end
+      close_qp(0, ErrRemAccess, 1'b0);
       while (s_flushes[0] == 0) @(posedge clk);
       repeat (20) @(posedge clk);
       qp_reset(0);
@@ -2247,6 +2269,79 @@ module tb_lug_tracker;
       dead_qp = -1;
       r_cum[0] = 10;
       r_placed[0] = 10;
+      run_traffic(run_limit);
+    end else if (test_name == "flush_before_ready") begin
+      // a flush held at the placed-through output while its QP is reset and made ready again
+      automatic int edges_before;
+      automatic int edge_psn;
+      automatic longint stop;
+      responder_off = 1'b1;
+      send_quiet(10, 1'b1);
+      hold_placed = 1'b1;
+      for (int p = 1; p <= 8; p++) begin
+        inject_q.push_back(make_sack_at(0, p, p, 0, '0, p, mpr_max, 64));
+      end
+      repeat (100) @(posedge clk);
+      close_qp(0, ErrRemAccess, 1'b0);
+      repeat (200) @(posedge clk);
+      // the flush must still be in the tracker, behind the QP's queued move
+      if (dut.u_engine.flush_owed_q == '0) fail("the flush left before the QP was reset");
+      edges_before = edges_seen[0];
+      send_qp_state(0, QpReset);
+      send_qp_state(0, QpReady);
+      repeat (300) @(posedge clk);
+      if (edges_seen[0] != edges_before) fail("qp ready applied while its flush was held");
+      hold_placed = 1'b0;
+      stop = cycle + 2000;
+      while ((flushes_seen[0] == 0 || edges_seen[0] == edges_before) && cycle < stop) @(posedge clk);
+      if (flushes_seen[0] != 1) fail($sformatf("%0d flushes of the old connection", flushes_seen[0]));
+      if (edges_seen[0] == edges_before) fail("qp ready not applied after the flush left");
+
+      // the new connection must complete without a flush
+      edge_psn = s_edge[0];
+      model_reset_qp(0);
+      s_edge[0] = edge_psn;
+      s_ready[0] = 1'b1;
+      s_left[0] = budget;
+      responder_off = 1'b0;
+      dead_qp = -1;
+      run_traffic(run_limit);
+    end else if (test_name == "late_marker") begin
+      // the error marker waits in the command path while its QP is reset and made ready again
+      automatic int edges_before;
+      automatic int edge_psn;
+      automatic longint stop;
+      automatic tx_cmd_t marker;
+      send_quiet(10, 1'b1);
+      ack_everything();
+      edges_before = edges_seen[0];
+      s_closed[0] = 1'b1;
+      s_code[0] = ErrRemAccess;
+      push_qp_state(0, QpError, ErrRemAccess);
+      send_qp_state(0, QpReset);
+      send_qp_state(0, QpReady);
+      repeat (300) @(posedge clk);
+      if (edges_seen[0] != edges_before) fail("qp ready applied before its error marker arrived");
+      marker = '0;
+      marker.kind = CmdErr;
+      marker.qp = '0;
+      marker.imm_msn = ImmMsnW'(ErrRemAccess);
+      cmd_q.push_back(marker);
+      stop = cycle + 2000;
+      while ((cmd_q.size() != 0 || cmd_valid || edges_seen[0] == edges_before) && cycle < stop) begin
+        @(posedge clk);
+      end
+      repeat (100) @(posedge clk);
+      if (edges_seen[0] == edges_before) fail("qp ready not applied after its error marker");
+      if (flushes_seen[0] != 0) fail("the previous connection's marker flushed the new connection");
+
+      // the new connection must complete without a flush
+      edge_psn = s_edge[0];
+      model_reset_qp(0);
+      s_edge[0] = edge_psn;
+      s_ready[0] = 1'b1;
+      s_left[0] = budget;
+      dead_qp = -1;
       run_traffic(run_limit);
     end else if (test_name == "ecn_paths") begin
       // every acknowledgment names the paths of exactly the entries its SACK freed
