@@ -130,6 +130,8 @@ task automatic test_sack_after_reset();
     int start = start_psns[round+1];
     int numbered_zero = 0;
     int early = 0;
+    longint discarded;
+    longint reset_at;
     flow = pairs[0].flow[0];
 
     // SACKs of the connection, then three arrivals held for the timeout
@@ -153,8 +155,14 @@ task automatic test_sack_after_reset();
     sw[1].qp_state(0, QpStateError);
     u_top.wait_cycles(int'(rng.between(100, 300)));
     sw[1].qp_state(0, QpStateReset);
+    discarded = cqes_discarded;
     sw[0].qp_state(0, QpStateError);
     sw[0].qp_state(0, QpStateReset);
+    reset_at = u_top.cycle;
+    while (cqes_discarded == discarded && u_top.cycle < reset_at + 5000) u_top.wait_cycles(1);
+    $display("round %0d: interrupted Write's CQE at cycle %0d", round, u_top.cycle);
+    if (cqes_discarded == discarded)
+      fail($sformatf("round %0d: no CQE for the interrupted Write", round));
     $display("round %0d: three arrivals at cycle %0d, b reset by cycle %0d", round, arrived_at,
              u_top.cycle);
     if (ready_after[round] < 0)
