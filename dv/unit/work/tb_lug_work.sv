@@ -1522,8 +1522,11 @@ module tb_lug_work;
   task automatic configure();
     cfg_rsp_t rsp;
     for (int c = 0; c < NumTbCqs; c++) begin
-      // rings hold every WQE of their QPs, as software sizes them
-      cq_log2[c] = (overflow_test && c == 0) ? 3 : int'(rng.between(9, 10));
+      // Rings hold every WQE of their QPs, as software sizes them. The small
+      // ring of the overflow test has 32 entries, because the unit decides
+      // CQEs up to a dozen ahead of the write channels, where the model counts
+      // them, and a ring of 8 could fill early behind a doorbell in flight.
+      cq_log2[c] = (overflow_test && c == 0) ? 5 : int'(rng.between(9, 10));
       cq_base[c] = 64'h2000_0000 + 64'(c) * 64'h1_0000 + 64'(rng.below(128)) * 32;
       cq_closed[c] = late_cq && c == NumTbCqs - 1;
       if (!cq_closed[c]) cfg_push(cq_write(c), 2);
