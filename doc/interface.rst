@@ -702,6 +702,11 @@ A context can be written only while the QP is in reset. A ``TblQpc`` write to
 a QP in ready or error, on unit 0, on any of units 1 to 10 or broadcast, is
 refused with the ``TBL_STATUS`` error bit set and no request to any unit, so
 every unit keeps the context the QP was made ready with until its next reset.
+A write to a QP in reset is taken by the work engine only when the reset's
+flush of the QP has read the old WQEs at the old SQ base and chosen the old
+requester CQ for their CQEs, so the write can keep busy set for as long as
+that flush runs, and doorbells and QP commands wait meanwhile. The
+QP-flushed event can still follow the end of the write.
 Each unit keeps the fields it uses; a read of table 0x00 from one unit
 returns that unit's fields and zeros elsewhere.
 

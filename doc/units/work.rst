@@ -115,8 +115,9 @@ Ports
      - master
      - descriptor master: WQE reads on ``ar``/``r``, CQE writes on ``aw``/``w``/``b``
 
-The ready of every input channel is a register, so none depends on a valid
-input, and every ready and valid output is low in reset.
+The ready of every input channel is a register, so none depends
+combinationally on a valid input, and every ready and valid output is low in
+reset.
 
 Normal operation
 ----------------
@@ -392,10 +393,18 @@ list. A
 until it has. ``QpReady`` and ``QpReset`` of any QP are also held while the
 flush queue holds a request, so a reset never overtakes its QP's flush and a
 QP never has two requests queued. A reset also waits until no flush is left
-in the tail. ``QpReady`` writes the QP's SQ
-context (keeping the SQ base and size), list row and counters to their initial
-state, with the completion side's placed-through PSN set to the event's
-``tx_psn``, the QP's starting PSN.
+in the tail, and, before it ends, until the flush CQE FIFO of the read engine
+is empty, so every CQE job of its flush has read the QP to CQ map.
+``QpReady`` writes the QP's SQ context (keeping the SQ base and size), list
+row and counters to their initial state, with the completion side's
+placed-through PSN set to the event's ``tx_psn``, the QP's starting PSN.
+
+A ``TblQpc`` write for a QP with a reset or flush job queued or running is
+not taken at the configuration port until that job has ended. The flush of the
+old connection therefore reads the old WQEs at the old SQ base and writes its
+CQEs to the old requester CQ, whatever context software writes once the QP is
+in reset. This cannot deadlock, because the flush depends only on descriptor
+reads and CQE writes.
 
 Scheduler contract
 ------------------
@@ -571,9 +580,11 @@ are flops.
 Configuration tables
 --------------------
 
-Every table answers within 64 cycles. Each pipeline takes a configuration
-operation when its datapath has nothing to do, or after it has waited eight
-cycles. Writes to ``TblSqCtx`` and ``TblStats``, unknown tables and indexes
+A request is taken at the configuration port one cycle after it appears at the
+earliest, and ``TblQpc`` writes wait there as described under Reset. Every
+table answers within 64 cycles of taking the request. Each pipeline takes a
+configuration operation when its datapath has nothing to do, or after it has
+waited eight cycles. Writes to ``TblSqCtx`` and ``TblStats``, unknown tables and indexes
 out of range are answered with ``err``.
 
 ``TblQpc`` (index: QP). The unit keeps ``sq_base`` (bits 63:6), ``sq_log2``,
@@ -820,6 +831,13 @@ still get its CQE, and the tests fail when a QP reset this way has no
 ``EvtQpFlushed`` at the end or when fewer than ``+early_min`` such resets
 were made. The design before the reset made its own flush fails all three.
 
+The reuse tests (``+reuse_ppm``) add to the early resets a ``TblQpc`` write
+offered as soon as the reset is taken, with a new SQ base and SQ size and
+another requester CQ, and make the QP ready once the write has been answered
+and the flush has ended. The old WQEs must still get their CQEs in the old
+CQ, and the tests fail when fewer than ``+reuse_min`` such writes were
+answered.
+
 The CQE hold tests (``+cqe_hold``) run 64 QPs and hold the write address
 and data channels of the descriptor master from cycle 2,000 for the given
 number of cycles. They fail when a CQE write is taken inside the hold or
@@ -837,15 +855,17 @@ The following was run on this design, with the results given.
 
    * - Run
      - Result
-   * - the 45 tests of ``dv/unit/work/tests.txt`` in the simulator, both
+   * - the 47 tests of ``dv/unit/work/tests.txt`` in the simulator, both
        builds (random traffic, the has-work race, flush, flush under load with
        16 QPs, a burst of 64 flushes, malformed WQE, WQE read error, CQ
        overflow, CQE write error, reset in mid-traffic, mixed errors, the hold
        window, the hazard tests, the rate tests with reads and with CQE writes
        at 510 cycles, a random initial state, the CQE hold, the first CQ, late
-       placed-through PSNs, resets right behind the error)
-     - 45 passed; the longest wait of ``placed_evt`` in the flush burst
-       tests is 6 and 12 cycles
+       placed-through PSNs, resets right behind the error, context writes
+       during the reset's flush)
+     - 47 passed; the longest wait of ``placed_evt`` in the flush burst
+       tests is 8 and 14 cycles, and a context write in the reuse tests
+       waited up to 2,654 cycles for ready
    * - the same 34 tests with the list order assertion, and the four added
        tests (first CQ in both builds, late placed-through PSNs on seeds 3
        and 2)

@@ -158,6 +158,8 @@ module lug_work
   logic flush_req_ready;
   placed_evt_t flush_req;
   logic flush_queued;
+  logic [QpW-1:0] cfg_req_qp;
+  logic cfg_req_qp_busy;
   logic list_placed_valid;
   logic list_placed_ready;
   logic dones_ahead;
@@ -268,6 +270,8 @@ module lug_work
       .flush_i               (flush_req),
       .flush_queued_i        (flush_queued),
       .live_o                (live),
+      .cfg_qp_i              (cfg_req_qp),
+      .cfg_qp_busy_o         (cfg_req_qp_busy),
       .sq_valid_o            (sq_ctl_valid),
       .sq_ready_i            (sq_ctl_ready),
       .sq_o                  (sq_ctl),
@@ -307,6 +311,7 @@ module lug_work
       .marker_ready_i        (marker_ready),
       .marker_o              (marker),
       .fence_done_i          (fence_done),
+      .flush_idle_i          (!flush_job_valid),
       .flushed_o             (flushed)
   );
 
@@ -318,6 +323,8 @@ module lug_work
       .cfg_req_i(cfg_req_i),
       .cfg_rsp_valid_o(cfg_rsp_valid_o),
       .cfg_rsp_o(cfg_rsp_o),
+      .req_qp_o(cfg_req_qp),
+      .req_qp_busy_i(cfg_req_qp_busy),
       .qp_o(cfg_qp),
       .cq_index_o(cfg_cq_index),
       .live_i(live),

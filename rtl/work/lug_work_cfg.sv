@@ -18,6 +18,10 @@ module lug_work_cfg
     output logic     cfg_rsp_valid_o,
     output cfg_rsp_t cfg_rsp_o,
 
+    // reset or flush job of the requested QP
+    output logic [QpW-1:0] req_qp_o,
+    input  logic           req_qp_busy_i,
+
     // row selected for every table
     output logic [        QpW-1:0] qp_o,
     output logic [TableIndexW-1:0] cq_index_o,
@@ -143,9 +147,15 @@ module lug_work_cfg
   localparam int unsigned CfgCpl = 4;
 
   logic cfg_ready_q;
+  logic cfg_held;
   cq_row_t cq_cfg_row;
 
-  // ready is a register so that it is low in reset
+  // Ready is a register, raised in the cycle after a request appears. A
+  // TblQpc write keeps it low while a reset or flush job of its QP is queued
+  // or running, so that the job sees the old context.
+  assign req_qp_o = QpW'(cfg_req_i.index);
+  assign cfg_held = cfg_req_i.write && cfg_req_i.table_id == TblQpc &&
+      32'(cfg_req_i.index) < NumQp && req_qp_busy_i;
   assign cfg_req_ready_o = cfg_ready_q;
   assign cfg_accept = cfg_req_valid_i && cfg_req_ready_o;
   assign cq_cfg_row = cq_row_i;
@@ -218,7 +228,7 @@ module lug_work_cfg
       cfg_rsp_valid_o <= 1'b0;
     end else begin
       cfg_rsp_valid_o <= 1'b0;
-      cfg_ready_q <= !cfg_busy_q && !cfg_accept;
+      cfg_ready_q <= !cfg_busy_q && !cfg_accept && cfg_req_valid_i && !cfg_held;
       cfg_issue_q <= cfg_issue_q &
           ~{cpl_ready_i, stats_ready, cq_ready_i, link_ready_i, sq_ready_i};
       cfg_wait_q <= cfg_wait_q & ~cfg_done;
@@ -333,6 +343,7 @@ module lug_work_cfg
   end
 
   `LUG_ASSERT(cfg_done_expected, (cfg_done & ~cfg_wait_q) == '0)
+  `LUG_ASSERT(qpc_write_not_held, cfg_accept |-> !cfg_held)
   `LUG_ASSERT_KNOWN(outputs_known, {cfg_req_ready_o, cfg_rsp_valid_o})
 
 endmodule

@@ -28,6 +28,10 @@ module lug_work_qpctl
     input  logic                      flush_queued_i,
     output logic          [NumQp-1:0] live_o,
 
+    // QP of a context write waiting at the configuration port
+    input  logic [QpW-1:0] cfg_qp_i,
+    output logic           cfg_qp_busy_o,
+
     // SQ pipeline
     output logic                 sq_valid_o,
     input  logic                 sq_ready_i,
@@ -76,6 +80,7 @@ module lug_work_qpctl
     input  logic    marker_ready_i,
     output cq_job_t marker_o,
     input  logic    fence_done_i,
+    input  logic    flush_idle_i,
 
     output logic flushed_o
 );
@@ -153,6 +158,18 @@ module lug_work_qpctl
       age = JobPtrW'(index) - job_rd_q;
       if (32'(age) < 32'(job_count_q) && job_q[index].qp == evt_qp_q) begin
         ready_blocked = 1'b1;
+      end
+    end
+  end
+
+  // jobs of the QP of a waiting context write
+  always_comb begin
+    cfg_qp_busy_o = state_q != StIdle && active_q.qp == cfg_qp_i;
+    for (int index = 0; index < JobDepth; index++) begin
+      logic [JobPtrW-1:0] age;
+      age = JobPtrW'(index) - job_rd_q;
+      if (32'(age) < 32'(job_count_q) && job_q[index].qp == cfg_qp_i) begin
+        cfg_qp_busy_o = 1'b1;
       end
     end
   end
@@ -438,9 +455,10 @@ module lug_work_qpctl
             state_q <= StStart;
           end
         end
-        // a reset also waits for the flushes still in the tail
+        // a reset also waits for the flushes still in the tail, and for their
+        // CQE jobs to read the QP to CQ map
         StDrain: begin
-          if (!qp_busy_i && tail_count == '0) begin
+          if (!qp_busy_i && tail_count == '0 && flush_idle_i) begin
             state_q <= reset_flush_q ? StWalks : StStart;
           end
         end

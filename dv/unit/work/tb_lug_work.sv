@@ -49,6 +49,15 @@ module tb_lug_work;
   int early_min = int'(plusarg_int("early_min", 0));
   int early_resets = 0;
   int early_flushed = 0;
+  // chance per early reset that software writes the QP's next context (new
+  // SQ base and requester CQ) as soon as the reset is taken, while the
+  // reset's flush of the old WQEs still runs; the writes the test must see
+  int reuse_ppm = int'(plusarg_int("reuse_ppm", 0));
+  int reuse_min = int'(plusarg_int("reuse_min", 0));
+  int reuse_writes = 0;
+  int reuse_answered = 0;
+  int qpc_wait = 0;
+  int qpc_wait_longest = 0;
   // the last CQ is configured only after the QPs are ready, and a responder
   // record aimed at it follows the context write at the ports by one cycle,
   // so that its job reads the CQ right behind the write
@@ -411,6 +420,11 @@ module tb_lug_work;
   bit early_sent[MaxSlots];
   bit early_taken[MaxSlots];
   longint early_at[MaxSlots];
+  bit reuse[MaxSlots];
+  bit reuse_done[MaxSlots];
+  longint next_base[MaxSlots];
+  int next_log2[MaxSlots];
+  int next_req_cq[MaxSlots];
   bit force_offer;
   bit resp_force;
   bit db_offer;
@@ -511,6 +525,8 @@ module tb_lug_work;
       early[s] = 0;
       early_sent[s] = 0;
       early_taken[s] = 0;
+      reuse[s] = 0;
+      reuse_done[s] = 0;
     end
     for (int c = 0; c < NumTbCqs; c++) begin
       cq_prod[c] = 0;
@@ -567,11 +583,15 @@ module tb_lug_work;
   endfunction
 
   function automatic cfg_req_t qpc_write(int s);
+    return qpc_row(s, sq_base[s], sq_log2[s], req_cq[s]);
+  endfunction
+
+  function automatic cfg_req_t qpc_row(int s, longint base, int log2, int cq);
     qpc_t q = '0;
     cfg_req_t r = '0;
-    q.sq_base = sq_base[s];
-    q.sq_log2 = 4'(sq_log2[s]);
-    q.req_cq = 16'(cq_id[req_cq[s]]);
+    q.sq_base = base;
+    q.sq_log2 = 4'(log2);
+    q.req_cq = 16'(cq_id[cq]);
     q.resp_cq = 16'(cq_id[resp_cq[s]]);
     q.mtu = Mtu1024;
     q.dest_qpn = 24'h123;
@@ -766,6 +786,17 @@ module tb_lug_work;
     imm_cpl_ready <= rst_n && rng.chance(ready_ppm);
     err_ready <= rst_n && rng.chance(ready_ppm);
     evt_ready <= rst_n && rng.chance(ready_ppm);
+  end
+
+  // longest wait of a context write for ready, reported only
+  always @(posedge clk) begin
+    if (rst_n && cfg_req_valid && !cfg_req_ready && cfg_req.write && cfg_req.table_id == TblQpc)
+    begin
+      qpc_wait++;
+      if (qpc_wait > qpc_wait_longest) qpc_wait_longest = qpc_wait;
+    end else begin
+      qpc_wait = 0;
+    end
   end
 
   // ---- software: posting WQEs ----
@@ -1272,6 +1303,17 @@ module tb_lug_work;
           // the QP is remade once its flush has ended
           tb_live[s] = 0;
           early_taken[s] = 1;
+          if (reuse_ppm > 0 && rng.chance(reuse_ppm)) begin
+            // the next context, in another SQ region and another requester CQ
+            next_log2[s] = int'(rng.between(3, 6));
+            next_base[s] = 64'h1000_0000 + 64'(s) * 64'h10_0000 +
+                64'((incarnation[s] + 1) % 4) * 64'h1_0000 + 64'(rng.below(64)) * 64;
+            next_req_cq[s] = (req_cq[s] + 1 + int'(rng.below(NumTbCqs - 1))) % NumTbCqs;
+            reuse[s] = 1;
+            reuse_done[s] = 0;
+            reuse_writes++;
+            cfg_push(qpc_row(s, next_base[s], next_log2[s], next_req_cq[s]), 2000 + s);
+          end
           return;
         end
         state[s] = QpResetting;
@@ -1323,6 +1365,12 @@ module tb_lug_work;
       if (r.err) fail($sformatf("qp %0d: context write refused", qp_id[s]));
       state[s] = QpMakeReady;
       qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
+    end
+    if (tag >= 2000 && tag < 2000 + MaxSlots) begin
+      automatic int s = tag - 2000;
+      if (r.err) fail($sformatf("qp %0d: context write in reset refused", qp_id[s]));
+      reuse_done[s] = 1;
+      reuse_answered++;
     end
   endfunction
 
@@ -1449,16 +1497,27 @@ module tb_lug_work;
           end
           QpFlushed: begin
             if (early[s]) begin
-              if (early_taken[s] && !placed_pending(s)) begin
+              if (early_taken[s] && !placed_pending(s) && (!reuse[s] || reuse_done[s])) begin
                 early[s] = 0;
                 early_sent[s] = 0;
                 early_taken[s] = 0;
                 early_flushed++;
                 fresh_qp(s);
                 reborn[s] = 1;
-                cfg_push(qpc_write(s), 1000 + s);
-                state[s] = QpConfiguring;
                 state_time[s] = cycle;
+                if (reuse[s]) begin
+                  // the context was written during the flush
+                  reuse[s] = 0;
+                  sq_base[s] = next_base[s];
+                  sq_log2[s] = next_log2[s];
+                  req_cq[s] = next_req_cq[s];
+                  state[s] = QpMakeReady;
+                  qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReady, code: ErrNone,
+                                     tx_psn: '0, rx_psn: '0});
+                end else begin
+                  cfg_push(qpc_write(s), 1000 + s);
+                  state[s] = QpConfiguring;
+                end
               end
             end else if (cycle > state_time[s] + 30 && !late_armed[s] && !placed_pending(s)) begin
               qp_evt_q.push_back('{qp: QpW'(qp_id[s]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
@@ -1966,6 +2025,13 @@ module tb_lug_work;
       if (early_resets < early_min)
         fail($sformatf("%0d resets right behind their error, fewer than %0d", early_resets,
                        early_min));
+    end
+    if (reuse_ppm > 0) begin
+      $display("%0d context writes during the reset's flush, %0d answered, longest wait for ready %0d cycles",
+               reuse_writes, reuse_answered, qpc_wait_longest);
+      if (reuse_answered < reuse_min)
+        fail($sformatf("%0d context writes during the reset's flush answered, fewer than %0d",
+                       reuse_answered, reuse_min));
     end
     $display("longest wait of placed_evt for ready: %0d cycles", placed_wait_longest);
     if (cqe_hold != 0) begin
