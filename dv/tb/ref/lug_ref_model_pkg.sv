@@ -719,7 +719,15 @@ package lug_ref_model_pkg;
             if (flow.trimmed_arrivals[key] == 0) flow.trimmed_arrivals.delete(key);
           end
         end
-        ReasonResource: if (!flow.arrivals.exists(number)) error(flow, {what, ": no arrival"});
+        ReasonResource: begin
+          if (!flow.arrivals.exists(number)) error(flow, {what, ": no arrival"});
+          // a refused arrival above the run was taken as new; its retransmit is not a duplicate
+          if (number >= flow.rsp_cum && flow.received.exists(number)) begin
+            flow.received.delete(number);
+            flow.new_arrivals--;
+            if (flow.imm_last.exists(number)) flow.imm_last.delete(number);
+          end
+        end
         ReasonAccess:
         if (!flow.access_arrivals.exists(number)) error(flow, {what, ": no access violation"});
         ReasonRemote: begin
