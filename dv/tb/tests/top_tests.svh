@@ -1129,6 +1129,7 @@ task automatic test_cq_overflow();
   bit [31:0] count;
   int cq_errors = 0;
   int qp_errors = 0;
+  longint error_at;
   define_profile(0, 8, 0, Planes);
   start();
   sb.allowed_errors.push_back(StatusCqOverflow);
@@ -1143,11 +1144,22 @@ task automatic test_cq_overflow();
   sw[1].ring_sq(0);
   for (int index = 0; index < 4; index++) void'(post(0, 0, 1000, 1));
   sw[0].ring_sq(0);
-  while ((flow_ab.oldest_open != flow_ab.msgs.size() || !flow_ba.error) && u_top.cycle < 200_000)
+  while (!flow_ba.error && u_top.cycle < 200_000) u_top.wait_cycles(16);
+  error_at = u_top.cycle;
+  // b's QP in error sends no SACK, so a's WriteIMMs that no SACK reported
+  // before the error are flushed by software at a, as the peer of a QP in
+  // error does
+  while (flow_ab.oldest_open != flow_ab.msgs.size() && u_top.cycle < 200_000 &&
+         u_top.cycle < error_at + 4 * sack_timeout_cycles)
     u_top.wait_cycles(16);
+  if (flow_ab.oldest_open != flow_ab.msgs.size()) begin
+    sb.model.set_error(flow_ab, StatusFlushed, 0);
+    sw[0].qp_state(0, QpStateError);
+  end
   u_top.wait_cycles(2000);
 
-  if (flow_ab.error) fail("the a to b WriteIMMs did not complete");
+  if (flow_ab.error && flow_ab.error_status != StatusFlushed)
+    fail($sformatf("a's WriteIMMs ended with status %02h", flow_ab.error_status));
   if (flow_ab.responder_cqes.size() != 1)
     fail($sformatf(
          "%0d responder CQEs missing at b, expected the one dropped", flow_ab.responder_cqes.size()
