@@ -645,6 +645,7 @@ module top_tb;
   `include "top_port_state_tests.svh"
   `include "top_port_flow_tests.svh"
   `include "top_port_reuse_tests.svh"
+  `include "top_port_reset_loop_tests.svh"
 
   initial begin
     rng.set_seed({$urandom, $urandom});

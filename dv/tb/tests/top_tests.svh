@@ -61,6 +61,7 @@ task automatic run_test(string name);
       if (!found) run_port_state_test(name, found);
       if (!found) run_port_flow_test(name, found);
       if (!found) run_port_reuse_test(name, found);
+      if (!found) run_port_reset_loop_test(name, found);
       if (!found) begin
         fail($sformatf("no test named %s", name));
         finish_test();
