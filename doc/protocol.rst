@@ -274,7 +274,9 @@ after that read gets no CQE. A reset of the QP is applied after that flush,
 and if the reset comes before the marker has reached the tracker, the work
 engine flushes the QP itself, with the error's code. The tracker applies the QP's
 next move to ready only after the marker has reached it, so a late marker
-never closes the next connection. A later error request
+never closes the next connection. Such a marker still frees the old
+connection's entries and blocks in the tracker, which then sends no flush
+request. A later error request
 for a QP already in error does nothing.
 
 A QP in error drops every packet that reaches it without an answer, so its

@@ -464,13 +464,23 @@ and an error code. The code is the one the tracker raised, or the one the
 marker carries in ``imm_msn`` when another unit raised the error. SACKs, NACKs and timers of a closed QP are ignored until the QP is
 reset and made ready again.
 
+A QP reset also closes the row, and it can reach the tracker before the
+marker. An error job always takes every block of its row, so a marker that
+finds the row closed and still holding blocks starts the same job without the
+flush, because the work engine flushed the QP at its reset and a flush after
+that reset could meet a new connection. Commits of the old connection taken
+between the reset and the marker are recorded in the closed row and freed by
+that job as well. Frees of error jobs are not counted as acknowledged
+packets (``tracker_reset_before_marker``).
+
 The scheduler sends exactly one marker for each ``QpError`` event, in event
 order, but the marker can reach the tracker long after the event, for
 example behind a stalled framer queue, while the QP is reset and made ready
 again. The tracker therefore counts the ``QpError`` events it has taken less
 the markers it has taken, and a ``QpReady`` event waits at the input while
-that count is above zero, while any flush has not yet left, or while a marker
-is in E1 or E2. A marker therefore never meets the row of a later
+that count is above zero, while any error job has not finished, or while a
+marker is in E1 or E2. A job with a flush finishes when the flush leaves the
+tracker, one without at its last free. A marker therefore never meets the row of a later
 connection. The count may fall below zero for a few cycles, because a
 marker can arrive before its event leaves the input register. While no marker
 is owed, a command of the QP whose ``QpReady`` waits belongs to the new
@@ -1039,12 +1049,20 @@ including those of the read's cycle. Outputs see random backpressure.
        with the error marker held back for 300 cycles; no edge event may leave
        before the marker, the marker must flush nothing, and the new
        connection must complete without a flush
+   * - ``tracker_reset_before_marker``
+     - twelve rounds in which QP 0 is closed after sending 150 to 337 PSNs,
+       21 of them acknowledged by a SACK; in nine rounds the ``QpReset`` is taken
+       while the marker waits behind four more commits at the command input,
+       in three the marker comes first. ``QpReady`` must wait for the marker
+       and find no entry or block in use, the tracker must flush only in the
+       rounds with the marker first, every entry and block credit must come
+       back, and the unit's count of acknowledged packets must not change
    * - ``tracker_psn_wrap``, ``tracker_psn_wrap_large``
      - every QP starts 150 PSNs or less below 2^24 and its window crosses the
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 48 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 49 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
@@ -1091,9 +1109,6 @@ Known limits
   retransmit copy is followed by exactly one packet-done event. A copy whose
   event never comes holds the QP's placed-through moves, across reuse too,
   and keeps one credit of the command input.
-- A QP reset that reaches the tracker before the QP's error marker closes
-  the row, so the marker then starts no error job and the QP's entries and
-  blocks of that connection are never freed.
 - A retransmit offered before an error marker reaches the tracker is still
   offered; the scheduler must drop retransmits of a QP it has closed.
 - The ACK timer generation restarts at 0 when a QP becomes ready, so a stale
@@ -1115,10 +1130,9 @@ Known limits
   20-bit tick wraps onto it.
 - A path gate event for a QP that has never been made ready since reset is
   lost at its first QP ready, which starts with the gate open.
-- A QP ready event waits at the input while any error job's flush has not
-  left the tracker or any error marker is owed, so a held placed-through
-  output or a stalled command path holds every QP ready event behind an
-  error, of any QP.
+- A QP ready event waits at the input while any error job has not finished
+  or any error marker is owed, so a held placed-through output or a stalled
+  command path holds every QP ready event behind an error, of any QP.
 - The QP table (2.6 Mbit in the large build) uses register files, which cost
   more area than single-port SRAM; a two-bank or double-width single-port
   table was not tried.

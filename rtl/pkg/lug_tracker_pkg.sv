@@ -52,9 +52,10 @@ package lug_tracker_pkg;
   } loss_kind_e;
 
   typedef enum logic [1:0] {
-    JobSack    = 2'd0,
-    JobErr     = 2'd1,
-    JobRelease = 2'd2
+    JobSack       = 2'd0,
+    JobErr        = 2'd1,
+    JobRelease    = 2'd2,
+    JobErrNoFlush = 2'd3
   } job_kind_e;
 
   // fields of one in-flight entry that change with every transmission

@@ -190,7 +190,7 @@ module lug_tracker_engine
   logic dirty_valid;
   logic dirty_take;
   logic [QpW-1:0] dirty_qp;
-  logic [$clog2(NumQp+1)-1:0] flush_owed_q;
+  logic [$clog2(NumQp+1)-1:0] err_jobs_q;
   logic signed [MarkerCountW-1:0] markers_owed_q;
   logic placed_room;
   logic recirc_valid;
@@ -240,7 +240,7 @@ module lug_tracker_engine
       .dirty_valid_i    (dirty_valid),
       .dirty_take_o     (dirty_take),
       .dirty_qp_i       (dirty_qp),
-      .flush_owed_i     (flush_owed_q != '0),
+      .err_jobs_i       (err_jobs_q != '0),
       .marker_owed_i    (markers_owed_q > 0),
       .free_valid_i     (free_valid_i),
       .free_take_o      (free_take_o),
@@ -507,8 +507,8 @@ module lug_tracker_engine
   // QPs with a placed-through move or flush to send, each queued at most once
   logic [$clog2(NumQp+1)-1:0] dirty_count;
   logic dirty_push_ready;
-  logic flush_owed_up;
-  logic flush_owed_down;
+  logic err_jobs_up;
+  logic err_jobs_down;
 
   lug_fifo_ram #(
       .Depth(NumQp),
@@ -526,16 +526,17 @@ module lug_tracker_engine
       .count_o     (dirty_count)
   );
 
-  // error jobs whose flush has not left yet
-  assign flush_owed_up   = job_valid_o && job_o.kind == JobErr;
-  assign flush_owed_down = push[QPlaced] && placed_push.flush;
+  // error jobs not yet finished, each by its flush leaving or, without a flush, by its last free
+  assign err_jobs_up = job_valid_o && (job_o.kind == JobErr || job_o.kind == JobErrNoFlush);
+  assign err_jobs_down = (push[QPlaced] && placed_push.flush) ||
+      (retire_o && active_job_i.kind == JobErrNoFlush);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_owed_q <= '0;
+      err_jobs_q <= '0;
     end else begin
-      flush_owed_q <= flush_owed_q + ($clog2(NumQp + 1))'(flush_owed_up) -
-          ($clog2(NumQp + 1))'(flush_owed_down);
+      err_jobs_q <= err_jobs_q + ($clog2(NumQp + 1))'(err_jobs_up) -
+          ($clog2(NumQp + 1))'(err_jobs_down);
     end
   end
 
@@ -559,7 +560,7 @@ module lug_tracker_engine
 
   `LUG_ASSERT(dirty_has_room, !dirty_push || dirty_push_ready)
   `LUG_ASSERT(dirty_bounded, 32'(dirty_count) <= NumQp)
-  `LUG_ASSERT(flush_owed_bounded, !(flush_owed_down && flush_owed_q == '0 && !flush_owed_up))
+  `LUG_ASSERT(err_jobs_bounded, !(err_jobs_down && err_jobs_q == '0 && !err_jobs_up))
   `LUG_ASSERT(markers_owed_bounded, markers_owed_q >= -$signed(MarkerCountW'(2)) &&
                                     markers_owed_q <= $signed(MarkerCountW'(2 * NumQp)))
 

@@ -212,15 +212,18 @@ module lug_tracker_exec_window
           end
         end
 
+        // An error job takes every block of its row, so a closed row that still holds blocks
+        // was closed by a QP reset ahead of this marker. The work engine flushed that QP at
+        // its reset, so the job frees the entries and blocks and sends no flush.
         ActCmdErr: begin
-          if (!row_i.closed) begin
+          if (!row_i.closed || (qp_valid_i && row_i.blk_valid != '0)) begin
             out.row_we = 1'b1;
             row.closed = 1'b1;
             row.blk_valid = '0;
             row.pend_sum = '0;
             row.ack_armed = 1'b0;
             out.job_valid = 1'b1;
-            out.job.kind = JobErr;
+            out.job.kind = row_i.closed ? JobErrNoFlush : JobErr;
             out.job.new_cum = row_i.next_psn;
             out.job.code = row_i.err_raised ? row_i.err_code :
                 err_code_e'(view.cmd.imm_msn[$bits(err_code_e)-1:0]);

@@ -42,7 +42,7 @@ module lug_tracker_issue
     input  logic                dirty_valid_i,
     output logic                dirty_take_o,
     input  logic      [QpW-1:0] dirty_qp_i,
-    input  logic                flush_owed_i,
+    input  logic                err_jobs_i,
     input  logic                marker_owed_i,
     input  logic                free_valid_i,
     output logic                free_take_o,
@@ -280,10 +280,10 @@ module lug_tracker_issue
       if (reads_static(src_op[s].kind) && e1_valid_i && e1_kind_i == ActCmdData) begin
         ok = 1'b0;
       end
-      // A QP becomes ready only once every error marker owed has arrived and every flush has
-      // left. A late marker would otherwise close the new connection, and a flush would reach
-      // the dirty queue behind a move of the new connection.
-      if (src_op[s].kind == ActQpInit && (marker_owed_i || flush_owed_i ||
+      // A QP becomes ready only once every error marker owed has arrived and every error job
+      // has finished. A late marker would otherwise close the new connection, and a flush would
+      // reach the dirty queue behind a move of the new connection.
+      if (src_op[s].kind == ActQpInit && (marker_owed_i || err_jobs_i ||
                                           (e1_valid_i && e1_kind_i == ActCmdErr) ||
                                           (e2_valid_i && e2_kind_i == ActCmdErr))) begin
         ok = 1'b0;

@@ -234,7 +234,7 @@ module lug_tracker_walk
             range_mask(block_offset(wjob.new_cum, start), block_offset(wjob.next_psn, start));
         release_blk = block_offset(wjob.new_cum, start) == (BlockPsnW + 1)'(BlockPsns);
       end
-      JobErr: begin
+      JobErr, JobErrNoFlush: begin
         cum_mask =
             range_mask(block_offset(wjob.old_cum, start), block_offset(wjob.next_psn, start));
         release_blk = 1'b1;

@@ -68,6 +68,7 @@ module tb_lug_tracker;
   int dirty_max;
   bit hold_tags = 1'b0;
   bit hold_placed = 1'b0;
+  bit hold_cmds = 1'b0;
   // QP state events in order, with the count of those taken
   qp_state_evt_t evt_q[$];
   int evts_pushed = 0;
@@ -1339,7 +1340,7 @@ module tb_lug_tracker;
       tag_valid <= 1'b1;
     end
     if (cmd_valid && cmd_ready) cmd_valid <= 1'b0;
-    if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && !rng.chance(bp_ppm)) begin
+    if ((!cmd_valid || cmd_ready) && cmd_q.size() > 0 && !hold_cmds && !rng.chance(bp_ppm)) begin
       cmd <= cmd_q.pop_front();
       cmd_valid <= 1'b1;
     end
@@ -2285,7 +2286,7 @@ module tb_lug_tracker;
       close_qp(0, ErrRemAccess, 1'b0);
       repeat (200) @(posedge clk);
       // the flush must still be in the tracker, behind the QP's queued move
-      if (dut.u_engine.flush_owed_q == '0) fail("the flush left before the QP was reset");
+      if (dut.u_engine.err_jobs_q == '0) fail("the flush left before the QP was reset");
       edges_before = edges_seen[0];
       send_qp_state(0, QpReset);
       send_qp_state(0, QpReady);
@@ -2341,6 +2342,94 @@ module tb_lug_tracker;
       s_edge[0] = edge_psn;
       s_ready[0] = 1'b1;
       s_left[0] = budget;
+      dead_qp = -1;
+      run_traffic(run_limit);
+    end else if (test_name == "reset_before_marker") begin
+      // QP 0 is closed with packets in flight, and in most rounds its reset reaches the
+      // tracker ahead of the marker, which waits behind old commits at the command input
+      automatic int rounds = 12;
+      automatic int edges_before;
+      automatic int edge_psn;
+      automatic int acked_before;
+      automatic int acked_after;
+      automatic int qp_acked;
+      automatic int packets;
+      automatic bit marker_first;
+      automatic longint stop;
+      responder_off = 1'b1;
+      faults_off(1'b1);
+      for (int round = 0; round < rounds; round++) begin
+        marker_first = round % 4 == 3;
+        packets = 150 + 17 * round;
+        send_qp0(packets - 4, packets - 4);
+
+        // some PSNs acknowledged and SACKed, so the free walk must skip them
+        inject_q.push_back(make_sack_at(0, 5, 5, 64, 64'hF0F0_00FF, 1, mpr_max, 64));
+        repeat (200) @(posedge clk);
+        read_acked(0, qp_acked, acked_before);
+
+        // four commits still wait at the command input ahead of the marker
+        hold_cmds = !marker_first;
+        s_left[0] = 4;
+        while (s_next[0] != packets) @(posedge clk);
+        edges_before = edges_seen[0];
+        close_qp(0, ErrRemAccess, 1'b0);
+        if (marker_first) begin
+          stop = cycle + 3000;
+          while (flushes_seen[0] == 0 && cycle < stop) @(posedge clk);
+          if (flushes_seen[0] != 1) fail($sformatf("round %0d: no flush for the marker", round));
+          send_qp_state(0, QpReset);
+          push_qp_state(0, QpReady, ErrNone);
+        end else begin
+          send_qp_state(0, QpReset);
+          push_qp_state(0, QpReady, ErrNone);
+          repeat (300) @(posedge clk);
+          if (edges_seen[0] != edges_before) begin
+            fail($sformatf("round %0d: qp ready applied before the error marker", round));
+          end
+          hold_cmds = 1'b0;
+        end
+        stop = cycle + 3000;
+        while (edges_seen[0] == edges_before && cycle < stop) @(posedge clk);
+        if (edges_seen[0] == edges_before) fail($sformatf("round %0d: qp ready not applied", round));
+        if (dut.u_engine.entries_used_i != 0 || dut.u_engine.blocks_used_i != 0) begin
+          fail($sformatf("round %0d: qp ready applied with %0d entries and %0d blocks held", round,
+                         dut.u_engine.entries_used_i, dut.u_engine.blocks_used_i));
+        end
+        if (flushes_seen[0] != (marker_first ? 1 : 0)) begin
+          fail($sformatf("round %0d: %0d flushes from the tracker", round, flushes_seen[0]));
+        end
+
+        // every entry and block of the old connection back in the pool
+        stop = cycle + 3000;
+        while ((ift_credit != IftEntries || blk_credit != NumBlocks) && cycle < stop) begin
+          @(posedge clk);
+        end
+        $display("round %0d: %0d packets, reset %0s the marker, credits %0d/%0d blocks %0d/%0d",
+                 round, packets, marker_first ? "after" : "before", ift_credit, IftEntries,
+                 blk_credit, NumBlocks);
+        if (ift_credit != IftEntries || blk_credit != NumBlocks) begin
+          fail($sformatf("round %0d: entries or blocks of the old connection not freed", round));
+          break;
+        end
+        read_acked(0, qp_acked, acked_after);
+        if (acked_after != acked_before) begin
+          fail($sformatf("round %0d: %0d frees counted as acknowledged", round,
+                         acked_after - acked_before));
+        end
+        if (qp_acked != 0) fail($sformatf("round %0d: new connection counts %0d acknowledged", round,
+                                          qp_acked));
+
+        edge_psn = s_edge[0];
+        model_reset_qp(0);
+        s_edge[0] = edge_psn;
+        s_ready[0] = 1'b1;
+        flushes_seen[0] = 0;
+      end
+
+      // the last connection must complete normally
+      s_left[0] = budget;
+      responder_off = 1'b0;
       dead_qp = -1;
       run_traffic(run_limit);
     end else if (test_name == "ecn_paths") begin
