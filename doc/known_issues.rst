@@ -290,7 +290,61 @@ Weaknesses
   marked paths in rotation (path chapter, Known limits).
 - While the work engine's flush queue holds a request, QP ready and reset
   events of every QP wait behind it, so a burst of flushes delays unrelated
-  QP state changes by up to a few descriptor round trips.
+  QP state changes by up to a few descriptor round trips. The tracker also
+  holds every QP's ready event while any error marker is owed or any error
+  job has not finished its frees, because it keeps one count for the whole
+  unit, so a command path stalled behind slow host reads delays the ready of
+  unrelated QPs. No test drives a new connection's command while its ready
+  is held there.
+- A QP context write to a QP whose reset flush is running is held at the
+  work engine's configuration port until the flush ends, and the controller
+  stays busy meanwhile, so doorbells and QP commands of every QP wait for
+  that flush (``work_reuse_in_flush``). A CQ context write to a CQ that such
+  a flush still targets is not held, and a responder record of the old
+  connection that arrives after the held write is applied goes to the new
+  responder CQ.
+- A reset that comes before the tracker's flush request flushes the QP in
+  the work engine, so a WQE that was placed but whose placed-through move had
+  not yet reached the work engine gets a flush CQE instead of a good one. It
+  still gets exactly one CQE. That flush takes the error code of the QP's
+  error event, which differs from the tracker's code only when the tracker
+  raised an error for a QP already in error.
+- The tracker tells a row closed by a reset from one closed by an error job
+  by its blocks: an error job always clears them. This relies on no commit
+  reaching a row that an error job closed before its next ready, which the
+  marker's place in the command stream and the issue hold give, and no
+  assertion checks it (``tracker_reset_before_marker``,
+  ``top_error_reset_loop``).
+- A placed-through move carries no connection number. A move of the old
+  connection that reached the work engine after the QP's next ready would be
+  taken as ahead of the new connection's PSNs. The tracker's hold of the
+  ready behind every error job and marker makes this unlikely, and no test
+  has produced it.
+- The feedback engine takes a SACK's counts and newest packet at its
+  snapshot, but an arrival that the delivery layer queued before the
+  snapshot and had not yet handed over is reported in the bitmask and
+  counted and reflected only by the next SACK. If a QP went through error,
+  reset and ready while a SACK of the old connection waited for its
+  snapshot, that SACK would take the new connection's counts. No test
+  reaches either case.
+- The small build's timer defaults (interface chapter, Timer defaults) rest
+  on a one-way delay and a two-plane packet gap derived by calculation from
+  the large build's figures, not measured on the small build.
+- The delivery layer's free list returns a released block one per cycle, so
+  right after a large release an arrival near an empty pool can still be
+  refused for about 16 cycles. The pool proof does not cover the stash's
+  refill rate, which only the unit tests check (``deliver_pool_refill``).
+- ``top_qpc_write_ready`` checks that refused context writes leave the
+  destination QPN, the peer's addresses, the MTU and every unit's row
+  unchanged, and not the timers, rings, rkey, window or path profile
+  directly. ``top_sack_after_reset`` does not check the MPR of the new
+  connection's first SACK, which was 16 in one round and 1 in the two rounds
+  where the ready came soon after the reset. ``top_plane_down_offer``
+  prints the framer's count of frames dropped while the link is down but
+  does not check it.
+- ``top_placed_mark_wrap_imm`` sends to four QPs only, and a placement error
+  more than 2^15 writes after the QP became ready is tested only in the
+  delivery layer's testbench (``deliver_placed_long_error``).
 - The gate stage's return of a polled QP to the ring when the operation
   queue is full is under no formal proof. The scheduler's unit testbench
   sees reports that leave after an error marker only in
