@@ -213,6 +213,7 @@ module lug_sched_back
       .span_i     (c_span),
       .mtu_i      (c_mtu),
       .room_i     (room),
+      .alloc_line_i(alloc_pos[LineW-1:0]),
       .pin_count_i(pin_count),
       .tag_match_i(tag_match),
       .tag_lap_i  (tag_lap),

@@ -25,11 +25,12 @@ module lug_sched_half
     input logic       [    PsnW-1:0] span_i,
     input logic       [ PktLenW-1:0] mtu_i,
 
-    input  logic            room_i,
-    input  logic [  PinW:0] pin_count_i,
-    input  logic            tag_match_i,
-    input  logic [LapW-1:0] tag_lap_i,
-    output logic [ LineW:0] lines_o,
+    input  logic             room_i,
+    input  logic [LineW-1:0] alloc_line_i,
+    input  logic [   PinW:0] pin_count_i,
+    input  logic             tag_match_i,
+    input  logic [ LapW-1:0] tag_lap_i,
+    output logic [  LineW:0] lines_o,
 
     output sched_half_t half_o
 );
@@ -62,6 +63,7 @@ module lug_sched_half
   logic [           MsgLenW:0] remote_low;
   logic [AxiAddrW-MsgLenW-1:0] local_high_next;
   logic [        63-MsgLenW:0] remote_high_next;
+  logic [           LineW-1:0] line_age;
 
   assign h_first = row_i.offset == '0;
   assign imm_in_flight = row_i.imm_msn - row_i.imm_done;
@@ -93,6 +95,11 @@ module lug_sched_half
   assign local_high_next = local_i[AxiAddrW-1:MsgLenW] + 1'b1;
   assign remote_high_next = remote_i[63:MsgLenW] + 1'b1;
 
+  // A pin holds allocation one lap short of its first line. A line allocated more than half a
+  // lap ago lies close ahead of the allocation, and its pin is released only once the framer has
+  // read every earlier packet, some waiting for host reads, so such a retransmit reads the host.
+  assign line_age = alloc_line_i - op_i.retx.line - 1'b1;
+
   assign h_lines = host_lines(local_i[DpByteW-1:0] + done_i[DpByteW-1:0], h_len);
   assign lines_o = h_lines;
 
@@ -120,7 +127,7 @@ module lug_sched_half
     h_imm_ok_q <= !(imm_i && h_first) || imm_in_flight < row_i.imm_limit;
     h_room_ok_q <= room_i;
     h_resident_q <= op_i.kind == OpRetx && h_lines != '0 && tag_match_i &&
-        32'(pin_count_i) < PinSlots;
+        32'(pin_count_i) < PinSlots && !line_age[LineW-1];
     h_line_lap_q <= tag_lap_i;
     h_init_edge_q <= psn_block_start(op_i.psn) + init_span;
     h_last_psn_q <= (h_first ? row_i.next_psn : row_i.msg_first_psn) + span_i;
