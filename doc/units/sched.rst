@@ -269,9 +269,14 @@ can only have been written by a framing of that packet's own payload.
 
 Residency rule: a retransmit is framed from resident lines only when it has
 at least one line, the tag of its first line is valid and equal to its QP
-and PSN, and a pin slot is free. Because lines are
-allocated in order, none of the packet's later lines can have been allocated
-again either. The retransmit is then committed with ``resident = 1``, its
+and PSN, a pin slot is free, and that line was allocated at most
+``PbufLines/2`` lines of allocation ago. The age is the allocation line less
+the first line, modulo ``PbufLines``, where 0 counts as a whole lap. An
+older packet's lines lie close ahead of the allocation, and its pin would
+stop every allocation until the framer had read all earlier packets, some
+of which wait for host reads, so such a retransmit reads the host instead.
+Because lines are allocated in order, none of the packet's later lines can
+have been allocated again either. The retransmit is then committed with ``resident = 1``, its
 first line and that line's current lap, takes no line credit, and pins the
 lines from that commit until the framer has read them. Pins are released one
 per ``pin_release_i`` pulse in commit order, and there are four pin slots.
@@ -627,6 +632,15 @@ ring wrapped on another QP) is read from the host, and that a report that
 arrives after its line was allocated again is ignored, while the same
 packet's later report counts.
 
+The old lines test (``+mode=oldlines``) lets the allocation run on another
+QP to four lines short of a reported packet's first line one lap on, stops
+the framer model as if it waited for a host read, and offers the packet's
+retransmit. The retransmit must be committed from new lines, and a message
+posted next on a third QP must be sent within 200 cycles while the framer
+model is still stopped. On the RTL before the age limit, both checks failed
+on both builds (the retransmit was resident, and the message waited for its
+pin).
+
 The stale test (``+mode=stale``) answers the entry read of three retransmits
 with a changed generation, a freed entry and another PSN, checks that none is
 committed and that none takes a credit or pin, checks the count of 3 in the
@@ -693,13 +707,16 @@ checks that a decline comes only with an offer, never together with
 closed at the decision, and that no offer waits 64 cycles without being
 taken or declined (5 cycles at most in ``sched_random``).
 
-What was run on the present RTL: the 26 tests of ``dv/unit/sched/tests.txt``
-in the simulator, all passing (the last change, the registered no-path mark,
-was run on ``sched_random``, ``sched_rate``, ``sched_nopath``,
-``sched_decline`` and ``sched_backoff``), lint with Verilator ``-Wall`` and
-slang on both builds (``make lint``), clean, and ``top_nack_latency`` (62
-cycles). The earlier runs listed in the rest of this paragraph were made
-before the decline and were not repeated: ``sched_random`` and
+What was run on the present RTL: the 28 tests of ``dv/unit/sched/tests.txt``
+in the simulator, all passing, lint with Verilator ``-Wall`` and slang on
+both builds (``make lint``), clean, and at top level ``top_smoke``,
+``top_smoke_large``, ``top_random_writes``, ``top_trimmed_retransmit``,
+``top_rtx_pin_race``, ``top_resource_retry``,
+``top_resource_retry_overlap`` (retransmits 1,391 to 1,933 cycles after
+their NACKs), ``top_throughput_256_small`` and
+``top_throughput_4096_small``, all passing. ``top_nack_latency`` (62 cycles)
+was run before the age limit. The earlier runs listed in the rest of this
+paragraph were made before the decline and were not repeated: ``sched_random`` and
 ``sched_close`` on seeds 4 to 9 of both builds, synthesis lint (``make
 elab``), the commit-stage proof (``sched_commit``, bound to
 ``lug_sched_back``) and its properties in simulation (``formal_sva_sched``,

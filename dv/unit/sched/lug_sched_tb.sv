@@ -2089,6 +2089,76 @@ module lug_sched_tb;
     check_quiet();
   endtask
 
+  task automatic wait_message(input int h, input int limit, input string what);
+    int spins;
+    spins = 0;
+    while (!msgs[h].done && spins < limit) begin
+      @(posedge clk);
+      spins++;
+    end
+    if (!msgs[h].done) fail($sformatf("message %0d not sent within %0d cycles %s", h, limit, what));
+  endtask
+
+  // A retransmit whose lines were allocated nearly a lap ago, offered while the framer waits on
+  // earlier packets, must read the host, and data committed after it must not wait for the framer.
+  task automatic old_lines_phase();
+    int a;
+    int b;
+    int c;
+    int h;
+    int spins;
+    bit sent;
+    bit resident;
+    longint unsigned target;
+    longint unsigned age;
+    tb_pkt_t p;
+    directed_setup();
+    a = 1;
+    b = 6;
+    c = 3;
+
+    post_sized(a, 1000, 0, h);
+    wait_pkts(a, 1, "for the old packet");
+    wait_reported(a, 0);
+    p = q_sent[a][0];
+
+    // allocation runs on another QP to a few lines short of the packet's first line one lap on
+    target = p.abs_pos + PbufLines - 4;
+    while (alloc_pos + 48 < target) begin
+      post_sized(b, int'(target - alloc_pos - 40) / 2 * DpBytes, 0, h);
+      wait_message(h, 20000, "while filling the ring");
+    end
+    while (alloc_pos < target) begin
+      post_sized(b, 1, 0, h);
+      wait_message(h, 400, "while filling the ring");
+    end
+    if (alloc_pos >= p.abs_pos + PbufLines) fail("the old packet's first line was allocated again");
+
+    // the framer model reads everything, then stops as if it waited on a host read
+    spins = 0;
+    while ((framer_q.size() != 0 || line_ret_pending != 0) && spins < 2000) begin
+      @(posedge clk);
+      spins++;
+    end
+    repeat (20) @(posedge clk);
+    framer_hold = 1;
+    age = alloc_pos - p.abs_pos;
+    retx_outcome(a, p, sent, resident);
+    if (!sent) fail("retransmit of old lines not committed while the framer waits");
+    if (resident) fail("retransmit of lines allocated nearly a lap ago framed from them");
+    post_sized(c, 1000, 0, h);
+    wait_message(h, 200, "behind the retransmit of old lines while the framer waits");
+    framer_hold = 0;
+    $display("old lines: retransmit offered %0d of %0d lines after its packet was allocated",
+             age, PbufLines);
+
+    settle();
+    release_on = 1;
+    ack_pct = 100;
+    drain();
+    check_quiet();
+  endtask
+
   task automatic stale_phase();
     int a;
     int h;
@@ -2528,6 +2598,7 @@ module lug_sched_tb;
     else if (mode == "close") close_phase();
     else if (mode == "cfgstall") cfg_wait_phase();
     else if (mode == "tags") tags_phase();
+    else if (mode == "oldlines") old_lines_phase();
     else if (mode == "stale") stale_phase();
     else if (mode == "start") start_phase();
     else if (mode == "nopath") nopath_phase();
