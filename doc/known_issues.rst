@@ -350,13 +350,12 @@ Weaknesses
   sees reports that leave after an error marker only in
   ``sched_pollstorm``, about four per run.
 - A retransmit after a resource NACK leaves the tracker within the bound of
-  the tracker chapter (Port timing), but it may then wait in the scheduler
-  for payload lines and a new host read. In ``top_resource_retry_overlap``,
-  64 retransmits due within one backoff need about 1,024 payload lines
-  against the small build's 512, and a run after the tracker took resource
-  NACKs in backoff rounds framed them 1,557 to 1,768 cycles after their
-  NACKs, under the test's bound of twice the backoff (2,048). An earlier build framed two of them 2,082 and 2,102
-  cycles after their NACKs, so the margin depends on timing.
+  the tracker chapter (Port timing), but it may then wait for the fetch
+  unit's paced host reads and a read of the host. In
+  ``top_resource_retry_overlap``, 64 retransmits fall due within one backoff,
+  and they are framed 1,391 to 1,933 cycles after their NACKs, under the
+  test's bound of twice the backoff (2,048), so the margin is about 115
+  cycles.
 - ``top_resource_retry`` excuses a retransmit of PSN 0 that leaves less than
   the backoff after its resource NACK when a probe (an ACK expiry) was sent
   since PSN 0's last send, because the ACK timer marks PSN 0 pending too.

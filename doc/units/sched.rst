@@ -794,10 +794,6 @@ Known limits
 * A retransmit in C that waits for line credits or pin headroom does not
   yield. Those credits come back as the framer reads earlier packets, which
   needs nothing from later operations.
-* ``lug_top`` ties the owner report input low and builds the scheduler with
-  ``IftCheck`` clear until the framer and the tracker have those ports. No
-  line is then resident at top level, every retransmit reads the host, and
-  no retransmit is checked against its in-flight entry there.
 * New-data commands leave the scheduler with ``ift`` and ``gen`` zero, since
   the tracker allocates the entry from the commit copy. An owner report of a
   first transmission must carry the entry that the tracker allocated, or no
