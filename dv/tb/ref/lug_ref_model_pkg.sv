@@ -42,6 +42,7 @@ package lug_ref_model_pkg;
     bit [31:0] imm;
     bit [63:0] va;
     bit va_known;
+    longint last_number;
   endclass
 
   class lug_ref_sack_record;
@@ -51,6 +52,14 @@ package lug_ref_model_pkg;
   endclass
 
   localparam int RecentSacks = 64;
+
+  typedef enum int {
+    ArrivalTrimmed,
+    ArrivalDuplicate,
+    ArrivalBeyond,
+    ArrivalAccess,
+    ArrivalNew
+  } arrival_e;
 
   class lug_ref_flow;
     int id;
@@ -98,6 +107,9 @@ package lug_ref_model_pkg;
     int arrivals[longint];
     int trimmed_arrivals[longint];
     int access_arrivals[longint];
+    // Outcome of the latest arrival of each PSN and attempt. A resource NACK
+    // for a buffer that was full can follow any of them.
+    arrival_e outcomes[longint];
     lug_ref_rsp_msg rsp_msgs[int];
     lug_ref_rsp_msg imm_last[longint];
     bit [15:0] rsp_next_msn = 0;
@@ -127,14 +139,6 @@ package lug_ref_model_pkg;
     longint rsp_placed = 0;
     bit [15:0] rsp_seq = 0;
   endclass
-
-  typedef enum int {
-    ArrivalTrimmed,
-    ArrivalDuplicate,
-    ArrivalBeyond,
-    ArrivalAccess,
-    ArrivalNew
-  } arrival_e;
 
   // Requester and responder of every flow. Used passively it checks what a
   // design sends against the protocol; used actively (next_packet,
@@ -523,6 +527,7 @@ package lug_ref_model_pkg;
     // responder: a data packet seen at the responder's receive port
     function arrival_e arrive(lug_ref_flow flow, lug_ref_packet packet, longint now);
       longint number = sequence_of(flow, packet.psn, flow.rsp_cum);
+      longint key = number * 16 + packet.attempt;
       longint unsigned window_end = longint'(flow.cfg.window_base) + longint'(flow.cfg.window_len);
 
       if (packet.trimmed) begin
@@ -532,15 +537,21 @@ package lug_ref_model_pkg;
       flow.arrivals[number]++;
       if (number < flow.rsp_cum || flow.received.exists(number)) begin
         flow.duplicates++;
+        flow.outcomes[key] = ArrivalDuplicate;
         return ArrivalDuplicate;
       end
-      if (number >= flow.rsp_edge) return ArrivalBeyond;
+      if (number >= flow.rsp_edge) begin
+        flow.outcomes[key] = ArrivalBeyond;
+        return ArrivalBeyond;
+      end
       if (packet.rkey != flow.cfg.window_rkey || packet.va < flow.cfg.window_base ||
           packet.va + longint'(packet.payload.size()) > window_end) begin
         flow.access_arrivals[number]++;
+        flow.outcomes[key] = ArrivalAccess;
         return ArrivalAccess;
       end
 
+      flow.outcomes[key] = ArrivalNew;
       flow.new_arrivals++;
       flow.received[number] = 1;
       if (keep_memory_map)
@@ -560,7 +571,10 @@ package lug_ref_model_pkg;
           msg.va = packet.va;
           msg.va_known = 1;
         end
-        if (packet.last) flow.imm_last[number] = msg;
+        if (packet.last) begin
+          msg.last_number = number;
+          flow.imm_last[number] = msg;
+        end
       end
       while (flow.received.exists(
           flow.rsp_cum
@@ -721,12 +735,7 @@ package lug_ref_model_pkg;
         end
         ReasonResource: begin
           if (!flow.arrivals.exists(number)) error(flow, {what, ": no arrival"});
-          // a refused arrival above the run was taken as new; its retransmit is not a duplicate
-          if (number >= flow.rsp_cum && flow.received.exists(number)) begin
-            flow.received.delete(number);
-            flow.new_arrivals--;
-            if (flow.imm_last.exists(number)) flow.imm_last.delete(number);
-          end
+          else if (flow.outcomes.exists(key)) refuse(flow, number, key);
         end
         ReasonAccess:
         if (!flow.access_arrivals.exists(number)) error(flow, {what, ": no access violation"});
@@ -737,6 +746,39 @@ package lug_ref_model_pkg;
         end
         default: error(flow, {what, ": unknown reason"});
       endcase
+    endfunction
+
+    // The buffer check comes ahead of every other, so a resource NACK can
+    // refuse an arrival that was taken as a duplicate or as new. Either is
+    // undone, and for a new one below the cumulative ack the ack goes back to
+    // it, with the WriteIMM completions it had passed.
+    function void refuse(lug_ref_flow flow, longint number, longint key);
+      arrival_e outcome = flow.outcomes[key];
+      flow.outcomes.delete(key);
+      if (outcome == ArrivalDuplicate) begin
+        flow.duplicates--;
+        return;
+      end
+      if (outcome != ArrivalNew) return;
+
+      flow.new_arrivals--;
+      if (number >= flow.rsp_cum) begin
+        flow.received.delete(number);
+        if (flow.imm_last.exists(number)) flow.imm_last.delete(number);
+        return;
+      end
+
+      while (flow.responder_ranges.size() != 0 &&
+             flow.responder_ranges[$].last_number >= number) begin
+        lug_ref_rsp_msg msg = flow.responder_ranges.pop_back();
+        void'(flow.responder_cqes.pop_back());
+        flow.rsp_msgs[msg.imm_msn] = msg;
+        flow.rsp_next_msn = msg.imm_msn;
+        if (msg.last_number != number) flow.imm_last[msg.last_number] = msg;
+      end
+      for (longint passed = number + 1; passed < flow.rsp_cum; passed++)
+        flow.received[passed] = 1;
+      flow.rsp_cum = number;
     endfunction
 
     // responder, active: placement caught up to the given sequence number
