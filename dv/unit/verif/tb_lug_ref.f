@@ -1,3 +1,4 @@
+rtl/pkg/lug_cfg_pkg.sv
 dv/tb/lug_tb_pkg.sv
 dv/tb/lug_tb_frame_pkg.sv
 dv/tb/lug_tb_watchdog.sv
