@@ -106,6 +106,14 @@ when all three have taken it.
 A QP's own commands never overtake each other, and neither do commands and
 markers of different QPs.
 
+A QP is live from its ``QpReady`` to its ``QpReset``. A command of a QP that
+is not live leaves with ``no_path`` and the path fields zero, and changes no
+row, gate, list or total other than the count of commands without a path.
+Such commands were committed before the QP's error and were still queued
+ahead of the unit when its state events arrived, which they do not hold back,
+because state events issue first. They always precede the QP's ``CmdErr``
+marker.
+
 Scores, SKIP and losses
 -----------------------
 
@@ -677,8 +685,9 @@ Assertions
        write of the GID RAM in one cycle; room in the command hold queue
    * - ``lug_path_decide``
      - flags read in stage 2 still current in stage 3; a QP listed once;
-       commands only for live QPs; a command without a path leaves the gate
-       closed
+       commands only for live QPs or, after ``QpReset``, ahead of the QP's
+       error marker; a command of a QP that is not live leaves without a path
+       and writes nothing; a command without a path leaves the gate closed
    * - ``lug_path_lists``
      - room in the closed list and the probe queue
    * - ``lug_path_tail``
@@ -784,6 +793,13 @@ change is accepted with either the old or the new choice. Outside
        congestion reports (marks and clean) on four paths of one QP sent
        together with the loss limit at 1, path states read after each
        round, and the SKIP total
+   * - ``path_reset_race``, ``path_reset_race_large``
+     - outputs blocked with data commands of one QP queued and some taken on
+       ``cmd_i`` when its ``QpError`` and ``QpReset`` arrive, then its
+       ``CmdErr`` marker: commands ahead of the reset take a path, every later
+       one leaves without a path and with zero path fields, and the QP's
+       statistics row and path states are unchanged, and at least one command
+       taken before the reset must leave without a path
    * - ``path_port_status``, ``path_port_status_large``
      - local plane failure and recovery with repeats until replies, a lost
        first update on the way down and on the way up, replies with an old

@@ -409,13 +409,45 @@ module lug_path_decide
   assign results_o.rsp_rdata = c_rsp_rdata;
   assign results_o.rsp_ev    = c_ev_in_rsp;
 
+`ifndef SYNTHESIS
+  // Commands committed before a QP's error can still be queued ahead of the
+  // unit when it takes the QP's reset, because state events issue first. Such
+  // a command is legal until the QP's error marker has passed, and these flags
+  // track that for the checks only.
+  logic [NumQp-1:0] marker_passed_q;
+  logic [NumQp-1:0] draining_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_passed_q <= '0;
+      draining_q      <= '0;
+    end else if (s3_valid_i) begin
+      if (x_live_set) begin
+        marker_passed_q[s3_i.op.qp] <= 1'b0;
+        draining_q[s3_i.op.qp]      <= 1'b0;
+      end else if (x_live_clr) begin
+        draining_q[s3_i.op.qp] <= live_q[s3_i.op.qp] && !marker_passed_q[s3_i.op.qp];
+      end else if (s3_i.op.kind == PopCmd && s3_i.op.cmd_kind == CmdErr) begin
+        marker_passed_q[s3_i.op.qp] <= 1'b1;
+        draining_q[s3_i.op.qp]      <= 1'b0;
+      end
+    end
+  end
+`endif
+
   `LUG_ASSERT(
       flags_read_early,
       !s3_valid_i || (s3_live_q == live_q[s3_i.op.qp] && s3_gate_listed_q == gate_listed_q[s3_i.op.qp] && s3_probe_listed_q == probe_listed_q[s3_i.op.qp]))
   `LUG_ASSERT(closed_listed_once,
               !x_closed_push || s3_i.op.kind == PopWalk || !gate_listed_q[s3_i.op.qp])
   `LUG_ASSERT(cmd_for_live_qp,
-              !(s3_valid_i && s3_i.op.kind == PopCmd && s3_i.op.rows) || live_q[s3_i.op.qp])
+              !(s3_valid_i && s3_i.op.kind == PopCmd && s3_i.op.rows) || live_q[s3_i.op.qp] ||
+              draining_q[s3_i.op.qp])
+  `LUG_ASSERT(
+      stale_cmd_inert,
+      !(s3_valid_i && s3_i.op.kind == PopCmd && s3_i.op.rows && !live_q[s3_i.op.qp]) ||
+      (x_no_path && !row_we_o && !meta_we_o && !stats_we_o && !x_ev_read && !x_gate_push &&
+       !x_closed_push && !x_probe_push && !x_evt_push && !x_ctrl_push))
   `LUG_ASSERT(
       no_path_keeps_gate_closed,
       !(s3_valid_i && x_no_path && live_q[s3_i.op.qp]) || meta_wdata_o.closed || s3_i.meta.closed)

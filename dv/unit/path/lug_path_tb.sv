@@ -185,6 +185,14 @@ module lug_path_tb;
   bit probe_seq_valid = 0;
   int ps_drop_next[NumPeers];
   bit expect_plane_events = 1;
+  bit hold_outputs = 0;
+  // commands whose path the test checks itself, because a state event may
+  // overtake them after their handshake
+  bit race_mode = 0;
+  bit race_reset_taken = 0;
+  int race_taken_before = 0;
+  int race_with_path = 0;
+  int race_without_path = 0;
 
   // ---------------------------------------------------------------------
   // helpers
@@ -574,18 +582,20 @@ module lug_path_tb;
     pick_t p;
     tx_cmd_t x;
     int q = c.qp;
-    p = m.select(c);
     x = c;
-    if (c.kind == CmdData || c.kind == CmdRtx) begin
+    if (race_mode) begin
+      if (!race_reset_taken && c.kind == CmdData) race_taken_before++;
+    end else if (c.kind == CmdData || c.kind == CmdRtx) begin
+      p = m.select(c);
       x.no_path = p.no_path;
       x.path = p.no_path ? '0 : PathW'(p.path);
       x.plane = p.no_path ? '0 : PlaneIdxW'(p.plane);
       x.ev = p.no_path ? '0 : p.ev;
+      if (p.gate_push) exp_gate[q].push_back(p.gate_open);
     end
     exp_fetch.push_back(x);
     exp_trk.push_back(x);
     exp_cc.push_back(x);
-    if (p.gate_push) exp_gate[q].push_back(p.gate_open);
     inflight[q]++;
     queued[q]--;
   endfunction
@@ -659,9 +669,9 @@ module lug_path_tb;
 
   // output readiness
   always @(posedge clk) begin
-    fetch_ready <= rng.chance(1_000_000 - bp_ppm);
-    trk_ready   <= rng.chance(1_000_000 - bp_ppm);
-    cc_ready    <= rng.chance(1_000_000 - bp_ppm);
+    fetch_ready <= !hold_outputs && rng.chance(1_000_000 - bp_ppm);
+    trk_ready   <= !hold_outputs && rng.chance(1_000_000 - bp_ppm);
+    cc_ready    <= !hold_outputs && rng.chance(1_000_000 - bp_ppm);
     gate_ready  <= rng.chance(1_000_000 - bp_ppm);
     ctrl_ready  <= rng.chance(1_000_000 - bp_ppm);
     evt_ready   <= rng.chance(1_000_000 - bp_ppm / 4);
@@ -677,6 +687,12 @@ module lug_path_tb;
       return;
     end
     want = exp.pop_front();
+    if (race_mode && (got.kind == CmdData || got.kind == CmdRtx)) begin
+      want.path = got.path;
+      want.plane = got.plane;
+      want.ev = got.ev;
+      want.no_path = got.no_path;
+    end
     if (got !== want) begin
       fail($sformatf(
            "%s: QP %0d PSN %0d kind %0d: got path %0d plane %0d ev %h no_path %0b, expected path %0d plane %0d ev %h no_path %0b%s",
@@ -703,6 +719,7 @@ module lug_path_tb;
         automatic int q = fetch_cmd.qp;
         check_cmd("fetch", fetch_cmd, exp_fetch);
         inflight[q]--;
+        if (race_mode) race_output(fetch_cmd);
         if (fetch_cmd.kind == CmdErr || fetch_cmd.kind == CmdRelease) markers_seen++;
         else if (fetch_cmd.no_path) no_path_seen++;
         else begin
@@ -716,6 +733,24 @@ module lug_path_tb;
       if (cc_valid && cc_ready) check_cmd("congestion", cc_cmd, exp_cc);
     end
   end
+
+  // Commands of one QP leave in order, so those that found the QP live come
+  // first, and the rest leave without a path and with the path fields zero.
+  function automatic void race_output(tx_cmd_t c);
+    int q = c.qp;
+    if (c.kind != CmdData) return;
+    if (!c.no_path) begin
+      if (race_without_path > 0) fail("a command took a path after one of its QP had none");
+      if (!m.pvalid[m.profile[q]][c.path] || c.plane != PlaneIdxW'(m.pplane[m.profile[q]][c.path]))
+        fail($sformatf("QP %0d PSN %0d: path %0d plane %0d outside its profile", q, c.psn, c.path, c.plane));
+      m.sel[q][c.plane]++;
+      race_with_path++;
+    end else begin
+      if (c.path != '0 || c.plane != '0 || c.ev != '0)
+        fail($sformatf("QP %0d PSN %0d: path fields set without a path", q, c.psn));
+      race_without_path++;
+    end
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && gate_valid && gate_ready) begin
@@ -1913,6 +1948,42 @@ module lug_path_tb;
     final_checks("report_order");
   endtask
 
+  // Data commands of QP 1 wait behind blocked outputs, some of them already
+  // taken on cmd_i, when the QP's error and reset arrive. The reset issues
+  // ahead of them, so they find the QP not live.
+  task automatic test_reset_race();
+    int q = 1;
+    configure(2, 1);
+    quiesce();
+    race_mode = 1;
+    hold_outputs = 1;
+    wait_cycles(2);
+    for (int i = 0; i < 24; i++) send_cmd(q, CmdData);
+    wait_cycles(60);
+    qp_state(q, QpError);
+    qp_state(q, QpReset);
+    race_reset_taken = 1;
+    send_cmd(q, CmdErr);
+    wait_cycles(8);
+    hold_outputs = 0;
+    quiesce();
+    race_mode = 0;
+    if (race_taken_before <= race_with_path)
+      fail($sformatf("no taken command met the reset: %0d taken before it, %0d with a path",
+                     race_taken_before, race_with_path));
+    if (race_with_path == 0) fail("no command left ahead of the reset");
+    $display("reset race: %0d commands taken before the reset, %0d with a path, %0d without",
+             race_taken_before, race_with_path, race_without_path);
+    expect_gates_drained("reset_race");
+    // the reset QP keeps its rows and counts
+    check_stats(q);
+    check_states(q);
+    qp_state(q, QpReady);
+    wait_cycles(8);
+    for (int i = 0; i < 20; i++) send_cmd(q, CmdData);
+    final_checks("reset_race");
+  endtask
+
   task automatic clear_latency();
     latency_min = 1 << 30;
     latency_max = 0;
@@ -2006,6 +2077,7 @@ module lug_path_tb;
       "plane_min": test_plane_min();
       "decay": test_decay();
       "report_order": test_report_order();
+      "reset_race": test_reset_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
