@@ -49,9 +49,11 @@ QP on its own. SACKs are coalesced by count, bytes and a timeout, and sent at
 once only on a duplicate, a probe or an MPR change. A probe is answered with
 one SACK for every block that holds received PSNs. A retransmit is framed
 from the payload buffer only when the owner tag of its first line (QP and
-PSN) still matches, and one whose in-flight entry was freed is dropped at
-commit. Each QP context holds a starting PSN per direction. The responder
-reports a backpressure level from its fill, which the requester's window
+PSN) still matches and that line was allocated within the last half of the
+buffer, and one whose in-flight entry was freed is dropped at
+commit. Each QP context holds a starting PSN per direction, and the
+controller refuses a context write to a QP that is not in reset. The
+responder reports a backpressure level from its fill, which the requester's window
 follows. The work engine and the tracker run each per-message operation at
 one per cycle.
 
@@ -94,7 +96,13 @@ or with every path closed, ECN marks on two paths, on every path and uniform
 trims, a lost SACK's bits reported again, the plane rate at all three
 payload sizes over 40,000 cycles and at 256 bytes across a fabric delay of
 1,500 cycles each way, and lossy goodput on five seeds, both at
-the timer defaults. The tracker and the path manager also have independent
+the timer defaults. Others cover a QP reset at once after its error, reused
+after an error under a congested transmit path and looped through error and
+early reset, SACKs after a responder QP's reset, context writes refused for a
+ready QP, RTT after the idle MPR shrink, a plane whose link falls under a
+stalled MAC, placed-through PSNs past 2^15 moves, the acknowledged-packet
+counters of a long SACK walk, arrivals needing many blocks at once, and the
+256-byte rate with write responses at 100 and 510 cycles. The tracker and the path manager also have independent
 testbenches written from the specification. Every missing or failing item is
 in [doc/known_issues.rst](doc/known_issues.rst).
 
