@@ -154,9 +154,11 @@ is used up. A turn also ends at the end of a message, because the next
 message's fields are read at the next turn, and it yields after at least one
 packet when another operation is waiting for admission or sits in the turn
 queue, so that retransmits and events never wait behind a long turn. A turn
-waiting in C for room in the done queue holds the stage while only turns
-wait, and yields once an operation other than a turn waits, because that may
-be the error marker whose flush drains the queue. A turn that ends with
+waiting in C for room in the done queue holds the stage only while nothing
+else waits for admission or in the turn queue. It yields to any such
+operation, because that may be the error marker whose flush drains the queue,
+or a work event that the work engine must hand over before its full event
+queue lets it take done events again. A turn that ends with
 deficit left keeps it and gets no new quantum next time, so a QP's bytes
 follow its quantum over many rounds, and the deficit never exceeds one
 quantum.

@@ -222,10 +222,11 @@ module lug_sched_commit
 
   // second half, on odd cycles
   assign slot_ok   = !slot_taken_i && emit_ready_i;
-  // A full done queue holds the turn, unless an operation other than a turn waits: that may be
-  // the error marker whose flush drains the queue, so the turn then yields to it. Yielding to
-  // every waiting turn instead costs a requeue per full-queue cycle.
-  assign other_near = nonturn_i || prep_other;
+  // A full done queue holds the turn only while nothing else waits. An operation waiting at
+  // admission can be the error marker whose flush drains the queue, or the work event that the
+  // work engine's full event queue waits to hand over before it takes done events again, so the
+  // turn yields to it.
+  assign other_near = yield_i || prep_other;
   assign queues_ok  = push_ready_i && fb_ready_i && (done_ready_i || other_near);
   // a turn whose commit waits for a credit yields to waiting work
   assign commit_ok  = slot_ok && data_ok && done_ready_i;
