@@ -77,7 +77,6 @@ module lug_sched_commit_formal
       .close_valid_i (close_valid_i),
       .close_qp_i    (close_qp_i),
       .yield_i       (yield_i || nonturn_i),
-      .nonturn_i     (nonturn_i),
       .slot_taken_i  (slot_taken_i),
       .cfg_write_i   (cfg_write_i),
       .cfg_qp_i      (cfg_qp_i),

@@ -327,7 +327,6 @@ module lug_sched
       .close_valid_i (close_valid),
       .close_qp_i    (close_qp),
       .yield_i       (yield),
-      .nonturn_i     (tq_nonturn),
       .slot_taken_i  (slot_taken),
       .cfg_write_i   (cfg_write),
       .cfg_qp_i      (cfg_qp),

@@ -25,7 +25,6 @@ module lug_sched_back
     input logic           close_valid_i,
     input logic [QpW-1:0] close_qp_i,
     input logic           yield_i,
-    input logic           nonturn_i,
     input logic           slot_taken_i,
 
     input logic                 cfg_write_i,
@@ -148,7 +147,6 @@ module lug_sched_back
       .close_valid_i(close_valid_i),
       .close_qp_i   (close_qp_i),
       .yield_i      (yield_i),
-      .nonturn_i    (nonturn_i),
       .slot_taken_i (slot_taken_i),
       .cfg_write_i  (cfg_write_i),
       .cfg_qp_i     (cfg_qp_i),

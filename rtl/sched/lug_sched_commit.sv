@@ -19,7 +19,6 @@ module lug_sched_commit
     input logic           close_valid_i,
     input logic [QpW-1:0] close_qp_i,
     input logic           yield_i,
-    input logic           nonturn_i,
     input logic           slot_taken_i,
 
     input logic                 cfg_write_i,
