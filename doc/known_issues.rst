@@ -146,6 +146,13 @@ Tests
        retransmits the oldest unacknowledged PSN, which had reached the
        responder (1 PSN, ``top_last_report_lost``). The copy is not placed
        again.
+   * - ``top_hole_in_ack_block``, ``top_sack_drop_above_hole``
+     - fail: the per-packet timers resend PSNs that had reached the
+       responder (18 and 1), which these tests forbid. Both pass on the RTL
+       with this round's feedback engine changes and fail once the tracker's
+       error marker holds, the scheduler's residency age limit and the path
+       manager's changes are merged on top. The cause has not been found, and
+       no data is lost or duplicated in either run.
    * - ``path_latency_budget``
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
