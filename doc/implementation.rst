@@ -217,6 +217,112 @@ registered copy of the time in ``lug_feedback``, so on 8fcac7a the register coun
 not change. The gate-level run of ``top_smoke`` on this netlist passes
 (``make gatesim``).
 
+Release run
+~~~~~~~~~~~
+
+The tables above are of the earlier RTL. On this release's RTL ``make synth``
+(units in ``SYNTH_TOPS``) was run on e5f1214, and every unit meets the clock:
+``lug_fetch`` by 6 ps, ``lug_cc`` 13, ``lug_path`` 15, ``lug_ctrl`` 22,
+``lug_rx`` 23, ``lug_sched`` 28, ``lug_feedback`` 28, ``lug_deliver`` 51,
+``lug_work`` 53, ``lug_tracker`` 59 and ``lug_framer`` 70. The large
+``lug_top`` met the clock by 53 ps in a run on 5a792b4 and was not run again
+on the final RTL, and the small ``lug_top`` and its gate-level run were not
+repeated. ``bb7b034`` only removes the scheduler's unused turn-queue input
+after that run.
+
+``make pnr`` laid out ten units on the RTL of 283ce0d and ``lug_tracker`` and
+``lug_sched`` on e5f1214. Every unit is routed with no router DRC violation
+and none in the final check, meets setup and hold at WC and BC, and is proved
+equivalent to its RTL.
+
+.. list-table:: Layout of the release RTL, small build (``make pnr``)
+   :header-rows: 1
+
+   * - unit
+     - RTL
+     - cells
+     - setup WC (ps)
+     - setup BC (ps)
+     - hold WC (ps)
+     - hold BC (ps)
+   * - ``lug_ctrl``
+     - 283ce0d
+     - 21,079
+     - 460.4
+     - 815.1
+     - 46.1
+     - 9.7
+   * - ``lug_work``
+     - 283ce0d
+     - 262,017
+     - 193.9
+     - 677.5
+     - 36.6
+     - 10.1
+   * - ``lug_sched``
+     - e5f1214
+     - 73,371
+     - 449.9
+     - 820.3
+     - 7.4
+     - 17.4
+   * - ``lug_cc``
+     - 283ce0d
+     - 37,789
+     - 184.4
+     - 689.2
+     - 21.6
+     - 17.4
+   * - ``lug_tracker``
+     - e5f1214
+     - 104,292
+     - 191.7
+     - 687.3
+     - 45.1
+     - 16.4
+   * - ``lug_fetch``
+     - 283ce0d
+     - 33,182
+     - 298.1
+     - 836.8
+     - 36.1
+     - 13.9
+   * - ``lug_framer``
+     - 283ce0d
+     - 92,128
+     - 216.1
+     - 702.3
+     - 34.6
+     - 11.4
+   * - ``lug_path``
+     - 283ce0d
+     - 106,978
+     - 250.8
+     - 657.9
+     - 26.5
+     - 4.8
+   * - ``lug_feedback``
+     - 283ce0d
+     - 38,964
+     - 124.6
+     - 663.6
+     - 15.4
+     - 11.6
+   * - ``lug_rx``
+     - 283ce0d
+     - 100,553
+     - 140.0
+     - 659.4
+     - 24.2
+     - 16.8
+   * - ``lug_deliver``
+     - 283ce0d
+     - 73,092
+     - 206.7
+     - 705.3
+     - 37.5
+     - 7.7
+
 Layout
 ------
 

@@ -144,22 +144,24 @@ runs them on two more seeds.
 
 | figure | target | measured | make target (test) |
 |---|---|---|---|
-| aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles, reads of both AXI masters answered after 510 cycles and writes after 20 | 0.97, control frames at most 3% | 0.999 (a to b), 1.000 (b to a), control 1.7% each way; worst of seeds 22 and 32 0.999 | `make test` (`top_throughput_4096`), `make perf` (`top_throughput_4096_s2`, `_s3`) |
-| same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.998, control 2.3% each way; worst of seeds 23 and 33 0.997 | `make test` (`top_throughput_1024`), `make perf` (`top_throughput_1024_s2`, `_s3`) |
-| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.991, control 2.6% each way; worst of seeds 24 and 34 0.991 | `make test` (`top_throughput_256`), `make perf` (`top_throughput_256_s2`, `_s3`) |
-| small build, 4,096-byte payloads, as above | 0.97, control at most 3% | 0.998, 1.000, control 1.7% each way | `make test` (`top_throughput_4096_small`) |
-| small build, 1,024-byte payloads | 0.97, control at most 3% | 0.998, 0.997, control 2.2% each way | `make test` (`top_throughput_1024_small`) |
-| small build, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.992, control 2.6% each way | `make test` (`top_throughput_256_small`) |
-| NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 cycles at 1,024, 2,048 and 4,096 bytes on the large build, 50, 50 and 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
-| goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.914 to 1.014 on five seeds, 80,000 cycles measured after 34,000 of settling (known-issues list) | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
+| aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles, reads of both AXI4 masters answered after 510 cycles and writes after 20 | 0.97, control frames at most 3% | 0.9995 (a to b), 0.9993 (b to a), control 1.8% | `make test` (`top_throughput_4096`) |
+| same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.998, control 2.4% | `make test` (`top_throughput_1024`) |
+| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.992, control 2.5% | `make test` (`top_throughput_256`) |
+| same at 256 bytes, write responses of the descriptor master at 510 cycles; of both masters at 100; of both at 510 | 0.97, control at most 3% | 0.989 to 0.992 in the worse direction, control 2.5% | `make test` (`top_throughput_256_desc_write_510`, `_write_100`, `_write_510`) |
+| small build, 4,096, 1,024 and 256 bytes, as above | 0.97, control at most 3% | 0.999, 0.997, 0.992 in the worse direction, control 1.7%, 2.4%, 2.5% | `make test` (`top_throughput_4096_small`, `_1024_small`, `_256_small`) |
+| NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 at 1,024, 2,048 and 4,096 bytes on the large build, 50 to 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
+| goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.967 to 1.001 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +80 ps in the eleven units and +67 ps in `lug_top`, on the final RTL; the small build's `lug_top`, synthesized for the gate-level run, +60 ps | `make synth`, `make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top` |
-| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check on the final RTL (`lug_path`, `lug_deliver` and `lug_feedback` in runs of their own): setup at WC +138 to +480 ps, hold +1.1 ps or more, no violation in the router's check of the final layout, each routed netlist proved equivalent | `make pnr PNR_UNITS=all`, `make pnr PNR_UNIT=lug_path`, `make pnr PNR_UNITS='lug_deliver lug_feedback'` |
-| RTL line and branch coverage: unit lines of the design's units and 28 top-level lines | 90% each, every plan cover point | 99.0% of lines, 97.1% of branches, 64 of 64 plan cover points, 250 runs, in a clean-clone run of CI on the final RTL | `make coverage` |
-| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of the final RTL | `make gatesim` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +70 ps in the eleven units on e5f1214, +53 ps in `lug_top` on the earlier 5a792b4 (implementation chapter, Release run) | `make synth` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (283ce0d, and e5f1214 for `lug_tracker` and `lug_sched`): setup at WC +124 to +460 ps, hold +4.8 ps or more, each routed netlist equivalent | `make pnr` |
+| RTL line and branch coverage | 90% each, every plan cover point | 99.0% of lines, 97.1% of branches, 64 of 64 plan cover points, measured on the RTL before this release's changes and not repeated on it | `make coverage` |
+| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | passed on the RTL before this release's changes, not repeated on it | `make gatesim` |
 
-The version register reads 1.0. Every figure of the table meets its target.
-The design rules of the layouts are checked by the router's own checker
-only. This and every other open item are in the known-issues list, which
-holds no known data corruption or hang. The small build's flat `lug_top`
-meets the clock in the synthesis estimate by 60 ps.
+The version register reads 1.0. The throughput, latency and goodput figures
+come from a clean-clone run of the test target on 90e60ba, the RTL before
+the scheduler's done-queue yield, which changes only when a held turn yields.
+Every figure of the table meets its target. The coverage, gate-level and
+mutant runs were not repeated on this release's RTL, and the design rules of
+the layouts are checked by the router's own checker only. These and every
+other open item are in the known-issues list, which holds no known data
+corruption or hang.
