@@ -169,10 +169,10 @@ Sign-off targets
 
 The rows of this section give runs on the RTL before this release's changes,
 where they say "the final RTL". On the release RTL, ``make synth`` of the
-units, ``make pnr`` of every unit, ``make formal``, ``make lint`` and ``make
-elab`` were run and pass (implementation chapter, Release run). ``make
-coverage``, the whole of ``make mutants`` and ``make gatesim`` were not
-repeated. Row m30 of the mutant table left it because its line is gone, and
+units, ``make pnr`` of every unit, ``make formal``, ``make lint``, ``make elab``
+and ``make mutants`` (31 rows killed, m06 waived) were run and pass
+(implementation chapter, Release run). ``make coverage`` and ``make gatesim``
+were not repeated. Row m30 of the mutant table left it because its line is gone, and
 row m37, drawn in its place, is killed by ``path_random``.
 
 .. list-table::

@@ -160,8 +160,8 @@ runs them on two more seeds.
 The version register reads 1.0. The throughput, latency and goodput figures
 come from a clean-clone run of the test target on 90e60ba, the RTL before
 the scheduler's done-queue yield, which changes only when a held turn yields.
-Every figure of the table meets its target. The coverage, gate-level and
-mutant runs were not repeated on this release's RTL, and the design rules of
+Every figure of the table meets its target. The coverage and gate-level
+runs were not repeated on this release's RTL, and the design rules of
 the layouts are checked by the router's own checker only. These and every
 other open item are in the known-issues list, which holds no known data
 corruption or hang.
