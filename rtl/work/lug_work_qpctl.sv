@@ -151,28 +151,24 @@ module lug_work_qpctl
   state_e state_q;
   logic ready_blocked;
 
-  always_comb begin
-    ready_blocked = flush_queued_i || (state_q != StIdle && active_q.qp == evt_qp_q);
+  // a job of the QP running or queued
+  function automatic logic qp_has_job(logic [QpW-1:0] qp);
+    logic found;
+    found = state_q != StIdle && active_q.qp == qp;
     for (int index = 0; index < JobDepth; index++) begin
       logic [JobPtrW-1:0] age;
       age = JobPtrW'(index) - job_rd_q;
-      if (32'(age) < 32'(job_count_q) && job_q[index].qp == evt_qp_q) begin
-        ready_blocked = 1'b1;
+      if (32'(age) < 32'(job_count_q) && job_q[index].qp == qp) begin
+        found = 1'b1;
       end
     end
-  end
+    return found;
+  endfunction
+
+  always_comb ready_blocked = flush_queued_i || qp_has_job(evt_qp_q);
 
   // jobs of the QP of a waiting context write
-  always_comb begin
-    cfg_qp_busy_o = state_q != StIdle && active_q.qp == cfg_qp_i;
-    for (int index = 0; index < JobDepth; index++) begin
-      logic [JobPtrW-1:0] age;
-      age = JobPtrW'(index) - job_rd_q;
-      if (32'(age) < 32'(job_count_q) && job_q[index].qp == cfg_qp_i) begin
-        cfg_qp_busy_o = 1'b1;
-      end
-    end
-  end
+  always_comb cfg_qp_busy_o = qp_has_job(cfg_qp_i);
 
   // QP state events
   logic ack_q;
