@@ -2023,6 +2023,7 @@ module tb_lug_tracker;
     end else if (test_name == "no_reflection") begin
       // SACKs of an idle QP's MPR shrink reflect no packet: timestamp and service time 0
       automatic logic [TsW-1:0] ts;
+      automatic int no_psns[$];
       faults_off(1'b1);
       s_left[0] = 0;
       traffic_on = 1'b1;
@@ -2031,7 +2032,7 @@ module tb_lug_tracker;
         inject_q.push_back(with_reflection(make_sack_at(0, 0, 0, 0, '0, i, 16 >> (i + 1), 64), 0,
                                            '0, '0));
         repeat (100) @(posedge clk);
-        check_ack_sample(0, {}, 1'b0, 0, 0, $sformatf("idle shrink SACK %0d", i));
+        check_ack_sample(0, no_psns, 1'b0, 0, 0, $sformatf("idle shrink SACK %0d", i));
       end
 
       // a SACK that reports PSN 1 received but counts no packet and reflects none
@@ -2051,7 +2052,7 @@ module tb_lug_tracker;
       inject_q.push_back(with_reflection(make_sack_at(0, 2, 2, 0, 64'h3, 6, mpr_max, 64), 0, ts,
                                          32'd300));
       repeat (100) @(posedge clk);
-      check_ack_sample(0, {}, 1'b0, 0, 0, "SACK counting no packet after traffic");
+      check_ack_sample(0, no_psns, 1'b0, 0, 0, "SACK counting no packet after traffic");
 
       // the newest of the packets counted gives the sample
       ts = now - 32'd40;
