@@ -238,7 +238,10 @@ then ``now`` as timestamp) in its most significant bytes, sent on the plane
 and entropy value of the oldest unacknowledged entry, or of the last
 transmission when every PSN is acknowledged. An entry whose only commit had
 ``no_path`` set holds the plane and entropy value of the QP's last
-transmission instead of the command's.
+transmission instead of the command's. The last transmission is the newest
+commit that the engine applied, so a retransmit commit dropped for a stale
+generation (its PSN was acknowledged before the commit came back) does not
+count.
 
 A retransmit commit (``CmdRtx``) updates the entry's path, plane, entropy
 value, timestamp, attempt, line and lap only when its generation still
