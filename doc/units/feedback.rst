@@ -202,8 +202,10 @@ An arrival ahead of a snapshot may itself decide a SACK, and it can issue
 only before that snapshot's frame frees a job. Every other operation that
 may decide a SACK, and the input when it takes a new arrival, therefore
 leaves room in the job queue for the jobs already queued, those of
-operations in flight and one for each arrival taken but not issued. An
-arrival offered to the skid stays offered until it is taken.
+operations in flight and one for each arrival taken but not issued. A
+pending-block operation without a follow count holds no job, because it only
+marks a change. An arrival offered to the skid stays offered until it is
+taken.
 
 .. list-table:: SACK request (``ctrl_o``)
    :header-rows: 1
@@ -370,9 +372,11 @@ Assertions
      - checks
    * - ``lug_feedback``
      - the registered time one cycle behind ``now_i``; issue in even and row
-       writes in odd cycles only; room in the timeout queue; a held request
-       ends only after it issued; outputs known; handshake stability on
-       ``ctrl_o``
+       writes in odd cycles only; room in the timeout queue; the jobs queued,
+       in flight and owed to arrivals taken within the job queue's depth; no
+       SACK from a pending-block operation without a follow count; a held
+       request ends only after it issued; outputs known; handshake stability
+       on ``ctrl_o``
    * - ``lug_feedback_update``
      - never a SACK and a NACK from one operation; a QP is queued only when
        it has no entry
@@ -430,6 +434,11 @@ total counters must match.
      - reset with traffic in flight, then traffic again
    * - ``feedback_no_timeout``
      - all thresholds and the timeout at 0
+   * - ``feedback_no_timeout_1000`` to ``_1025`` (six seeds, one of them
+       also on the large build), ``feedback_probe_answers_1027``
+     - seeds of ``feedback_no_timeout`` and ``feedback_probe_answers`` in
+       which a pending-block operation without a follow count issues while
+       the job queue is short of room
    * - ``feedback_saturate``
      - 65,600 CE-marked packets on one QP with the time input held, then a
        probe; both CC_STATE counts must be 65,535
@@ -459,7 +468,7 @@ total counters must match.
        SACK must reflect the transmit timestamp of the newest of them (20%
        and 50% backpressure)
 
-All 15 tests pass in the simulator. The testbench was built and run in
+All 23 tests pass in the simulator. The testbench was built and run in
 Verilator (small build) before probe answers were added, and has not been
 built there since. Faults put into copies of the RTL outside the repository
 (packet threshold off by one, a return plane that ignores the egress mark, a

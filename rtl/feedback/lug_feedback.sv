@@ -547,17 +547,25 @@ module lug_feedback
   // and one per arrival taken but not issued. An arrival ahead of a snapshot
   // must issue before that snapshot's frame frees a job, so every other
   // decision and every newly taken arrival leaves room for those already taken.
+  // A pending-block operation without a follow count issues without room and
+  // only marks a change, and holds no job.
   logic [3:0] flight_jobs;
   logic [ArrMarkW-1:0] skid_count;
+  logic s1_job;
+  logic s2_job;
 
   assign skid_count = arr_in_q - arr_out_q;
+  assign s1_job = s1_q.kind inside {FopArr, FopProbe, FopTimeout} ||
+      (s1_q.kind == FopMore && s1_q.follow != '0);
+  assign s2_job = s2_q.kind inside {FopArr, FopProbe, FopTimeout} ||
+      (s2_q.kind == FopMore && s2_q.follow != '0);
 
   always_comb begin
     flight_jobs = 4'(s3_valid_q && s3_sack_q);
-    if (s1_valid_q && s1_q.kind inside {FopArr, FopProbe, FopMore, FopTimeout}) begin
+    if (s1_valid_q && s1_job) begin
       flight_jobs = flight_jobs + 4'd1;
     end
-    if (s2_valid_q && s2_q.kind inside {FopArr, FopProbe, FopMore, FopTimeout}) begin
+    if (s2_valid_q && s2_job) begin
       flight_jobs = flight_jobs + 4'd1;
     end
   end
@@ -728,6 +736,8 @@ module lug_feedback
   `LUG_ASSERT(timeout_room, !timeout_push || timeout_push_ready)
   `LUG_ASSERT(job_bound,
               32'(job_count) + 32'(flight_jobs) + 32'(skid_count) <= JobDepth)
+  `LUG_ASSERT(more_change_no_job,
+              !(s3_valid_q && s3_sack_q && s3_q.kind == FopMore && s3_q.follow == '0))
   `LUG_ASSERT(cfg_done_when_issued, !cfg_done || (cfg_full_q && cfg_issued_q))
   `LUG_ASSERT(hdr_done_when_issued, !hdr_done || (hdr_full_q && hdr_issued_q))
   `LUG_ASSERT_KNOWN(outputs_known, {ctrl_valid_o, snap_req_valid_o, cfg_rsp_valid_o})
