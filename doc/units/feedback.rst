@@ -402,8 +402,10 @@ timeout after its run's first change. SETH must carry the request's
 snapshot, the next sequence number and the snapshot's backpressure level. In the random
 tests one snapshot in ten has ``more`` set, and the model then expects one
 more change for the QP, or, after a probe's SACK or one that followed it, a
-SACK within the trigger bound. The probe bit of every snapshot request must
-be set exactly for a probe's own SACK. The arrivals of a QP are held while
+SACK within the trigger bound. Both are dated from the cycle in which the
+pipeline built the frame, not from its exit from the control queue. The
+probe bit of every snapshot request must be set exactly for a probe's own
+SACK. The arrivals of a QP are held while
 its probe is answered. NACKs and endpoint replies are compared field by
 field (service times within a range), and the return plane and entropy
 value of every SACK and NACK are predicted exactly. A reliability probe is
@@ -460,6 +462,12 @@ total counters must match.
      - random traffic with a probe in one of five operations, ``more`` in
        half of all snapshots and 60% backpressure, so that answers run on
        over several SACKs
+   * - ``feedback_probe_answers_1003`` (also ``_1003_large``), ``_1008``,
+       ``_1022``
+     - seeds of ``feedback_probe_answers`` in which a SACK of an answer is
+       decided before the frame it follows leaves the control queue
+   * - ``feedback_more_heavy``
+     - ``more`` in nine snapshots of ten and 90% backpressure
    * - ``feedback_snapshot_race``, ``feedback_snapshot_race_large``
      - random traffic without duplicates at the full arrival rate, with
        snapshots whose cumulative ack covers exactly the new packets of the
@@ -468,7 +476,7 @@ total counters must match.
        SACK must reflect the transmit timestamp of the newest of them (20%
        and 50% backpressure)
 
-All 23 tests pass in the simulator. The testbench was built and run in
+All 28 tests pass in the simulator. The testbench was built and run in
 Verilator (small build) before probe answers were added, and has not been
 built there since. Faults put into copies of the RTL outside the repository
 (packet threshold off by one, a return plane that ignores the egress mark, a
@@ -482,11 +490,7 @@ The case in which a probe's answer goes on under the coalescing rules
 because the queue of QPs with pending blocks is full is not reached by any
 test. The testbench counts it and printed 0 in every test, and in six further
 seeds of ``feedback_probe_answers`` with the budget raised from 3,000 to
-20,000. Under 90% backpressure with ``more`` in 90% of snapshots the model
-flags correct timeout SACKs as early, because it dates the change of a
-snapshot with ``more`` from the frame at the output rather than from its
-operation. The same run of the testbench and RTL from before probe answers
-fails the same way.
+20,000.
 
 ``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
 meets the clock with 50 ps of slack in the synthesis estimate of the layout,

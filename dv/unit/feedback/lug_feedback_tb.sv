@@ -162,6 +162,7 @@ module lug_feedback_tb;
   snapshot_t snap_sent[$];
   longint snap_ans_at[$];
   int snap_reported[$];
+  longint frame_op_at[$];
   bit snap_probe_sent[$];
   bit snap_probe_pending[$];
   longint snap_req_at[$];
@@ -537,6 +538,13 @@ module lug_feedback_tb;
     end
   end
 
+  // The pipeline queues the QP of a snapshot with more set when it builds the
+  // frame, which can be well before the frame leaves the control queue.
+  always @(posedge clk) begin
+    if (rst_n && dut.s3_valid_q && dut.s3_q.kind == lug_feedback_pkg::FopFrame)
+      frame_op_at.push_back(cycle);
+  end
+
   // the cause of every SACK decision, from the pipeline's counters
   always @(posedge clk) begin
     if (rst_n && dut.s3_valid_q && dut.s3_sack_q) begin
@@ -596,6 +604,8 @@ module lug_feedback_tb;
     bit req_probe;
     bit answer;
     dec_t dec;
+    longint built_at;
+    int place;
     s = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
     st = cc_state_t'(c.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
     last_cc[q] = st;
@@ -605,6 +615,12 @@ module lug_feedback_tb;
       return;
     end
     sn = snap_sent.pop_front();
+    if (frame_op_at.size() == 0) begin
+      fail($sformatf("SACK QP %0d without a frame operation", q));
+      built_at = cycle;
+    end else begin
+      built_at = frame_op_at.pop_front();
+    end
     req_probe = snap_probe_sent.pop_front();
     req_at = snap_req_at.pop_front();
     if (sn.qp != c.qp || c.psn != sn.cum_ack || s.cum_ack != sn.cum_ack ||
@@ -760,16 +776,19 @@ module lug_feedback_tb;
     sacks[q]++;
     last_sack_at[q] = cycle;
     for (int i = 0; i < k; i++) void'(pend[q].pop_front());
-    // blocks left pending bring the next SACK at once while a probe's answer
-    // lasts, else a change
+    // Blocks left pending bring the next SACK at once while a probe's answer
+    // lasts, else a change. Both date from the frame's operation, and the
+    // change goes ahead of the arrivals taken after it.
     if (sn.more && answer && follows_left[q] > 0) begin
       follows_left[q]--;
-      pend[q].push_back('{a: '0, probe: 1, follow: 1, at: cycle});
+      pend[q].push_back('{a: '0, probe: 1, follow: 1, at: built_at});
     end else if (sn.more) begin
       arrival_t m = '0;
       m.kind = ArrPlaced;
       m.qp = QpW'(q);
-      pend[q].push_back('{a: m, probe: 0, follow: 0, at: cycle});
+      place = pend[q].size();
+      while (place > 0 && pend[q][place-1].at > built_at) place--;
+      pend[q].insert(place, '{a: m, probe: 0, follow: 0, at: built_at});
       more_changes++;
     end
     if (answer && !(sn.more && pend[q].size() > 0 && pend[q][$].follow)) begin
@@ -862,6 +881,7 @@ module lug_feedback_tb;
 
     end
     if (snap_sent.size() != 0) fail($sformatf("%s: snapshot without a SACK", what));
+    if (frame_op_at.size() != 0) fail($sformatf("%s: frame built, never sent", what));
   endtask
 
   task automatic check_stats();
@@ -916,6 +936,7 @@ module lug_feedback_tb;
     snap_req_at.delete();
     snap_ans_at.delete();
     snap_reported.delete();
+    frame_op_at.delete();
     for (int q = 0; q < NumQp; q++) begin
       pend[q].delete();
       decisions[q].delete();
