@@ -202,8 +202,10 @@ An arrival ahead of a snapshot may itself decide a SACK, and it can issue
 only before that snapshot's frame frees a job. Every other operation that
 may decide a SACK, and the input when it takes a new arrival, therefore
 leaves room in the job queue for the jobs already queued, those of
-operations in flight and one for each arrival taken but not issued. An
-arrival offered to the skid stays offered until it is taken.
+operations in flight and one for each arrival taken but not issued. A
+pending-block operation without a follow count holds no job, because it only
+marks a change. An arrival offered to the skid stays offered until it is
+taken.
 
 .. list-table:: SACK request (``ctrl_o``)
    :header-rows: 1
@@ -370,9 +372,11 @@ Assertions
      - checks
    * - ``lug_feedback``
      - the registered time one cycle behind ``now_i``; issue in even and row
-       writes in odd cycles only; room in the timeout queue; a held request
-       ends only after it issued; outputs known; handshake stability on
-       ``ctrl_o``
+       writes in odd cycles only; room in the timeout queue; the jobs queued,
+       in flight and owed to arrivals taken within the job queue's depth; no
+       SACK from a pending-block operation without a follow count; a held
+       request ends only after it issued; outputs known; handshake stability
+       on ``ctrl_o``
    * - ``lug_feedback_update``
      - never a SACK and a NACK from one operation; a QP is queued only when
        it has no entry
@@ -398,8 +402,10 @@ timeout after its run's first change. SETH must carry the request's
 snapshot, the next sequence number and the snapshot's backpressure level. In the random
 tests one snapshot in ten has ``more`` set, and the model then expects one
 more change for the QP, or, after a probe's SACK or one that followed it, a
-SACK within the trigger bound. The probe bit of every snapshot request must
-be set exactly for a probe's own SACK. The arrivals of a QP are held while
+SACK within the trigger bound. Both are dated from the cycle in which the
+pipeline built the frame, not from its exit from the control queue. The
+probe bit of every snapshot request must be set exactly for a probe's own
+SACK. The arrivals of a QP are held while
 its probe is answered. NACKs and endpoint replies are compared field by
 field (service times within a range), and the return plane and entropy
 value of every SACK and NACK are predicted exactly. A reliability probe is
@@ -430,6 +436,11 @@ total counters must match.
      - reset with traffic in flight, then traffic again
    * - ``feedback_no_timeout``
      - all thresholds and the timeout at 0
+   * - ``feedback_no_timeout_1000`` to ``_1025`` (six seeds, one of them
+       also on the large build), ``feedback_probe_answers_1027``
+     - seeds of ``feedback_no_timeout`` and ``feedback_probe_answers`` in
+       which a pending-block operation without a follow count issues while
+       the job queue is short of room
    * - ``feedback_saturate``
      - 65,600 CE-marked packets on one QP with the time input held, then a
        probe; both CC_STATE counts must be 65,535
@@ -451,6 +462,12 @@ total counters must match.
      - random traffic with a probe in one of five operations, ``more`` in
        half of all snapshots and 60% backpressure, so that answers run on
        over several SACKs
+   * - ``feedback_probe_answers_1003`` (also ``_1003_large``), ``_1008``,
+       ``_1022``
+     - seeds of ``feedback_probe_answers`` in which a SACK of an answer is
+       decided before the frame it follows leaves the control queue
+   * - ``feedback_more_heavy``
+     - ``more`` in nine snapshots of ten and 90% backpressure
    * - ``feedback_snapshot_race``, ``feedback_snapshot_race_large``
      - random traffic without duplicates at the full arrival rate, with
        snapshots whose cumulative ack covers exactly the new packets of the
@@ -459,7 +476,7 @@ total counters must match.
        SACK must reflect the transmit timestamp of the newest of them (20%
        and 50% backpressure)
 
-All 15 tests pass in the simulator. The testbench was built and run in
+All 28 tests pass in the simulator. The testbench was built and run in
 Verilator (small build) before probe answers were added, and has not been
 built there since. Faults put into copies of the RTL outside the repository
 (packet threshold off by one, a return plane that ignores the egress mark, a
@@ -473,11 +490,7 @@ The case in which a probe's answer goes on under the coalescing rules
 because the queue of QPs with pending blocks is full is not reached by any
 test. The testbench counts it and printed 0 in every test, and in six further
 seeds of ``feedback_probe_answers`` with the budget raised from 3,000 to
-20,000. Under 90% backpressure with ``more`` in 90% of snapshots the model
-flags correct timeout SACKs as early, because it dates the change of a
-snapshot with ``more`` from the frame at the output rather than from its
-operation. The same run of the testbench and RTL from before probe answers
-fails the same way.
+20,000.
 
 ``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
 meets the clock with 50 ps of slack in the synthesis estimate of the layout,
