@@ -148,11 +148,20 @@ Tests
        again.
    * - ``top_hole_in_ack_block``, ``top_sack_drop_above_hole``
      - fail: the per-packet timers resend PSNs that had reached the
-       responder (18 and 1), which these tests forbid. Both pass on the RTL
-       with this round's feedback engine changes and fail once the tracker's
-       error marker holds, the scheduler's residency age limit and the path
-       manager's changes are merged on top. The cause has not been found, and
-       no data is lost or duplicated in either run.
+       responder (18 and 1), which these tests forbid. No data is lost or
+       duplicated. The tests set the per-packet timeout to 48 ticks (3,072
+       cycles), below their ACK timeout of 64 ticks, so rule 3 of the timer
+       defaults (interface chapter, Timer defaults) does not hold and the
+       protocol gives no such bound. The timer is armed at commit. In these
+       runs a PSN then waits up to 1,540 cycles for the wire behind the
+       payload buffer and spends 200 to 700 cycles in the fabric each way. A
+       PSN that arrives after the snapshot of the last count-triggered SACK
+       of the transfer is reported by the coalescing timeout, up to twice
+       ``sack_timeout`` later (feedback and endpoint engine chapter,
+       Coalescing). Together these exceed 3,072 cycles, and whether a seed
+       passes depends on their phases. On the present RTL, seeds 3 and 4 of
+       the hole test and seeds 3 to 6 of the lost SACK test fail the same way
+       (seeds 1 to 6, run with ``make test`` on a list of those lines).
    * - ``path_latency_budget``
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
