@@ -295,10 +295,16 @@ Weaknesses
   probe's answer goes on under the coalescing rules instead of at once. No
   test reaches that case, on the listed seeds or six more with a larger
   budget.
-- The feedback engine's unit testbench flags correct timeout SACKs as
-  early at 90% output backpressure with blocks left pending in 90% of
-  snapshots, because it times the change from the frame's departure and
-  not from its operation. The listed lines do not use those settings.
+- Rule 3 of the timer defaults counts the SACK timeout once, but a PSN
+  that arrives just after a count-triggered SACK's snapshot, with fewer
+  than 16 packets behind it, is reported by the coalescing timeout up to
+  twice that timeout later (feedback and endpoint engine chapter,
+  Coalescing). Its one-way budget *D* of 2 us also covers the framer's
+  queue, and in ``top_hole_in_ack_block`` on the small build at full load a
+  PSN waited 3.2 to 3.6 us from its commit to the wire behind the payload
+  buffer. So the default per-packet timeout (48 us on two planes, against
+  the rule's 46.1 us) may leave little or no margin at full load. This was
+  reasoned from those runs and not measured at the defaults.
 - SACKs that free two entries each are taken at about 0.34 per cycle, and
   entry credits return one per cycle, so a burst of frees reaches the
   scheduler late (394 cycles in ``tracker_rate``). The tracker's edge queue
