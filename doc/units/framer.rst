@@ -607,6 +607,13 @@ commands with a path. The random mode
 resets the block in mid-traffic and reprograms it from the first cycle after
 reset.
 
+A plane that goes down drops frames, so its sink matches a frame to the first
+one queued for the plane with the same PSN and the same header bytes up to
+TSETH, and counts the frames ahead of it as dropped. The header is needed
+because a packet and its retransmits share the PSN. The plane-down modes end
+with a control frame on that plane, so that dropped frames at the end are
+counted too, and the drop counter of the statistics row must equal the count.
+
 .. list-table:: Tests (``make test TESTS=txdp``)
    :header-rows: 1
    :widths: 26 74
@@ -627,8 +634,12 @@ reset.
      - 4,096 bytes on the small build with memory at 510 cycles, so the
        payload ring must cover the host latency at the datapath load of the
        budget
-   * - ``txdp_planedown``, ``_small``
-     - plane 1 down for the middle third of the traffic
+   * - ``txdp_planedown``, ``_small``, ``_s33``, ``_s43``, ``_s130``
+     - plane 1 down for the middle third of the traffic. On the large build,
+       seed 33 drops the first of two resident retransmits of one packet and
+       sends the second, seed 43 drops control frames that no other control
+       frame follows on the plane, and seed 130 drops a packet and its first
+       resident retransmit and sends the second.
    * - ``txdp_nopath``, ``_small``
      - plane 1 fails after a quarter of the commands and returns after three
        quarters. While it is down, its commands carry ``no_path``, and at
@@ -654,7 +665,7 @@ reset.
        read, framer and plane egress share of the NACK-to-retransmit split
        in the design document. Measured 13 to 17 cycles at every length.
 
-All nineteen tests pass in the simulator. Before the fill reports and the
+All twenty-two tests pass in the simulator. Before the fill reports and the
 owner tags were added, the testbench was built with Verilator (``--binary --timing --assert``) for both builds and passed the
 random, planedown, preempt and 256-byte back-to-back modes there. The frames of
 one random run of the large build (411 frames) and one plane-down run of the

@@ -793,8 +793,8 @@ module tb_txdp;
       if (!b2b && rng.chance(20_000)) repeat (rng.between(1, 300)) @(posedge clk);
       if (mode == "linkdrop" && n == count - 1 && episodes_done < link_episodes) n -= 200;
     end
-    // a frame dropped on the failed link is seen as missing only once a later one arrives
-    if (mode == "linkdrop" && epoch == my_epoch) gen_ctrl(down_plane);
+    // a frame dropped on the failed plane is seen as missing only once a later one arrives
+    if (allow_skip[down_plane] && epoch == my_epoch) gen_ctrl(down_plane);
     flush_lost = 1;
     while (lost.size() > 0 && epoch == my_epoch) gen_command(b2b, count, my_epoch);
   endtask
@@ -927,6 +927,26 @@ module tb_txdp;
     return keep != '0 && (keep & next) == '0;
   endfunction
 
+  // A packet and its retransmits share a PSN, so a data frame on a plane that may have dropped
+  // some is matched to the first queued frame with its PSN and the same header up to TSETH.
+  // Without such a header it takes the first with its PSN, and the byte compare shows the fault.
+  function automatic int data_match(int plane, const ref bytes_t got, input bit [23:0] psn);
+    int first = -1;
+    for (int k = 0; k < exp_data[plane].size(); k++) begin
+      bit same = got.size() >= WireTseth;
+      if (exp_data[plane][k].psn != psn) continue;
+      if (first < 0) first = k;
+      for (int i = 0; i < WireTseth && same; i++) same = exp_data[plane][k].bytes[i] == got[i];
+      if (same) return k;
+    end
+    return first;
+  endfunction
+
+  function automatic int ctrl_match(int plane, input bit [23:0] psn);
+    for (int k = 0; k < exp_ctrl[plane].size(); k++) if (exp_ctrl[plane][k].psn == psn) return k;
+    return -1;
+  endfunction
+
   function automatic void check_frame(int plane, const ref bytes_t got);
     txdp_expect e;
     bit is_data;
@@ -934,6 +954,7 @@ module tb_txdp;
     bit [31:0] ts;
     int first_bad = -1;
     bit [23:0] psn;
+    int at = 0;
 
     if (got.size() < 78) begin
       fail($sformatf("plane %0d: frame of %0d bytes", plane, got.size()));
@@ -946,20 +967,18 @@ module tb_txdp;
     rx_bytes[plane] += got.size();
 
     // a down plane may have dropped frames queued ahead of this one
-    forever begin
-      if (is_data ? exp_data[plane].size() == 0 : exp_ctrl[plane].size() == 0) begin
-        fail($sformatf(
-             "plane %0d: unexpected %s frame psn %h", plane, is_data ? "data" : "control", psn));
-        return;
-      end
-      e = is_data ? exp_data[plane][0] : exp_ctrl[plane][0];
-      if (e.psn == psn || !allow_skip[plane]) break;
-      skipped[plane]++;
+    if (allow_skip[plane]) at = is_data ? data_match(plane, got, psn) : ctrl_match(plane, psn);
+    if (at < 0 || (is_data ? exp_data[plane].size() == 0 : exp_ctrl[plane].size() == 0)) begin
+      fail($sformatf(
+           "plane %0d: unexpected %s frame psn %h", plane, is_data ? "data" : "control", psn));
+      return;
+    end
+    skipped[plane] += at;
+    repeat (at) begin
       if (is_data) void'(exp_data[plane].pop_front());
       else void'(exp_ctrl[plane].pop_front());
     end
-    if (is_data) void'(exp_data[plane].pop_front());
-    else void'(exp_ctrl[plane].pop_front());
+    e = is_data ? exp_data[plane].pop_front() : exp_ctrl[plane].pop_front();
 
     if (!is_data && mode == "preempt" && exp_data[plane].size() > 0 &&
         exp_data[plane][0].made < e.made)
