@@ -222,7 +222,9 @@ profile on a usable plane, rotating from the QP's probe pointer, sends an EV
 probe and queues the QP again for one probe interval later. A QP whose bad
 paths all sit on unusable planes is queued again without a probe, and a QP
 with no ASSUMED_BAD path left, or that is not ready, leaves the queue
-without a probe. Each probe interval therefore probes one path per QP.
+without a probe. Each probe interval therefore probes one path per QP. A QP
+already queued keeps its due tick when the probe interval is written, and
+the new interval applies from its next probe.
 
 .. list-table:: EV probe request (``ctrl_o``)
    :header-rows: 1
@@ -283,7 +285,10 @@ mask, index the plane), marks every valid peer pending and starts a round.
 A round sends one update to every pending peer in index order, and rounds
 repeat every port status interval while any peer is pending. A peer stays
 pending until it replies with the current sequence. A peer added to the peer
-table is marked pending too, so it learns the local mask once.
+table is marked pending too, so it learns the local mask once, and starts a
+round at once when none is running. Every pending peer is sent an update in
+that round, however recent its last one. A round already waiting keeps its
+due tick when the port status interval is written.
 
 .. list-table:: Port status update (``ctrl_o``)
    :header-rows: 1

@@ -11,6 +11,7 @@ module lug_path_ind_tb;
   localparam int NumTestPeers = 6;
   localparam int TickCycles = 4;
   localparam int StaleWindow = 400;
+  localparam int CtrlWait = 40;
   // cycles from taking a port status reply to its sequence comparison, bounded
   localparam int AckCompareWindow = 64;
   localparam int Stall = 4000;
@@ -218,8 +219,12 @@ module lug_path_ind_tb;
   bit ctx_written[NumQp];
   cfg_req_t last_cfg;
   longint mask_changed = 0;
+  // A settings write or a peer insert dates from its answer, because
+  // operations issued ahead of the request still use the old settings.
   longint probe_interval_low = 0;
   longint ps_interval_low = 0;
+  bit probe_interval_changing = 0;
+  bit ps_interval_changing = 0;
   longint entry_changed[NumPathProfiles][PathsPerProfile];
   longint last_input_fire = 0;
   longint last_hdr_fire = 0;
@@ -600,8 +605,8 @@ module lug_path_ind_tb;
     end else if (r.table_id == TblPathProfile && index == UnitSetRow) begin
       if (r.write) begin
         // entries already queued keep the due time of the old interval
-        if (r.wdata[15:0] != probe_interval) probe_interval_low = cycle;
-        if (r.wdata[31:16] != ps_interval) ps_interval_low = cycle;
+        if (r.wdata[15:0] != probe_interval) probe_interval_changing = 1;
+        if (r.wdata[31:16] != ps_interval) ps_interval_changing = 1;
         probe_interval = r.wdata[15:0];
         ps_interval = r.wdata[31:16];
       end else begin
@@ -639,7 +644,8 @@ module lug_path_ind_tb;
             peer_pending[index] = 1;
             mask_changed = cycle;
             for (int qp = 0; qp < NumQp; qp++) qp_probe_dirty[qp] = 1;
-            for (int q = 0; q < NumPeers; q++) peer_last_update[q] = 0;
+            // an insert starts a round at once when none is running
+            ps_interval_changing = 1;
             walk();
           end
         end else begin
@@ -914,8 +920,9 @@ module lug_path_ind_tb;
               qp_last_probe[qp],
               want
               ));
-        if (backpressure <= 20 && qp_last_probe_cycle[qp] > probe_interval_low)
-          check(cycle - qp_last_probe_cycle[qp] + 40 >= probe_interval * TickCycles, $sformatf(
+        if (backpressure <= 20 && !probe_interval_changing &&
+            qp_last_probe_cycle[qp] > probe_interval_low + CtrlWait)
+          check(cycle - qp_last_probe_cycle[qp] + CtrlWait >= probe_interval * TickCycles, $sformatf(
                 "QP %0d probed again after %0d cycles, interval %0d cycles",
                 qp,
                 cycle - qp_last_probe_cycle[qp],
@@ -974,9 +981,10 @@ module lug_path_ind_tb;
             "port status update to peer %0d on plane %0d, expected %0d", peer, c.plane, want_plane
             ));
       // an update built across a mask change may be followed at once by the new round
-      if (peer_last_update_seq[peer] == erth.seq && peer_last_update[peer] > ps_interval_low &&
+      if (peer_last_update_seq[peer] == erth.seq && !ps_interval_changing &&
+          peer_last_update[peer] > ps_interval_low + CtrlWait &&
           peer_last_update[peer] > local_mask_changed + 60 && backpressure <= 20)
-        check(cycle - peer_last_update[peer] + 40 >= ps_interval * TickCycles, $sformatf(
+        check(cycle - peer_last_update[peer] + CtrlWait >= ps_interval * TickCycles, $sformatf(
               "peer %0d updated again after %0d cycles, interval %0d cycles",
               peer,
               cycle - peer_last_update[peer],
@@ -1137,6 +1145,10 @@ module lug_path_ind_tb;
           $display("[%0d] cfg answer err %0d row %h", cycle, cfg_rsp_o.err, cfg_rsp_o.rdata[63:0]);
         check_rsp(cfg_rsp_o);
         cfg_busy = 0;
+        if (probe_interval_changing) probe_interval_low = cycle;
+        if (ps_interval_changing) ps_interval_low = cycle;
+        probe_interval_changing = 0;
+        ps_interval_changing = 0;
       end
       if (fire_cmd || fire_trk || fire_cc || fire_hdr || fire_cfg || fire_qp ||
           (fetch_cmd_valid_o && fetch_cmd_ready_i) || (gate_valid_o && gate_ready_i) ||
@@ -1486,6 +1498,8 @@ module lug_path_ind_tb;
     end
     probe_interval = ProbeIntervalReset;
     ps_interval = PsIntervalReset;
+    probe_interval_changing = 0;
+    ps_interval_changing = 0;
     for (int q = 0; q < NumPeers; q++) begin
       peer_valid[q] = 0;
       peer_pending[q] = 0;
