@@ -954,6 +954,10 @@ module lug_sched_tb;
     if (q_state[i] != 2) fail($sformatf("error marker for qp %0d in state %0d", c.qp, q_state[i]));
     if (q_err_markers[i] > 1) fail("second error marker");
     q_state[i] = 3;
+    // Retransmits taken before the marker are dropped from here on, so their
+    // watch entries go now, before a later connection reuses the PSNs.
+    for (int w = retx_watch.size() - 1; w >= 0; w--)
+      if (retx_watch[w].qp == int'(c.qp)) retx_watch.delete(w);
     // the other units release everything the qp holds
     ift_ret_q += q_sent[i].size();
     ift_out -= q_sent[i].size();
