@@ -179,9 +179,10 @@ class ReflectCheck:
         instance = record["instance"]
         problems = []
         if opcode in DATA_OPCODES and len(frame) > METH_PATH_BYTE:
-            if frame[METH_PATH_BYTE] & ~PATH_MASK & 0xFF:
-                problems.append("METH byte 6 reserved bits set")
             usable = not trimmed and "c" not in record["flags"]
+            # the fabric corrupts one byte anywhere behind the BTH, METH included
+            if "c" not in record["flags"] and frame[METH_PATH_BYTE] & ~PATH_MASK & 0xFF:
+                problems.append("METH byte 6 reserved bits set")
             if record["direction"] == "rx" and usable:
                 key = (int.from_bytes(frame[UDP_OFFSET:UDP_OFFSET + 2], "big"),
                        frame[METH_PATH_BYTE] & PATH_MASK)
