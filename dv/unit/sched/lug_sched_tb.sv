@@ -1712,6 +1712,15 @@ module lug_sched_tb;
       fail($sformatf("qp %0d sent %0d of %0d packets %s", qps[i], q_pkts[i], target, what));
   endtask
 
+  // settle, release every line, drain and check the unit is quiet
+  task automatic wind_down();
+    settle();
+    release_on = 1;
+    ack_pct = 100;
+    drain();
+    check_quiet();
+  endtask
+
   task automatic settle();
     int spins;
     bit busy;
@@ -2086,11 +2095,7 @@ module lug_sched_tb;
     retx_outcome(a, q_sent[a][$], sent, resident);
     if (!sent || !resident) fail("retransmit after its own report not framed from lines");
 
-    settle();
-    release_on = 1;
-    ack_pct = 100;
-    drain();
-    check_quiet();
+    wind_down();
   endtask
 
   task automatic wait_message(input int h, input int limit, input string what);
@@ -2156,11 +2161,7 @@ module lug_sched_tb;
     $display("old lines: retransmit offered %0d of %0d lines after its packet was allocated",
              age, PbufLines);
 
-    settle();
-    release_on = 1;
-    ack_pct = 100;
-    drain();
-    check_quiet();
+    wind_down();
   endtask
 
   task automatic stale_phase();
@@ -2195,11 +2196,7 @@ module lug_sched_tb;
     $display("stale: %0d stale retransmits dropped at commit", drops);
     // the dropped offers are never committed
     retx_watch.delete();
-    settle();
-    release_on = 1;
-    ack_pct = 100;
-    drain();
-    check_quiet();
+    wind_down();
   endtask
 
   task automatic wait_psn(input int i, input int unsigned psn, input string what);
@@ -2273,11 +2270,7 @@ module lug_sched_tb;
     wait_psn(b, 256, "in the second connection");
     $display("start: second connection from psn 10 held at its own edge %0d", q_edge[b]);
 
-    settle();
-    release_on = 1;
-    ack_pct = 100;
-    drain();
-    check_quiet();
+    wind_down();
   endtask
 
   // A retransmit offered while its QP's turn sends data is declined, goes back to the tracker's
@@ -2325,11 +2318,7 @@ module lug_sched_tb;
     for (int n = 0; n < 80000 && q_list[a].size() + q_list[b].size() + q_list[b+1].size() +
          q_list[b+2].size() + q_list[b+3].size() != 0; n++)
       @(posedge clk);
-    settle();
-    release_on = 1;
-    ack_pct = 100;
-    drain();
-    check_quiet();
+    wind_down();
   endtask
 
   task automatic nopath_phase();
@@ -2381,11 +2370,7 @@ module lug_sched_tb;
     q_ack_stall[a] = 0;
     retx_watch.delete();
     for (int spins = 0; spins < 40000 && q_list[b].size() != 0; spins++) @(posedge clk);
-    settle();
-    release_on = 1;
-    ack_pct = 100;
-    drain();
-    check_quiet();
+    wind_down();
   endtask
 
   // ---- watchdog
@@ -2474,11 +2459,7 @@ module lug_sched_tb;
       fail($sformatf("retransmit sent %0d cycles after the command port was free", spins));
     $display("backoff: port held %0d cycles, offer taken, retransmit out %0d cycles after it freed",
              freed_at - held_at, spins);
-    settle();
-    release_on = 1;
-    ack_pct = 100;
-    drain();
-    check_quiet();
+    wind_down();
   endtask
 
   // Every block credit is held by QPs whose first packet is never acknowledged, as after a lost
