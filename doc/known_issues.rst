@@ -478,3 +478,26 @@ Weaknesses
   in fields that an error marker does not otherwise use (the gate
   operation's head message and the command's WriteIMM number), not in
   fields of its own.
+- ``top_mixed_large_1`` fails on seed 2008 (outside the test list): seven
+  holders' second packets are dropped at b's full header queue, and the
+  test can add only four holders in their place because each holder also
+  keeps two of a's blocks, which leaves a with eight spare. The seven
+  Writes are then checked at the test's early finish, before their
+  retransmits, and the scoreboard reports their bytes missing. Read from
+  the log of two identical runs and judged a limit of the test's holder
+  loop, not mended.
+- The independent path testbench checks the port status rate with a
+  40-cycle allowance for the control queue, which covers every interval of
+  10 ticks or less, and the reset interval is 8. Copies of the design with
+  the port status interval halved passed four seeds, and one with it at
+  zero failed one of them.
+- The framer's plane-down and link-drop modes seldom reach a resident
+  retransmit: no pin was released in 90 of 150 small-build seeds. The lines
+  pinned to a seed (``txdp_planedown_s33``, ``_s43``, ``_s130``,
+  ``sched_random_small_1003``, the feedback and independent path lines
+  named by seed) depend on how the simulator seeds the testbench, so a
+  later testbench change can move their traffic away from the case they
+  were added for while they still pass.
+- ``trk_ind_decline`` declined 7 offers on seed 1015 (outside the test
+  list) against its floor of 10, from the stimulus alone. The floor is a
+  property of the seed's traffic, not of the design.
