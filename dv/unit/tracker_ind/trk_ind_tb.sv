@@ -79,6 +79,7 @@ module trk_ind_tb;
     bit                   unsent;
     longint               ret_mark;
     longint               blk_mark;
+    longint               free_mark;
     longint               sack_id;
     bit                   by_cum;
     longint               tx_at;
@@ -387,6 +388,16 @@ module trk_ind_tb;
   longint ack_ref_held[MaxQps][$];
   logic [PlaneIdxW-1:0] last_plane[MaxQps];
   logic [EvW-1:0] last_ev[MaxQps];
+  // older candidates for the last transmission, behind retransmit commits that
+  // raced the free of their entry
+  logic [PlaneIdxW+EvW-1:0] last_alts[MaxQps][$];
+  logic [PlaneIdxW+EvW-1:0] alt_cur[longint][$];
+  logic [PlaneIdxW+EvW-1:0] alt_prev[longint][$];
+  longint rtx_stale = 0;
+  longint rtx_racing = 0;
+  longint rtx_racing_max = -1;
+  longint rtx_stale_min = -1;
+  longint probes_on_alt = 0;
   longint sack_open[MaxQps][$];
 
   logic [PsnW-1:0] r_cum[MaxQps];
@@ -597,6 +608,7 @@ module trk_ind_tb;
     ack_armed[slot] = 0;
     last_plane[slot] = '0;
     last_ev[slot] = '0;
+    last_alts[slot].delete();
     ack_ref[slot].delete();
     ack_ref_kind[slot].delete();
     ack_ref_id[slot].delete();
@@ -835,12 +847,21 @@ module trk_ind_tb;
     begin
       longint base;
       longint first;
+      longint last;
       base  = ift_freeable - longint'(freed_now.size());
       first = 0;
       foreach (freed_now[i]) begin
         if (i > 0 && (freed_now[i] >> BlockPsnW) != (freed_now[i-1] >> BlockPsnW)) first = i;
         pkts[freed_now[i]].blk_mark = base + first + 1;
         pkts[freed_now[i]].sack_id = id;
+      end
+      // credit count of each block's last free, by which its entries are freed
+      last = longint'(freed_now.size());
+      for (int i = freed_now.size() - 1; i >= 0; i--) begin
+        if (i < freed_now.size() - 1 &&
+            (freed_now[i] >> BlockPsnW) != (freed_now[i+1] >> BlockPsnW))
+          last = longint'(i) + 1;
+        pkts[freed_now[i]].free_mark = base + last;
       end
     end
     sack_bytes_after[id] = acked_bytes_model[slot];
@@ -1000,6 +1021,7 @@ module trk_ind_tb;
             unsent: c.no_path,
             ret_mark: 0,
             blk_mark: 0,
+            free_mark: 0,
             sack_id: -1,
             by_cum: 0,
             tx_at: cycle,
@@ -1008,18 +1030,22 @@ module trk_ind_tb;
             rtx_at: -1000
         };
         pkts[k] = pkt;
+        alt_cur.delete(k);
+        alt_prev.delete(k);
+        if (c.no_path && last_alts[slot].size() > 0) alt_cur[k] = last_alts[slot];
         if (c.new_block) blocks[slot].push_back(psn_block_start(c.psn));
         if (!c.no_path) begin
           last_plane[slot] = c.plane;
           last_ev[slot] = c.ev;
+          last_alts[slot].delete();
         end
       end
       CmdRtx: begin
+        bit entry_match;
         rtx_committed[slot]++;
-        if (pkts.exists(
-                k
-            ) && (pkts[k].live || ift_returned < pkts[k].ret_mark) && pkts[k].ift_known &&
-                pkts[k].ift == c.ift && pkts[k].gen == c.gen) begin
+        entry_match = pkts.exists(k) && pkts[k].ift_known && pkts[k].ift == c.ift &&
+            pkts[k].gen == c.gen;
+        if (entry_match && (pkts[k].live || ift_returned < pkts[k].ret_mark)) begin
           if (!c.no_path && pkts[k].live) rtx_matched[slot]++;
           pkts[k].rtx_at = cycle;
           if (!c.no_path) pkts[k].unsent = 0;
@@ -1035,15 +1061,43 @@ module trk_ind_tb;
             pkts[k].prev_lap = pkts[k].lap;
             pkts[k].line = c.line;
             pkts[k].lap = c.lap;
-            pkts[k].prev_plane = pkts[k].plane;
-            pkts[k].prev_ev = pkts[k].ev;
-            pkts[k].plane = c.plane;
-            pkts[k].ev = c.ev;
+            // a write-back that comes after the free is dropped and leaves the
+            // probe's path as it was
+            if (pkts[k].live || pkts[k].by_sack && ift_returned < pkts[k].free_mark) begin
+              if (alt_cur.exists(k)) alt_prev[k] = alt_cur[k];
+              else alt_prev.delete(k);
+              alt_cur.delete(k);
+              pkts[k].prev_plane = pkts[k].plane;
+              pkts[k].prev_ev = pkts[k].ev;
+              pkts[k].plane = c.plane;
+              pkts[k].ev = c.ev;
+            end
           end
         end
+        // the engine drops the write-back of an entry already freed, so such a
+        // commit is no transmission; between the SACK's take and the credit of
+        // the last free of the entry's block the model cannot tell, and keeps both
+        // candidates
         if (!c.no_path) begin
-          last_plane[slot] = c.plane;
-          last_ev[slot] = c.ev;
+          if (entry_match && pkts[k].live) begin
+            last_plane[slot] = c.plane;
+            last_ev[slot] = c.ev;
+            last_alts[slot].delete();
+          end else if (entry_match && pkts[k].by_sack && ift_returned < pkts[k].free_mark) begin
+            rtx_racing++;
+            if (cycle - pkts[k].freed_at > rtx_racing_max) rtx_racing_max = cycle - pkts[k].freed_at;
+            last_alts[slot].push_back({last_plane[slot], last_ev[slot]});
+            last_plane[slot] = c.plane;
+            last_ev[slot] = c.ev;
+          end else begin
+            rtx_stale++;
+            if (pkts.exists(k) && pkts[k].by_sack &&
+                (rtx_stale_min < 0 || cycle - pkts[k].freed_at < rtx_stale_min))
+              rtx_stale_min = cycle - pkts[k].freed_at;
+          end
+          if (int'(c.qp) == trace_qp)
+            $display("%0d rtx psn %0d last %0d/%0d, %0d older candidates", cycle, c.psn,
+                     last_plane[slot], last_ev[slot], last_alts[slot].size());
         end
       end
       CmdRelease: begin
@@ -1068,8 +1122,10 @@ module trk_ind_tb;
         for (longint i = sack_count - 1; i >= sack_first && sack_free_mark[i] > ift_returned; i--)
           sack_free_mark[i] += flushed;
         foreach (pkts[kk])
-          if (!pkts[kk].live && pkts[kk].by_sack && pkts[kk].blk_mark > ift_returned)
-            pkts[kk].blk_mark += flushed;
+          if (!pkts[kk].live && pkts[kk].by_sack) begin
+            if (pkts[kk].blk_mark > ift_returned) pkts[kk].blk_mark += flushed;
+            if (pkts[kk].free_mark > ift_returned) pkts[kk].free_mark += flushed;
+          end
         sack_open[slot].delete();
         blk_freeable += blocks[slot].size();
         blocks[slot].delete();
@@ -1721,6 +1777,7 @@ module trk_ind_tb;
     int slot;
     peth_t peth;
     bit found;
+    bit alt_found;
     if (c.kind != CtrlRprobe) begin
       fail($sformatf("ctrl: kind %0d is not a reliability probe", c.kind));
       return;
@@ -1792,6 +1849,18 @@ module trk_ind_tb;
           (pkts[kk].plane == c.plane && pkts[kk].ev == c.ev ||
            pkts[kk].prev_plane == c.plane && pkts[kk].prev_ev == c.ev))
         found = 1;
+    end
+    if (!found) begin
+      alt_found = ({c.plane, c.ev} inside {last_alts[slot]});
+      foreach (pkts[kk]) begin
+        if ((kk >> 32) == longint'(slot) &&
+            (pkts[kk].live || cycle - pkts[kk].freed_at < 200) &&
+            (alt_cur.exists(kk) && {c.plane, c.ev} inside {alt_cur[kk]} ||
+             alt_prev.exists(kk) && {c.plane, c.ev} inside {alt_prev[kk]}))
+          alt_found = 1;
+      end
+      if (alt_found) probes_on_alt++;
+      found = alt_found;
     end
     if (!found)
       fail($sformatf(
@@ -2082,6 +2151,8 @@ module trk_ind_tb;
     rtx_jobs.delete();
     fab.delete();
     pkts.delete();
+    alt_cur.delete();
+    alt_prev.delete();
     recv.delete();
     nack_at.delete();
     rnr_at.delete();
@@ -2766,6 +2837,8 @@ module trk_ind_tb;
     ready[0] = 0;
     allowed_err[0] = 0;
     pkts.delete();
+    alt_cur.delete();
+    alt_prev.delete();
     recv.delete();
     bring_up(0, 1, 0);
     packets_target += 150;
@@ -3330,6 +3403,8 @@ module trk_ind_tb;
     $display("trk_ind: %0d SACKs within a timeout before a probe excused it, nearest SACK that judged one %0d cycles before it",
              probes_excused, probe_sack_nearest);
     $display("trk_ind: %0d placed-through moves merged into later ones", placed_merged);
+    $display("trk_ind: %0d retransmit commits of freed entries, %0d of them racing the free (up to %0d cycles after the SACK), others from %0d cycles, %0d probes on an older candidate",
+             rtx_stale + rtx_racing, rtx_racing, rtx_racing_max, rtx_stale_min, probes_on_alt);
     if (gate_ppm > 0 || decline_ppm > 0 || gate_hold) begin
       int total_declines;
       total_declines = 0;
