@@ -220,20 +220,26 @@ not change. The gate-level run of ``top_smoke`` on this netlist passes
 Release run
 ~~~~~~~~~~~
 
-The tables above are of the earlier RTL. On this release's RTL ``make synth``
-(units in ``SYNTH_TOPS``) was run on e5f1214, and every unit meets the clock:
-``lug_fetch`` by 6 ps, ``lug_cc`` 13, ``lug_path`` 15, ``lug_ctrl`` 22,
-``lug_rx`` 23, ``lug_sched`` 28, ``lug_feedback`` 28, ``lug_deliver`` 51,
-``lug_work`` 53, ``lug_tracker`` 59 and ``lug_framer`` 70. The large
-``lug_top`` met the clock by 53 ps in a run on 5a792b4 and was not run again
-on the final RTL, and the small ``lug_top`` and its gate-level run were not
-repeated. ``bb7b034`` only removes the scheduler's unused turn-queue input
-after that run.
+The tables above are of the earlier RTL. On this release's RTL (5568f70,
+the last commit that changes RTL) ``make synth`` meets the clock in every
+unit: ``lug_fetch`` by 6 ps, ``lug_cc`` 13, ``lug_path`` 15, ``lug_ctrl`` 22,
+``lug_rx`` 23, ``lug_feedback`` 27, ``lug_sched`` 28, ``lug_work`` 47,
+``lug_deliver`` 51, ``lug_tracker`` 59 and ``lug_framer`` 70. The large
+``lug_top`` meets it by 115 ps with 1,351,782 cells, and two runs on the
+same RTL gave the same figure. The small ``lug_top`` (``make synth
+SYNTH_BUILD=small SYNTH_TOPS=lug_top``) has 907,797 cells and meets it by
+3 ps. Both ``lug_top`` runs end on the tracker's walk to free list path
+above, whose cone synthesis builds differently as the rest of the design
+changes. On that path earlier RTL gave 12 to 135 ps in the large
+``lug_top`` and 60 ps in the small one, while the tracker's own synthesis
+meets it by 59 ps. The small ``lug_top`` netlist of this run passes
+``top_smoke`` in ``make gatesim`` (64 s).
 
-``make pnr`` laid out ten units on the RTL of 283ce0d and ``lug_tracker`` and
-``lug_sched`` on e5f1214. Every unit is routed with no router DRC violation
-and none in the final check, meets setup and hold at WC and BC, and is proved
-equivalent to its RTL.
+``make pnr`` laid out ``lug_work``, ``lug_sched`` and ``lug_feedback`` on
+5568f70, ``lug_tracker`` on e5f1214 and the other seven units on 283ce0d.
+The RTL of those eight units has not changed since their runs. Every unit
+is routed with no router DRC violation and none in the final check, meets
+setup and hold at WC and BC, and is proved equivalent to its RTL.
 
 .. list-table:: Layout of the release RTL, small build (``make pnr``)
    :header-rows: 1
@@ -253,14 +259,14 @@ equivalent to its RTL.
      - 46.1
      - 9.7
    * - ``lug_work``
-     - 283ce0d
-     - 262,017
-     - 193.9
-     - 677.5
-     - 36.6
-     - 10.1
+     - 5568f70
+     - 260,733
+     - 165.2
+     - 655.5
+     - 42.2
+     - 3.9
    * - ``lug_sched``
-     - e5f1214
+     - 5568f70
      - 73,371
      - 449.9
      - 820.3
@@ -302,12 +308,12 @@ equivalent to its RTL.
      - 26.5
      - 4.8
    * - ``lug_feedback``
-     - 283ce0d
-     - 38,964
-     - 124.6
-     - 663.6
-     - 15.4
-     - 11.6
+     - 5568f70
+     - 38,864
+     - 144.2
+     - 656.7
+     - 17.7
+     - 14.4
    * - ``lug_rx``
      - 283ce0d
      - 100,553
@@ -669,6 +675,10 @@ until reset or a write sets it. The test passes by the same rule as in
    * - ``lug_top``, small build, synthesized (902,497 cells), both instances
      - ``top_smoke``
      - pass, 127 s
+   * - ``lug_top``, small build, synthesized (907,797 cells), both
+       instances, RTL of 5568f70
+     - ``top_smoke``
+     - pass, 64 s
 
 A copy of the small synthesized ``lug_cc`` netlist in which the inverter
 driving ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small``
@@ -676,8 +686,8 @@ with 262 errors, so the run does compare the netlist's outputs. The
 ``lug_cc`` rows were run before the congestion controller was split into
 modules and have not been repeated.
 
-The ``lug_top`` row is of the small netlist of the synthesis section, on the
-RTL of eae0ad3, and the netlist of 83fcac6 passed as well (162 s). Every
+The first ``lug_top`` row is of a small netlist on the RTL of eae0ad3, and
+the netlist of 83fcac6 passed as well (162 s). Every
 top-level test checks that each handshake output and ``irq_o`` of both
 instances is known from the power-up reset on, so that run also shows the
 netlist leaving reset with its control outputs known. A copy of each of the

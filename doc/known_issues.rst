@@ -501,3 +501,10 @@ Weaknesses
 - ``trk_ind_decline`` declined 7 offers on seed 1015 (outside the test
   list) against its floor of 10, from the stimulus alone. The floor is a
   property of the seed's traffic, not of the design.
+- The independent tracker testbench cannot see when the tracker drops a
+  retransmit's write-back for a stale generation, so for a commit taken
+  between the acknowledging SACK and the credit of its entry's free it
+  accepts a probe on either that commit's path or the one before. Most
+  commits of freed entries fall in that window (16 of 21 on seed 1007), so
+  the rule that such a commit is not the last transmission is checked on
+  few of them.

@@ -152,10 +152,10 @@ runs them on two more seeds.
 | NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 at 1,024, 2,048 and 4,096 bytes on the large build, 50 to 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.967 to 1.001 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +70 ps in the eleven units on e5f1214, +53 ps in `lug_top` on the earlier 5a792b4 (implementation chapter, Release run) | `make synth` |
-| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (283ce0d, and e5f1214 for `lug_tracker` and `lug_sched`): setup at WC +124 to +460 ps, hold +4.8 ps or more, each routed netlist equivalent | `make pnr` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +70 ps in the eleven units, +115 ps in `lug_top`, on 5568f70 (implementation chapter, Release run) | `make synth` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (`lug_work`, `lug_sched` and `lug_feedback` on 5568f70, `lug_tracker` on e5f1214, the others on 283ce0d, each the unit's present RTL): setup at WC +140 to +460 ps, hold +3.9 ps or more, each routed netlist equivalent | `make pnr` |
 | RTL line and branch coverage | 90% each, every plan cover point | 99.0% of lines, 97.1% of branches, 64 of 64 plan cover points, measured on the RTL before this release's changes and not repeated on it | `make coverage` |
-| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | passed on the RTL before this release's changes, not repeated on it | `make gatesim` |
+| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of 5568f70 (907,797 cells, +3 ps) | `make gatesim` |
 
 The version register reads 1.0. The throughput, latency and goodput figures
 come from a clean-clone run of the test target on 90e60ba, the RTL before
