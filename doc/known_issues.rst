@@ -498,9 +498,11 @@ Weaknesses
   named by seed) depend on how the simulator seeds the testbench, so a
   later testbench change can move their traffic away from the case they
   were added for while they still pass.
-- ``trk_ind_decline`` declined 7 offers on seed 1015 (outside the test
-  list) against its floor of 10, from the stimulus alone. The floor is a
-  property of the seed's traffic, not of the design.
+- Two independent tracker lines miss their own stimulus floors on seeds
+  outside the test list: ``trk_ind_decline`` declined 7 offers on seed 1015
+  against a floor of 10, and ``trk_ind_stale_expiry`` freed 19 entries on
+  seed 1023 against 20. The floors are properties of the seeds' traffic,
+  not of the design.
 - The independent tracker testbench cannot see when the tracker drops a
   retransmit's write-back for a stale generation, so for a commit taken
   between the acknowledging SACK and the credit of its entry's free it
