@@ -360,6 +360,10 @@ module trk_ind_tb;
   int rtx_matched[MaxQps];
   int rtx_racy[MaxQps];
   int rtx_sent_total[MaxQps];
+  int rtx_cum_offers[MaxQps];
+  int rtx_nopath_offers[MaxQps];
+  int rtx_other_offers[MaxQps];
+  int nopath_owed[longint];
   int nacks_sent[MaxQps][5];
   int nacks_applied[MaxQps][5];
   int probes_seen[MaxQps];
@@ -587,6 +591,9 @@ module trk_ind_tb;
     rtx_matched[slot] = 0;
     rtx_racy[slot] = 0;
     rtx_sent_total[slot] = 0;
+    rtx_cum_offers[slot] = 0;
+    rtx_nopath_offers[slot] = 0;
+    rtx_other_offers[slot] = 0;
     for (int r = 0; r < 5; r++) begin
       nacks_sent[slot][r] = 0;
       nacks_applied[slot][r] = 0;
@@ -814,6 +821,9 @@ module trk_ind_tb;
       m_seq[slot] = seth.sack_seq;
       m_mpr[slot] = clamp_tb(seth.mpr_blocks);
       m_imm[slot] = seth.imm_limit;
+    end
+    // a SACK that counts no data packet reflects none it has not already reported
+    if (newest && cc.pkt_count != 0) begin
       exp_rtt[slot].push_back('{now: cycle, base: cc.ts + cc.service_time, ecn: cc.ecn_count,
                               pkts: cc.pkt_count, bp: cc.bp_level});
       if (exp_rtt[slot].size() > 64) void'(exp_rtt[slot].pop_front());
@@ -1034,6 +1044,8 @@ module trk_ind_tb;
         alt_prev.delete(k);
         if (c.no_path && last_alts[slot].size() > 0) alt_cur[k] = last_alts[slot];
         if (c.new_block) blocks[slot].push_back(psn_block_start(c.psn));
+        nopath_owed.delete(k);
+        if (c.no_path) nopath_owed[k] = 1;
         if (!c.no_path) begin
           last_plane[slot] = c.plane;
           last_ev[slot] = c.ev;
@@ -1050,6 +1062,7 @@ module trk_ind_tb;
           pkts[k].rtx_at = cycle;
           if (!c.no_path) pkts[k].unsent = 0;
           if (c.no_path) begin
+            if (pkts[k].live) nopath_owed[k] = nopath_owed.exists(k) ? nopath_owed[k] + 1 : 1;
             if (pkts[k].attempt == int'(c.attempt)) pkts[k].attempt = int'(c.attempt) - 1;
             if (pkts[k].want_attempt <= int'(c.attempt) - 1) pkts[k].want_attempt = int'(c.attempt);
           end else begin
@@ -1661,6 +1674,15 @@ module trk_ind_tb;
       pkts[k].attempt = int'(o.attempt);
     end
     rtx_sent_total[slot]++;
+    // a commit with no path marks its PSN pending again, which owes that PSN one more offer
+    if (o.psn == m_cum[slot]) begin
+      rtx_cum_offers[slot]++;
+    end else if (nopath_owed.exists(k) && nopath_owed[k] > 0) begin
+      nopath_owed[k]--;
+      rtx_nopath_offers[slot]++;
+    end else begin
+      rtx_other_offers[slot]++;
+    end
     offer_order.push_back(o.psn);
     // a QP is held out of the retransmit queue while its path gate is closed or a
     // resource backoff round runs; an offer built before may still wait at the port
@@ -1922,6 +1944,9 @@ module trk_ind_tb;
     int slot;
     bit found;
     slot = slot_of[int'(a.qp)];
+    if (int'(a.qp) == trace_qp)
+      $display("%0d ack bytes %0d pkts %0d rtt %0d refl %0d path %0d", cycle, a.acked_bytes,
+               a.pkt_count, a.rtt_valid, a.refl_valid, a.refl_path);
     acked_bytes_seen[slot] += a.acked_bytes;
     // bytes past a SACK's show its row operation issued, bytes that cover its own
     // show its job's block operations done
@@ -1941,6 +1966,8 @@ module trk_ind_tb;
            acked_bytes_seen[slot],
            acked_bytes_model[slot]
            ));
+    if ((a.rtt_valid || a.refl_valid) && a.pkt_count == 0)
+      fail($sformatf("ack: qp %0d RTT or reflected path from a SACK that counts no packet", a.qp));
     if (check_refl && a.rtt_valid && !a.refl_valid)
       fail($sformatf("ack: qp %0d RTT report of a newest SACK without its reflected path", a.qp));
     if (check_refl && a.refl_valid) begin
@@ -2395,18 +2422,22 @@ module trk_ind_tb;
       if (int'(hdr.qp) == trace_qp) begin
         seth_t t_seth;
         neth_t t_neth;
+        cc_state_t t_cc;
         t_seth = hdr.ext[ExtHdrW-1-:$bits(seth_t)];
         t_neth = hdr.ext[ExtHdrW-1-:$bits(neth_t)];
+        t_cc = hdr.ext[$bits(cc_state_t)-1:0];
         if (hdr.opcode == OpSack)
           $display(
-              "%0d sack cum %0d placed %0d base %0d mask %h mpr %0d seq %0d",
+              "%0d sack cum %0d placed %0d base %0d mask %h mpr %0d seq %0d pkts %0d path %0d",
               cycle,
               t_seth.cum_ack,
               t_seth.placed_psn,
               t_seth.bitmap_base,
               t_seth.bitmap,
               t_seth.mpr_blocks,
-              t_seth.sack_seq
+              t_seth.sack_seq,
+              t_cc.pkt_count,
+              t_cc.path
           );
         else
           $display(
@@ -2728,7 +2759,7 @@ module trk_ind_tb;
              acked_bytes_model[s]
              ));
       if (check_refl && refl_newest[s] > 0 && refl_seen[s] == 0)
-        fail($sformatf("ack: qp %0d applied %0d newest SACKs and reported no reflected path",
+        fail($sformatf("ack: qp %0d applied %0d newest SACKs that count packets and reported no reflected path",
                        qp_of[s], refl_newest[s]));
       if (!tracker_closed[s] && (trims_seen[s] > trims_expected[s] + trims_maybe[s] ||
                                  trims_seen[s] < trims_expected[s] - trims_racy[s]))
@@ -2899,7 +2930,8 @@ module trk_ind_tb;
     end
     tick = int'(glb.tick_cycles == 0 ? 1 : glb.tick_cycles);
     interval = ack_timeout_ticks;
-    $display("trk_ind: %0d probes, %0d offers before the error", probes_seen[0], rtx_sent_total[0]);
+    $display("trk_ind: %0d probes, %0d offers before the error, %0d of the cumulative ack PSN, %0d after commits with no path",
+             probes_seen[0], rtx_sent_total[0], rtx_cum_offers[0], rtx_nopath_offers[0]);
     for (int i = 0; i < probe_times[0].size(); i++) begin
       if (i > 0) begin
         longint gap;
@@ -2923,12 +2955,18 @@ module trk_ind_tb;
       fail($sformatf(
            "dead peer: %0d probes before ErrRetryExc, retry limit %0d", probes_seen[0], retry_limit
            ));
-    if (rtx_sent_total[0] != (gate_hold ? 0 : retry_limit))
+    if (gate_hold ? rtx_sent_total[0] != 0 : rtx_cum_offers[0] != retry_limit)
       fail($sformatf(
-           "dead peer: %0d offers before ErrRetryExc, retry limit %0d, path gate %s",
+           "dead peer: %0d offers of the cumulative ack PSN (%0d in all) before ErrRetryExc, retry limit %0d, path gate %s",
+           rtx_cum_offers[0],
            rtx_sent_total[0],
            retry_limit,
            gate_hold ? "closed" : "open"
+           ));
+    if (rtx_other_offers[0] != 0)
+      fail($sformatf(
+           "dead peer: %0d offers of PSNs past the cumulative ack not owed to a commit with no path",
+           rtx_other_offers[0]
            ));
     r_silent[0] = 0;
     drain(100_000);
