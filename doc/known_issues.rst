@@ -20,9 +20,10 @@ Targets
        warm-up, with 64 QPs each way whose profiles spray 64 entropy values
        over every plane, host memory at 510 cycles, the timer defaults
        (interface chapter, Timer defaults) and 32 KB posted per QP.
-       ``top_throughput_4096`` (seed 12) measures 0.999 a to b and 1.000 b to
-       a, control frames 1.7% each way, and ``top_throughput_1024`` (seed 13)
-       measures 0.997 and 0.998, control 2.3% each way. Neither counted an
+       ``top_throughput_4096`` (seed 12) measures 0.9995 a to b and 0.9993 b
+       to a, control frames 1.8% each way, and ``top_throughput_1024`` (seed
+       13) measures 0.997 and 0.998, control 2.4% each way, in a clean-clone
+       run of CI on this release's RTL (2f78a97). Neither counted an
        internal drop, and the probe found under 0.1% of commit slots empty,
        so neither the has-work gate nor the window gate limits the rate.
        With two 4 KB messages posted per QP, 1,024 bytes measured 0.945 each
@@ -30,11 +31,11 @@ Targets
        which a message's own transmission and its completion take up. Of the
        seeds of ``make perf``, seeds 23 and 33 at 1,024 bytes measure 0.998
        and 0.997 in the worse direction, control 2.3%, and seeds 22 and 32 at
-       4,096 bytes 0.999 each, control 1.7%, all passing on the final RTL
-       (``make perf``).
+       4,096 bytes 0.999 each, control 1.7%, all passing on the RTL before
+       this release's changes (``make perf``, not repeated on it).
    * - throughput within 3% of the plane rate at 4,096 bytes, small build
      - met: ``top_throughput_4096_small`` (seed 25, ``make test``) measures
-       0.998 a to b and 1.000 b to a, control 1.7% each way, with the
+       0.9996 a to b and 0.9990 b to a, control 1.7% and 1.6%, with the
        payload buffer at 64 KB. The payload fetch chapter (Payload buffer)
        gives the account at 32 KB, where the line credits limited it.
    * - end check of the throughput tests
@@ -50,11 +51,11 @@ Targets
        and was not rerun.
    * - throughput within 3% of the plane rate at 256 bytes
      - met with the reads paced: ``top_throughput_256`` (seed 14, ``make
-       test``) measures 0.992 a to b and 0.991 b to a over 40,000 cycles,
-       control frames 2.6% each way, no internal drop, in the clean-clone
-       run on the final RTL. Seeds 24 and 34 (``make perf``, final RTL)
-       measure 0.992 and 0.991 in the worse direction, control 2.6%, and
-       pass. Before the pacing it measured
+       test``) measures 0.9905 a to b and 0.9925 b to a over 40,000 cycles,
+       control frames 2.5% and 2.4%, no internal drop, in the clean-clone
+       run of CI on this release's RTL. Seeds 24 and 34 (``make perf``, on
+       the RTL before this release's changes) measured 0.992 and 0.991 in
+       the worse direction, control 2.6%, and passed. Before the pacing it measured
        0.936 and 0.931. The cause was the host
        returning reads out of order: the fetch unit issued bursts faster
        than the read data channel returns them, the memory model picks among
@@ -78,18 +79,19 @@ Targets
        it.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
      - met at the timer defaults (interface chapter, Timer defaults), which
-       both traffic tests use: 0.969, 0.914, 0.948, 1.014 and 0.964
+       both traffic tests use: 1.001, 0.967, 0.984, 0.992 and 1.000
        (``top_lossy``, ``top_lossy_2`` to ``_5``, seeds 8 and 81 to 84,
-       ``make test``, clean-clone run on the final RTL), each window of
+       ``make test``, clean-clone run of CI on this release's RTL), each window of
        80,000 cycles starting 34,000 cycles after its phase begins, with no
-       retransmission in the lossless window. On the RTL before the path
-       manager's time register and the probe answer the same seeds gave
-       0.978, 0.963, 0.943, 0.964 and 0.958. The figures moved by up to 5
-       points both ways, and seed 83 now counts more bytes in its lossy
-       window than in its lossless one. The bytes held behind holes at the
-       two ends of each window were not printed, so the edge effect below
-       was not measured for these runs, and the worst seed (81) is 1.4
-       points above the target.
+       retransmission in the lossless window. The RTL before this release's
+       changes gave 0.969, 0.914, 0.948, 1.014 and 0.964 on the same seeds,
+       and the RTL before the path manager's time register and the probe
+       answer 0.978, 0.963, 0.943, 0.964 and 0.958. The figures move by up
+       to 5 points both ways between RTL versions, and seeds 8 and 84 now
+       count as many bytes in their lossy windows as in their lossless ones.
+       The bytes held behind holes at the two ends of each window were not
+       printed, so the edge effect below was not measured for these runs.
+       The worst seed (81) is 6.7 points above the target.
        The goodput counts the bytes below the cumulative acks, and a drop
        holds its QP's cumulative ack for the per-packet timeout, a SACK
        interval and a round trip (about 16,600 cycles), so a window that
@@ -109,32 +111,24 @@ Targets
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - met in the synthesis estimate of the large build (``make synth``) for
-       every unit and ``lug_top``: ``lug_fetch`` by 6 ps, ``lug_ctrl`` 10,
-       ``lug_sched`` 12, ``lug_cc`` 13, ``lug_path`` 15, ``lug_rx`` 23,
-       ``lug_deliver`` 41, ``lug_feedback`` 50, ``lug_work`` 57,
-       ``lug_framer`` 67, ``lug_tracker`` 80 and ``lug_top`` 67, on the
-       final RTL. Synthesis
-       spends spare time on area, so these figures stay close to zero. The
-       small build's ``lug_top``, synthesized for the gate-level run, meets
-       by 60 ps. The flat netlists' figures move with changes in units
-       their worst paths do not cross (135, 12 and 67 ps for the large
-       ``lug_top`` on the last three RTL versions), because synthesis
-       restructures the deepest cones, such as the tracker's 45-cell path
-       from its walk job queue to its free list, differently each time
-       (implementation chapter, Synthesis). It missed by 19 ps on a path from the time counter of
-       ``lug_ctrl`` through the service time subtraction of ``lug_path``,
-       until ``lug_path`` registered the time at its port (implementation
-       chapter, Synthesis). After layout of the small build, setup at WC is
-       met by 138 ps (``lug_tracker``) to 480 ps (``lug_sched``) in every
-       unit (``make pnr``).
-
-Tests
------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
+       every unit and ``lug_top`` on this release's RTL (5568f70):
+       ``lug_fetch`` by 6 ps, ``lug_cc`` 13, ``lug_path`` 15, ``lug_ctrl``
+       22, ``lug_rx`` 23, ``lug_feedback`` 27, ``lug_sched`` 28, ``lug_work``
+       47, ``lug_deliver`` 51, ``lug_tracker`` 59, ``lug_framer`` 70 and
+       ``lug_top`` 115. Synthesis spends spare time on area, so these figures
+       stay close to zero. The small build's ``lug_top``, synthesized for the
+       gate-level run, meets by 3 ps. The flat netlists' figures move with
+       changes in units their worst paths do not cross (135, 12, 67, 53 and
+       115 ps for the large ``lug_top`` on its last five RTL versions, and
+       46, 60 and 3 ps for the small one on its last three), because synthesis restructures the deepest
+       cones, such as the tracker's 45-cell path from its walk job queue to
+       its free list on which both ``lug_top`` runs of this release end,
+       differently each time (implementation chapter, Synthesis). It missed
+       by 19 ps on a path from the time counter of ``lug_ctrl`` through the
+       service time subtraction of ``lug_path``, until ``lug_path``
+       registered the time at its port (implementation chapter, Synthesis).
+       After layout of the small build, setup at WC is met by 140 ps
+       (``lug_rx``) to 460 ps (``lug_ctrl``) in every unit (``make pnr``).
    * - test
      - state and reason
    * - ``top_last_report_lost``
@@ -176,13 +170,13 @@ Tests
 Sign-off targets
 ----------------
 
-The rows of this section give runs on the RTL before this release's changes,
-where they say "the final RTL". On the release RTL, ``make synth`` of the
-units, ``make pnr`` of every unit, ``make formal``, ``make lint``, ``make elab``
-and ``make mutants`` (31 rows killed, m06 waived) were run and pass
-(implementation chapter, Release run). ``make coverage`` and ``make gatesim``
-were not repeated. Row m30 of the mutant table left it because its line is gone, and
-row m37, drawn in its place, is killed by ``path_random``.
+The rows of this section give runs on this release's RTL (5568f70, the last
+commit that changes RTL). A clean-clone run of CI with an empty HOME on
+2f78a97 passed ``make lint``, ``make test`` (503 passed, the four
+``known_issue`` lines failing as listed above), ``make elab``, ``make
+mutants``, ``make formal`` and ``make coverage``. Row m30 of the mutant
+table left it because its line is gone, and row m37, drawn in its place,
+is killed by ``path_random``.
 
 .. list-table::
    :header-rows: 1
@@ -192,11 +186,11 @@ row m37, drawn in its place, is killed by ``path_random``.
      - state and reason
    * - ``make coverage``
      - met, in CI. The selection (``COVERAGE_TESTS``: the unit lines of the
-       design's units and 28 top-level lines) gives 99.0% of lines, 97.1% of
+       design's units and 28 top-level lines) gives 99.2% of lines, 97.2% of
        branches, the control interface's branches at 99.2% and all 64 plan
-       cover points, from 250 runs that all passed, in 26.2 minutes on 8
-       jobs (125.1 processor-minutes) of a clean-clone run of CI on the final
-       RTL. The long stress, throughput and lossy lines, ``top_random_init``
+       cover points, from 304 runs that all passed, in 17.2 minutes on 8
+       jobs (94.4 processor-minutes) of the clean-clone run of CI on
+       2f78a97. The long stress, throughput and lossy lines, ``top_random_init``
        and the independent testbenches are not in the selection (test plan,
        Test selection and measured figures).
    * - ``make formal``
@@ -212,7 +206,7 @@ row m37, drawn in its place, is killed by ``path_random``.
        checked only in simulation.
    * - ``make mutants``
      - in CI: 31 rows killed and one waived (m06, with its reason in the
-       table), in a clean-clone run on the final RTL. Rows m35 and m36 are the
+       table), in the clean-clone run of CI on 2f78a97. Rows m35 and m36 are the
        two faults the work engine's unit tests were known to miss: m35 is
        killed by ``work_late_placed_s2`` (the completion side's assertion)
        and m36 by ``work_first_cq``. Both were added by hand, not drawn by
@@ -232,26 +226,27 @@ row m37, drawn in its place, is killed by ``path_random``.
        (protocol models chapter). The pipeline model and the deliberate
        mutations ran in the same run (see the chapter's Measured run). The
        model checker is installed from Debian's packages, and ``make
-       model`` is not part of CI.
+       model`` is not part of CI. It was not run again for this release,
+       whose changes are in the RTL and the testbenches.
    * - ``make pnr``
      - met. Every unit of the small build routes with no router violation and
        none in the final design rule check, meets setup and hold at WC and BC,
-       and is proved equivalent to its RTL (``make pnr PNR_UNITS=all``, and
-       runs of their own for ``lug_path``, ``lug_deliver`` and
-       ``lug_feedback`` on the final RTL, implementation chapter, Layout).
-       Setup at WC is met by 138 ps (``lug_tracker``) to 480 ps
-       (``lug_sched``), and hold by 1.1 ps or more, the smallest being
-       ``now_i`` to its register in ``lug_feedback`` at WC. The design rules
-       are checked by the router's own checker only. No DRC of the merged GDS
-       and no LVS were run, and the platform's SRAM macros have empty GDS.
+       and is proved equivalent to its RTL: ``lug_work``, ``lug_sched`` and
+       ``lug_feedback`` laid out on 5568f70, ``lug_tracker`` on e5f1214 and
+       the other seven on 283ce0d, whose RTL of those units is the present
+       one (implementation chapter, Release run). Setup at WC is met by 140
+       ps (``lug_rx``) to 460 ps (``lug_ctrl``), and hold by 3.9 ps or more,
+       the smallest being ``lug_work`` at BC. The design rules are checked
+       by the router's own checker only. No DRC of the merged GDS and no LVS
+       were run, and the platform's SRAM macros have empty GDS.
    * - gate-level run of the synthesized netlist from X
      - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
-       synthesized small ``lug_top`` of the final RTL, with every handshake
-       output and ``irq_o`` known from the power-up reset on. A copy of the
-       netlist with ``irq_o`` driven X fails the check. The testbench's probes
-       of the RTL hierarchy (drain monitors and the slot account) are left out
-       of gate-level runs (``LUG_TB_NETLIST``), so a plane-down or throughput
-       test is not valid there.
+       synthesized small ``lug_top`` of 5568f70 (907,797 cells), with every
+       handshake output and ``irq_o`` known from the power-up reset on. On
+       earlier RTL a copy of the netlist with ``irq_o`` driven X failed the
+       check. The testbench's probes of the RTL hierarchy (drain monitors and
+       the slot account) are left out of gate-level runs (``LUG_TB_NETLIST``),
+       so a plane-down or throughput test is not valid there.
    * - equivalence of every routed netlist
      - met: proved for the routed netlist of every unit of the layout table
        (implementation chapter), ``lug_rx``'s included, in the same ``make

@@ -689,8 +689,9 @@ not selected, because the unit lines of those units already run. ``make
 coverage COVERAGE_TESTS=. COVERAGE_SKIP=`` runs every line.
 
 The figures below come from one ``make coverage`` run of the selection, in
-a clean-clone run of CI on an 8-core machine on the final RTL: 250 runs,
-all passed, with the two lines marked ``known_issue`` not run.
+a clean-clone run of CI on an 8-core machine on this release's RTL
+(2f78a97): 304 runs, all passed, with the four lines marked
+``known_issue`` not run.
 
 .. list-table::
    :header-rows: 1
@@ -698,17 +699,17 @@ all passed, with the two lines marked ``known_issue`` not run.
    * - measure
      - figure
    * - lines
-     - 99.0% (4,250 of 4,291)
+     - 99.2% (4,326 of 4,362)
    * - branches
-     - 97.1% (2,882 of 2,967)
+     - 97.2% (2,939 of 3,024)
    * - control interface branches
-     - 99.2% (252 of 254)
+     - 99.2% (262 of 264)
    * - plan cover points
      - 64 of 64
    * - wall time
-     - 26.2 minutes on 8 jobs
+     - 17.2 minutes on 8 jobs
    * - processor time
-     - 125.1 minutes
+     - 94.4 minutes
 
 Every unit is above 94% of branches. The lowest are the receive parser
 (94.5%) and the path manager (95.5%). The C++ of a top-level model takes

@@ -146,22 +146,20 @@ runs them on two more seeds.
 |---|---|---|---|
 | aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles, reads of both AXI4 masters answered after 510 cycles and writes after 20 | 0.97, control frames at most 3% | 0.9995 (a to b), 0.9993 (b to a), control 1.8% | `make test` (`top_throughput_4096`) |
 | same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.998, control 2.4% | `make test` (`top_throughput_1024`) |
-| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.992, 0.992, control 2.5% | `make test` (`top_throughput_256`) |
-| same at 256 bytes, write responses of the descriptor master at 510 cycles; of both masters at 100; of both at 510 | 0.97, control at most 3% | 0.989 to 0.992 in the worse direction, control 2.5% | `make test` (`top_throughput_256_desc_write_510`, `_write_100`, `_write_510`) |
+| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.9905, 0.9925, control 2.5% | `make test` (`top_throughput_256`) |
+| same at 256 bytes, write responses of the descriptor master at 510 cycles; of both masters at 100; of both at 510 | 0.97, control at most 3% | 0.9905 to 0.9915 in the worse direction, control 2.5% | `make test` (`top_throughput_256_desc_write_510`, `_write_100`, `_write_510`) |
 | small build, 4,096, 1,024 and 256 bytes, as above | 0.97, control at most 3% | 0.999, 0.997, 0.992 in the worse direction, control 1.7%, 2.4%, 2.5% | `make test` (`top_throughput_4096_small`, `_1024_small`, `_256_small`) |
 | NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 at 1,024, 2,048 and 4,096 bytes on the large build, 50 to 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.967 to 1.001 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
 | worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +70 ps in the eleven units, +115 ps in `lug_top`, on 5568f70 (implementation chapter, Release run) | `make synth` |
 | layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (`lug_work`, `lug_sched` and `lug_feedback` on 5568f70, `lug_tracker` on e5f1214, the others on 283ce0d, each the unit's present RTL): setup at WC +140 to +460 ps, hold +3.9 ps or more, each routed netlist equivalent | `make pnr` |
-| RTL line and branch coverage | 90% each, every plan cover point | 99.0% of lines, 97.1% of branches, 64 of 64 plan cover points, measured on the RTL before this release's changes and not repeated on it | `make coverage` |
+| RTL line and branch coverage | 90% each, every plan cover point | 99.2% of lines, 97.2% of branches, 64 of 64 plan cover points | `make coverage` |
 | synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of 5568f70 (907,797 cells, +3 ps) | `make gatesim` |
 
-The version register reads 1.0. The throughput, latency and goodput figures
-come from a clean-clone run of the test target on 90e60ba, the RTL before
-the scheduler's done-queue yield, which changes only when a held turn yields.
-Every figure of the table meets its target. The coverage and gate-level
-runs were not repeated on this release's RTL, and the design rules of
-the layouts are checked by the router's own checker only. These and every
-other open item are in the known-issues list, which holds no known data
-corruption or hang.
+The version register reads 1.0. The throughput, latency, goodput and
+coverage figures come from a clean-clone run of CI on 2f78a97, whose RTL is
+this release's. Every figure of the table meets its target. The design
+rules of the layouts are checked by the router's own checker only. This
+and every other open item are in the known-issues list, which holds no
+known data corruption or hang.
