@@ -129,6 +129,14 @@ Targets
        registered the time at its port (implementation chapter, Synthesis).
        After layout of the small build, setup at WC is met by 140 ps
        (``lug_rx``) to 460 ps (``lug_ctrl``) in every unit (``make pnr``).
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - test
      - state and reason
    * - ``top_last_report_lost``
