@@ -160,12 +160,12 @@ above the highest PSN received so far.
 When a new packet lands in the block just below the edge, the QP holds fewer
 than its maximum MPR, and the pool has more free blocks than
 ``glb_i.mpr_reserve_blocks``, the MPR grows by one and the edge moves with
-it. An idle sweep, enabled by a nonzero ``glb_i.mpr_idle_ticks``, visits one
-QP per free issue slot, and at least every sixteenth slot under load; a live
-QP with no data packet for that many ticks of ``glb_i.tick_cycles`` cycles
-drops to MPR 1, and when nothing is received at or above its cumulative ack
-it also releases its whole run and clears its pending bits. Each MPR change
-is reported at once.
+it. An idle sweep, enabled by a nonzero ``glb_i.mpr_idle_ticks``, visits the
+next QP in every issue slot that no other operation takes, and is forced once
+fifteen data headers have issued since its last visit. A live QP with no data
+packet for that many ticks of ``glb_i.tick_cycles`` cycles drops to MPR 1, and
+when nothing is received at or above its cumulative ack it also releases its
+whole run and clears its pending bits. Each MPR change is reported at once.
 
 Pipeline
 --------
@@ -722,8 +722,22 @@ Known limits
 - While the work engine does not take a completion, no mark of any QP is
   applied. After 256 marks the pipeline stops taking data headers, and the
   receive parser then drops them.
-- The idle sweep reaches each QP once every ``2 * NumQp`` cycles at best, and
-  ticks are 16 bits wide, so a QP idle for more than 65,536 ticks may be seen
+- A pass of the idle sweep over every QP takes ``2 * NumQp`` cycles when no
+  header is waiting (8,192 cycles in the large build, 512 in the small one).
+  Under a steady header stream the sweep is forced only in every sixteenth
+  slot, and a pass takes at least ``32 * NumQp`` cycles (131,072 in the large
+  build, 8,192 in the small one), longer when snapshots, QP events or
+  configuration requests take slots as well. At the reset ``tick_cycles`` of
+  425, the loaded pass of the large build is about 308 ticks, nearly five
+  times the reset ``mpr_idle_ticks`` of 64, and that of the small build about
+  19 ticks. A QP is checked for idleness only when the sweep reaches it, so
+  the drop to MPR 1 and the release of the run can come up to one pass after
+  the idle time has run out. In the large build under load with the reset
+  settings, the sweep acts on an idle QP between 64 and about 372 ticks after
+  its last data packet, and idle QPs give their blocks back most slowly when
+  the pool is busiest. These figures follow from the issue rules and have not been
+  measured by any test.
+- Ticks are 16 bits wide, so a QP idle for more than 65,536 ticks may be seen
   as busy until the count wraps again.
 - ``ArrMprChg`` carries the cumulative ack; the feedback engine reads the new
   MPR from a snapshot.
