@@ -642,6 +642,7 @@ module top_tb;
   `include "top_recovery_tests.svh"
   `include "top_steer_tests.svh"
   `include "top_perf_tests.svh"
+  `include "top_sack_latency_tests.svh"
   `include "top_port_state_tests.svh"
   `include "top_port_flow_tests.svh"
   `include "top_port_reuse_tests.svh"

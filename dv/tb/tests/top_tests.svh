@@ -58,6 +58,7 @@ task automatic run_test(string name);
       if (!found) run_mixed_test(name, found);
       if (!found) run_recovery_test(name, found);
       if (!found) run_steer_test(name, found);
+      if (!found) run_sack_latency_test(name, found);
       if (!found) run_port_state_test(name, found);
       if (!found) run_port_flow_test(name, found);
       if (!found) run_port_reuse_test(name, found);
