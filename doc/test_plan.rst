@@ -366,6 +366,17 @@ Directed cases
        reported again within the interface's bound of SACKs, and no PSN that
        reached the responder is sent again, at the reset coalescing settings
      - ``top_sack_lost_rerun``
+   * - 32 QPs from a to b, each kept at six Writes of 1 to 16,384 bytes at a
+       random MTU for 60,000 cycles over 16 entropy values on every plane,
+       without loss, at the reset tick and SACK coalescing and the context's
+       timer defaults of the build. Each PSN is timed from its first beat at
+       b's receive port to the first SACK leaving b whose cumulative ack or
+       bitmask reports it, which must come within the coalescing timeout
+       plus 850 cycles (2 us). No PSN may leave a twice, no probe may be
+       sent, and the tracker's statistics rows must count no timeout. Both
+       builds, two seeds each.
+     - ``top_sack_latency``, ``top_sack_latency_2``,
+       ``top_sack_latency_large``, ``top_sack_latency_large_2``
    * - the path manager's reflected-path scoring (raise by the capped
        weight, clean reports, the SKIP test against the QP's mean with the
        plane minimum, the decay per set number of SACKs) against the
