@@ -448,6 +448,11 @@ Directed cases
        error, reset and made ready again in three timings: no SACK before the
        ready, and the SACKs after it numbered from 0 with the new fields
      - ``top_sack_after_reset``
+   * - the 256-byte throughput run with 48 QPs (24 on the small build), so
+       that a QP's 16-packet count comes within one coalescing timeout and
+       sets the SACK rate. Each direction must stay busy at least 97% of the
+       time with control frames at most 3% of the wire.
+     - ``top_throughput_256_qps48``, ``top_throughput_256_qps24_small``
    * - QP context rows written to a ready QP on unit 0, units 1 to 10 and
        broadcast: each refused with the error bit, every row unchanged, and
        the frames keep the destination, peer and MTU of the ready
