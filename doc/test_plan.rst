@@ -448,6 +448,27 @@ Directed cases
        error, reset and made ready again in three timings: no SACK before the
        ready, and the SACKs after it numbered from 0 with the new fields
      - ``top_sack_after_reset``
+   * - a change after a SACK that raced the coalescing timer of an earlier
+       change, at the reset coalescing settings on both builds. A one-packet
+       Write starts the timer, and before it falls due a SACK reports every
+       PSN, sent either by the 16-packet count of a second Write whose 16th
+       packet the fabric holds until half the timeout has passed, or at once
+       for a copy of the first packet sent through the fabric again. Four
+       packets held until that SACK has left b then arrive. Each PSN must be
+       reported within the timeout plus 850 cycles of its first beat at b's
+       receive plane, and the four no earlier than one timeout after their
+       first change. In the count case that change is taken as the earlier
+       of the first arrival of the four and the count SACK's first beat,
+       because the placements the count SACK reported move the
+       placed-through PSN after it. The test fails unless the first SACK
+       after the first arrival left within one timeout and is the count SACK
+       (16 packets or more) or follows the duplicate.
+     - ``top_sack_count_race``, ``top_sack_count_race_large``,
+       ``top_sack_dup_race``, ``top_sack_dup_race_large``
+   * - the count case with the count packet held until one, two, four, six
+       and seven eighths of the timeout after the first arrival, a fresh QP
+       each, with the worst report of each offset printed
+     - ``top_sack_race_sweep``, ``top_sack_race_sweep_large``
    * - the 256-byte throughput run with 48 QPs (24 on the small build), so
        that a QP's 16-packet count comes within one coalescing timeout and
        sets the SACK rate. Each direction must stay busy at least 97% of the

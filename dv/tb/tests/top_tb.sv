@@ -635,6 +635,7 @@ module top_tb;
 
   `include "top_tests.svh"
   `include "top_loss_tests.svh"
+  `include "top_sack_race_tests.svh"
   `include "top_review_tests.svh"
   `include "top_cover_tests.svh"
   `include "top_vcov_tests.svh"

@@ -52,6 +52,7 @@ task automatic run_test(string name);
     default: begin
       bit found;
       run_loss_test(name, found);
+      if (!found) run_sack_race_test(name, found);
       if (!found) run_review_test(name, found);
       if (!found) run_cover_test(name, found);
       if (!found) run_vcov_test(name, found);
