@@ -976,6 +976,21 @@ including those of the read's cycle. Outputs see random backpressure.
        two ticks, then a stale one and eight for the retransmits, with 64-cycle
        ticks; every offer must keep the resource NACK bound of `Port timing`_,
        no offer may come without a NACK, and the stale NACK must be dropped
+   * - ``tracker_rnr_pkt_timer``, ``tracker_rnr_ratio``
+     - one round of the same eight resource NACKs with 425-cycle ticks, an
+       ACK timeout of 16 ticks and a per-packet timeout of 28, with the
+       per-packet timer on and off; every offer must keep the resource NACK
+       bound, and the round ends inside the first ACK timeout
+   * - ``tracker_rnr_pkt_timer_far``
+     - both rounds of ``tracker_resource_backoff`` with the per-packet timer
+       on and a per-packet timeout of 1,000 ticks, several wheel turns
+   * - ``tracker_ack_restart``
+     - an ACK expiry, then a SACK that makes progress four ticks later, then a
+       second expiry, a SACK that leaves the QP idle and a data commit four
+       ticks after the expiry, with 425-cycle ticks and an ACK timeout *A* of
+       16; the probe after the SACK and after the commit must each leave more
+       than (*A* - 1) *T* and at most (*A* + 1) *T* cycles after the port took
+       the header or command
    * - ``tracker_ack_race``
      - 60 SACKs that each move the cumulative ack by one, sent from 8 cycles
        before to 7 after the ACK deadline of the one before; a probe that

@@ -40,6 +40,7 @@ module tb_lug_tracker;
   int tick_cycles;
   int retry_limit;
   int rnr_limit;
+  int rnr_rounds;
   int mpr_max;
   int shrink_at;
   int reset_at;
@@ -323,6 +324,11 @@ module tb_lug_tracker;
   longint rnr_offer_at[$];
   int rnr_offers;
   longint rnr_late_max;
+
+  // last SACK, data commit and probe of QP 0 taken by the ports
+  longint sack_at = -1;
+  longint data_at = -1;
+  longint probe_at = -1;
 
   // ACK expiries that race a SACK of QP 0 making progress
   bit race_on = 1'b0;
@@ -998,6 +1004,33 @@ module tb_lug_tracker;
     rnr_offers++;
   endtask
 
+  // next probe of QP 0, or -1 at the cycle limit
+  task automatic next_probe(longint limit, output longint at);
+    int seen;
+    seen = probes;
+    while (probes == seen && cycle < limit) @(posedge clk);
+    at = (probes == seen) ? -1 : probe_at;
+  endtask
+
+  // An ACK timer armed by a SACK or a data commit expires at the tick of the arm plus
+  // the context's timeout, so its probe leaves more than T - 1 ticks after the port
+  // took the header or command. The upper check allows one tick for the tick of the
+  // arm and the wheel's walk on a quiet unit.
+  task automatic check_ack_restart(string what, longint from, longint at);
+    longint low;
+    longint high;
+    low = longint'(ack_timeout - 1) * longint'(tick_cycles);
+    high = longint'(ack_timeout + 1) * longint'(tick_cycles);
+    if (at < 0) begin
+      fail($sformatf("no probe after the %s", what));
+    end else if (at - from <= low || at - from > high) begin
+      fail($sformatf("probe %0d cycles after the %s, expected more than %0d and at most %0d",
+                     at - from, what, low, high));
+    end else begin
+      $display("probe %0d cycles after the %s", at - from, what);
+    end
+  endtask
+
   // A probe of an ACK expiry that issued before a SACK making progress leaves at most
   // 16 cycles after the port took the SACK, plus the SACK's wait at the input beyond
   // 8 cycles, while the control output is ready.
@@ -1158,6 +1191,7 @@ module tb_lug_tracker;
       int q = int'(ctrl.qp);
       if (ctrl.kind != CtrlRprobe) fail("control request other than a reliability probe");
       probes++;
+      if (q == 0) probe_at = cycle;
       if (stale_reply && q == 0) begin
         inject_q.push_back(make_sack_at(0, 'h2C0, 'h2C0, 'h280, '1, stale_seq, 4, 64));
         stale_seq++;
@@ -1191,6 +1225,8 @@ module tb_lug_tracker;
       ack_log.push_back(ack);
     end
 
+    if (cmd_valid && cmd_ready && cmd.kind == CmdData && int'(cmd.qp) == 0) data_at = cycle;
+
     // path of each entry's latest transmission
     if (cmd_valid && cmd_ready && (cmd.kind == CmdData || cmd.kind == CmdRtx && !cmd.no_path)) begin
       s_path[int'(cmd.qp)][int'(cmd.psn)] = int'(cmd.path);
@@ -1217,6 +1253,7 @@ module tb_lug_tracker;
     if (hdr_valid && hdr_ready && hdr.opcode == OpSack) begin
       note_sack(hdr);
       sacks_taken++;
+      if (int'(hdr.qp) == 0) sack_at = cycle;
     end
     if (hdr_valid && hdr_ready && hdr.opcode == OpNack) begin
       neth_t neth;
@@ -1625,6 +1662,7 @@ module tb_lug_tracker;
     tick_cycles = plusarg_int("tick_cycles", 16);
     retry_limit = plusarg_int("retry_limit", 7);
     rnr_limit = plusarg_int("rnr_limit", 8);
+    rnr_rounds = plusarg_int("rnr_rounds", 2);
     mpr_max = plusarg_int("mpr_max", 4);
     shrink_at = plusarg_int("shrink_at", 0);
     reset_at = plusarg_int("reset_at", 0);
@@ -2467,6 +2505,9 @@ module tb_lug_tracker;
     end else if (test_name == "resource_backoff") begin
       // resource NACKs of eight PSNs, four in one cycle and four spread over two ticks,
       // then again for the retransmits, with a stale NACK first
+      // One round (rnr_rounds=1) ends inside the first ACK timeout when it is four
+      // backoffs long, because the expiry's retransmit of PSN 0 would come with no
+      // NACK waiting.
       send_quiet(8, 1'b1);
       rnr_check = 1'b1;
       rnr_late_max = -1_000_000;
@@ -2478,17 +2519,21 @@ module tb_lug_tracker;
       while ((rnr_offers < 8 || rtx_q.size() != 0 || cmd_q.size() != 0 || cmd_valid) &&
              cycle < 100_000)
         @(posedge clk);
-      repeat (30) @(posedge clk);
-      inject_q.push_back(make_nack(0, 0, NackResource, 0));
-      repeat (5 * tick_cycles) @(posedge clk);
-      for (int p = 7; p >= 0; p--) begin
-        inject_q.push_back(make_nack(0, p, NackResource, 1));
-        repeat (1 + 3 * p) @(posedge clk);
+      if (rnr_rounds > 1) begin
+        repeat (30) @(posedge clk);
+        inject_q.push_back(make_nack(0, 0, NackResource, 0));
+        repeat (5 * tick_cycles) @(posedge clk);
+        for (int p = 7; p >= 0; p--) begin
+          inject_q.push_back(make_nack(0, p, NackResource, 1));
+          repeat (1 + 3 * p) @(posedge clk);
+        end
+        while (rnr_offers < 16 && cycle < 100_000) @(posedge clk);
       end
-      while (rnr_offers < 16 && cycle < 100_000) @(posedge clk);
       repeat ((ack_timeout / 4 + 4) * tick_cycles) @(posedge clk);
       rnr_check = 1'b0;
-      if (rnr_offers != 16) fail($sformatf("%0d offers after 16 resource NACKs", rnr_offers));
+      if (rnr_offers != 8 * rnr_rounds) begin
+        fail($sformatf("%0d offers after %0d resource NACKs", rnr_offers, 8 * rnr_rounds));
+      end
       if (rnr_taken.size() != 0) fail($sformatf("%0d resource NACKs never offered", rnr_taken.size()));
       if (s_closed[0]) fail("qp 0 closed during the resource NACKs");
       $display("resource NACK to offer: %0d offers, latest %0d cycles after Q ticks and 16 per offer ahead",
@@ -2498,6 +2543,34 @@ module tb_lug_tracker;
       dead_qp = -1;
       r_cum[0] = 8;
       r_placed[0] = 8;
+      run_traffic(run_limit);
+    end else if (test_name == "ack_restart") begin
+      // an ACK expiry, then progress four ticks later, whose restart must come a full
+      // timeout after the SACK; then a second expiry, a SACK that leaves the QP idle and
+      // a data commit four ticks after the expiry, which must arm a full timeout too
+      longint at;
+      send_quiet(8, 1'b1);
+      next_probe(cycle + longint'(4 * ack_timeout) * tick_cycles, at);
+      if (at < 0) fail("no ACK expiry after eight packets with no SACK");
+      repeat (4 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 1, 1, 0, 64'h1, 1, mpr_max, 64));
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      next_probe(cycle + longint'(4 * ack_timeout) * tick_cycles, at);
+      check_ack_restart("SACK that made progress", sack_at, at);
+      repeat (2 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 8, 8, 0, 64'hFF, 2, mpr_max, 64));
+      r_cum[0] = 8;
+      r_placed[0] = 8;
+      repeat (2 * tick_cycles) @(posedge clk);
+      send_more(1);
+      next_probe(cycle + longint'(4 * ack_timeout) * tick_cycles, at);
+      check_ack_restart("data commit of an idle QP", data_at, at);
+      if (s_closed[0]) fail("qp 0 closed during the ACK restarts");
+      inject_q.push_back(make_sack_at(0, 9, 9, 0, 64'h1FF, 3, mpr_max, 64));
+      repeat (100) @(posedge clk);
+      dead_qp = -1;
+      r_cum[0] = 9;
+      r_placed[0] = 9;
       run_traffic(run_limit);
     end else if (test_name == "ack_race") begin
       // SACKs that each move the cumulative ack by one, timed around the ACK deadline
