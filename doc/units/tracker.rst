@@ -991,6 +991,12 @@ including those of the read's cycle. Outputs see random backpressure.
        16; the probe after the SACK and after the commit must each leave more
        than (*A* - 1) *T* and at most (*A* + 1) *T* cycles after the port took
        the header or command
+   * - ``tracker_pkt_reuse``
+     - QP 0 uses every in-flight entry once with a packet timeout of 1,000
+       ticks and its peer acknowledges them, then QP 1, whose peer does not
+       answer, sends 16 packets with a packet timeout *P* of 10 ticks on
+       reused entries; the first offer of each must leave more than (*P* - 1)
+       *T* and at most (*P* + 16) *T* cycles after its commit
    * - ``tracker_ack_race``
      - 60 SACKs that each move the cumulative ack by one, sent from 8 cycles
        before to 7 after the ACK deadline of the one before; a probe that

@@ -36,6 +36,7 @@ module tb_lug_tracker;
   int delay_max;
   int pkt_timer;
   int pkt_timeout;
+  int pkt_timeout_b;
   int ack_timeout;
   int tick_cycles;
   int retry_limit;
@@ -324,6 +325,11 @@ module tb_lug_tracker;
   longint rnr_offer_at[$];
   int rnr_offers;
   longint rnr_late_max;
+
+  // first offers of QP 1 against the commits of their PSNs
+  bit reuse_check = 1'b0;
+  longint reuse_commit_at[int];
+  int reuse_offers;
 
   // last SACK, data commit and probe of QP 0 taken by the ports
   longint sack_at = -1;
@@ -681,7 +687,7 @@ module tb_lug_tracker;
     cfg_req_t req;
     qpc = '0;
     qpc.pkt_timer_en = 1'(pkt_timer);
-    qpc.pkt_timeout = 16'(pkt_timeout);
+    qpc.pkt_timeout = 16'(q == 0 ? pkt_timeout : pkt_timeout_b);
     qpc.ack_timeout = 16'(ack_timeout);
     qpc.retry_limit = 4'(retry_limit);
     qpc.resource_retry_limit = 8'(rnr_limit);
@@ -1004,6 +1010,26 @@ module tb_lug_tracker;
     rnr_offers++;
   endtask
 
+  // A per-packet timer fires at the tick of its commit plus the packet timeout, so the
+  // first offer of a PSN whose peer never answers comes more than P - 1 ticks after the
+  // commit. The upper check allows 16 ticks for the walk and the offers ahead, far
+  // below the turn of 128 ticks.
+  task automatic check_reuse(int psn);
+    longint delay;
+    if (!reuse_commit_at.exists(psn)) begin
+      fail($sformatf("qp 1 psn %0d offered with no commit seen", psn));
+      return;
+    end
+    delay = cycle - reuse_commit_at[psn];
+    if (delay <= longint'(pkt_timeout_b - 1) * tick_cycles ||
+        delay > longint'(pkt_timeout_b + 16) * tick_cycles) begin
+      fail($sformatf("qp 1 psn %0d first offered %0d cycles after its commit, timeout %0d ticks of %0d",
+                     psn, delay, pkt_timeout_b, tick_cycles));
+    end
+    if (verbose) $display("%0d qp 1 psn %0d offered %0d cycles after its commit", cycle, psn, delay);
+    reuse_offers++;
+  endtask
+
   // next probe of QP 0, or -1 at the cycle limit
   task automatic next_probe(longint limit, output longint at);
     int seen;
@@ -1164,6 +1190,7 @@ module tb_lug_tracker;
         end
       end
       if (rnr_check && q == 0) check_backoff(int'(retx.psn));
+      if (reuse_check && q == 1 && int'(retx.attempt) == 1) check_reuse(int'(retx.psn));
       retx_log_qp.push_back(q);
       retx_log_psn.push_back(int'(retx.psn));
       if (measure_nack) begin
@@ -1226,6 +1253,9 @@ module tb_lug_tracker;
     end
 
     if (cmd_valid && cmd_ready && cmd.kind == CmdData && int'(cmd.qp) == 0) data_at = cycle;
+    if (cmd_valid && cmd_ready && cmd.kind == CmdData && int'(cmd.qp) == 1) begin
+      reuse_commit_at[int'(cmd.psn)] = cycle;
+    end
 
     // path of each entry's latest transmission
     if (cmd_valid && cmd_ready && (cmd.kind == CmdData || cmd.kind == CmdRtx && !cmd.no_path)) begin
@@ -1658,6 +1688,7 @@ module tb_lug_tracker;
     delay_max = plusarg_int("delay_max", 200);
     pkt_timer = plusarg_int("pkt_timer", 0);
     pkt_timeout = plusarg_int("pkt_timeout", 40);
+    pkt_timeout_b = plusarg_int("pkt_timeout_b", pkt_timeout);
     ack_timeout = plusarg_int("ack_timeout", 60);
     tick_cycles = plusarg_int("tick_cycles", 16);
     retry_limit = plusarg_int("retry_limit", 7);
@@ -2543,6 +2574,28 @@ module tb_lug_tracker;
       dead_qp = -1;
       r_cum[0] = 8;
       r_placed[0] = 8;
+      run_traffic(run_limit);
+    end else if (test_name == "pkt_reuse") begin
+      // QP 0 uses every entry with a long packet timeout and its peer acknowledges them,
+      // then QP 1, whose peer does not answer, reuses entries whose nodes may still wait
+      // in the slots of QP 0's deadlines, with a short packet timeout
+      faults_off(1'b1);
+      dead_qp = -1;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      s_left[0] = IftEntries + 64;
+      traffic_on = 1'b1;
+      while (s_next[0] != IftEntries + 64 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      while (ift_credit != IftEntries && cycle < 200_000) @(posedge clk);
+      reuse_check = 1'b1;
+      reuse_offers = 0;
+      dead_qp = 1;
+      s_left[1] = 16;
+      while ((s_next[1] != 16 || cmd_q.size() != 0 || cmd_valid) && cycle < 200_000) @(posedge clk);
+      while (reuse_offers < 16 && cycle < reuse_commit_at[15] + 2 * WheelSlots * tick_cycles)
+        @(posedge clk);
+      reuse_check = 1'b0;
+      if (reuse_offers != 16) fail($sformatf("%0d of 16 qp 1 PSNs offered", reuse_offers));
+      dead_qp = -1;
       run_traffic(run_limit);
     end else if (test_name == "ack_restart") begin
       // an ACK expiry, then progress four ticks later, whose restart must come a full
