@@ -164,22 +164,6 @@ Tests
        passes depends on their phases. On the present RTL, seeds 3 and 4 of
        the hole test and seeds 3 to 6 of the lost SACK test fail the same way
        (seeds 1 to 6, run with ``make test`` on a list of those lines).
-   * - ``tracker_rnr_pkt_timer``, ``tracker_rnr_pkt_timer_far``,
-       ``tracker_ack_restart``, ``tracker_pkt_reuse``
-     - fail: arming a timer node that is already linked rewrites its deadline
-       but leaves it in the slot of the older deadline, so a deadline earlier
-       than that slot fires when the walk reaches the slot, up to one wheel
-       turn late. With the per-packet timer on, resource NACK offers come
-       11,755 to 11,895 cycles after the NACK against bounds of 1,748 to
-       1,860 (``tracker_rnr_pkt_timer``), and 5,887 to 6,651 cycles against
-       1,648 to 1,760 with a 1,000-tick packet timeout
-       (``tracker_rnr_pkt_timer_far``). The ACK timer restarted by progress
-       after an expiry, and armed by a commit of a QP left idle after an
-       expiry, probes 11,898 and 11,897 cycles later instead of at most 7,225
-       (``tracker_ack_restart``). A per-packet node of a freed entry reused
-       with a shorter timeout before its visit fires late the same way, 1,345
-       to 1,449 cycles after the commit against 832 for four of 16 PSNs
-       (``tracker_pkt_reuse``).
    * - ``path_latency_budget``
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two

@@ -632,17 +632,36 @@ Timer wheel
 -----------
 
 The wheel counts ticks of ``glb.tick_cycles`` cycles (0 is taken as 1) in a
-20-bit counter and has 128 slots, each a linked list of nodes. Node ``e``
-is the per-packet timer of entry ``e``, node ``IftEntries + q`` the ACK timer
-of QP ``q``. Arming a node writes its deadline and tag and links it into the
-slot of its deadline only if it is not linked already; a deadline the walk
-has passed goes to the next slot it visits. When the tick passes a slot, the
-wheel detaches the slot's list and visits one node every other cycle: a node
-that is no longer armed or whose entry is no longer live is dropped, a node
-whose deadline has come fires an expiry to the engine, and any other node is
-linked again into the slot of its deadline. Visits wait while the expiry
-queue is full, and arms never wait on expiries, so the engine always drains.
-A wheel that falls behind catches up slot by slot.
+20-bit counter and has 128 slots, each a doubly linked list of nodes. Node
+``e`` is the per-packet timer of entry ``e``, node ``IftEntries + q`` the ACK
+timer of QP ``q``. A node is linked at the head of the slot of its deadline,
+and a deadline the walk has passed goes to the next slot it visits. Each node
+records the tick at which the walk reaches its slot (its visit tick), which
+lies between one tick behind the walk and one turn ahead, so it is kept
+modulo 256.
+
+When the tick passes a slot, the wheel detaches the slot's list and visits
+one node every other cycle: a node that is no longer armed or whose entry is
+no longer live is dropped, a node whose deadline has come fires an expiry to
+the engine, and any other node is linked again into the slot of its deadline.
+Visits wait while the expiry queue is full, and arms never wait on expiries,
+so the engine always drains. A wheel that falls behind catches up slot by
+slot.
+
+Arming a node writes its deadline and tag. A node that is not linked is
+linked. A linked node stays where it is when it sits in the detached list or
+when its visit tick is not later than the new deadline, because its visit
+then fires it or links it again. Otherwise it is moved: it leaves its list
+through its previous node's next pointer (or the slot head when it is first),
+and it is linked at the head of the slot of the new deadline. The move takes
+three cycles after the arm, one to read the previous node, one to write its
+next pointer and one to link, because the node store and the previous-node
+store each have one write port. Arms and visits wait during a move, and the
+walk detaches no slot while a node leaves its list. A node therefore fires
+at the deadline of its latest arm, later only by the walk of the slot,
+whatever deadline it held before (a resource NACK's backoff on a node armed
+at commit, an ACK timer restarted by progress after an expiry, or a reused
+entry's node with a shorter timeout).
 
 RAMs
 ----
@@ -682,9 +701,14 @@ RAMs
      - 1 write, reads only for retransmits, NACKs and timers
      - single-port SRAM macros
    * - timer nodes
-     - 8,192 x 44
-     - 1,280 x 42
+     - 8,192 x 52
+     - 1,280 x 50
      - 1 arm and 1 visit
+     - one-read-one-write register files
+   * - timer previous nodes
+     - 8,192 x 13
+     - 1,280 x 11
+     - 1 write per link, 1 read per arm
      - one-read-one-write register files
    * - entry free list (pairs)
      - 2,048 x 24
@@ -702,7 +726,7 @@ RAMs
      - 1 write per commit, 1 read per scheduler request
      - one-read-one-write register files
 
-The QP rows, entry dynamic fields and timer nodes are
+The QP rows, entry dynamic fields and timer node stores are
 read and written in the same cycle, so they use register-file tiles (the
 wrapper's register-file limit is raised to their depth). Live bits (one per entry), node linked bits
 (one per node) and QP valid bits sit in flops, because they are read before
