@@ -36,10 +36,12 @@ module tb_lug_tracker;
   int delay_max;
   int pkt_timer;
   int pkt_timeout;
+  int pkt_timeout_b;
   int ack_timeout;
   int tick_cycles;
   int retry_limit;
   int rnr_limit;
+  int rnr_rounds;
   int mpr_max;
   int shrink_at;
   int reset_at;
@@ -323,6 +325,16 @@ module tb_lug_tracker;
   longint rnr_offer_at[$];
   int rnr_offers;
   longint rnr_late_max;
+
+  // first offers of QP 1 against the commits of their PSNs
+  bit reuse_check = 1'b0;
+  longint reuse_commit_at[int];
+  int reuse_offers;
+
+  // last SACK, data commit and probe of QP 0 taken by the ports
+  longint sack_at = -1;
+  longint data_at = -1;
+  longint probe_at = -1;
 
   // ACK expiries that race a SACK of QP 0 making progress
   bit race_on = 1'b0;
@@ -675,7 +687,7 @@ module tb_lug_tracker;
     cfg_req_t req;
     qpc = '0;
     qpc.pkt_timer_en = 1'(pkt_timer);
-    qpc.pkt_timeout = 16'(pkt_timeout);
+    qpc.pkt_timeout = 16'(q == 0 ? pkt_timeout : pkt_timeout_b);
     qpc.ack_timeout = 16'(ack_timeout);
     qpc.retry_limit = 4'(retry_limit);
     qpc.resource_retry_limit = 8'(rnr_limit);
@@ -998,6 +1010,53 @@ module tb_lug_tracker;
     rnr_offers++;
   endtask
 
+  // A per-packet timer fires at the tick of its commit plus the packet timeout, so the
+  // first offer of a PSN whose peer never answers comes more than P - 1 ticks after the
+  // commit. The upper check allows 16 ticks for the walk and the offers ahead, far
+  // below the turn of 128 ticks.
+  task automatic check_reuse(int psn);
+    longint delay;
+    if (!reuse_commit_at.exists(psn)) begin
+      fail($sformatf("qp 1 psn %0d offered with no commit seen", psn));
+      return;
+    end
+    delay = cycle - reuse_commit_at[psn];
+    if (delay <= longint'(pkt_timeout_b - 1) * tick_cycles ||
+        delay > longint'(pkt_timeout_b + 16) * tick_cycles) begin
+      fail($sformatf("qp 1 psn %0d first offered %0d cycles after its commit, timeout %0d ticks of %0d",
+                     psn, delay, pkt_timeout_b, tick_cycles));
+    end
+    if (verbose) $display("%0d qp 1 psn %0d offered %0d cycles after its commit", cycle, psn, delay);
+    reuse_offers++;
+  endtask
+
+  // next probe of QP 0, or -1 at the cycle limit
+  task automatic next_probe(longint limit, output longint at);
+    int seen;
+    seen = probes;
+    while (probes == seen && cycle < limit) @(posedge clk);
+    at = (probes == seen) ? -1 : probe_at;
+  endtask
+
+  // An ACK timer armed by a SACK or a data commit expires at the tick of the arm plus
+  // the context's timeout, so its probe leaves more than T - 1 ticks after the port
+  // took the header or command. The upper check allows one tick for the tick of the
+  // arm and the wheel's walk on a quiet unit.
+  task automatic check_ack_restart(string what, longint from, longint at);
+    longint low;
+    longint high;
+    low = longint'(ack_timeout - 1) * longint'(tick_cycles);
+    high = longint'(ack_timeout + 1) * longint'(tick_cycles);
+    if (at < 0) begin
+      fail($sformatf("no probe after the %s", what));
+    end else if (at - from <= low || at - from > high) begin
+      fail($sformatf("probe %0d cycles after the %s, expected more than %0d and at most %0d",
+                     at - from, what, low, high));
+    end else begin
+      $display("probe %0d cycles after the %s", at - from, what);
+    end
+  endtask
+
   // A probe of an ACK expiry that issued before a SACK making progress leaves at most
   // 16 cycles after the port took the SACK, plus the SACK's wait at the input beyond
   // 8 cycles, while the control output is ready.
@@ -1131,6 +1190,7 @@ module tb_lug_tracker;
         end
       end
       if (rnr_check && q == 0) check_backoff(int'(retx.psn));
+      if (reuse_check && q == 1 && int'(retx.attempt) == 1) check_reuse(int'(retx.psn));
       retx_log_qp.push_back(q);
       retx_log_psn.push_back(int'(retx.psn));
       if (measure_nack) begin
@@ -1158,6 +1218,7 @@ module tb_lug_tracker;
       int q = int'(ctrl.qp);
       if (ctrl.kind != CtrlRprobe) fail("control request other than a reliability probe");
       probes++;
+      if (q == 0) probe_at = cycle;
       if (stale_reply && q == 0) begin
         inject_q.push_back(make_sack_at(0, 'h2C0, 'h2C0, 'h280, '1, stale_seq, 4, 64));
         stale_seq++;
@@ -1191,6 +1252,11 @@ module tb_lug_tracker;
       ack_log.push_back(ack);
     end
 
+    if (cmd_valid && cmd_ready && cmd.kind == CmdData && int'(cmd.qp) == 0) data_at = cycle;
+    if (cmd_valid && cmd_ready && cmd.kind == CmdData && int'(cmd.qp) == 1) begin
+      reuse_commit_at[int'(cmd.psn)] = cycle;
+    end
+
     // path of each entry's latest transmission
     if (cmd_valid && cmd_ready && (cmd.kind == CmdData || cmd.kind == CmdRtx && !cmd.no_path)) begin
       s_path[int'(cmd.qp)][int'(cmd.psn)] = int'(cmd.path);
@@ -1217,6 +1283,7 @@ module tb_lug_tracker;
     if (hdr_valid && hdr_ready && hdr.opcode == OpSack) begin
       note_sack(hdr);
       sacks_taken++;
+      if (int'(hdr.qp) == 0) sack_at = cycle;
     end
     if (hdr_valid && hdr_ready && hdr.opcode == OpNack) begin
       neth_t neth;
@@ -1621,10 +1688,12 @@ module tb_lug_tracker;
     delay_max = plusarg_int("delay_max", 200);
     pkt_timer = plusarg_int("pkt_timer", 0);
     pkt_timeout = plusarg_int("pkt_timeout", 40);
+    pkt_timeout_b = plusarg_int("pkt_timeout_b", pkt_timeout);
     ack_timeout = plusarg_int("ack_timeout", 60);
     tick_cycles = plusarg_int("tick_cycles", 16);
     retry_limit = plusarg_int("retry_limit", 7);
     rnr_limit = plusarg_int("rnr_limit", 8);
+    rnr_rounds = plusarg_int("rnr_rounds", 2);
     mpr_max = plusarg_int("mpr_max", 4);
     shrink_at = plusarg_int("shrink_at", 0);
     reset_at = plusarg_int("reset_at", 0);
@@ -2467,6 +2536,9 @@ module tb_lug_tracker;
     end else if (test_name == "resource_backoff") begin
       // resource NACKs of eight PSNs, four in one cycle and four spread over two ticks,
       // then again for the retransmits, with a stale NACK first
+      // One round (rnr_rounds=1) ends inside the first ACK timeout when it is four
+      // backoffs long, because the expiry's retransmit of PSN 0 would come with no
+      // NACK waiting.
       send_quiet(8, 1'b1);
       rnr_check = 1'b1;
       rnr_late_max = -1_000_000;
@@ -2478,17 +2550,21 @@ module tb_lug_tracker;
       while ((rnr_offers < 8 || rtx_q.size() != 0 || cmd_q.size() != 0 || cmd_valid) &&
              cycle < 100_000)
         @(posedge clk);
-      repeat (30) @(posedge clk);
-      inject_q.push_back(make_nack(0, 0, NackResource, 0));
-      repeat (5 * tick_cycles) @(posedge clk);
-      for (int p = 7; p >= 0; p--) begin
-        inject_q.push_back(make_nack(0, p, NackResource, 1));
-        repeat (1 + 3 * p) @(posedge clk);
+      if (rnr_rounds > 1) begin
+        repeat (30) @(posedge clk);
+        inject_q.push_back(make_nack(0, 0, NackResource, 0));
+        repeat (5 * tick_cycles) @(posedge clk);
+        for (int p = 7; p >= 0; p--) begin
+          inject_q.push_back(make_nack(0, p, NackResource, 1));
+          repeat (1 + 3 * p) @(posedge clk);
+        end
+        while (rnr_offers < 16 && cycle < 100_000) @(posedge clk);
       end
-      while (rnr_offers < 16 && cycle < 100_000) @(posedge clk);
       repeat ((ack_timeout / 4 + 4) * tick_cycles) @(posedge clk);
       rnr_check = 1'b0;
-      if (rnr_offers != 16) fail($sformatf("%0d offers after 16 resource NACKs", rnr_offers));
+      if (rnr_offers != 8 * rnr_rounds) begin
+        fail($sformatf("%0d offers after %0d resource NACKs", rnr_offers, 8 * rnr_rounds));
+      end
       if (rnr_taken.size() != 0) fail($sformatf("%0d resource NACKs never offered", rnr_taken.size()));
       if (s_closed[0]) fail("qp 0 closed during the resource NACKs");
       $display("resource NACK to offer: %0d offers, latest %0d cycles after Q ticks and 16 per offer ahead",
@@ -2498,6 +2574,56 @@ module tb_lug_tracker;
       dead_qp = -1;
       r_cum[0] = 8;
       r_placed[0] = 8;
+      run_traffic(run_limit);
+    end else if (test_name == "pkt_reuse") begin
+      // QP 0 uses every entry with a long packet timeout and its peer acknowledges them,
+      // then QP 1, whose peer does not answer, reuses entries whose nodes may still wait
+      // in the slots of QP 0's deadlines, with a short packet timeout
+      faults_off(1'b1);
+      dead_qp = -1;
+      for (int q = 1; q < qps; q++) s_left[q] = 0;
+      s_left[0] = IftEntries + 64;
+      traffic_on = 1'b1;
+      while (s_next[0] != IftEntries + 64 || cmd_q.size() != 0 || cmd_valid) @(posedge clk);
+      while (ift_credit != IftEntries && cycle < 200_000) @(posedge clk);
+      reuse_check = 1'b1;
+      reuse_offers = 0;
+      dead_qp = 1;
+      s_left[1] = 16;
+      while ((s_next[1] != 16 || cmd_q.size() != 0 || cmd_valid) && cycle < 200_000) @(posedge clk);
+      while (reuse_offers < 16 && cycle < reuse_commit_at[15] + 2 * WheelSlots * tick_cycles)
+        @(posedge clk);
+      reuse_check = 1'b0;
+      if (reuse_offers != 16) fail($sformatf("%0d of 16 qp 1 PSNs offered", reuse_offers));
+      dead_qp = -1;
+      run_traffic(run_limit);
+    end else if (test_name == "ack_restart") begin
+      // an ACK expiry, then progress four ticks later, whose restart must come a full
+      // timeout after the SACK; then a second expiry, a SACK that leaves the QP idle and
+      // a data commit four ticks after the expiry, which must arm a full timeout too
+      longint at;
+      send_quiet(8, 1'b1);
+      next_probe(cycle + longint'(4 * ack_timeout) * tick_cycles, at);
+      if (at < 0) fail("no ACK expiry after eight packets with no SACK");
+      repeat (4 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 1, 1, 0, 64'h1, 1, mpr_max, 64));
+      while (inject_q.size() != 0 || hdr_valid) @(posedge clk);
+      next_probe(cycle + longint'(4 * ack_timeout) * tick_cycles, at);
+      check_ack_restart("SACK that made progress", sack_at, at);
+      repeat (2 * tick_cycles) @(posedge clk);
+      inject_q.push_back(make_sack_at(0, 8, 8, 0, 64'hFF, 2, mpr_max, 64));
+      r_cum[0] = 8;
+      r_placed[0] = 8;
+      repeat (2 * tick_cycles) @(posedge clk);
+      send_more(1);
+      next_probe(cycle + longint'(4 * ack_timeout) * tick_cycles, at);
+      check_ack_restart("data commit of an idle QP", data_at, at);
+      if (s_closed[0]) fail("qp 0 closed during the ACK restarts");
+      inject_q.push_back(make_sack_at(0, 9, 9, 0, 64'h1FF, 3, mpr_max, 64));
+      repeat (100) @(posedge clk);
+      dead_qp = -1;
+      r_cum[0] = 9;
+      r_placed[0] = 9;
       run_traffic(run_limit);
     end else if (test_name == "ack_race") begin
       // SACKs that each move the cumulative ack by one, timed around the ACK deadline
