@@ -186,6 +186,8 @@ module lug_path_tb;
   int ps_drop_next[NumPeers];
   bit expect_plane_events = 1;
   bit hold_outputs = 0;
+  bit hold_ctrl = 0;
+  longint ps_last_at[NumPeers];
   // commands whose path the test checks itself, because a state event may
   // overtake them after their handshake
   bit race_mode = 0;
@@ -673,7 +675,7 @@ module lug_path_tb;
     trk_ready   <= !hold_outputs && rng.chance(1_000_000 - bp_ppm);
     cc_ready    <= !hold_outputs && rng.chance(1_000_000 - bp_ppm);
     gate_ready  <= rng.chance(1_000_000 - bp_ppm);
-    ctrl_ready  <= rng.chance(1_000_000 - bp_ppm);
+    ctrl_ready  <= !hold_ctrl && rng.chance(1_000_000 - bp_ppm);
     evt_ready   <= rng.chance(1_000_000 - bp_ppm / 4);
   end
 
@@ -924,6 +926,7 @@ module lug_path_tb;
     end
     ps_count[r]++;
     ps_last_seq[r] = req.seq;
+    ps_last_at[r] = cycle;
     if (ps_drop_next[r] > 0) begin
       ps_drop_next[r]--;
     end else if (rng.chance(ps_ack_ppm)) begin
@@ -1107,6 +1110,7 @@ module lug_path_tb;
       ps_count[r] = 0;
       ps_drop_next[r] = 0;
       removed_at[r] = -1000;
+      ps_last_at[r] = -1000;
     end
     cmds_seen = 0;
     no_path_seen = 0;
@@ -1984,6 +1988,52 @@ module lug_path_tb;
     final_checks("reset_race");
   endtask
 
+  // a peer added below the cursor of a running round, which the control
+  // output holds, gets its update when that round ends, and no other peer a
+  // second one
+  task automatic test_peer_insert();
+    localparam int Peers = 12;
+    localparam int Late = 1;
+    longint inserted_at;
+    longint released_at;
+    int sent_ahead;
+    configure(1, Peers);
+    set_unit_settings(8, 1000);
+    set_peer(Late, 0, '0);
+    quiesce();
+    wait_cycles(400);
+    ps_ack_ppm = 0;
+    hold_ctrl = 1;
+    for (int r = 0; r < NumPeers; r++) ps_count[r] = 0;
+    set_planes(all_planes() & ~NumPlanes'(2));
+    wait_cycles(100);
+    set_peer(Late, 1, {32'hfe80_0000, 32'h0, 32'(Late * 77 + 5), 32'h5a5a});
+    inserted_at = cycle;
+    wait_cycles(20);
+    hold_ctrl = 0;
+    released_at = cycle;
+    wait_cycles(600);
+
+    // every peer above the added one is sent ahead of it, because the round
+    // had passed its index when it came in
+    sent_ahead = 0;
+    for (int r = Late + 1; r < Peers; r++) if (ps_last_at[r] < ps_last_at[Late]) sent_ahead++;
+    if (ps_count[Late] == 1 && sent_ahead != Peers - Late - 1)
+      fail($sformatf("peer %0d was sent ahead of %0d peers above it", Late,
+                     Peers - Late - 1 - sent_ahead));
+    if (ps_count[Late] != 1)
+      fail($sformatf("peer %0d added during a round got %0d updates in %0d cycles", Late,
+                     ps_count[Late], cycle - released_at));
+    for (int r = 0; r < Peers; r++) begin
+      if (r != Late && ps_count[r] != 1)
+        fail($sformatf("peer %0d got %0d updates in one round", r, ps_count[r]));
+    end
+    if (ps_count[Late] > 0)
+      $display("peer insert: peer %0d sent %0d cycles after the release, %0d cycles after the insert",
+               Late, ps_last_at[Late] - released_at, ps_last_at[Late] - inserted_at);
+    final_checks("peer_insert");
+  endtask
+
   task automatic clear_latency();
     latency_min = 1 << 30;
     latency_max = 0;
@@ -2078,6 +2128,7 @@ module lug_path_tb;
       "decay": test_decay();
       "report_order": test_report_order();
       "reset_race": test_reset_race();
+      "peer_insert": test_peer_insert();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
