@@ -711,6 +711,74 @@ module lug_cc_tb;
       fail("window still at its minimum after the backpressure ended");
   endtask
 
+  // a paced QP made ready again while its pacer waits on a far node closes on
+  // a short interval, which must reopen it without waiting for the old node
+  task automatic ready_pacer_phase();
+    int i;
+    int p;
+    int closed_at;
+    int waited;
+    i = 3;
+    p = q_prof[i];
+    bp_pct = 0;
+    profs[p].pace = 1;
+    profs[p].init_kb = 64;
+    profs[p].min_kb = 64;
+    profs[p].max_kb = 64;
+    profs[p].ai_step = 1024;
+    profs[p].md = 128;
+    profs[p].target = 3000;
+    profs[p].bp_pen = 0;
+    cfg_push(1, TblCcProfile, p, prof_row(profs[p]), 0, 0, 0, '0);
+    cfg_wait();
+    for (int connection = 0; connection < 2; connection++) begin
+      ack_evt_t a;
+      tx_cmd_t c;
+      q_init_kb[i] = 0;
+      begin
+        qpc_t ctx;
+        ctx = '0;
+        ctx.cc_profile = 4'(p);
+        cfg_push(1, TblQpc, qps[i], CfgRowW'(ctx), 0, 0, 0, '0);
+        cfg_wait();
+      end
+      qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
+      qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
+      while (qp_q.size() != 0) @(posedge clk);
+      repeat (20) @(posedge clk);
+
+      // an srtt of 48,000 cycles gives 4 KB an interval of about 3,000
+      // cycles, one of 600 cycles about 40
+      a = '0;
+      a.qp = QpW'(qps[i]);
+      a.rtt_valid = 1'b1;
+      a.rtt = (connection == 0) ? 32'd48000 : 32'd600;
+      ack_q.push_back(a);
+      while (ack_q.size() != 0) @(posedge clk);
+      repeat (12) @(posedge clk);
+      c = '0;
+      c.qp = QpW'(qps[i]);
+      c.kind = CmdData;
+      c.len = PktLenW'(4096);
+      cmd_q.push_back(c);
+      while (cmd_q.size() != 0) @(posedge clk);
+      waited = 0;
+      while (q_pacer_open[i] && waited < 100) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (q_pacer_open[i]) fail($sformatf("connection %0d: the pacer did not close", connection));
+      closed_at = cycle;
+      if (connection == 0) repeat (100) @(posedge clk);
+    end
+
+    while (!q_pacer_open[i] && cycle - closed_at < 6000) @(posedge clk);
+    $display("pacer after QpReady: reopened %0d cycles after it closed", cycle - closed_at);
+    if (!q_pacer_open[i] || cycle - closed_at > 400)
+      fail($sformatf("pacer of the new connection reopened %0d cycles after it closed, interval about 40",
+                     cycle - closed_at));
+  endtask
+
   task automatic final_checks();
     for (int i = 0; i < NumTestQps; i++) begin
       if (expect_gate[i].size() != 0)
@@ -738,6 +806,11 @@ module lug_cc_tb;
       law_mode = 1;
       setup(0);
       law_phase(400);
+      read_unit_row(0);
+    end else if (mode == "ready_pacer") begin
+      law_mode = 1;
+      setup(0);
+      ready_pacer_phase();
       read_unit_row(0);
     end else if (mode == "bp") begin
       law_mode = 1;
@@ -785,7 +858,8 @@ module lug_cc_tb;
         "acks %0d (decreases %0d, increases %0d), window events %0d, pacer events %0d, path events %0d",
         acks_done, decreases, increases, window_events, pacer_events, path_events);
     if (mode == "random" && !pacing_seen_close) fail("the pacer never closed");
-    if (acks_done == 0 || window_events == 0) fail("no acknowledgment or no window event");
+    if (mode != "ready_pacer" && (acks_done == 0 || window_events == 0))
+      fail("no acknowledgment or no window event");
     finish_test();
   end
 
