@@ -177,6 +177,10 @@ module lug_path_peer
   // port status rounds: every pending peer once per round, a round per interval
   logic active_q;
   logic stale_q;
+  logic catch_up_q;
+  logic insert_seen_q;
+  logic [NumPeers-1:0] unsent_q;
+  logic [NumPeers-1:0] cand_pool;
   logic [PeerW:0] cursor_q;
   logic [TickW-1:0] next_round_q;
   logic cand_valid_q;
@@ -195,10 +199,14 @@ module lug_path_peer
     end
   end
 
+  // a peer added during a round that the cursor may have passed is sent in a
+  // catch-up pass over the added peers only, so the others are not sent twice
+  assign cand_pool = pending_q & above_cursor & (catch_up_q ? unsent_q : '1);
+
   lug_lowest_set #(
       .Width(NumPeers)
   ) u_cand (
-      .in_i   (pending_q & above_cursor),
+      .in_i   (cand_pool),
       .found_o(cand_found),
       .idx_o  (cand_idx)
   );
@@ -232,28 +240,59 @@ module lug_path_peer
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      stale_q      <= 1'b1;
-      cursor_q     <= '0;
-      next_round_q <= '0;
-      cand_valid_q <= 1'b0;
-      cand_q       <= '0;
+      active_q      <= 1'b0;
+      stale_q       <= 1'b1;
+      catch_up_q    <= 1'b0;
+      insert_seen_q <= 1'b0;
+      cursor_q      <= '0;
+      next_round_q  <= '0;
+      cand_valid_q  <= 1'b0;
+      cand_q        <= '0;
     end else begin
       cand_valid_q <= cand_found;
       cand_q       <= cand_idx;
       stale_q      <= 1'b0;
+      if (insert_valid_i && active_q) begin
+        insert_seen_q <= 1'b1;
+      end
+
       if (round_start) begin
-        active_q <= 1'b1;
-        cursor_q <= '0;
-        stale_q  <= 1'b1;
+        active_q      <= 1'b1;
+        catch_up_q    <= 1'b0;
+        insert_seen_q <= 1'b0;
+        cursor_q      <= '0;
+        stale_q       <= 1'b1;
       end else if (ps_take_i) begin
         cursor_q <= {1'b0, cand_q} + 1'b1;
         stale_q  <= 1'b1;
+      end else if (round_end && (insert_seen_q || insert_valid_i)) begin
+        catch_up_q    <= 1'b1;
+        insert_seen_q <= 1'b0;
+        cursor_q      <= '0;
+        stale_q       <= 1'b1;
       end else if (round_end) begin
         active_q     <= 1'b0;
+        catch_up_q   <= 1'b0;
         next_round_q <= tick_count_i + tick_sat(ps_interval_i);
       end else if (insert_valid_i && !active_q) begin
         next_round_q <= tick_count_i;
+      end
+    end
+  end
+
+  // added peers not yet sent
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unsent_q <= '0;
+    end else begin
+      if (ps_take_i) begin
+        unsent_q[cand_q] <= 1'b0;
+      end
+      if (remove_valid_i) begin
+        unsent_q[remove_peer_i] <= 1'b0;
+      end
+      if (insert_valid_i) begin
+        unsent_q[insert_peer_i] <= 1'b1;
       end
     end
   end
@@ -300,6 +339,7 @@ module lug_path_peer
   `LUG_ASSERT_KNOWN(update_known, {apply_valid_i, reply_valid_i, insert_valid_i, remove_valid_i,
                                    ps_take_i})
   `LUG_ASSERT(take_when_offered, !ps_take_i || ps_valid_o)
+  `LUG_ASSERT(catch_up_in_round, !catch_up_q || active_q)
   `LUG_ASSERT(one_record_update, $onehot0({apply_valid_i, insert_valid_i, remove_valid_i}))
 
 endmodule
