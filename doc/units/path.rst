@@ -285,10 +285,15 @@ mask, index the plane), marks every valid peer pending and starts a round.
 A round sends one update to every pending peer in index order, and rounds
 repeat every port status interval while any peer is pending. A peer stays
 pending until it replies with the current sequence. A peer added to the peer
-table is marked pending too, so it learns the local mask once, and starts a
-round at once when none is running. Every pending peer is sent an update in
-that round, however recent its last one. A round already waiting keeps its
-due tick when the port status interval is written.
+table is marked pending too, so that it learns the local mask once. When no
+round is running, the insert starts one at once, and every pending peer is
+sent an update in that round, however recent its last one. A peer added
+while a round runs is sent before that round ends. Because the round may
+already have passed its index, a round during which a peer was added ends
+with a catch-up pass, in index order, over the pending peers that were added
+and have not been sent yet. No other peer is sent twice in one round, and
+the next round is due one interval after the last pass. A round already
+waiting keeps its due tick when the port status interval is written.
 
 .. list-table:: Port status update (``ctrl_o``)
    :header-rows: 1
@@ -811,12 +816,21 @@ change is accepted with either the old or the new choice. Outside
        sequence, received updates with a
        lost and a reordered one, a peer with no plane left, an unknown
        sender, a full GID set, peer removal and reinsertion
+   * - ``path_peer_insert``, ``path_peer_insert_large``
+     - a round over 11 peers stalled by a held control output, and peer 1
+       added again behind the round's cursor, with a port status interval
+       of 4,000 cycles and no replies: peer 1 must be sent within 600
+       cycles of the release and after every peer above it, and every other
+       peer exactly once
 
 Every test of this list and of the independent testbench
 (``dv/unit/path_ind``) passes in the simulator on the present RTL except
-``path_latency_budget``, a known issue. Under the earlier scoring, in which a
-score above an absolute limit made a path SKIP and scores leaked at rotation
-ends, the tests of both lists passed on seeds 20 to 27 (240 runs), and an
+``path_latency_budget``, a known issue. Seeds 100 to 109 of the small
+build's ``random``, ``port_status`` and ``peer_insert`` tests, of the
+independent testbench's mixed runs in the small build and of its peer runs
+in both builds passed on the present RTL as well (60 runs). Under the
+earlier scoring, in which a score above an absolute limit made a path SKIP
+and scores leaked at rotation ends, the tests of both lists passed on seeds 20 to 27 (240 runs), and an
 earlier sweep found one testbench fault, a model that kept a stale egress
 mark across a reset, which is fixed. The testbench built and ran in
 Verilator (small build) before the latency and timing changes and was not run
@@ -889,11 +903,14 @@ Known limits
   cycles, which is ample for probe replies and port status traffic but not a
   general header path.
 - ``make synth`` of the large build (``SYNTH_TOPS=lug_path``) meets the
-  clock by 15 ps (199,194 cells), on the path from the stage 2 operation
-  through the forwarded row and the score sum to the registered bound of the
-  SKIP test. Synthesis spends spare time on area, so the figure says little
-  about logic depth. Before the score sums were added, a run with a copy of
+  clock by 5 ps (200,748 cells, 172,946 um2), on the path from the stage 2
+  operation through the forwarded row and the score sum to the registered
+  left side of the SKIP test. The small build (``SYNTH_BUILD=small``) meets
+  it by 14 ps (107,218 cells) on the same path. Neither path passes through
+  the port status rounds. Synthesis spends spare time on area, so the
+  figure says little about logic depth. Before the score sums were added, a run with a copy of
   the constraints whose period is 1,700 ps met that clock too (1 ps); this
   was not repeated. The small build's layout (``make pnr
-  PNR_UNIT=lug_path``) meets setup at the slow corner by 277.9 ps, and its
-  routed netlist is equivalent to the RTL.
+  PNR_UNIT=lug_path``) meets setup at the slow corner by 290.3 ps and hold
+  by 13.1 ps, with no DRC violation, and its routed netlist is equivalent to
+  the RTL.
