@@ -158,10 +158,8 @@ module lug_feedback
   assign hdr_take = hdr_valid && !hdr_full_q;
   assign hdr_erth = erth_t'(hdr_q.ext[ExtHdrW-1-:ErthBytes*8]);
 
-  // per-QP flags
+  // QPs with a change not yet reported
   logic [NumQp-1:0] dirty_q;
-  logic [NumQp-1:0] armed_q;
-  logic [NumQp-1:0] rearm_q;
 
   // output queues
   logic [$clog2(JobDepth+1)-1:0] job_count;
@@ -171,36 +169,21 @@ module lug_feedback
 
   assign ctrl_room = 32'(ctrl_count) + 2 <= CtrlDepth;
 
-  // coalescing timeouts in arming order
-  logic timeout_push;
-  logic timeout_pop;
-  logic timeout_valid;
-  logic timeout_push_ready;
-  logic [QpW+TsW-1:0] timeout_head;
-  logic [QpW+TsW-1:0] timeout_push_data;
-  logic [TsW-1:0] timeout_wait;
-  logic timeout_due;
+  // timer list, the dirty QPs in due order
+  // Each QP's word in the next RAM names the QP after it and that QP's due
+  // time, so that unlinking the head yields the next head and its due time.
+  typedef struct packed {
+    logic [QpW-1:0] qp;
+    logic [TsW-1:0] due;
+  } timer_next_t;
 
-  assign timeout_wait = now_i - timeout_head[TsW-1:0];
-  assign timeout_due  = timeout_valid && !timeout_wait[TsW-1];
-
-  lug_fifo_ram #(
-      .Depth(NumQp),
-      .Width(QpW + TsW)
-  ) u_timeout (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clr_i       (1'b0),
-      .push_valid_i(timeout_push),
-      .push_ready_o(timeout_push_ready),
-      .push_data_i (timeout_push_data),
-      .pop_valid_o (timeout_valid),
-      .pop_ready_i (timeout_pop),
-      .pop_data_o  (timeout_head),
-      /* verilator lint_off PINCONNECTEMPTY */  /* one entry per QP at most */
-      .count_o     ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  logic timer_busy_q;
+  logic [QpW-1:0] timer_head_q;
+  logic [TsW-1:0] timer_head_due_q;
+  logic [QpW-1:0] timer_tail_q;
+  logic [TsW-1:0] timer_wait;
+  logic head_leaving;
+  logic timer_expired_q;
 
   // QPs with blocks left pending
   logic more_valid;
@@ -251,7 +234,10 @@ module lug_feedback
   assign src_req[SrcCfg] = cfg_full_q && !cfg_issued_q;
   assign src_req[SrcHdr] = hdr_full_q && !hdr_issued_q && ctrl_room && job_room;
   assign src_req[SrcArr] = arr_valid && !arr_hold && ctrl_room;
-  assign src_req[SrcTimeout] = timeout_due && job_room;
+  // A timeout in stage 2 has not yet moved the head, so no second one issues
+  // behind it.
+  assign src_req[SrcTimeout] = timer_expired_q && job_room &&
+      !(s2_valid_q && s2_q.kind == FopTimeout);
   // A QP answering a probe sends its next SACK at once when the job queue has
   // room. When the pending queue is full it only marks a change, because a
   // SACK frame may be waiting for that queue to drain the job queue.
@@ -293,7 +279,6 @@ module lug_feedback
   assign issue_src = even_q && !qp_valid && !frame_due && src_any;
   assign issue = issue_qp || issue_frame || issue_src;
   assign qp_take = issue_qp;
-  assign timeout_pop = issue_src && src_gnt[SrcTimeout];
   assign more_pop = issue_src && src_gnt[SrcMore];
 
   // A placed-through move of a QP that already waits to report changes nothing,
@@ -339,7 +324,7 @@ module lug_feedback
       op.follow = more_at_once ? more_follow : '0;
     end else begin
       op.kind = FopTimeout;
-      op.qp   = timeout_head[QpW+TsW-1:TsW];
+      op.qp   = timer_head_q;
       op.rows = 1'b1;
     end
   end
@@ -411,6 +396,45 @@ module lug_feedback
       .rdata_o(row_rdata)
   );
 
+  // timer links, read and written like the row
+  // The slot ahead writes them in this operation's stage 1, where its data is
+  // taken when the address matches.
+  logic links_we;
+  logic [QpW-1:0] next_waddr;
+  timer_next_t next_wdata;
+  timer_next_t next_rdata;
+  timer_next_t s2_next_q;
+  logic [QpW-1:0] prev_waddr;
+  logic [QpW-1:0] prev_wdata;
+  logic [QpW-1:0] prev_rdata;
+  logic [QpW-1:0] s2_prev_q;
+
+  lug_ram_sp #(
+      .Depth(NumQp),
+      .Width($bits(timer_next_t))
+  ) u_timer_next (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  ((issue && op.rows) || links_we),
+      .we_i   (links_we),
+      .addr_i (links_we ? next_waddr : op.qp),
+      .wdata_i(next_wdata),
+      .rdata_o(next_rdata)
+  );
+
+  lug_ram_sp #(
+      .Depth(NumQp),
+      .Width(QpW)
+  ) u_timer_prev (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .req_i  ((issue && op.rows) || links_we),
+      .we_i   (links_we),
+      .addr_i (links_we ? prev_waddr : op.qp),
+      .wdata_i(prev_wdata),
+      .rdata_o(prev_rdata)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
@@ -426,8 +450,10 @@ module lug_feedback
       s1_q <= op;
     end
     if (s1_valid_q) begin
-      s2_q     <= s1_q;
-      s2_row_q <= row_rdata;
+      s2_q      <= s1_q;
+      s2_row_q  <= row_rdata;
+      s2_next_q <= (links_we && next_waddr == s1_q.qp) ? next_wdata : next_rdata;
+      s2_prev_q <= (links_we && prev_waddr == s1_q.qp) ? prev_wdata : prev_rdata;
     end
   end
 
@@ -444,12 +470,8 @@ module lug_feedback
   fb_job_t upd_job;
   fb_take_t upd_take;
   logic upd_nack;
-  logic upd_arm;
-  logic [TsW-1:0] upd_deadline;
   logic upd_flags_we;
   logic upd_dirty;
-  logic upd_armed;
-  logic upd_rearm;
   logic [NumFbTotals-1:0] upd_count;
 
   // The timer deadline is summed a cycle ahead from the free-running time,
@@ -473,9 +495,6 @@ module lug_feedback
       .op_i            (s2_q),
       .row_i           (s2_row),
       .dirty_i         (dirty_q[s2_q.qp]),
-      .armed_i         (armed_q[s2_q.qp]),
-      .rearm_i         (rearm_q[s2_q.qp]),
-      .deadline_i      (deadline_q),
       .pkt_thresh_i    (glb_i.sack_pkt_thresh),
       .byte_thresh_kb_i(glb_i.sack_byte_thresh_kb),
       .timeout_i       (glb_i.sack_timeout),
@@ -487,26 +506,25 @@ module lug_feedback
       .job_o           (upd_job),
       .take_o          (upd_take),
       .nack_o          (upd_nack),
-      .arm_o           (upd_arm),
-      .deadline_o      (upd_deadline),
       .flags_we_o      (upd_flags_we),
       .dirty_o         (upd_dirty),
-      .armed_o         (upd_armed),
-      .rearm_o         (upd_rearm),
       .count_o         (upd_count)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       dirty_q <= '0;
-      armed_q <= '0;
-      rearm_q <= '0;
     end else if (upd_flags_we) begin
       dirty_q[s2_q.qp] <= upd_dirty;
-      armed_q[s2_q.qp] <= upd_armed;
-      rearm_q[s2_q.qp] <= upd_rearm;
     end
   end
+
+  // a QP joins the timer list when it turns dirty and leaves when it turns clean
+  logic timer_link;
+  logic timer_unlink;
+
+  assign timer_link   = s2_valid_q && upd_flags_we && upd_dirty && !dirty_q[s2_q.qp];
+  assign timer_unlink = s2_valid_q && upd_flags_we && !upd_dirty && dirty_q[s2_q.qp];
 
   logic s3_row_we_q;
   fb_row_t s3_row_q;
@@ -514,7 +532,10 @@ module lug_feedback
   fb_job_t s3_job_q;
   fb_take_t s3_take_q;
   logic s3_nack_q;
-  logic s3_arm_q;
+  logic s3_link_q;
+  logic s3_unlink_q;
+  timer_next_t s3_next_q;
+  logic [QpW-1:0] s3_prev_q;
   logic [TsW-1:0] s3_deadline_q;
   logic [NumFbTotals-1:0] s3_count_q;
   logic [CfgRowW-1:0] s3_rdata_q;
@@ -536,8 +557,11 @@ module lug_feedback
       s3_job_q      <= upd_job;
       s3_take_q     <= upd_take;
       s3_nack_q     <= upd_nack;
-      s3_arm_q      <= upd_arm;
-      s3_deadline_q <= upd_deadline;
+      s3_link_q     <= timer_link;
+      s3_unlink_q   <= timer_unlink;
+      s3_next_q     <= s2_next_q;
+      s3_prev_q     <= s2_prev_q;
+      s3_deadline_q <= deadline_q;
       s3_count_q    <= upd_count;
       s3_rdata_q    <= CfgRowW'({s2_row.nacks, s2_row.sacks});
     end
@@ -589,8 +613,63 @@ module lug_feedback
   assign row_we = s3_valid_q && s3_row_we_q;
   assign row_waddr = s3_q.qp;
   assign row_wdata = s3_row_q;
-  assign timeout_push = s3_valid_q && s3_arm_q;
-  assign timeout_push_data = {s3_q.qp, s3_deadline_q};
+
+  // timer list updates
+  // A link behind a tail writes the tail's next word and the QP's previous
+  // word, and an unlink from the middle points the QP's neighbours at each
+  // other. At either end the head or tail registers move instead and no link
+  // is written, since the outer link of an end is never read.
+  logic at_head;
+  logic at_tail;
+
+  assign at_head = s3_q.qp == timer_head_q;
+  assign at_tail = s3_q.qp == timer_tail_q;
+  assign links_we = s3_valid_q && ((s3_link_q && timer_busy_q) ||
+                                   (s3_unlink_q && !at_head && !at_tail));
+  assign next_waddr = s3_link_q ? timer_tail_q : s3_prev_q;
+  assign next_wdata = s3_link_q ? timer_next_t'{qp: s3_q.qp, due: s3_deadline_q} : s3_next_q;
+  assign prev_waddr = s3_link_q ? s3_q.qp : s3_next_q.qp;
+  assign prev_wdata = s3_link_q ? timer_tail_q : s3_prev_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_busy_q <= 1'b0;
+      timer_head_q <= '0;
+      timer_head_due_q <= '0;
+      timer_tail_q <= '0;
+    end else if (s3_valid_q && s3_link_q) begin
+      if (!timer_busy_q) begin
+        timer_busy_q <= 1'b1;
+        timer_head_q <= s3_q.qp;
+        timer_head_due_q <= s3_deadline_q;
+      end
+      timer_tail_q <= s3_q.qp;
+    end else if (s3_valid_q && s3_unlink_q) begin
+      if (at_head && at_tail) begin
+        timer_busy_q <= 1'b0;
+      end else if (at_head) begin
+        timer_head_q <= s3_next_q.qp;
+        timer_head_due_q <= s3_next_q.due;
+      end else if (at_tail) begin
+        timer_tail_q <= s3_prev_q;
+      end
+    end
+  end
+
+  // The head is found due a cycle ahead from the registered time, which keeps
+  // the time and the subtraction off the issue path. A cycle that unlinks the
+  // head finds nothing due, because the head it examined is leaving. A
+  // timeout therefore issues two cycles after its due time at the earliest.
+  assign timer_wait   = time_q - timer_head_due_q;
+  assign head_leaving = s3_valid_q && s3_unlink_q && at_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_expired_q <= 1'b0;
+    end else begin
+      timer_expired_q <= timer_busy_q && !timer_wait[TsW-1] && !head_leaving;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -733,7 +812,10 @@ module lug_feedback
   `LUG_ASSERT(time_one_behind, time_q == $past(now_i))
   `LUG_ASSERT(issue_in_even_cycle, !issue || even_q)
   `LUG_ASSERT(write_in_odd_cycle, !row_we || !even_q)
-  `LUG_ASSERT(timeout_room, !timeout_push || timeout_push_ready)
+  `LUG_ASSERT(timer_write_in_odd_cycle, !links_we || !even_q)
+  `LUG_ASSERT(timer_unlink_read, !timer_unlink || s2_q.rows)
+  `LUG_ASSERT(timeout_finds_head, !(s2_valid_q && s2_q.kind == FopTimeout && dirty_q[s2_q.qp]) ||
+                                  (timer_busy_q && timer_head_q == s2_q.qp && !timer_wait[TsW-1]))
   `LUG_ASSERT(job_bound,
               32'(job_count) + 32'(flight_jobs) + 32'(skid_count) <= JobDepth)
   `LUG_ASSERT(more_change_no_job,
@@ -742,5 +824,46 @@ module lug_feedback
   `LUG_ASSERT(hdr_done_when_issued, !hdr_done || (hdr_full_q && hdr_issued_q))
   `LUG_ASSERT_KNOWN(outputs_known, {ctrl_valid_o, snap_req_valid_o, cfg_rsp_valid_o})
   `LUG_ASSERT_HANDSHAKE(ctrl_hold, ctrl_valid_o, ctrl_ready_i, ctrl_o)
+
+  // A count of dirty QPs and a copy of the links are kept for the checks only.
+`ifndef SYNTHESIS
+  int unsigned dirty_count_q;
+  logic [QpW-1:0] check_next[NumQp];
+  logic [QpW-1:0] check_prev[NumQp];
+  logic [NumQp-1:0] listed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dirty_count_q <= 0;
+      listed_q <= '0;
+    end else begin
+      dirty_count_q <= dirty_count_q + 32'(timer_link) - 32'(timer_unlink);
+      if (s3_valid_q && (s3_link_q || s3_unlink_q)) begin
+        listed_q[s3_q.qp] <= s3_link_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (links_we) begin
+      check_next[next_waddr] <= next_wdata.qp;
+      check_prev[prev_waddr] <= prev_wdata;
+    end
+  end
+
+  `LUG_ASSERT(timer_busy_when_dirty,
+              (s3_valid_q && (s3_link_q || s3_unlink_q)) || timer_busy_q == (dirty_count_q != 0))
+  `LUG_ASSERT(dirty_count_in_range, 32'(dirty_count_q) <= NumQp)
+  `LUG_ASSERT(link_of_unlisted, !(s3_valid_q && s3_link_q) || !listed_q[s3_q.qp])
+  `LUG_ASSERT(unlink_of_listed, !(s3_valid_q && s3_unlink_q) || listed_q[s3_q.qp])
+  `LUG_ASSERT(unlink_next_read,
+              !(s3_valid_q && s3_unlink_q && !at_tail) || s3_next_q.qp == check_next[s3_q.qp])
+  `LUG_ASSERT(unlink_prev_read,
+              !(s3_valid_q && s3_unlink_q && !at_head) || s3_prev_q == check_prev[s3_q.qp])
+  `LUG_ASSERT(unlink_neighbours,
+              !(s3_valid_q && s3_unlink_q) ||
+              ((at_head || check_next[s3_prev_q] == s3_q.qp) &&
+               (at_tail || check_prev[s3_next_q.qp] == s3_q.qp)))
+`endif
 
 endmodule

@@ -5,16 +5,13 @@ module lug_feedback_update
   import lug_pkg::*;
   import lug_feedback_pkg::*;
 (
-    input logic              valid_i,
-    input fb_op_t            op_i,
-    input fb_row_t           row_i,
-    input logic              dirty_i,
-    input logic              armed_i,
-    input logic              rearm_i,
-    input logic    [TsW-1:0] deadline_i,
-    input logic    [    7:0] pkt_thresh_i,
-    input logic    [   15:0] byte_thresh_kb_i,
-    input logic    [   15:0] timeout_i,
+    input logic           valid_i,
+    input fb_op_t         op_i,
+    input fb_row_t        row_i,
+    input logic           dirty_i,
+    input logic    [ 7:0] pkt_thresh_i,
+    input logic    [15:0] byte_thresh_kb_i,
+    input logic    [15:0] timeout_i,
 
     // per-QP counters written by the configuration bus
     input logic        stats_write_i,
@@ -28,12 +25,8 @@ module lug_feedback_update
     output fb_take_t take_o,
     output logic    nack_o,
 
-    output logic           arm_o,
-    output logic [TsW-1:0] deadline_o,
-    output logic           flags_we_o,
-    output logic           dirty_o,
-    output logic           armed_o,
-    output logic           rearm_o,
+    output logic flags_we_o,
+    output logic dirty_o,
 
     output logic [NumFbTotals-1:0] count_o
 );
@@ -86,12 +79,8 @@ module lug_feedback_update
     sack_o = 1'b0;
     nack_o = 1'b0;
     change = 1'b0;
-    arm_o = 1'b0;
-    deadline_o = deadline_i;
     flags_we_o = 1'b0;
     dirty_o = dirty_i;
-    armed_o = armed_i;
-    rearm_o = rearm_i;
     count_o = '0;
 
     if (valid_i) begin
@@ -175,21 +164,13 @@ module lug_feedback_update
           next.marked = 1'b0;
           flags_we_o = 1'b1;
           dirty_o = 1'b0;
-          rearm_o = 1'b0;
         end
 
-        // the entry leaves the queue; a change made after it was queued waits
-        // one more full timeout
+        // a QP found clean left the timer list after this operation issued
         FopTimeout: begin
-          flags_we_o = 1'b1;
-          armed_o = 1'b0;
-          if (!row_i.ready) begin
+          if (dirty_i && !row_i.ready) begin
+            flags_we_o = 1'b1;
             dirty_o = 1'b0;
-            rearm_o = 1'b0;
-          end else if (dirty_i && rearm_i) begin
-            arm_o   = 1'b1;
-            armed_o = 1'b1;
-            rearm_o = 1'b0;
           end else if (dirty_i) begin
             row_we_o = 1'b1;
             sack_o = 1'b1;
@@ -197,12 +178,10 @@ module lug_feedback_update
           end
         end
 
-        // a queued entry stays and finds the QP clean when it falls due
         FopQp: begin
           row_we_o = 1'b1;
           flags_we_o = 1'b1;
           dirty_o = 1'b0;
-          rearm_o = 1'b0;
           if (op_i.qp_state == QpReady) begin
             next = '0;
             next.ready = 1'b1;
@@ -240,23 +219,16 @@ module lug_feedback_update
         count_o[FbTrigTimeout] = 1'b1;
       end
 
-      // a first unreported change arms the timer
+      // a first unreported change starts the timer
       if (sack_o) begin
         next.sack_seq = row_i.sack_seq + 1'b1;
         next.sacks = row_i.sacks + 32'd1;
         count_o[FbTotSack] = 1'b1;
         flags_we_o = 1'b1;
         dirty_o = 1'b0;
-        rearm_o = 1'b0;
       end else if (change && !dirty_i) begin
         flags_we_o = 1'b1;
         dirty_o = 1'b1;
-        if (!armed_i) begin
-          arm_o   = 1'b1;
-          armed_o = 1'b1;
-        end else begin
-          rearm_o = 1'b1;
-        end
       end
     end
   end
@@ -294,7 +266,5 @@ module lug_feedback_update
       };
 
   `LUG_ASSERT_COMB(sack_or_nack, $isunknown({valid_i, op_i}) || !(sack_o && nack_o))
-  `LUG_ASSERT_COMB(arm_once, $isunknown({valid_i, op_i, armed_i})
-                   || !arm_o || !armed_i || op_i.kind == FopTimeout)
 
 endmodule
