@@ -12,6 +12,16 @@ module lug_feedback_tb;
   localparam int TotEpReply = 7;
   localparam int TotDrop = 15;
   localparam int CountMax = 65_535;
+  // A timeout SACK is decided at most TimeoutLate cycles later than the
+  // timeout after its run's first change. The change's operation and the
+  // timeout's each wait up to twelve slots for their turn (eight frames and
+  // four other sources), 48 cycles in all, and the skid, the registered time,
+  // the even-cycle alignment and the stages add 10. The timeouts of up to
+  // seven other QPs due at the same time take a turn of five slots each (70).
+  // A run that starts with a pending block's change, dated from its frame,
+  // may also wait behind seven other QPs in the pending queue (BlockLate).
+  localparam int TimeoutLate = 128;
+  localparam int BlockLate = 70;
 
   // clock, reset and time
   logic clk = 1'b0;
@@ -135,7 +145,9 @@ module lug_feedback_tb;
     arrival_t a;
     bit probe;
     bit follow;
+    bit block;
     longint at;
+    longint stalled;
   } pend_t;
 
   pend_t pend[NumQp][$];
@@ -163,6 +175,7 @@ module lug_feedback_tb;
   longint snap_ans_at[$];
   int snap_reported[$];
   longint frame_op_at[$];
+  longint frame_op_stalled[$];
   bit snap_probe_sent[$];
   bit snap_probe_pending[$];
   longint snap_req_at[$];
@@ -181,6 +194,7 @@ module lug_feedback_tb;
   typedef struct {
     dec_kind_e kind;
     longint at;
+    longint stalled;
   } dec_t;
   dec_t decisions[NumQp][$];
   longint triggers[NumQp][$];
@@ -207,6 +221,16 @@ module lug_feedback_tb;
   longint arrivals = 0;
   int last_run_pkts[NumQp];
   longint last_first_change[NumQp];
+  longint worst_late = -1;
+  longint races = 0;
+
+  // Cycles in which the engine's job or control queue was short of room. A due
+  // timeout or an arrival cannot issue then, so each such cycle stretches the
+  // bound on a timeout SACK by one.
+  longint stalled = 0;
+  always @(posedge clk) begin
+    if (rst_n && !(dut.job_room && dut.ctrl_room)) stalled <= stalled + 1;
+  end
 
   task automatic wait_cycles(int n);
     repeat (n) @(posedge clk);
@@ -422,7 +446,7 @@ module lug_feedback_tb;
       default: begin
       end
     endcase
-    p = '{a: a, probe: 0, follow: 0, at: cycle};
+    p = '{a: a, probe: 0, follow: 0, block: 0, at: cycle, stalled: stalled};
     if (live[q]) pend[q].push_back(p);
     if (live[q] && consistent && a.kind == ArrNew) new_tx_ts[q].push_back(a.tx_ts);
     last_arrival_at[q] = cycle;
@@ -451,7 +475,7 @@ module lug_feedback_tb;
     end else begin
       if (hdr_valid && hdr_ready) begin
         if (hdr_cur.opcode == OpRprobe) begin
-          automatic pend_t p = '{a: '0, probe: 1, follow: 0, at: cycle};
+          automatic pend_t p = '{a: '0, probe: 1, follow: 0, block: 0, at: cycle, stalled: stalled};
           probes_queued[hdr_cur.qp]--;
           if (live[hdr_cur.qp]) begin
             pend[hdr_cur.qp].push_back(p);
@@ -541,8 +565,10 @@ module lug_feedback_tb;
   // The pipeline queues the QP of a snapshot with more set when it builds the
   // frame, which can be well before the frame leaves the control queue.
   always @(posedge clk) begin
-    if (rst_n && dut.s3_valid_q && dut.s3_q.kind == lug_feedback_pkg::FopFrame)
+    if (rst_n && dut.s3_valid_q && dut.s3_q.kind == lug_feedback_pkg::FopFrame) begin
       frame_op_at.push_back(cycle);
+      frame_op_stalled.push_back(stalled);
+    end
   end
 
   // the cause of every SACK decision, from the pipeline's counters
@@ -550,6 +576,7 @@ module lug_feedback_tb;
     if (rst_n && dut.s3_valid_q && dut.s3_sack_q) begin
       automatic dec_t d;
       d.at = cycle;
+      d.stalled = stalled;
       if (dut.s3_count_q[lug_feedback_pkg::FbTrigProbe]) d.kind = DecProbe;
       else if (dut.s3_count_q[lug_feedback_pkg::FbTrigTimeout]) d.kind = DecTimeout;
       else d.kind = DecTrigger;
@@ -598,6 +625,10 @@ module lug_feedback_tb;
     int k;
     int run_bytes = 0;
     longint first_change = -1;
+    longint late_from = -1;
+    longint late_stalled = 0;
+    bit late_block = 0;
+    longint late;
     longint req_at;
     longint ans_at;
     int reported;
@@ -605,6 +636,7 @@ module lug_feedback_tb;
     bit answer;
     dec_t dec;
     longint built_at;
+    longint built_stalled;
     int place;
     s = seth_t'(c.ext[ExtHdrW-1-:SethBytes*8]);
     st = cc_state_t'(c.ext[ExtHdrW-SethBytes*8-1-:CcStateBytes*8]);
@@ -618,8 +650,10 @@ module lug_feedback_tb;
     if (frame_op_at.size() == 0) begin
       fail($sformatf("SACK QP %0d without a frame operation", q));
       built_at = cycle;
+      built_stalled = stalled;
     end else begin
       built_at = frame_op_at.pop_front();
+      built_stalled = frame_op_stalled.pop_front();
     end
     req_probe = snap_probe_sent.pop_front();
     req_at = snap_req_at.pop_front();
@@ -683,6 +717,15 @@ module lug_feedback_tb;
       if (a.kind == ArrNew) bytes += a.len;
       if ((a.kind == ArrNew || a.kind == ArrPlaced) && first_change < 0)
         first_change = pend[q][i].at;
+      // A pending block dated before the QP's previous SACK left may have been
+      // cleared by that SACK's frame, whose later snapshot supersedes it, so
+      // the bound on lateness starts from the next change.
+      if ((a.kind == ArrNew || a.kind == ArrPlaced) && late_from < 0 &&
+          !(pend[q][i].block && pend[q][i].at < last_sack_at[q])) begin
+        late_from    = pend[q][i].at;
+        late_stalled = pend[q][i].stalled;
+        late_block   = pend[q][i].block;
+      end
     end
     if (st.pkt_count != pkt || st.ecn_count != ecn || st.rx_bytes != bytes)
       fail($sformatf(
@@ -732,7 +775,7 @@ module lug_feedback_tb;
       fail($sformatf("SACK QP %0d: snapshot request probe bit %0d", q, req_probe));
     if (decisions[q].size() == 0) begin
       fail($sformatf("SACK QP %0d without a decision", q));
-      dec = '{kind: DecTimeout, at: cycle};
+      dec = '{kind: DecTimeout, at: cycle, stalled: stalled};
     end else begin
       dec = decisions[q].pop_front();
     end
@@ -757,14 +800,32 @@ module lug_feedback_tb;
       end
     end else begin
       timeout_sacks++;
-      if (first_change >= 0 && cycle < first_change + glb.sack_timeout) begin
+      // Decided no earlier than the timeout after the run's first change and no
+      // later than TimeoutLate after it, stalls and a pending block's queue
+      // excused (late is the excess over the timeout). With no coalescing time
+      // a change decides its SACK at once, and the frame ahead may already have
+      // reported it, so that run can start after the decision.
+      late = dec.at - late_from - glb.sack_timeout - (dec.stalled - late_stalled) -
+          (late_block ? BlockLate : 0);
+      if (first_change >= 0 && glb.sack_timeout != 0 &&
+          dec.at < first_change + glb.sack_timeout) begin
         fail($sformatf(
-             "QP %0d: timeout SACK %0d cycles after the first change, timeout %0d",
+             "QP %0d: timeout SACK decided %0d cycles after the first change, timeout %0d",
              q,
-             cycle - first_change,
+             dec.at - first_change,
              glb.sack_timeout
              ));
+      end else if (late_from >= 0 && late > TimeoutLate) begin
+        fail($sformatf(
+             "QP %0d: timeout SACK decided %0d cycles after the first change, timeout %0d, %0d cycles stalled, pending block %0d",
+             q,
+             dec.at - late_from,
+             glb.sack_timeout,
+             dec.stalled - late_stalled,
+             late_block
+             ));
       end
+      if (late_from >= 0 && late > worst_late) worst_late = late;
     end
     last_first_change[q] = first_change;
     rx_bytes[q] = bytes;
@@ -781,14 +842,16 @@ module lug_feedback_tb;
     // change goes ahead of the arrivals taken after it.
     if (sn.more && answer && follows_left[q] > 0) begin
       follows_left[q]--;
-      pend[q].push_back('{a: '0, probe: 1, follow: 1, at: built_at});
+      pend[q].push_back('{a: '0, probe: 1, follow: 1, block: 1, at: built_at,
+                          stalled: built_stalled});
     end else if (sn.more) begin
       arrival_t m = '0;
       m.kind = ArrPlaced;
       m.qp = QpW'(q);
       place = pend[q].size();
       while (place > 0 && pend[q][place-1].at > built_at) place--;
-      pend[q].insert(place, '{a: m, probe: 0, follow: 0, at: built_at});
+      pend[q].insert(place, '{a: m, probe: 0, follow: 0, block: 1, at: built_at,
+                              stalled: built_stalled});
       more_changes++;
     end
     if (answer && !(sn.more && pend[q].size() > 0 && pend[q][$].follow)) begin
@@ -852,10 +915,10 @@ module lug_feedback_tb;
         return;
       end
     end
-    // every change is reported within two timeouts, and a snapshot still
+    // every change is reported within one timeout, and a snapshot still
     // leaving blocks pending adds one more round
-    wait_cycles(2 * glb.sack_timeout + 200);
-    wait_cycles(2 * glb.sack_timeout + 200);
+    wait_cycles(glb.sack_timeout + 400);
+    wait_cycles(glb.sack_timeout + 400);
     more_on = 1;
   endtask
 
@@ -937,6 +1000,7 @@ module lug_feedback_tb;
     snap_ans_at.delete();
     snap_reported.delete();
     frame_op_at.delete();
+    frame_op_stalled.delete();
     for (int q = 0; q < NumQp; q++) begin
       pend[q].delete();
       decisions[q].delete();
@@ -1092,7 +1156,7 @@ module lug_feedback_tb;
     for (int i = 0; i < 3; i++) hdr_q.push_back(make_hdr(OpEpReq, 0, EpPathProbe));
     quiesce();
     if (nack_frames != 6 || reply_frames != 3) fail("NACKs or endpoint replies missing");
-    // a change racing an armed timer waits one more timeout
+    // a change after a SACK that overtook the QP's timer
     for (int i = 0; i < 3; i++) begin
       push_arrival(make_arrival(q, ArrPlaced));
       wait_cycles(glb.sack_timeout / 3);
@@ -1125,7 +1189,7 @@ module lug_feedback_tb;
     more_ppm = 0;
     setup(4);
 
-    // coalescing timeout due while the QP is in reset
+    // a timeout SACK pending when the QP stops
     quiet_arrivals(0, 3);
     stop_qp(0);
     wait_cycles(2 * glb.sack_timeout + 200);
@@ -1134,7 +1198,7 @@ module lug_feedback_tb;
     quiesce();
     if (sacks[0] != 1) fail($sformatf("QP 0: %0d SACKs after QpReady, expected 1", sacks[0]));
 
-    // made ready again before the old entry falls due
+    // made ready again and changed within the first change's timeout
     quiet_arrivals(1, 3);
     stop_qp(1);
     qp_state(1, QpReady);
@@ -1181,8 +1245,8 @@ module lug_feedback_tb;
 
   // more CE-marked packets than the counts hold, then a probe
   // The time input is held during the stream. At one arrival every two cycles
-  // the timeout, at most twice 65,535 cycles, would otherwise report the QP
-  // before its counts could reach the limit.
+  // the timeout, at most 65,535 cycles, would otherwise report the QP before
+  // its counts could reach the limit.
   task automatic test_saturate();
     int q = 0;
     int sent = 0;
@@ -1236,9 +1300,10 @@ module lug_feedback_tb;
   endtask
 
   // the longest coalescing run with the time input running
-  // The run opens with a change that races an armed entry, so its timeout SACK
-  // comes up to two timeouts after that entry was queued. Even at the longest
-  // timeout and one arrival per slot, the counts stay short of their limit.
+  // The run opens with a change that follows a SACK decided while the QP's
+  // timer ran, and its timeout SACK must still come one timeout after that
+  // change. At the longest timeout and one arrival per slot the run holds
+  // about half the count limit.
   task automatic test_longest_window();
     int q = 0;
     int waited = 0;
@@ -1272,17 +1337,15 @@ module lug_feedback_tb;
         push_arrival(a);
       end
       @(posedge clk);
-      if (++waited > 2 * glb.sack_timeout + 1000) begin
-        fail("no timeout SACK within two timeouts of the first change");
+      if (++waited > glb.sack_timeout + 1000) begin
+        fail("no timeout SACK within one timeout of the first change");
         return;
       end
     end
     if (timeout_sacks != 1) fail($sformatf("%0d timeout SACKs, expected 1", timeout_sacks));
-    if (cycle - last_first_change[q] > 2 * glb.sack_timeout + 64) begin
-      fail($sformatf("timeout SACK %0d cycles after the first change", cycle - last_first_change[q]));
-    end
-    if (last_run_pkts[q] < 3 * glb.sack_timeout / 4) begin
-      fail($sformatf("run of %0d packets did not wait for the re-armed entry", last_run_pkts[q]));
+    if (last_run_pkts[q] < 3 * glb.sack_timeout / 8) begin
+      fail($sformatf("run of %0d packets, less than three quarters of a timeout at one per slot",
+                     last_run_pkts[q]));
     end
     if (last_run_pkts[q] >= CountMax) begin
       fail($sformatf("run of %0d packets reached the count limit", last_run_pkts[q]));
@@ -1309,6 +1372,88 @@ module lug_feedback_tb;
     end
     wait_cycles(200);
     check_drained("longest_window");
+    check_stats();
+  endtask
+
+  // A change that follows a SACK decided while the QP's timer ran must be
+  // reported one timeout after that change. The first change starts the
+  // timer, a SACK at once (kinds 0 to 4) or a stop and restart of the QP
+  // (kind 5) clears it, or nothing does (kind 6), and then the second change
+  // comes well within the first change's timeout.
+  task automatic race_change(int q, int kind, int first_gap, int second_gap);
+    arrival_t a;
+    push_arrival(make_arrival(q, ArrPlaced));
+    wait_cycles(first_gap);
+    case (kind)
+      0: push_arrival(make_arrival(q, ArrDup));
+      1: push_arrival(make_arrival(q, ArrMprChg));
+      2: begin
+        for (int i = 0; i < glb.sack_pkt_thresh; i++) begin
+          a = make_arrival(q, ArrNew);
+          a.len = 13'd100;
+          a.hole = 0;
+          push_arrival(a);
+        end
+      end
+      3: begin
+        for (int i = 0; i < 3; i++) begin
+          a = make_arrival(q, ArrNew);
+          a.len = 13'd4096;
+          a.hole = 0;
+          push_arrival(a);
+        end
+      end
+      4: begin
+        while (arrivals_queued[q] > 0 || cycle < last_arrival_at[q] + 24) @(posedge clk);
+        hdr_q.push_back(make_hdr(OpRprobe, q, EpPathProbe));
+        probes_queued[q]++;
+      end
+      5: begin
+        stop_qp(q);
+        qp_state(q, QpReady);
+      end
+      default: begin
+      end
+    endcase
+    wait_cycles(second_gap);
+    while (probes_queued[q] > 0 || answering[q] || cycle < hold_until[q]) @(posedge clk);
+    if ((q + kind) % 2 == 0) begin
+      push_arrival(make_arrival(q, ArrPlaced));
+    end else begin
+      a = make_arrival(q, ArrNew);
+      a.len = 13'd100;
+      a.hole = 0;
+      push_arrival(a);
+    end
+    races++;
+  endtask
+
+  // Five QPs race at once with staggered starts, so that their timers overlap
+  // and entries leave the timer list at its head, in its middle and at its
+  // tail. Every first and second change lies within one timeout, so a second
+  // change that waited for the first change's timer would be late by at least
+  // a quarter of a timeout, far beyond TimeoutLate.
+  task automatic test_timer_race();
+    int timeout = glb.sack_timeout;
+    more_ppm = 0;
+    setup(5);
+    for (int round = 0; round < 14; round++) begin
+      for (int i = 0; i < 5; i++) begin
+        automatic int q = i;
+        automatic int kind = (round + i) % 7;
+        automatic int first_gap = (round / 7 + i) % 2 == 0 ? timeout / 10 : timeout / 5;
+        automatic int second_gap = (round + i) % 2 == 0 ? timeout / 10 : timeout / 4;
+        fork
+          begin
+            wait_cycles(q * timeout / 10);
+            race_change(q, kind, first_gap, second_gap);
+          end
+        join_none
+      end
+      wait fork;
+      quiesce();
+    end
+    check_drained("timer_race");
     check_stats();
   endtask
 
@@ -1345,6 +1490,7 @@ module lug_feedback_tb;
       "qp_reset": test_qp_reset();
       "saturate": test_saturate();
       "longest_window": test_longest_window();
+      "timer_race": test_timer_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display(
@@ -1353,6 +1499,8 @@ module lug_feedback_tb;
         nack_frames, reply_frames);
     $display("feedback %s: %0d answers of a probe went on under the coalescing rules", test_name,
              answers_cut);
+    $display("feedback %s: %0d races; latest timeout SACK %0d cycles past the timeout (bound %0d)",
+             test_name, races, worst_late, TimeoutLate);
     finish_test();
   end
 
