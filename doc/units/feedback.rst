@@ -23,10 +23,10 @@ snapshot.
    * - module
      - contents
    * - ``lug_feedback``
-     - input registers, slot arbitration, the QP row RAM, per-QP flags, the
-       timeout queue, NACK and reply frames, configuration answers, totals
+     - input registers, slot arbitration, the QP row RAM, the dirty flags,
+       the timer list, NACK and reply frames, configuration answers, totals
    * - ``lug_feedback_update``
-     - stage 2: counters, triggers, the timeout flags and what a frame takes
+     - stage 2: counters, triggers, the dirty flag and what a frame takes
        from the row
    * - ``lug_feedback_out``
      - SACK jobs, snapshot requests and answers, SACK frames, the return
@@ -48,10 +48,7 @@ writes them only while the marked bit is clear. A SACK frame carries the pair
 and the bit and clears the bit, so the SACK names the latest marked packet
 since the previous frame, or, when none was marked, the newest data packet. The data packet and
 ECN-marked counts saturate at 65,535, the limit of their CC_STATE fields.
-Three flops per QP hold
-whether a change is waiting to be reported (dirty), whether the QP has an
-entry in the timeout queue (armed) and whether a change arrived after that
-entry was queued (rearm).
+One flop per QP holds whether a change is waiting to be reported (dirty).
 
 .. list-table:: Arrival kinds
    :header-rows: 1
@@ -79,37 +76,23 @@ entry was queued (rearm).
    * - a SACK frame built from a snapshot with ``more`` set
      - a SACK at once while a probe's answer lasts, else a change
 
-A threshold of 0 disables its rule. A SACK decision clears the dirty and
-rearm flags and takes the sequence number, which then increments (the first
-SACK after ``QpReady`` carries 0). The counts keep running until the frame
-operation takes them, clears them and the marked bit, and clears the dirty
-and rearm flags again, because the frame reports every change taken before
-its snapshot. A threshold therefore triggers once as the count crosses it,
-and the packets that arrive before the frame are counted in that SACK. The
-first change after a SACK
-sets dirty and, when the QP has no queue entry, queues one due
-``sack_timeout`` cycles later. A change while an entry is already queued sets
-rearm instead. The due time is summed one cycle ahead from the free-running
-time, so an entry queued in the cycle after a write of ``sack_timeout``
-still takes the old value.
-
-Because the timeout is one constant, the queue holds the entries in due
-order, and only its head is examined. When the head is due its operation
-clears armed. If the QP is dirty and rearm is set, the entry is queued again
-for one full timeout from now. If the QP is dirty without rearm, a SACK
-goes out. A timeout SACK is therefore never sent earlier than
-``sack_timeout`` cycles after the first unreported change, and at most twice
-that when the change raced an older entry. With ``sack_timeout`` 0 every
-first change is reported at once. The queue never holds a QP twice, because
-only a QP without an entry queues one.
+A threshold of 0 disables its rule. A SACK decision clears the dirty flag
+and takes the sequence number, which then increments (the first SACK after
+``QpReady`` carries 0). The counts keep running until the frame operation
+takes them, clears them and the marked bit, and clears the dirty flag
+again, because the frame reports every change taken before its snapshot. A
+threshold therefore triggers once as the count crosses it, and the packets
+that arrive before the frame are counted in that SACK. The first change
+after a SACK sets dirty and puts the QP on the timer list. With
+``sack_timeout`` 0 every first change is reported at once instead.
 
 A SACK frame whose snapshot has ``more`` set pushes its QP into an
 eight-entry queue, and the frame waits while that queue is full. The queue
 is a source of the round robin, and its operation marks a change, so the
 delivery layer's pending blocks are reported one SACK at a time under the
 coalescing rules until its mask is clear. Such an operation never decides a
-SACK itself, even with ``sack_timeout`` 0 (it then arms an entry that is due
-at once), so it needs no room in the job or control queues.
+SACK itself, even with ``sack_timeout`` 0 (it then appends the QP to the
+timer list due at once), so it needs no room in the job or control queues.
 
 A probe's answer is the exception. The delivery layer marks every touched
 block of the run pending for the probe's snapshot, and each SACK of the
@@ -123,20 +106,67 @@ queue cannot drain past it, so the queue always drains. A full run of 16
 blocks needs at most 22 SACKs, so the count ends an answer only when new
 arrivals keep blocks pending.
 
+Timer list
+~~~~~~~~~~
+
+The coalescing timer is a doubly linked list that holds exactly the dirty
+QPs, each once, in due order. A QP is appended at the tail when it turns
+dirty, due ``sack_timeout`` cycles later, and it is unlinked wherever it
+stands when it turns clean: by a SACK decision of any trigger, by the frame
+operation, by a state event, or by its own timeout. Because the timeout is
+one constant, appending keeps the list in due order, and only the head is
+examined. When the head is due its timeout operation decides a SACK, which
+unlinks it. A timeout SACK is therefore decided no earlier than
+``sack_timeout`` cycles after the first change not yet reported and no later
+than that plus the time the change's and the timeout's operations wait for
+their slots, whatever SACKs came between. The due time is summed one cycle
+ahead from the free-running time, so a QP appended in the cycle after a
+write of ``sack_timeout`` still takes the old value. Whether the head is due
+is found a cycle ahead from the registered copy of the time, so its timeout
+issues two cycles after the due time at the earliest, and a cycle that
+unlinks the head finds nothing due.
+
+The links are two RAMs indexed by QP, read in stage 0 like the row and
+written in stage 3. The next RAM holds the QP behind each QP and that QP's
+due time, and the previous RAM the QP ahead of it. Registers hold the head,
+its due time, the tail and whether the list holds any QP.
+
+.. list-table:: List updates in stage 3
+   :header-rows: 1
+
+   * - update
+     - writes
+   * - append X to an empty list
+     - head and tail registers to X, head due time to X's
+   * - append X behind tail T
+     - next word of T to X and X's due time, previous word of X to T, tail
+       register to X
+   * - unlink the head X
+     - head register and its due time from X's next word (the list empties
+       when X is also the tail)
+   * - unlink the tail X
+     - tail register to X's previous QP
+   * - unlink X from the middle
+     - next word of X's previous QP to X's next word, previous word of X's
+       next QP to X's previous QP
+
+A timeout operation that finds its QP clean does nothing, because an
+operation ahead of it took the QP off the list after it issued. No timeout
+issues while another is in stage 2, since the head moves only in stage 3.
+
 QP state
 ~~~~~~~~
 
 The row holds a ready bit, set by ``QpReady`` and cleared by ``QpError`` and
-``QpReset``. Every state event clears the dirty and rearm flags, and
-``QpReady`` writes the rest of the row with zeros. An armed entry stays in the
-queue and, when it falls due, finds the QP clean or, for a QP that is not
-ready, only clears its flags. While the ready bit is clear, arrivals, probes
-and the at-once SACKs of a probe's answer decide no SACK and mark no change,
-and a QP with blocks left pending only arms an entry that then does nothing.
-An ``ArrNack`` still produces its NACK, because the NACK of a failed
-placement can arrive after the error it caused. A QP in error or reset
-therefore sends no SACK after the ones already decided, and the first SACK of
-its next connection carries sequence 0 and that connection's counts.
+``QpReset``. Every state event clears the dirty flag, which takes the QP off
+the timer list, and ``QpReady`` writes the rest of the row with zeros. While
+the ready bit is clear, arrivals, probes and the at-once SACKs of a probe's
+answer decide no SACK and mark no change. A QP with blocks left pending
+still turns dirty, and its timeout then only clears the flag. An
+``ArrNack`` still produces its NACK, because the NACK of a failed placement
+can arrive after the error it caused. A QP in error or reset therefore sends
+no SACK after the ones already decided, and the first SACK of its next
+connection carries sequence 0 and that connection's counts.
 
 An ``ArrPlaced`` for a QP that is already dirty changes nothing, so the
 engine consumes it at the input in any cycle without a slot, unless it lies
@@ -168,7 +198,7 @@ fewer QPs the count sets the rate instead, one SACK per 16 packets, which is
 The delivery layer's tests ``deliver_wire_share_256``, ``_1024`` and
 ``_4096`` (``make test``) run both units with the large build's reset
 settings, 64 QPs and each QP's PSNs shuffled within groups of 16, and fail
-above 3%. They measured SACK shares of 2.53%, 2.65% and 1.72% of the wire.
+above 3%. They measured SACK shares of 2.62%, 2.65% and 1.72% of the wire.
 The testbench offers about 80%, 87% and 94% of the line rate at the three
 sizes, and a lower rate raises the share under a timeout, so these are upper
 figures for the full rate. At top level the small build's control share is
@@ -275,10 +305,10 @@ Pipeline
      - work
    * - 0
      - even
-     - choose the operation, read the QP's row
+     - choose the operation, read the QP's row and timer links
    * - 1
      - odd
-     - register the row
+     - register the row, and the links with the writes of the slot ahead
    * - 2
      - even
      - forward the row written one slot earlier, counters, thresholds,
@@ -286,7 +316,8 @@ Pipeline
    * - 3
      - odd
      - write the row, push a NACK, reply or SACK frame, a SACK job and
-       snapshot request, a timeout entry; answer a configuration request
+       snapshot request; write the timer links and move the head and tail;
+       answer a configuration request
 
 State events issue first and frame operations second. Configuration,
 received headers, arrivals, due timeouts and QPs left with pending blocks
@@ -297,11 +328,14 @@ enters the control queue from stage 3.
 Read-modify-write hazards
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-An operation reads the row two cycles before the operation one slot ahead
-writes it, so stage 2 takes that write's data when the QP matches. The
-dirty, armed and rearm flops are written at the end of stage 2 and read in
-stage 2, so the next slot sees them. Configuration requests and received
-headers are held one at a time until their operation completes.
+An operation reads the row and its timer links in stage 0, before the
+operation one slot ahead writes them in its stage 3. Stage 2 takes the row
+write's data when the QP matches, and stage 1, the cycle of that write,
+takes the link writes' data when their addresses match. The dirty flops are
+written at the end of stage 2 and read in stage 2, and the list registers
+are written and read in stage 3, so the next slot sees both. Configuration
+requests and received headers are held one at a time until their operation
+completes.
 
 Memories
 --------
@@ -317,15 +351,20 @@ Memories
      - 4,096 x 258
      - 256 x 258
      - read in stage 0, written in stage 3
-   * - timeout queue (QP, due cycle)
+   * - timer next (QP, due cycle)
      - 4,096 x 44
      - 256 x 40
-     - one push per arming, one pop per due entry
+     - read in stage 0, at most one write in stage 3
+   * - timer previous (QP)
+     - 4,096 x 12
+     - 256 x 8
+     - read in stage 0, at most one write in stage 3
 
-The row sits behind ``lug_ram_sp`` and the queue behind ``lug_fifo_ram``. The
-per-QP flags are flops, so reset leaves the timeout queue consistent. The
-row of a QP is written in full by ``QpReady``, and every state event reads
-and writes it.
+All three sit behind ``lug_ram_sp``, which builds the small build's previous
+RAM (2,048 bits) from flops and the others from SRAM macros. The dirty flags
+and the list registers are reset, so reset leaves an empty list, and only
+the links of QPs on the list are ever read. The row of a QP is written in
+full by ``QpReady``, and every state event reads and writes it.
 
 Configuration tables
 --------------------
@@ -372,14 +411,19 @@ Assertions
      - checks
    * - ``lug_feedback``
      - the registered time one cycle behind ``now_i``; issue in even and row
-       writes in odd cycles only; room in the timeout queue; the jobs queued,
-       in flight and owed to arrivals taken within the job queue's depth; no
-       SACK from a pending-block operation without a follow count; a held
-       request ends only after it issued; outputs known; handshake stability
-       on ``ctrl_o``
+       and link writes in odd cycles only; an unlink only by an operation
+       that read the links; a timeout operation that finds its QP dirty finds
+       it at the head and due; the jobs queued, in flight and owed to
+       arrivals taken within the job queue's depth; no SACK from a
+       pending-block operation without a follow count; a held request ends
+       only after it issued; outputs known; handshake stability on
+       ``ctrl_o``. Against a count of dirty QPs and a copy of the links kept
+       for the checks only: the list holds a QP exactly when some QP is
+       dirty; no link of a listed QP and no unlink of an unlisted one; the
+       links an unlink reads (after forwarding) are the ones last written,
+       and its neighbours point back at it
    * - ``lug_feedback_update``
-     - never a SACK and a NACK from one operation; a QP is queued only when
-       it has no entry
+     - never a SACK and a NACK from one operation
    * - ``lug_feedback_out``
      - room for every job, snapshot, pending-block and control push; each
        snapshot belongs to the oldest job's QP; no snapshot without a job;
@@ -396,9 +440,20 @@ of the rules above. The run of a SACK is the unreported arrivals taken up to
 the cycle in which the engine took its snapshot, and the frame must carry
 exactly their counts, bytes and newest packet. The cause of every decision
 is read from the pipeline's trigger counters. Every arrival the model finds
-to be a trigger must be answered promptly by a SACK decided at once, every
-such SACK needs a trigger, and a timeout SACK must come no earlier than the
-timeout after its run's first change. SETH must carry the request's
+to be a trigger must be answered promptly by a SACK decided at once, and
+every such SACK needs a trigger. A timeout SACK must be decided no earlier
+than the timeout after its run's first change and no later than 128 cycles
+past that timeout. The 128 cycles cover the slots that the change's and the
+timeout's operations wait for (eight frames and four other sources each),
+the skid, the even-cycle alignment and the stages, and seven other QPs
+falling due together. The bound grows by every cycle in which the job or
+control queue was short of room, and by 70 cycles when the run opens with a
+pending block's change, which is dated from its frame and may wait behind
+seven other QPs in the pending queue. A pending block dated before the QP's
+previous SACK left may have been cleared by that SACK's frame, whose later
+snapshot supersedes it, so the bound then starts from the next change. Each
+test prints its largest excess over the timeout, at most 27 cycles in the
+tests below (``make test``). SETH must carry the request's
 snapshot, the next sequence number and the snapshot's backpressure level. In the random
 tests one snapshot in ten has ``more`` set, and the model then expects one
 more change for the QP, or, after a probe's SACK or one that followed it, a
@@ -423,9 +478,9 @@ total counters must match.
        duplicate and MPR triggers, a new hole left to the timeout, a
        snapshot with ``more`` followed by one timeout SACK, a probe, a probe
        whose answer leaves blocks pending twice and brings two more SACKs at
-       once, NACK formats, endpoint replies, and a change racing an armed timeout, with
-       a 1,500-cycle timeout so that a late trigger cannot pass for a
-       timeout
+       once, NACK formats, endpoint replies, and a change after a SACK that
+       overtook the QP's timer, with a 1,500-cycle timeout so that a late
+       trigger cannot pass for a timeout
    * - ``feedback_random``, ``feedback_random_small``
      - random traffic in both builds, with plane and egress changes between
        phases; the testbench predicts the reflected entropy value, path index
@@ -444,19 +499,28 @@ total counters must match.
    * - ``feedback_saturate``
      - 65,600 CE-marked packets on one QP with the time input held, then a
        probe; both CC_STATE counts must be 65,535
+   * - ``feedback_timer_race``, ``feedback_timer_race_large``
+     - five QPs with staggered, overlapping timers, 14 rounds with a
+       1,500-cycle timeout: a move starts each QP's timer, then a duplicate,
+       an MPR change, the packet count, the byte count, a probe or a stop and
+       restart of the QP clears it (or nothing does), and a second change
+       follows within the first change's timeout, so that QPs leave the list
+       at its head, in its middle and at its tail; each second change must be
+       reported within the bound above
    * - ``feedback_longest_window``, ``feedback_longest_window_wrap``
-     - the longest run with the time input running: a change that races an
-       armed entry, then CE-marked packets at the full rate with a 65,535-cycle
-       timeout; the timeout SACK must come within two timeouts, cover more
-       than one timeout's worth of packets and stay short of 65,535 (it covers
-       65,526 in 131,065 cycles); the second test starts ``now_i`` 70,000
-       cycles before it wraps
+     - the longest run with the time input running: a change after a SACK
+       decided while the QP's timer ran, then CE-marked packets at the full
+       rate with a 65,535-cycle timeout; the timeout SACK must come within
+       the bound above, cover at least three quarters of a timeout's worth of
+       packets at one per slot and stay short of 65,535 (it covers 32,776 in
+       65,561 cycles); the second test starts ``now_i`` 70,000 cycles before
+       it wraps
    * - ``feedback_qp_reset``, ``feedback_qp_reset_large``
      - a QP stopped (``QpError``, then ``QpReset`` 100 to 300 cycles later)
-       with a timeout SACK pending that falls due in reset; one made ready
-       again before its old entry is due; arrivals of every kind and a probe
-       after ``QpError``, of which only the NACK goes out; one stopped right
-       after a SACK that left blocks pending. No SACK may leave while a QP is
+       with a timeout SACK pending; one stopped, made ready again and changed
+       again within the timeout of its first change; arrivals of every kind
+       and a probe after ``QpError``, of which only the NACK goes out; one
+       stopped right after a SACK that left blocks pending. No SACK may leave while a QP is
        not ready, and each next connection's first SACK must carry sequence 0
    * - ``feedback_probe_answers``
      - random traffic with a probe in one of five operations, ``more`` in
@@ -476,15 +540,17 @@ total counters must match.
        SACK must reflect the transmit timestamp of the newest of them (20%
        and 50% backpressure)
 
-All 28 tests pass in the simulator. The testbench was built and run in
+All 30 tests pass in the simulator. The testbench was built and run in
 Verilator (small build) before probe answers were added, and has not been
 built there since. Faults put into copies of the RTL outside the repository
 (packet threshold off by one, a return plane that ignores the egress mark, a
-wrong sequence number, no re-arming, a duplicate treated as a move, probes
-ignored, ECN marks not counted, row forwarding removed) each made at least
-one test fail. So did a copy in which the SACKs after a probe's never go out
-at once, which fails ``feedback_directed``, ``deliver_sack_blocks`` and
-``deliver_sack_dropped``.
+wrong sequence number, a duplicate treated as a move, probes ignored, ECN
+marks not counted, row forwarding removed, either link forwarding removed,
+the tail or the head's due time left in place when it leaves, the head
+replaced by every append, the head found due in the cycle that unlinks it)
+each made at least one test fail. So did a copy in which the SACKs after a
+probe's never go out at once, which fails ``feedback_directed``,
+``deliver_sack_blocks`` and ``deliver_sack_dropped``.
 
 The case in which a probe's answer goes on under the coalescing rules
 because the queue of QPs with pending blocks is full is not reached by any
@@ -492,9 +558,11 @@ test. The testbench counts it and printed 0 in every test, and in six further
 seeds of ``feedback_probe_answers`` with the budget raised from 3,000 to
 20,000.
 
-``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
-meets the clock with 50 ps of slack in the synthesis estimate of the layout,
-on a path from ``now_i`` to the enable of the QP row RAM.
+``make synth SYNTH_TOPS=lug_feedback`` meets the clock in the synthesis
+estimate of the layout with 1 ps of slack in the large build, on the service
+time's subtraction from the registered time into the control queue, and with
+9 ps in the small build (``SYNTH_BUILD=small``), from stage 2 through the
+row forwarding and the counters into stage 3.
 
 Known limits
 ------------
@@ -502,11 +570,10 @@ Known limits
 - With a free-running ``now_i`` a timeout SACK always comes before the counts
   can reach 65,535, so ``feedback_saturate`` holds the time input still,
   which is outside its port contract, to reach the saturation.
-- A timeout SACK can come up to twice the timeout after the first change
-  when that change raced an older queue entry.
 - Received headers are processed one at a time.
-- A change of ``sack_timeout`` while entries are queued leaves them out of
-  due order until they drain.
+- A change of ``sack_timeout`` while QPs are on the timer list leaves the
+  list out of due order until they have left it. After a reduction, a QP
+  appended behind them waits for the head to fall due.
 - The random test sends few reliability probes (it waits for a QP to be idle
   first); the directed test covers them.
 - A SACK counts the arrivals the engine took up to its snapshot's answer. An
