@@ -215,6 +215,9 @@ module lug_cc
   // stage 5: clamp, gates, write-back and events
   logic wheel_insert;
   logic [TsW-1:0] wheel_time;
+  logic [WheelSlotW-1:0] wheel_slot;
+  logic wheel_pull;
+  logic [WheelSlotW-1:0] wheel_pull_slot;
   logic count_ack;
   logic count_cmd;
   logic count_gate;
@@ -224,39 +227,42 @@ module lug_cc
       .GateDepth(GateDepth),
       .PathDepth(PathDepth)
   ) u_emit (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .valid_i         (s_valid_q[Stages]),
-      .op_i            (s_op_q[Stages]),
-      .row_i           (s5_row_q),
-      .min_kb_i        (s5_min_kb_q),
-      .max_kb_i        (s5_max_kb_q),
-      .init_kb_i       (s5_init_kb_q),
-      .pace_enable_i   (s5_pace_enable_q),
-      .in_flight_i     (s5_in_flight_q),
-      .srtt_i          (s5_srtt_q),
-      .min_rtt_i       (s5_min_rtt_q),
-      .window_i        (s5_window_q),
-      .decreased_i     (s5_decreased_q),
-      .next_send_i     (s5_next_send_q),
-      .row_we_o        (row_we),
-      .row_o           (row_write),
-      .wheel_insert_o  (wheel_insert),
-      .wheel_time_o    (wheel_time),
-      .cfg_done_o      (cfg_done),
-      .cfg_done_rdata_o(cfg_done_rdata),
-      .count_ack_o     (count_ack),
-      .count_cmd_o     (count_cmd),
-      .count_gate_o    (count_gate),
-      .count_path_o    (count_path),
-      .gate_valid_o    (gate_valid_o),
-      .gate_ready_i    (gate_ready_i),
-      .gate_o          (gate_o),
-      .gate_count_o    (gate_count),
-      .path_evt_valid_o(path_evt_valid_o),
-      .path_evt_ready_i(path_evt_ready_i),
-      .path_evt_o      (path_evt_o),
-      .path_count_o    (path_count)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .valid_i          (s_valid_q[Stages]),
+      .op_i             (s_op_q[Stages]),
+      .row_i            (s5_row_q),
+      .min_kb_i         (s5_min_kb_q),
+      .max_kb_i         (s5_max_kb_q),
+      .init_kb_i        (s5_init_kb_q),
+      .pace_enable_i    (s5_pace_enable_q),
+      .in_flight_i      (s5_in_flight_q),
+      .srtt_i           (s5_srtt_q),
+      .min_rtt_i        (s5_min_rtt_q),
+      .window_i         (s5_window_q),
+      .decreased_i      (s5_decreased_q),
+      .next_send_i      (s5_next_send_q),
+      .wheel_slot_i     (wheel_slot),
+      .row_we_o         (row_we),
+      .row_o            (row_write),
+      .wheel_insert_o   (wheel_insert),
+      .wheel_time_o     (wheel_time),
+      .wheel_pull_o     (wheel_pull),
+      .wheel_pull_slot_o(wheel_pull_slot),
+      .cfg_done_o       (cfg_done),
+      .cfg_done_rdata_o (cfg_done_rdata),
+      .count_ack_o      (count_ack),
+      .count_cmd_o      (count_cmd),
+      .count_gate_o     (count_gate),
+      .count_path_o     (count_path),
+      .gate_valid_o     (gate_valid_o),
+      .gate_ready_i     (gate_ready_i),
+      .gate_o           (gate_o),
+      .gate_count_o     (gate_count),
+      .path_evt_valid_o (path_evt_valid_o),
+      .path_evt_ready_i (path_evt_ready_i),
+      .path_evt_o       (path_evt_o),
+      .path_count_o     (path_count)
   );
 
   // pacer wheel
@@ -268,6 +274,9 @@ module lug_cc
       .insert_i     (wheel_insert),
       .insert_qp_i  (s_op_q[Stages].qp),
       .insert_time_i(wheel_time),
+      .insert_slot_o(wheel_slot),
+      .pull_i       (wheel_pull),
+      .pull_slot_i  (wheel_pull_slot),
       .op_valid_o   (wheel_valid),
       .op_ready_i   (wheel_ready),
       .op_qp_o      (wheel_qp),

@@ -12,32 +12,35 @@ module lug_cc_emit
     input logic rst_ni,
 
     // the operation in S5 and the law's results for it
-    input logic                  valid_i,
+    input logic                     valid_i,
     /* verilator lint_off UNUSEDSIGNAL */
-    input cc_op_t                op_i,
+    input cc_op_t                   op_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input cc_row_t               row_i,
-    input logic    [       15:0] min_kb_i,
-    input logic    [       15:0] max_kb_i,
-    input logic    [       15:0] init_kb_i,
-    input logic                  pace_enable_i,
-    input logic    [WindowW-1:0] in_flight_i,
-    input logic    [   RttW-1:0] srtt_i,
-    input logic    [   RttW-1:0] min_rtt_i,
-    input logic    [WindowW-1:0] window_i,
-    input logic                  decreased_i,
-    input logic    [    TsW-1:0] next_send_i,
+    input cc_row_t                  row_i,
+    input logic    [          15:0] min_kb_i,
+    input logic    [          15:0] max_kb_i,
+    input logic    [          15:0] init_kb_i,
+    input logic                     pace_enable_i,
+    input logic    [   WindowW-1:0] in_flight_i,
+    input logic    [      RttW-1:0] srtt_i,
+    input logic    [      RttW-1:0] min_rtt_i,
+    input logic    [   WindowW-1:0] window_i,
+    input logic                     decreased_i,
+    input logic    [       TsW-1:0] next_send_i,
+    input logic    [WheelSlotW-1:0] wheel_slot_i,
 
-    output logic                  row_we_o,
-    output cc_row_t               row_o,
-    output logic                  wheel_insert_o,
-    output logic    [    TsW-1:0] wheel_time_o,
-    output logic                  cfg_done_o,
-    output logic    [CfgRowW-1:0] cfg_done_rdata_o,
-    output logic                  count_ack_o,
-    output logic                  count_cmd_o,
-    output logic                  count_gate_o,
-    output logic                  count_path_o,
+    output logic                     row_we_o,
+    output cc_row_t                  row_o,
+    output logic                     wheel_insert_o,
+    output logic    [       TsW-1:0] wheel_time_o,
+    output logic                     wheel_pull_o,
+    output logic    [WheelSlotW-1:0] wheel_pull_slot_o,
+    output logic                     cfg_done_o,
+    output logic    [   CfgRowW-1:0] cfg_done_rdata_o,
+    output logic                     count_ack_o,
+    output logic                     count_cmd_o,
+    output logic                     count_gate_o,
+    output logic                     count_path_o,
 
     output logic            gate_valid_o,
     input  logic            gate_ready_i,
@@ -100,6 +103,8 @@ module lug_cc_emit
     gate_pacer = '{qp: op_i.qp, gate: GatePacer, open: 1'b1};
     wheel_insert_o = 1'b0;
     wheel_time_o = next_send_i;
+    wheel_pull_o = 1'b0;
+    wheel_pull_slot_o = row_i.slot;
     path_push = 1'b0;
     path_evt = '{
         qp: op_i.qp,
@@ -179,6 +184,9 @@ module lug_cc_emit
           row_o.next_send = op_i.now;
           row_o.window_open = 1'b1;
           row_o.pacer_open = 1'b1;
+          // The node of the earlier connection keeps serving the QP. Its slot can lie well
+          // after the new next send time, so its list is pulled forward.
+          wheel_pull_o = row_i.linked;
         end
         CcOpReset: begin
           row_we_o = 1'b1;
@@ -200,6 +208,10 @@ module lug_cc_emit
           end
         end
       endcase
+
+      if (wheel_insert_o) begin
+        row_o.slot = wheel_slot_i;
+      end
 
       // window gate, reported on change only; the scheduler starts a ready QP with it open
       if (row_we_o && row_o.state == QpReady && op_i.kind != CcOpWheel) begin
@@ -278,6 +290,10 @@ module lug_cc_emit
 
   `LUG_ASSERT(gate_taken, !gate_push || gate_push_ready)
   `LUG_ASSERT(path_taken, !path_push || path_push_ready)
+  `LUG_ASSERT(deadline_earlier_on_ready_only,
+              !(valid_i && row_i.linked && op_i.kind != CcOpReady) || !psn_like_later(
+              row_i.next_send, row_o.next_send))
+  `LUG_ASSERT(visit_of_linked, !(valid_i && op_i.kind == CcOpWheel) || row_i.linked)
   `LUG_ASSERT(no_second_gate_clash, !(gate_second_q && (gate_push_window || gate_push_pacer)))
   `LUG_ASSERT(acked_within_flight,
               !(valid_i && op_i.kind == CcOpAck && ready) || in_flight_i <= row_i.in_flight)
@@ -286,6 +302,7 @@ module lug_cc_emit
   `LUG_ASSERT_KNOWN(gate_valid_known, gate_valid_o)
   `LUG_COVER(window_decrease, count_ack_o && decreased_i)
   `LUG_COVER(pacer_closes, gate_push_pacer && !gate_pacer.open)
+  `LUG_COVER(ready_while_linked, wheel_pull_o)
   `LUG_COVER(window_closes, gate_push_window && !gate_window.open)
 
 endmodule

@@ -9,9 +9,13 @@ module lug_cc_wheel
     input logic [TsW-1:0] now_i,
     input logic           odd_i,
 
-    input logic           insert_i,
-    input logic [QpW-1:0] insert_qp_i,
-    input logic [TsW-1:0] insert_time_i,
+    input  logic                  insert_i,
+    input  logic [       QpW-1:0] insert_qp_i,
+    input  logic [       TsW-1:0] insert_time_i,
+    output logic [WheelSlotW-1:0] insert_slot_o,
+
+    input logic                  pull_i,
+    input logic [WheelSlotW-1:0] pull_slot_i,
 
     output logic           op_valid_o,
     input  logic           op_ready_i,
@@ -36,6 +40,12 @@ module lug_cc_wheel
   logic last_node;
   logic [TsW-1:0] ahead;
   logic [WheelSlotW-1:0] insert_slot;
+  logic [WheelSlotW-1:0] next_slot;
+  logic pull;
+  logic append;
+  logic [WheelSlotW-1:0] append_slot;
+  logic [QpW-1:0] append_first;
+  logic [QpW-1:0] append_last;
   logic link_write;
   logic [QpW-1:0] next_qp;
 
@@ -65,11 +75,25 @@ module lug_cc_wheel
     end
   end
 
+  assign insert_slot_o = insert_slot;
+
   // a slot is served once time has left it
   assign detach = !walk_valid_q && serve_q != now_slot;
   assign advance = op_valid_o && op_ready_i;
   assign last_node = walk_head_q == walk_tail_q;
-  assign link_write = insert_i && slot_valid_q[insert_slot];
+  assign next_slot = detach ? WheelSlotW'(serve_q + 1'b1) : serve_q;
+
+  // A pulled slot's list is appended to the slot detached next, so its nodes are visited ahead of
+  // every later slot. A list already detached is left to the walk.
+  assign pull = pull_i && slot_valid_q[pull_slot_i] && pull_slot_i != serve_q &&
+      pull_slot_i != next_slot;
+
+  // an insert appends one node, a pull a whole list
+  assign append = insert_i || pull;
+  assign append_slot = pull_i ? next_slot : insert_slot;
+  assign append_first = pull_i ? slot_head_q[pull_slot_i] : insert_qp_i;
+  assign append_last = pull_i ? slot_tail_q[pull_slot_i] : insert_qp_i;
+  assign link_write = append && slot_valid_q[append_slot];
 
   // walk state
   logic walk_valid_d;
@@ -105,8 +129,11 @@ module lug_cc_wheel
         serve_q <= serve_q + 1'b1;
         slot_valid_q[serve_q] <= 1'b0;
       end
-      if (insert_i) begin
-        slot_valid_q[insert_slot] <= 1'b1;
+      if (pull) begin
+        slot_valid_q[pull_slot_i] <= 1'b0;
+      end
+      if (append) begin
+        slot_valid_q[append_slot] <= 1'b1;
       end
     end
   end
@@ -116,15 +143,15 @@ module lug_cc_wheel
     if (detach) begin
       walk_tail_q <= slot_tail_q[serve_q];
     end
-    if (insert_i) begin
-      slot_tail_q[insert_slot] <= insert_qp_i;
-      if (!slot_valid_q[insert_slot] || (detach && serve_q == insert_slot)) begin
-        slot_head_q[insert_slot] <= insert_qp_i;
+    if (append) begin
+      slot_tail_q[append_slot] <= append_last;
+      if (!slot_valid_q[append_slot] || (detach && serve_q == append_slot)) begin
+        slot_head_q[append_slot] <= append_first;
       end
     end
   end
 
-  // next links, single port: walks read on even cycles, inserts write on odd cycles
+  // next links, single port: walks read on even cycles, inserts and pulls write on odd cycles
   lug_ram_sp #(
       .Depth(NumQp),
       .Width(QpW)
@@ -133,8 +160,8 @@ module lug_cc_wheel
       .rst_ni (rst_ni),
       .req_i  (advance || link_write),
       .we_i   (link_write),
-      .addr_i (link_write ? slot_tail_q[insert_slot] : walk_head_q),
-      .wdata_i(insert_qp_i),
+      .addr_i (link_write ? slot_tail_q[append_slot] : walk_head_q),
+      .wdata_i(append_first),
       .rdata_o(next_qp)
   );
 
@@ -145,7 +172,11 @@ module lug_cc_wheel
 
   `LUG_ASSERT(walk_on_even, !advance || !odd_i)
   `LUG_ASSERT(insert_on_odd, !insert_i || odd_i)
+  `LUG_ASSERT(pull_on_odd, !pull_i || odd_i)
+  `LUG_ASSERT(pull_alone, !(pull_i && insert_i))
   `LUG_ASSERT(insert_not_stale, !insert_i || !ahead[TsW-1] || now_q - insert_time_i < TsW'(16))
   `LUG_COVER(far_deadline, insert_i && (ahead >> WheelTickLog2) >= TsW'(FarTicks))
+  `LUG_COVER(list_pulled, pull)
+  `LUG_COVER(pull_of_detached, pull_i && !pull && pull_slot_i == WheelSlotW'(serve_q - 1'b1))
 
 endmodule

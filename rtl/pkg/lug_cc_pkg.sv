@@ -53,18 +53,19 @@ package lug_cc_pkg;
 
   // per-QP row
   typedef struct packed {
-    qp_state_e          state;
-    logic [3:0]         profile;
-    logic [15:0]        init_window_kb;
-    logic [WindowW-1:0] window;
-    logic [WindowW-1:0] in_flight;
-    logic [RttW-1:0]    srtt;
-    logic [RttW-1:0]    min_rtt;
-    logic [TsW-1:0]     last_decrease;
-    logic [TsW-1:0]     next_send;
-    logic               window_open;
-    logic               pacer_open;
-    logic               linked;
+    qp_state_e             state;
+    logic [3:0]            profile;
+    logic [15:0]           init_window_kb;
+    logic [WindowW-1:0]    window;
+    logic [WindowW-1:0]    in_flight;
+    logic [RttW-1:0]       srtt;
+    logic [RttW-1:0]       min_rtt;
+    logic [TsW-1:0]        last_decrease;
+    logic [TsW-1:0]        next_send;
+    logic                  window_open;
+    logic                  pacer_open;
+    logic                  linked;
+    logic [WheelSlotW-1:0] slot;
   } cc_row_t;
 
   localparam int unsigned CcRowW = $bits(cc_row_t);
