@@ -779,6 +779,132 @@ module lug_cc_tb;
                      cycle - closed_at));
   endtask
 
+  // pull test: helpers
+  task automatic make_ready(input int i, input int p);
+    qpc_t ctx;
+    q_prof[i] = p;
+    q_init_kb[i] = 0;
+    ctx = '0;
+    ctx.cc_profile = 4'(p);
+    cfg_push(1, TblQpc, qps[i], CfgRowW'(ctx), 0, 0, 0, '0);
+    cfg_wait();
+    qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
+    qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
+    while (qp_q.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic rtt_sample(input int i, input int unsigned rtt);
+    ack_evt_t a;
+    a = '0;
+    a.qp = QpW'(qps[i]);
+    a.rtt_valid = 1'b1;
+    a.rtt = rtt;
+    ack_q.push_back(a);
+    while (ack_q.size() != 0) @(posedge clk);
+  endtask
+
+  task automatic send_4k(input int i);
+    tx_cmd_t c;
+    c = '0;
+    c.qp = QpW'(qps[i]);
+    c.kind = CmdData;
+    c.len = PktLenW'(4096);
+    cmd_q.push_back(c);
+  endtask
+
+  task automatic wait_closed(input int i, output int closed_at);
+    int waited;
+    waited = 0;
+    while (q_pacer_open[i] && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (q_pacer_open[i]) fail($sformatf("qp %0d: the pacer did not close", qps[i]));
+    closed_at = cycle;
+  endtask
+
+`ifndef LUG_TB_NETLIST
+  // list moves, and those that appended two or more nodes behind another list
+  int pulls = 0;
+  int shared_pulls = 0;
+  always @(posedge clk) begin
+    if (dut.u_wheel.pull) pulls++;
+    if (dut.u_wheel.pull && dut.u_wheel.link_write &&
+        dut.u_wheel.append_first != dut.u_wheel.append_last)
+      shared_pulls++;
+  end
+`endif
+
+  // Two QPs close on intervals of 3,000 cycles into one slot, and a third on an interval of 37
+  // cycles into the slot of the current time. Making the first ready again pulls the shared list
+  // behind the third QP's node. The first QP's new close on an interval of 37 cycles must reopen
+  // soon, and the other two at their own deadlines.
+  task automatic ready_pull_phase();
+    int qp_index[3];
+    int closed[3];
+    int reopened[3];
+    int p;
+    int new_close;
+    qp_index = '{3, 4, 5};
+    p = q_prof[3];
+    bp_pct = 0;
+    profs[p].pace = 1;
+    profs[p].init_kb = 64;
+    profs[p].min_kb = 64;
+    profs[p].max_kb = 64;
+    profs[p].ai_step = 1024;
+    profs[p].md = 128;
+    profs[p].target = 3000;
+    profs[p].bp_pen = 0;
+    cfg_push(1, TblCcProfile, p, prof_row(profs[p]), 0, 0, 0, '0);
+    cfg_wait();
+    foreach (qp_index[k]) make_ready(qp_index[k], p);
+    repeat (20) @(posedge clk);
+    rtt_sample(3, 48000);
+    rtt_sample(4, 48000);
+    rtt_sample(5, 600);
+    repeat (12) @(posedge clk);
+
+    // deadlines of the first two near the middle of one slot
+    while (now % 64 != 24) @(posedge clk);
+    send_4k(3);
+    send_4k(4);
+    wait_closed(3, closed[0]);
+    wait_closed(4, closed[1]);
+    repeat (100) @(posedge clk);
+
+    // the third QP's node in the current slot, then the first QP made ready again before that
+    // slot is detached
+    while (now % 64 != 0) @(posedge clk);
+    send_4k(5);
+    wait_closed(5, closed[2]);
+    make_ready(3, p);
+    rtt_sample(3, 600);
+    repeat (12) @(posedge clk);
+    send_4k(3);
+    wait_closed(3, new_close);
+
+    reopened = '{-1, -1, -1};
+    while ((reopened[0] < 0 || reopened[1] < 0 || reopened[2] < 0) && cycle - closed[1] < 8000) begin
+      @(posedge clk);
+      foreach (qp_index[k]) if (reopened[k] < 0 && q_pacer_open[qp_index[k]]) reopened[k] = cycle;
+    end
+    $display("pull: qp %0d reopened %0d cycles after its new close, qp %0d %0d and qp %0d %0d after theirs",
+             qps[3], reopened[0] - new_close, qps[4], reopened[1] - closed[1], qps[5],
+             reopened[2] - closed[2]);
+    if (reopened[0] < 0 || reopened[0] - new_close > 400)
+      fail("the pacer of the QP made ready again did not reopen within 400 cycles");
+    // a deadline 3,000 cycles after admission, with the event seen a few cycles after that
+    if (reopened[1] < 0 || reopened[1] - closed[1] < 2980 || reopened[1] - closed[1] > 3200)
+      fail("the pulled neighbour did not reopen at its own deadline");
+    if (reopened[2] < 0 || reopened[2] - closed[2] > 200)
+      fail("the QP of the slot detached next did not reopen on time");
+`ifndef LUG_TB_NETLIST
+    $display("pull: %0d shared lists appended behind another", shared_pulls);
+    if (shared_pulls == 0) fail("no list of two nodes was pulled behind another list");
+`endif
+  endtask
+
   task automatic final_checks();
     for (int i = 0; i < NumTestQps; i++) begin
       if (expect_gate[i].size() != 0)
@@ -812,6 +938,41 @@ module lug_cc_tb;
       setup(0);
       ready_pacer_phase();
       read_unit_row(0);
+    end else if (mode == "ready_pull") begin
+      law_mode = 1;
+      setup(0);
+      ready_pull_phase();
+      read_unit_row(0);
+    end else if (mode == "ready_random") begin
+      // random paced traffic in which QPs are released and made ready again, often while their
+      // wheel nodes wait
+      setup(1);
+      traffic_on = 1;
+      repeat (2000) @(posedge clk);
+      for (int k = 0; k < 24; k++) begin
+        int i;
+        // a QP whose pacer is closed has a node in the wheel
+        i = $urandom_range(0, NumTestQps - 1);
+        for (int j = 0; j < NumTestQps; j++)
+          if (q_state[j] == 1 && !q_pacer_open[j] && $urandom_range(0, 1) == 0) i = j;
+        if (q_state[i] == 1) begin
+          cmd_q.push_back('{kind: CmdErr, qp: QpW'(qps[i]), default: '0});
+          repeat ($urandom_range(40, 200)) @(posedge clk);
+          qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
+          qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
+          q_sent_bytes[i].delete();
+          q_sent_time[i].delete();
+        end
+        repeat ($urandom_range(100, 1000)) @(posedge clk);
+      end
+      quiesce();
+      repeat (5000) @(posedge clk);
+      check_rows();
+      read_unit_row(0);
+`ifndef LUG_TB_NETLIST
+      $display("ready_random: %0d list moves", pulls);
+      if (pulls == 0) fail("no wheel list was moved");
+`endif
     end else if (mode == "bp") begin
       law_mode = 1;
       setup(0);
@@ -857,8 +1018,9 @@ module lug_cc_tb;
     $display(
         "acks %0d (decreases %0d, increases %0d), window events %0d, pacer events %0d, path events %0d",
         acks_done, decreases, increases, window_events, pacer_events, path_events);
-    if (mode == "random" && !pacing_seen_close) fail("the pacer never closed");
-    if (mode != "ready_pacer" && (acks_done == 0 || window_events == 0))
+    if ((mode == "random" || mode == "ready_random") && !pacing_seen_close)
+      fail("the pacer never closed");
+    if (mode != "ready_pacer" && mode != "ready_pull" && (acks_done == 0 || window_events == 0))
       fail("no acknowledgment or no window event");
     finish_test();
   end
