@@ -50,6 +50,7 @@ module lug_framer_beat
   logic prev_exists;
   logic prime;
   logic [1:0] need;
+  logic first_waits;
   logic lines_ok;
   logic credit_ok;
   logic emit;
@@ -60,7 +61,11 @@ module lug_framer_beat
   assign prev_exists = kk >= KkW'(2) && (LineW + 1)'(kk) <= desc.lines + 1'b1;
   assign prime = desc.lead == 2'd2 && beat_q == '0 && desc.lines != '0;
   assign need = 2'(prime) + 2'(cur_exists);
-  assign lines_ok = line_count_i >= LineCountW'(need);
+
+  // The first beat of a resident retransmit waits for the packet's first line even when it is all
+  // header (lead 0), because its plane starts the frame at once and would run dry behind it.
+  assign first_waits = desc.resident && beat_q == '0 && desc.lines != '0 && line_count_i == '0;
+  assign lines_ok = line_count_i >= LineCountW'(need) && !first_waits;
   assign credit_ok = credit_q[desc.plane[PlaneSelW-1:0]] != '0;
   assign emit = desc_valid_i && lines_ok && credit_ok;
   assign last_beat = beat_q == desc.last_beat;
@@ -293,6 +298,7 @@ module lug_framer_beat
     `LUG_ASSERT(credit_range, 32'(credit_q[p]) <= EgressLines)
   end
   `LUG_COVER(prime_beat, emit && prime)
+  `LUG_COVER(resident_header_waits, desc_valid_i && first_waits && need == 2'd0)
   `LUG_COVER(icrc_spills, out_valid_o && delay_out.meta.icrc_next)
   `LUG_COVER(frames_back_to_back, $past(emit && last_beat) && emit)
 
