@@ -334,6 +334,13 @@ module tb_txdp;
   longint rtx_latency = -1;
   int max_rtx_latency = int'(plusarg_int("max_rtx_latency", 21));
 
+  // resident retransmits reached by the read sequencer behind commands without a path
+  int rtx_back = 0;
+  int force_plane = -1;
+  bit force_no_path = 0;
+  int skip_rounds = int'(plusarg_int("rounds", 24));
+  int skip_cmds = int'(plusarg_int("skips", 4));
+
   // datapath activity
   longint emit_cycles[$];
   real min_load = real'(plusarg_int("min_load_permille", 0)) / 1000.0;
@@ -506,7 +513,7 @@ module tb_txdp;
   function automatic int pick_len(bit b2b);
     int mtu;
     if (b2b && b2b_len > 0) return b2b_len;
-    if (mode == "rtx_latency") return rtx_len;
+    if (mode == "rtx_latency" || mode == "rtx_skip") return rtx_len;
     if (b2b) begin
       case (rng.below(
           3
@@ -569,7 +576,7 @@ module tb_txdp;
     tx_cmd_t c = '0;
     int len;
     bit linkdrop = mode == "linkdrop";
-    bit quiet = linkdrop || mode == "rtx_latency";
+    bit quiet = linkdrop || mode == "rtx_latency" || mode == "rtx_skip";
     int choice = b2b || quiet ? 0 : rng.below(100);
     longint unsigned addr;
     bit error_cmd = 0;
@@ -587,7 +594,7 @@ module tb_txdp;
     // resident retransmit of a packet whose lines are still in the ring
     if (rtx_next) choice = 90;
     if (choice >= 85 && sent.size() > 0) begin
-      sent_t s = rtx_next ? sent[$] : sent[rng.below(sent.size())];
+      sent_t s = rtx_next ? sent[sent.size()-1-rtx_back] : sent[rng.below(sent.size())];
       owner_t o = owner[s.cmd.line];
       if (o.valid && o.ift == s.cmd.ift && o.gen == s.cmd.gen) begin
         c = s.cmd;
@@ -597,6 +604,7 @@ module tb_txdp;
         c.no_path = !rtx_next && rng.chance(100_000);
         c.ev = 16'(rng.next());
         c.plane = PlaneIdxW'(rng.below(NumPlanes));
+        if (force_plane >= 0) c.plane = PlaneIdxW'(force_plane);
         c.ts = now;
         if (plane_failed && c.plane == PlaneIdxW'(down_plane)) c.no_path = 1'b1;
         pin_limit.push_back(s.start + PbufLines);
@@ -660,6 +668,8 @@ module tb_txdp;
     c.ev = 16'(rng.next());
     c.plane = b2b ? PlaneIdxW'(index % NumPlanes) : PlaneIdxW'(rng.below(NumPlanes));
     if (mode == "preempt") c.plane = '0;
+    if (force_plane >= 0) c.plane = PlaneIdxW'(force_plane);
+    if (force_no_path) c.no_path = 1'b1;
     if (linkdrop) c.qp = QpW'(rng.below(2));
     if (plane_failed && c.plane == PlaneIdxW'(down_plane)) c.no_path = 1'b1;
 
@@ -1080,7 +1090,7 @@ module tb_txdp;
         held_keep = tkeep[p];
         held_last = tlast[p];
         if (mode == "preempt" && p == 0) tready[p] <= rng.chance(150_000);
-        else if (mode == "b2b" || mode == "rtx_latency") tready[p] <= 1'b1;
+        else if (mode == "b2b" || mode == "rtx_latency" || mode == "rtx_skip") tready[p] <= 1'b1;
         else if (mode == "linkdrop" && p == down_plane) tready[p] <= !mac_hold && rng.chance(300_000);
         else tready[p] <= rng.chance(tready_ppm);
       end
@@ -1154,6 +1164,42 @@ module tb_txdp;
                          rtx_len, rtx_latency, max_rtx_latency));
       end
     end
+  endtask
+
+  // Each round sends packet A on plane 1 and, once the framer is idle, packet B on plane 0, a few
+  // commands without a path and a resident retransmit of A on plane 1. B waits for the host, and
+  // the commands without a path take the read sequencer a cycle each after B's last read, so it
+  // reaches the retransmit no earlier than the beat stage does. The sinks fail on any idle beat
+  // inside the retransmitted frame.
+  task automatic run_rtx_skip();
+    int header_only = 0;
+    for (int round = 0; round < skip_rounds; round++) begin
+      int made = rtx_made;
+      tx_cmd_t first;
+      rtx_len = rng.between(65, 2048);
+      force_plane = 1;
+      gen_command(0, 0, epoch);
+      while (!drained()) @(posedge clk);
+      force_plane = 0;
+      gen_command(0, 0, epoch);
+      force_no_path = 1;
+      repeat (skip_cmds) gen_command(0, 0, epoch);
+      force_no_path = 0;
+      first = sent[sent.size()-2].cmd;
+      if ((first.imm ? 110 : 106) - int'(first.local_addr % DpBytes) >= int'(DpBytes)) header_only++;
+      force_plane = 1;
+      rtx_next = 1;
+      rtx_back = 1;
+      gen_command(0, 0, epoch);
+      rtx_next = 0;
+      rtx_back = 0;
+      force_plane = -1;
+      if (rtx_made == made) fail($sformatf("round %0d: packet A could not be made resident", round));
+      while (!drained()) @(posedge clk);
+    end
+    $display("%0d of %0d resident retransmits began with a beat that is all header", header_only,
+             skip_rounds);
+    if (DpBytes < 106 && header_only == 0) fail("no resident retransmit began with a header beat");
   endtask
 
   // ---------------------------------------------------------------------
@@ -1385,6 +1431,8 @@ module tb_txdp;
       join
     end else if (mode == "rtx_latency") begin
       run_rtx_latency();
+    end else if (mode == "rtx_skip") begin
+      run_rtx_skip();
     end else begin
       run_traffic(phase_packets);
     end
