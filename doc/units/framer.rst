@@ -299,7 +299,11 @@ Beats and ICRC
 
 *L* is the latency of ``lug_crc32`` (7 large, 6 small). A beat is issued
 whenever its lines are in the line queue and its plane's data queue has room,
-so frames follow each other with no idle beat.
+so frames follow each other with no idle beat. The first beat of a resident
+retransmit with payload also waits for the packet's first line when the beat
+is all header (*lead* 0, which occurs in the small build only). Its plane may
+start the frame at once, and the header beat alone would run it dry while the
+first read is still on its way.
 
 The ICRC follows RoCEv2: eight bytes of 0xFF, then the IPv6 header with
 traffic class, flow label and hop limit read as ones, the UDP header with its
@@ -386,9 +390,11 @@ At each frame boundary the egress picks:
 
 A resident retransmit may start early because its lines are read one per
 cycle with no host read to wait for, and the beat stage passes them on at the
-same rate. The plane takes a line in four beats (two in the small build), so
-the lines stay ahead of the port. Once the frame is at the head, every line
-counted against the plane's room is its own, so room never holds them back.
+same rate from the frame's first beat, which waits for the first line (see
+Beats and ICRC). The plane takes a line in four beats (two in the small
+build), so the lines stay ahead of the port. Once the frame is at the head,
+every line counted against the plane's room is its own, so room never holds
+them back.
 Every other data frame is held whole, because a host read may leave a gap
 between its lines.
 
@@ -577,10 +583,11 @@ Besides the held payload of every output channel, the framer asserts:
 * command and control planes and control kinds are in range,
 * one configuration answer per request.
 
-Covers record back-to-back frames, the two-line first beat, the ICRC spilling
-into a beat of its own, a control frame between data frames, a control frame
-waiting for its ICRC, a dropped data frame and a first beat taken back from
-the spare entry.
+Covers record back-to-back frames, the two-line first beat, a header beat of
+a resident retransmit waiting for its first line, the ICRC spilling into a
+beat of its own, a control frame between data frames, a control frame waiting
+for its ICRC, a dropped data frame and a first beat taken back from the spare
+entry.
 
 Verification
 ------------
@@ -663,9 +670,18 @@ counted too, and the drop counter of the statistics row must equal the count.
        the payload buffer alone in the framer. The retransmit's first beat
        must leave within 21 cycles of its command at ``cmd_i``, the buffer
        read, framer and plane egress share of the NACK-to-retransmit split
-       in the design document. Measured 13 to 17 cycles at every length.
+       in the design document. Measured 15 to 17 cycles at every length.
+   * - ``txdp_rtx_skip``, ``_small``
+     - 24 rounds, each a packet sent on plane 1 and, once the framer is
+       idle, a packet on plane 0 that waits for the host, four commands
+       without a path and a resident retransmit of the first packet on
+       plane 1, with no plane backpressure. The read sequencer spends a
+       cycle on each command without a path, so it reaches the retransmit
+       no earlier than the beat stage does. The retransmitted frame must
+       have no idle beat, and on the small build at least one retransmit
+       must begin with a beat that is all header.
 
-All twenty-two tests pass in the simulator. Before the fill reports and the
+All twenty-four tests pass in the simulator. Before the fill reports and the
 owner tags were added, the testbench was built with Verilator (``--binary --timing --assert``) for both builds and passed the
 random, planedown, preempt and 256-byte back-to-back modes there. The frames of
 one random run of the large build (411 frames) and one plane-down run of the
@@ -717,10 +733,12 @@ burst first, and its read channel and the planes run at exactly the datapath
 rate, so a beat lost to a late line is never made up. In every run the
 datapath had no cycle without a beat while a frame had its lines and room.
 
-``make synth SYNTH_TOPS=lug_framer`` gives 82 ps of slack at 2.35 ns on
-the large build, from ``plane_up_i`` to a statistics counter, and 88 ps from
-register to register. Not run: layout, formal proofs and coverage. The
-testbench checks
+``make synth SYNTH_TOPS=lug_framer`` gives 70 ps of slack at 2.35 ns on
+the large build, from ``plane_up_i`` to a statistics counter, and 108 ps from
+register to register, from the beat descriptor queue through the beat stage's
+line pop to the read sequencer's return count. The small build
+(``SYNTH_BUILD=small``) gives 87 ps, on the same kind of port path. Not run:
+layout, formal proofs and coverage. The testbench checks
 ``egress_high_o`` only at the end of each test, where every plane backlog
 must be zero and no flag set. The QP events are not checked beyond their
 handshakes. The effect of the backlog flags on plane choice is measured only
