@@ -224,8 +224,8 @@ is killed by ``path_random``.
        time input still. With time running the count cannot pass 65,535
        between two SACKs: the timeout is at most 65,535 cycles, the engine
        takes one operation every two cycles, and the longest run between
-       SACKs is two timeouts. ``feedback_longest_window`` drives that worst
-       case and reaches 65,526 packets, so the fault survives it.
+       SACKs is one timeout. ``feedback_longest_window`` drives that worst
+       case and reaches 32,776 packets, so the fault survives it.
    * - ``make model``
      - the delivery model has two paths, answers a probe with every block
        that holds a received PSN, and passes in four configurations
@@ -298,16 +298,47 @@ Weaknesses
   probe's answer goes on under the coalescing rules instead of at once. No
   test reaches that case, on the listed seeds or six more with a larger
   budget.
-- Rule 3 of the timer defaults counts the SACK timeout once, but a PSN
-  that arrives just after a count-triggered SACK's snapshot, with fewer
-  than 16 packets behind it, is reported by the coalescing timeout up to
-  twice that timeout later (feedback and endpoint engine chapter,
-  Coalescing). Its one-way budget *D* of 2 us also covers the framer's
-  queue, and in ``top_hole_in_ack_block`` on the small build at full load a
-  PSN waited 3.2 to 3.6 us from its commit to the wire behind the payload
-  buffer. So the default per-packet timeout (48 us on two planes, against
-  the rule's 46.1 us) may leave little or no margin at full load. This was
-  reasoned from those runs and not measured at the defaults.
+- Rule 3 of the timer defaults counts the SACK timeout once, and its one-way
+  budget *D* of 2 us also covers the framer's queue. In
+  ``top_hole_in_ack_block`` on the small build at full load a PSN waited 3.2
+  to 3.6 us from its commit to the wire behind the payload buffer, so the
+  default per-packet timeout (48 us on two planes, against the rule's
+  46.1 us) may leave little margin at full load. ``top_sack_latency`` runs
+  each build at its defaults at full load (32 QP pairs) with no timer
+  expiry on its seeds, and its PSNs are first reported at most 6,202 cycles
+  (small, timeout 6,000) and 3,211 cycles (large, timeout 3,000) after they
+  arrive. The margin left to the per-packet timer itself was not measured.
+- A timeout SACK waits for room in the feedback engine's job queue and for
+  its turn among the engine's sources, so when many QPs fall due together
+  the later ones wait a slot each. The feedback testbench allows 128 cycles
+  past the timeout, plus every cycle the job or control queue was full, and
+  its random lines use a 200-cycle timeout, so only
+  ``feedback_timer_race`` (1,500 cycles) tells a moderately late SACK from
+  a timely one. That testbench's stimulus depends on process order, so its
+  results are fixed only for a given testbench source.
+- A shorter ``sack_timeout``, port status interval or probe interval
+  written while entries wait leaves those entries at their old due time
+  (up to 65,535 cycles, and 32,768 ticks in the path manager) and, in the
+  feedback engine, out of due order until they drain (feedback, path
+  manager chapters).
+- A tracker timer node armed with a deadline earlier than its slot is moved
+  in three cycles, in which arms and visits wait. The resource NACK bound
+  of the tracker chapter (Port timing) does not count these cycles, and no
+  test measures a burst of moves in one slot. In the tracker's unit tests
+  889 of 27,261 arms moved a node.
+- A QP made ready while its pacer node is still in the congestion
+  controller's wheel moves that node's whole slot list to the slot the walk
+  handles next, and every other QP of the list costs one more wheel
+  operation, which goes ahead of commands and acknowledgments. No test
+  measures a crowded slot, and that only ``QpReady`` brings a pacer deadline
+  earlier is argued and checked by an assertion in simulation only.
+- Every peer insert during a port status round adds a catch-up pass of
+  about 3 cycles, also when the peer was already sent. An insert in the
+  round's last cycle is reasoned, not tested.
+- Under a steady header stream the delivery layer's idle sweep passes every
+  QP in at least ``32 * NumQp`` cycles (about 308 ticks in the large build),
+  so the MPR drop and run release of an idle QP can come that much after
+  its idle time (delivery layer chapter, Known limits). No test measures it.
 - SACKs that free two entries each are taken at about 0.34 per cycle, and
   entry credits return one per cycle, so a burst of frees reaches the
   scheduler late (394 cycles in ``tracker_rate``). The tracker's edge queue
@@ -362,7 +393,9 @@ Weaknesses
   reaches either case.
 - The small build's timer defaults (interface chapter, Timer defaults) rest
   on a one-way delay and a two-plane packet gap derived by calculation from
-  the large build's figures, not measured on the small build.
+  the large build's figures. ``top_sack_latency`` runs the small build at
+  these defaults at full load with no timer expiry, but the delay and gap
+  themselves were not measured on the small build.
 - The delivery layer's free list returns a released block one per cycle, so
   right after a large release an arrival near an empty pool can still be
   refused for about 16 cycles. The pool proof does not cover the stash's
