@@ -380,10 +380,11 @@ task automatic test_reuse_after_error(bit congested);
   u_top.u_fabric.model.filters.push_back(reuse_filter);
 
   // The peer never answers the connections that end, so the scoreboard,
-  // which keys flows by QPN, is left out and CQEs are matched here.
+  // which keys flows by QPN, is left out and CQEs are matched here. The load
+  // QPs keep the default ACK timeout, because a burst of short packets can
+  // fill b's receive queue and the dropped packets are left to their timers.
   for (int qp = 0; qp < victims; qp++) setup_pair(qp, 2'd0, 0, .ack_timeout(60_000));
-  for (int qp = load_first; qp < load_first + load_qps; qp++)
-    setup_pair(qp, 2'd0, 0, .ack_timeout(60_000));
+  for (int qp = load_first; qp < load_first + load_qps; qp++) setup_pair(qp, 2'd0, 0);
   sb.drop_flows();
   sb.frames_checked = 0;
   checking = 0;
