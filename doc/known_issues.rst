@@ -150,7 +150,7 @@ Tests
        again.
    * - ``top_hole_in_ack_block``, ``top_sack_drop_above_hole``
      - fail: the per-packet timers resend PSNs that had reached the
-       responder (18 and 1), which these tests forbid. No data is lost or
+       responder (6 and 1), which these tests forbid. No data is lost or
        duplicated. The tests set the per-packet timeout to 48 ticks (3,072
        cycles), below their ACK timeout of 64 ticks, so rule 3 of the timer
        defaults (interface chapter, Timer defaults) does not hold and the
@@ -158,12 +158,9 @@ Tests
        runs a PSN then waits up to 1,540 cycles for the wire behind the
        payload buffer and spends 200 to 700 cycles in the fabric each way. A
        PSN that arrives after the snapshot of the last count-triggered SACK
-       of the transfer is reported by the coalescing timeout, up to twice
-       ``sack_timeout`` later (feedback and endpoint engine chapter,
-       Coalescing). Together these exceed 3,072 cycles, and whether a seed
-       passes depends on their phases. On the present RTL, seeds 3 and 4 of
-       the hole test and seeds 3 to 6 of the lost SACK test fail the same way
-       (seeds 1 to 6, run with ``make test`` on a list of those lines).
+       of the transfer is reported by the coalescing timeout one
+       ``sack_timeout`` later. Together these exceed 3,072 cycles, and
+       whether a seed passes depends on their phases.
    * - ``path_latency_budget``
      - fails: the path manager takes 4 to 5 cycles per command against the 3
        of the plan's NACK-to-retransmit split, and one command every two
@@ -494,6 +491,14 @@ Weaknesses
   counts b's blocks in use from the delivery layer's statistics and adds
   holders until only the spare blocks are free. A top-level test that takes
   a packet's arrival at b's receive port as delivered misses such a drop.
+  In ``top_reuse_congested`` (seed 611) four one-packet Writes of the load
+  QPs were dropped there while the feedback engine, at one operation every
+  two cycles, was taking due timeouts and their frames and held arrivals
+  back. The load QPs now keep the default ACK timeout, which recovers them;
+  with the 60,000-tick timeout of the QPs whose connections end, seeds 611,
+  613 and 614 failed with the present feedback engine and 612, 614 and 615
+  with the one before it. How much of the queue's fill comes from the
+  feedback engine was not measured.
 - The path manager compares tick counts of its probe queue and port status
   rounds in 16-bit serial arithmetic, so software keeps both intervals at or
   below 32,768 ticks (path manager chapter, Known limits). A longer interval
