@@ -354,7 +354,9 @@ the tracker's sources (the fixed order above), NACKs, the ACK timer and
 probes, the scheduler's turn queue and decision slots, deficit round robin,
 the message table, line credits and pins, WriteIMM limits, the edge event's
 delay (the SACK's write sets the scheduler's edge at once, and a later edge
-only holds commits back), QP reset and ready, and the paths. With an MPR of
+only holds commits back), QP reset and ready, the paths, and the retransmit
+queue (a matching expiry relinks its node while the QP's retransmit slot is
+taken, where the tracker marks the PSN pending for its offer search). With an MPR of
 one block every PSN in flight lies in the cumulative ack's block, so the model
 never reaches a per-packet expiry above that block. The tracker treats such an
 expiry as a loss like any other, and the per-packet timer of the delivery

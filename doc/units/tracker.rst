@@ -1110,15 +1110,15 @@ including those of the read's cycle. Outputs see random backpressure.
        wrap; the testbench writes the QP's row through a back door into the
        register-file tiles, because every QP otherwise starts at PSN 0
 
-All 49 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
+All 54 tests of ``dv/unit/tracker/tests.txt`` pass in the simulator
 (``make test``). The rate figures are 1.59 entries freed per cycle in
 ``tracker_rate`` (1,024 entries in 643 cycles, 64 SACKs taken in 576 cycles)
 and 1.60 in ``tracker_rate_large`` (4,096 entries in 2,563 cycles), with no
 drop. SACKs that free two entries each are taken at 0.34 per cycle
 (``tracker_rate_small_sacks``, 512 SACKs in 1,526 cycles). The small-build tests passed when built with Verilator (``--binary
---timing --assert``) before the timer rule for PSNs past the cumulative ack's
-block, the idle disarm of the ACK timer and the probe plane of unsent entries
-were added, and that build has not been repeated since. ``tracker_random``
+--timing --assert``) before the idle disarm of the ACK timer, the probe
+plane of unsent entries and the timer wheel's moves were added, and that
+build has not been repeated since. ``tracker_random``
 also passed by hand from two random initial states of the unit
 (``--two-state=random:N`` on ``lug_tracker``) before those changes; that run
 is not in the test list. Verilator ``-Wall`` and slang are clean on the unit
