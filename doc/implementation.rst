@@ -220,26 +220,34 @@ not change. The gate-level run of ``top_smoke`` on this netlist passes
 Release run
 ~~~~~~~~~~~
 
-The tables above are of the earlier RTL. On this release's RTL (5568f70,
-the last commit that changes RTL) ``make synth`` meets the clock in every
-unit: ``lug_fetch`` by 6 ps, ``lug_cc`` 13, ``lug_path`` 15, ``lug_ctrl`` 22,
-``lug_rx`` 23, ``lug_feedback`` 27, ``lug_sched`` 28, ``lug_work`` 47,
-``lug_deliver`` 51, ``lug_tracker`` 59 and ``lug_framer`` 70. The large
-``lug_top`` meets it by 115 ps with 1,351,782 cells, and two runs on the
-same RTL gave the same figure. The small ``lug_top`` (``make synth
-SYNTH_BUILD=small SYNTH_TOPS=lug_top``) has 907,797 cells and meets it by
-3 ps. Both ``lug_top`` runs end on the tracker's walk to free list path
-above, whose cone synthesis builds differently as the rest of the design
-changes. On that path earlier RTL gave 12 to 135 ps in the large
-``lug_top`` and 60 ps in the small one, while the tracker's own synthesis
-meets it by 59 ps. The small ``lug_top`` netlist of this run passes
-``top_smoke`` in ``make gatesim`` (64 s).
+The tables above are of the earlier RTL. This release's RTL is that of
+4dee99d, the last commit that changes RTL. ``make synth`` meets the clock in
+every unit. The units whose RTL changed since the previous release were
+synthesized on their present RTL in both builds: ``lug_feedback`` by 1 ps
+(large) and 9 ps (small), ``lug_path`` 5 and 14, ``lug_cc`` 39 and 5,
+``lug_tracker`` 50 and 43, and ``lug_framer`` 70 and 87. The others keep
+the figures of their unchanged RTL (5568f70): ``lug_fetch`` 6 ps,
+``lug_ctrl`` 22, ``lug_rx`` 23, ``lug_sched`` 28, ``lug_work`` 47 and
+``lug_deliver`` 51 in the large build. The large ``lug_top`` meets the
+clock by 70 ps with 1,318,365 cells, on a path from the receive port's
+``tkeep`` into the receive buffer's fill count. The small ``lug_top``
+(``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``) has 915,111 cells
+and meets it by 48 ps, on a path inside the congestion law. Both netlists
+hold every macro of their RTL less the eleven tiles that
+``syn/unread_macros.txt`` allows. ``lug_feedback`` is the unit nearest the
+clock in the large build: its worst path runs from the registered time
+through the service time subtraction into the control queue, a path the
+timer list did not touch, which earlier RTL met by 27 ps. The small
+``lug_top`` netlist of this run passes ``top_smoke`` in ``make gatesim``
+(86 s).
 
-``make pnr`` laid out ``lug_work``, ``lug_sched`` and ``lug_feedback`` on
-5568f70, ``lug_tracker`` on e5f1214 and the other seven units on 283ce0d.
-The RTL of those eight units has not changed since their runs. Every unit
-is routed with no router DRC violation and none in the final check, meets
-setup and hold at WC and BC, and is proved equivalent to its RTL.
+``make pnr`` laid out ``lug_feedback``, ``lug_tracker`` and ``lug_path`` on
+3ff8fa8, ``lug_cc`` on 922b3e2 and ``lug_framer`` on 4dee99d (the framer's
+RTL of fd225f6), ``lug_work`` and ``lug_sched`` on 5568f70 and the other
+four units on 283ce0d. The RTL of each unit has not changed since its run.
+Every unit is routed with no router DRC violation and none in the final
+check, meets setup and hold at WC and BC, and is proved equivalent to its
+RTL.
 
 .. list-table:: Layout of the release RTL, small build (``make pnr``)
    :header-rows: 1
@@ -273,19 +281,19 @@ setup and hold at WC and BC, and is proved equivalent to its RTL.
      - 7.4
      - 17.4
    * - ``lug_cc``
-     - 283ce0d
-     - 37,789
-     - 184.4
-     - 689.2
-     - 21.6
-     - 17.4
-   * - ``lug_tracker``
-     - e5f1214
-     - 104,292
-     - 191.7
-     - 687.3
-     - 45.1
+     - 922b3e2
+     - 38,503
+     - 186.5
+     - 683.9
      - 16.4
+     - 14.8
+   * - ``lug_tracker``
+     - 3ff8fa8
+     - 107,226
+     - 132.9
+     - 643.8
+     - 17.8
+     - 18.7
    * - ``lug_fetch``
      - 283ce0d
      - 33,182
@@ -294,26 +302,26 @@ setup and hold at WC and BC, and is proved equivalent to its RTL.
      - 36.1
      - 13.9
    * - ``lug_framer``
-     - 283ce0d
-     - 92,128
-     - 216.1
-     - 702.3
-     - 34.6
-     - 11.4
+     - 4dee99d
+     - 91,541
+     - 295.8
+     - 744.5
+     - 7.7
+     - 10.4
    * - ``lug_path``
-     - 283ce0d
-     - 106,978
-     - 250.8
-     - 657.9
-     - 26.5
-     - 4.8
+     - 3ff8fa8
+     - 107,218
+     - 290.3
+     - 720.8
+     - 13.1
+     - 8.0
    * - ``lug_feedback``
-     - 5568f70
-     - 38,864
-     - 144.2
-     - 656.7
-     - 17.7
-     - 14.4
+     - 3ff8fa8
+     - 44,946
+     - 108.9
+     - 658.3
+     - 14.8
+     - 9.9
    * - ``lug_rx``
      - 283ce0d
      - 100,553
@@ -679,6 +687,15 @@ until reset or a write sets it. The test passes by the same rule as in
        instances, RTL of 5568f70
      - ``top_smoke``
      - pass, 64 s
+   * - ``lug_cc``, small build, synthesized and routed (``6_final.v``),
+       RTL of e51e20c
+     - ``cc_ready_pull_small``, ``cc_ready_pacer_small``,
+       ``cc_random_small``
+     - pass on both netlists
+   * - ``lug_top``, small build, synthesized (915,111 cells), both
+       instances, RTL of 4dee99d
+     - ``top_smoke``
+     - pass, 86 s
 
 A copy of the small synthesized ``lug_cc`` netlist in which the inverter
 driving ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small``

@@ -111,19 +111,21 @@ Targets
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - met in the synthesis estimate of the large build (``make synth``) for
-       every unit and ``lug_top`` on this release's RTL (5568f70):
-       ``lug_fetch`` by 6 ps, ``lug_cc`` 13, ``lug_path`` 15, ``lug_ctrl``
-       22, ``lug_rx`` 23, ``lug_feedback`` 27, ``lug_sched`` 28, ``lug_work``
-       47, ``lug_deliver`` 51, ``lug_tracker`` 59, ``lug_framer`` 70 and
-       ``lug_top`` 115. Synthesis spends spare time on area, so these figures
-       stay close to zero. The small build's ``lug_top``, synthesized for the
-       gate-level run, meets by 3 ps. The flat netlists' figures move with
-       changes in units their worst paths do not cross (135, 12, 67, 53 and
-       115 ps for the large ``lug_top`` on its last five RTL versions, and
-       46, 60 and 3 ps for the small one on its last three), because synthesis restructures the deepest
-       cones, such as the tracker's 45-cell path from its walk job queue to
-       its free list on which both ``lug_top`` runs of this release end,
-       differently each time (implementation chapter, Synthesis). It missed
+       every unit and ``lug_top`` on this release's RTL (4dee99d):
+       ``lug_feedback`` by 1 ps, ``lug_path`` 5, ``lug_fetch`` 6,
+       ``lug_ctrl`` 22, ``lug_rx`` 23, ``lug_sched`` 28, ``lug_cc`` 39,
+       ``lug_work`` 47, ``lug_tracker`` 50, ``lug_deliver`` 51,
+       ``lug_framer`` 70 and ``lug_top`` 70. Synthesis spends spare time on
+       area, so these figures stay close to zero, and ``lug_feedback``'s
+       1 ps is within the 4 to 35 ps by which the estimate moved between
+       nearly identical netlists of that unit. The small build's
+       ``lug_top``, synthesized for the gate-level run, meets by 48 ps. The
+       flat netlists' figures move with changes in units their worst paths
+       do not cross (135, 12, 67, 53, 115 and 70 ps for the large
+       ``lug_top`` on its last six RTL versions, and 46, 60, 3 and 48 ps for
+       the small one on its last four), because synthesis restructures the
+       deepest cones differently each time (implementation chapter,
+       Synthesis). It missed
        by 19 ps on a path from the time counter of ``lug_ctrl`` through the
        service time subtraction of ``lug_path``, until ``lug_path``
        registered the time at its port (implementation chapter, Synthesis).
@@ -175,7 +177,7 @@ Tests
 Sign-off targets
 ----------------
 
-The rows of this section give runs on this release's RTL (5568f70, the last
+The rows of this section give runs on this release's RTL (4dee99d, the last
 commit that changes RTL). A clean-clone run of CI with an empty HOME on
 2f78a97 passed ``make lint``, ``make test`` (503 passed, the four
 ``known_issue`` lines failing as listed above), ``make elab``, ``make
@@ -236,17 +238,18 @@ is killed by ``path_random``.
    * - ``make pnr``
      - met. Every unit of the small build routes with no router violation and
        none in the final design rule check, meets setup and hold at WC and BC,
-       and is proved equivalent to its RTL: ``lug_work``, ``lug_sched`` and
-       ``lug_feedback`` laid out on 5568f70, ``lug_tracker`` on e5f1214 and
-       the other seven on 283ce0d, whose RTL of those units is the present
-       one (implementation chapter, Release run). Setup at WC is met by 140
-       ps (``lug_rx``) to 460 ps (``lug_ctrl``), and hold by 3.9 ps or more,
-       the smallest being ``lug_work`` at BC. The design rules are checked
+       and is proved equivalent to its RTL: ``lug_feedback``,
+       ``lug_tracker`` and ``lug_path`` laid out on 3ff8fa8, ``lug_cc`` on
+       922b3e2, ``lug_framer`` on 4dee99d, ``lug_work`` and ``lug_sched`` on
+       5568f70 and the other four on 283ce0d, whose RTL of those units is
+       the present one (implementation chapter, Release run). Setup at WC
+       is met by 108.9 ps (``lug_feedback``) to 460 ps (``lug_ctrl``), and
+       hold by 3.9 ps or more, the smallest being ``lug_work`` at BC. The design rules are checked
        by the router's own checker only. No DRC of the merged GDS and no LVS
        were run, and the platform's SRAM macros have empty GDS.
    * - gate-level run of the synthesized netlist from X
      - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
-       synthesized small ``lug_top`` of 5568f70 (907,797 cells), with every
+       synthesized small ``lug_top`` of 4dee99d (915,111 cells), with every
        handshake output and ``irq_o`` known from the power-up reset on. On
        earlier RTL a copy of the netlist with ``irq_o`` driven X failed the
        check. The testbench's probes of the RTL hierarchy (drain monitors and

@@ -46,7 +46,9 @@ above the cumulative ack's block, or rotates over the QP's blocks; the
 requester applies a bitmask at any block of the window, treats an expired
 per-packet timer as a loss anywhere in the window, and repairs every hole of a
 QP on its own. SACKs are coalesced by count, bytes and a timeout, and sent at
-once only on a duplicate, a probe or an MPR change. A probe is answered with
+once only on a duplicate, a probe or an MPR change. A timeout SACK comes one
+timeout after the first change that no SACK has reported, whatever SACKs came
+between. A probe is answered with
 one SACK for every block that holds received PSNs. A retransmit is framed
 from the payload buffer only when the owner tag of its first line (QP and
 PSN) still matches and that line was allocated within the last half of the
@@ -101,8 +103,11 @@ after an error under a congested transmit path and looped through error and
 early reset, SACKs after a responder QP's reset, context writes refused for a
 ready QP, RTT after the idle MPR shrink, a plane whose link falls under a
 stalled MAC, placed-through PSNs past 2^15 moves, the acknowledged-packet
-counters of a long SACK walk, arrivals needing many blocks at once, and the
-256-byte rate with write responses at 100 and 510 cycles. The tracker and the path manager also have independent
+counters of a long SACK walk, arrivals needing many blocks at once, the
+256-byte rate with write responses at 100 and 510 cycles and with 48 and 24
+QPs, the first report of every PSN within the coalescing timeout at full load
+at each build's timer defaults with no timer expiry, and coalescing timeouts
+raced by count and duplicate SACKs. The tracker and the path manager also have independent
 testbenches written from the specification. Every missing or failing item is
 in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -152,10 +157,10 @@ runs them on two more seeds.
 | NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 at 1,024, 2,048 and 4,096 bytes on the large build, 50 to 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.967 to 1.001 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +6 to +70 ps in the eleven units, +115 ps in `lug_top`, on 5568f70 (implementation chapter, Release run) | `make synth` |
-| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (`lug_work`, `lug_sched` and `lug_feedback` on 5568f70, `lug_tracker` on e5f1214, the others on 283ce0d, each the unit's present RTL): setup at WC +140 to +460 ps, hold +3.9 ps or more, each routed netlist equivalent | `make pnr` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +1 to +70 ps in the eleven units, +70 ps in `lug_top`, on 4dee99d (implementation chapter, Release run) | `make synth` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (`lug_feedback`, `lug_tracker` and `lug_path` on 3ff8fa8, `lug_cc` on 922b3e2, `lug_framer` on 4dee99d, `lug_work` and `lug_sched` on 5568f70, the others on 283ce0d, each the unit's present RTL): setup at WC +108.9 to +460 ps, hold +3.9 ps or more, each routed netlist equivalent | `make pnr` |
 | RTL line and branch coverage | 90% each, every plan cover point | 99.2% of lines, 97.2% of branches, 64 of 64 plan cover points | `make coverage` |
-| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of 5568f70 (907,797 cells, +3 ps) | `make gatesim` |
+| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of 4dee99d (915,111 cells, +48 ps) | `make gatesim` |
 
 The version register reads 1.0. The throughput, latency, goodput and
 coverage figures come from a clean-clone run of CI on 2f78a97, whose RTL is
