@@ -659,17 +659,7 @@ module lug_cc_tb;
     profs[p].bp_pen = 24;
     cfg_push(1, TblCcProfile, p, prof_row(profs[p]), 0, 0, 0, '0);
     cfg_wait();
-    q_init_kb[i] = 0;
-    begin
-      qpc_t c;
-      c = '0;
-      c.cc_profile = 4'(p);
-      cfg_push(1, TblQpc, qps[i], CfgRowW'(c), 0, 0, 0, '0);
-      cfg_wait();
-    end
-    qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
-    qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
-    while (qp_q.size() != 0) @(posedge clk);
+    make_ready(i, p);
     repeat (20) @(posedge clk);
     // levels 1 to 10 cut 24/256 to 240/256 of the window, 11 and above all of it
     levels = '{0, 0, 1, 2, 3, 5, 8, 11, 11, 0, 0, 0, 0, 0, 0, 0, 0};
@@ -734,17 +724,7 @@ module lug_cc_tb;
     for (int connection = 0; connection < 2; connection++) begin
       ack_evt_t a;
       tx_cmd_t c;
-      q_init_kb[i] = 0;
-      begin
-        qpc_t ctx;
-        ctx = '0;
-        ctx.cc_profile = 4'(p);
-        cfg_push(1, TblQpc, qps[i], CfgRowW'(ctx), 0, 0, 0, '0);
-        cfg_wait();
-      end
-      qp_q.push_back('{qp: QpW'(qps[i]), state: QpReset, code: ErrNone, tx_psn: '0, rx_psn: '0});
-      qp_q.push_back('{qp: QpW'(qps[i]), state: QpReady, code: ErrNone, tx_psn: '0, rx_psn: '0});
-      while (qp_q.size() != 0) @(posedge clk);
+      make_ready(i, p);
       repeat (20) @(posedge clk);
 
       // an srtt of 48,000 cycles gives 4 KB an interval of about 3,000
