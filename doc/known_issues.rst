@@ -20,10 +20,10 @@ Targets
        warm-up, with 64 QPs each way whose profiles spray 64 entropy values
        over every plane, host memory at 510 cycles, the timer defaults
        (interface chapter, Timer defaults) and 32 KB posted per QP.
-       ``top_throughput_4096`` (seed 12) measures 0.9995 a to b and 0.9993 b
-       to a, control frames 1.8% each way, and ``top_throughput_1024`` (seed
-       13) measures 0.997 and 0.998, control 2.4% each way, in a clean-clone
-       run of CI on this release's RTL (2f78a97). Neither counted an
+       ``top_throughput_4096`` (seed 12) measures 0.9993 a to b and 0.9992 b
+       to a, control frames 1.7% and 1.8%, and ``top_throughput_1024`` (seed
+       13) measures 0.997 each way, control 2.4%, in a clean-clone run of CI
+       on this release's RTL (16e2a9c). Neither counted an
        internal drop, and the probe found under 0.1% of commit slots empty,
        so neither the has-work gate nor the window gate limits the rate.
        With two 4 KB messages posted per QP, 1,024 bytes measured 0.945 each
@@ -35,7 +35,7 @@ Targets
        this release's changes (``make perf``, not repeated on it).
    * - throughput within 3% of the plane rate at 4,096 bytes, small build
      - met: ``top_throughput_4096_small`` (seed 25, ``make test``) measures
-       0.9996 a to b and 0.9990 b to a, control 1.7% and 1.6%, with the
+       0.9992 a to b and 0.9993 b to a, control 1.6% and 1.7%, with the
        payload buffer at 64 KB. The payload fetch chapter (Payload buffer)
        gives the account at 32 KB, where the line credits limited it.
    * - end check of the throughput tests
@@ -51,9 +51,17 @@ Targets
        and was not rerun.
    * - throughput within 3% of the plane rate at 256 bytes
      - met with the reads paced: ``top_throughput_256`` (seed 14, ``make
-       test``) measures 0.9905 a to b and 0.9925 b to a over 40,000 cycles,
-       control frames 2.5% and 2.4%, no internal drop, in the clean-clone
-       run of CI on this release's RTL. Seeds 24 and 34 (``make perf``, on
+       test``) measures 0.9919 a to b and 0.9913 b to a over 40,000 cycles,
+       control frames 2.6% each way, no internal drop, in the clean-clone
+       run of CI on this release's RTL. With 48 QPs each way, where a QP's
+       16-packet count comes in less than one coalescing timeout,
+       ``top_throughput_256_qps48`` measures 0.9930 and 0.9927, control 2.2%,
+       and the small build's ``top_throughput_256_qps24_small`` 0.9919 and
+       0.9922, control 2.2%. With write responses of the descriptor master
+       at 510 cycles ``top_throughput_256_desc_write_510`` measures 0.9815 a
+       to b, against 0.9905 on the previous release's RTL, and
+       ``_write_510`` 0.9869; why these two fell by about one point was not
+       traced. Seeds 24 and 34 (``make perf``, on
        the RTL before this release's changes) measured 0.992 and 0.991 in
        the worse direction, control 2.6%, and passed. Before the pacing it measured
        0.936 and 0.931. The cause was the host
@@ -67,31 +75,32 @@ Targets
        the figure by three points. The account is in the design document's
        budgets. With 1,500 cycles of fabric delay each way and 64 messages
        posted per QP, ``top_throughput_256_long_rtt`` (seed 166, ``make
-       test``) measures 0.991 a to b and 0.992 b to a, control 2.6% each way,
-       with up to 1,639 and 1,668 messages in flight. That delay lies past
-       the one-way budget of the timer defaults, so while the QPs start the
-       ACK timers send 30 probes and 26 retransmissions of delivered PSNs.
+       test``) measures 0.987 a to b and 0.976 b to a, control 2.7% and
+       2.6%, with up to 1,544 and 1,573 messages in flight. That delay lies
+       past the one-way budget of the timer defaults, so while the QPs start
+       the ACK timers send 70 probes and 34 retransmissions of delivered
+       PSNs (30 and 26 on the previous release's RTL, whose timer wheel fired
+       a restarted ACK timer late; that this explains the difference is
+       reasoned, not traced).
    * - NACK to retransmit within 64 cycles
      - met at every MTU with one packet filling it: 53 cycles on the large
-       build and 50 to 52 on the small build (``top_nack_latency`` and its
+       build and 52 on the small build (``top_nack_latency`` and its
        five variants, ``make test``). The path manager takes 4 to 5
        cycles of the 3 in the plan's split, and the other stages make up for
        it.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
      - met at the timer defaults (interface chapter, Timer defaults), which
-       both traffic tests use: 1.001, 0.967, 0.984, 0.992 and 1.000
+       both traffic tests use: 0.998, 0.998, 0.977, 0.998 and 0.978
        (``top_lossy``, ``top_lossy_2`` to ``_5``, seeds 8 and 81 to 84,
        ``make test``, clean-clone run of CI on this release's RTL), each window of
        80,000 cycles starting 34,000 cycles after its phase begins, with no
-       retransmission in the lossless window. The RTL before this release's
-       changes gave 0.969, 0.914, 0.948, 1.014 and 0.964 on the same seeds,
-       and the RTL before the path manager's time register and the probe
-       answer 0.978, 0.963, 0.943, 0.964 and 0.958. The figures move by up
-       to 5 points both ways between RTL versions, and seeds 8 and 84 now
-       count as many bytes in their lossy windows as in their lossless ones.
+       retransmission in the lossless window. The previous release's RTL
+       gave 1.001, 0.967, 0.984, 0.992 and 1.000 on the same seeds, and
+       earlier RTL 0.969, 0.914, 0.948, 1.014 and 0.964. The figures move by
+       up to 5 points both ways between RTL versions.
        The bytes held behind holes at the two ends of each window were not
        printed, so the edge effect below was not measured for these runs.
-       The worst seed (81) is 6.7 points above the target.
+       The worst seed (82) is 7.7 points above the target.
        The goodput counts the bytes below the cumulative acks, and a drop
        holds its QP's cumulative ack for the per-packet timeout, a SACK
        interval and a round trip (about 16,600 cycles), so a window that
@@ -212,8 +221,11 @@ is killed by ``path_random``.
        turn-queue copies are assumed current in the commit-stage proof and
        checked only in simulation.
    * - ``make mutants``
-     - in CI: 31 rows killed and one waived (m06, with its reason in the
-       table), in the clean-clone run of CI on 2f78a97. Rows m35 and m36 are the
+     - in CI: 30 rows killed and two waived (m06 and m16, each with its
+       reason in the table), in the clean-clone run of CI on 16e2a9c. Row
+       m16 became equivalent when the feedback engine's timer list replaced
+       its timeout queue: every operation that writes the dirty flag now
+       assigns it, so the default the row changes is never stored. Rows m35 and m36 are the
        two faults the work engine's unit tests were known to miss: m35 is
        killed by ``work_late_placed_s2`` (the completion side's assertion)
        and m36 by ``work_first_cq``. Both were added by hand, not drawn by
