@@ -188,7 +188,7 @@ Sign-off targets
 
 The rows of this section give runs on this release's RTL (4dee99d, the last
 commit that changes RTL). A clean-clone run of CI with an empty HOME on
-2f78a97 passed ``make lint``, ``make test`` (503 passed, the four
+16e2a9c passed ``make lint``, ``make test`` (536 passed, the four
 ``known_issue`` lines failing as listed above), ``make elab``, ``make
 mutants``, ``make formal`` and ``make coverage``. Row m30 of the mutant
 table left it because its line is gone, and row m37, drawn in its place,
@@ -202,11 +202,11 @@ is killed by ``path_random``.
      - state and reason
    * - ``make coverage``
      - met, in CI. The selection (``COVERAGE_TESTS``: the unit lines of the
-       design's units and 28 top-level lines) gives 99.2% of lines, 97.2% of
+       design's units and 28 top-level lines) gives 99.1% of lines, 97.3% of
        branches, the control interface's branches at 99.2% and all 64 plan
-       cover points, from 304 runs that all passed, in 17.2 minutes on 8
-       jobs (94.4 processor-minutes) of the clean-clone run of CI on
-       2f78a97. The long stress, throughput and lossy lines, ``top_random_init``
+       cover points, from 321 runs that all passed, in 16.0 minutes on 8
+       jobs (86.0 processor-minutes) of the clean-clone run of CI on
+       16e2a9c. The long stress, throughput and lossy lines, ``top_random_init``
        and the independent testbenches are not in the selection (test plan,
        Test selection and measured figures).
    * - ``make formal``

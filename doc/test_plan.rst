@@ -727,7 +727,7 @@ coverage COVERAGE_TESTS=. COVERAGE_SKIP=`` runs every line.
 
 The figures below come from one ``make coverage`` run of the selection, in
 a clean-clone run of CI on an 8-core machine on this release's RTL
-(2f78a97): 304 runs, all passed, with the four lines marked
+(16e2a9c): 321 runs, all passed, with the four lines marked
 ``known_issue`` not run.
 
 .. list-table::
@@ -736,20 +736,20 @@ a clean-clone run of CI on an 8-core machine on this release's RTL
    * - measure
      - figure
    * - lines
-     - 99.2% (4,326 of 4,362)
+     - 99.1% (4,380 of 4,419)
    * - branches
-     - 97.2% (2,939 of 3,024)
+     - 97.3% (3,019 of 3,102)
    * - control interface branches
      - 99.2% (262 of 264)
    * - plan cover points
      - 64 of 64
    * - wall time
-     - 17.2 minutes on 8 jobs
+     - 16.0 minutes on 8 jobs
    * - processor time
-     - 94.4 minutes
+     - 86.0 minutes
 
 Every unit is above 94% of branches. The lowest are the receive parser
-(94.5%) and the path manager (95.5%). The C++ of a top-level model takes
+(94.5%) and the path manager (95.7%). The C++ of a top-level model takes
 about 7.5 processor-minutes to compile at ``-O0``, and
 ``top_credits_zero_inflight``, the one line that empties the in-flight
 credits, is the longest run.
