@@ -711,16 +711,7 @@ module lug_cc_tb;
     i = 3;
     p = q_prof[i];
     bp_pct = 0;
-    profs[p].pace = 1;
-    profs[p].init_kb = 64;
-    profs[p].min_kb = 64;
-    profs[p].max_kb = 64;
-    profs[p].ai_step = 1024;
-    profs[p].md = 128;
-    profs[p].target = 3000;
-    profs[p].bp_pen = 0;
-    cfg_push(1, TblCcProfile, p, prof_row(profs[p]), 0, 0, 0, '0);
-    cfg_wait();
+    fixed_window_paced(p);
     for (int connection = 0; connection < 2; connection++) begin
       ack_evt_t a;
       tx_cmd_t c;
@@ -757,6 +748,20 @@ module lug_cc_tb;
     if (!q_pacer_open[i] || cycle - closed_at > 400)
       fail($sformatf("pacer of the new connection reopened %0d cycles after it closed, interval about 40",
                      cycle - closed_at));
+  endtask
+
+  // pacer tests: a paced profile with a fixed 64 KB window
+  task automatic fixed_window_paced(input int p);
+    profs[p].pace = 1;
+    profs[p].init_kb = 64;
+    profs[p].min_kb = 64;
+    profs[p].max_kb = 64;
+    profs[p].ai_step = 1024;
+    profs[p].md = 128;
+    profs[p].target = 3000;
+    profs[p].bp_pen = 0;
+    cfg_push(1, TblCcProfile, p, prof_row(profs[p]), 0, 0, 0, '0);
+    cfg_wait();
   endtask
 
   // pull test: helpers
@@ -828,16 +833,7 @@ module lug_cc_tb;
     qp_index = '{3, 4, 5};
     p = q_prof[3];
     bp_pct = 0;
-    profs[p].pace = 1;
-    profs[p].init_kb = 64;
-    profs[p].min_kb = 64;
-    profs[p].max_kb = 64;
-    profs[p].ai_step = 1024;
-    profs[p].md = 128;
-    profs[p].target = 3000;
-    profs[p].bp_pen = 0;
-    cfg_push(1, TblCcProfile, p, prof_row(profs[p]), 0, 0, 0, '0);
-    cfg_wait();
+    fixed_window_paced(p);
     foreach (qp_index[k]) make_ready(qp_index[k], p);
     repeat (20) @(posedge clk);
     rtt_sample(3, 48000);
