@@ -116,6 +116,9 @@ module lug_deliver
   logic ring_we;
   dl_ring_t ring_wdata;
   dl_placed_t pl_rdata;
+  logic pass_we;
+  logic [QpW-1:0] pass_qp;
+  dl_placed_t pass_row;
   logic rec_we;
   logic [ImmRecW-1:0] rec_addr;
   dl_rec_t rec_data;
@@ -173,6 +176,9 @@ module lug_deliver
       .ring_we_o       (ring_we),
       .ring_wdata_o    (ring_wdata),
       .pl_rdata_i      (pl_rdata),
+      .pass_we_i       (pass_we),
+      .pass_qp_i       (pass_qp),
+      .pass_row_i      (pass_row),
       .rec_we_o        (rec_we),
       .rec_addr_o      (rec_addr),
       .rec_data_o      (rec_data),
@@ -247,6 +253,9 @@ module lug_deliver
       .ring_we_i       (ring_we),
       .ring_wdata_i    (ring_wdata),
       .pl_rdata_o      (pl_rdata),
+      .pass_we_o       (pass_we),
+      .pass_qp_o       (pass_qp),
+      .pass_row_o      (pass_row),
       .rec_we_i        (rec_we),
       .rec_addr_i      (rec_addr),
       .rec_data_i      (rec_data),
@@ -424,5 +433,35 @@ module lug_deliver
   `LUG_ASSERT(main_arrival_taken, !main_arr_valid || main_push_ready)
   `LUG_ASSERT(writes_counted, !(burst_pop && writes_q == '0 && !burst_issued))
   `LUG_ASSERT_HANDSHAKE(arrival_hold, arrival_valid_o, arrival_ready_i, arrival_o)
+
+  // A copy of the placed-through rows, fed from the port of their RAM, is kept for the checks
+  // only. In S5 the row a snapshot or statistics read carries must hold every write up to S0 + 4,
+  // because an arrival pushed by a later write reaches the feedback engine after the snapshot.
+`ifndef SYNTHESIS
+  dl_placed_t check_rows_q[NumQp];
+  logic [NumQp-1:0] check_known_q;
+  logic check_read;
+  logic [QpW-1:0] check_qp;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_known_q <= '0;
+    end else if (u_placed.row_req && u_placed.row_we) begin
+      check_known_q[u_placed.row_addr] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (u_placed.row_req && u_placed.row_we) begin
+      check_rows_q[u_placed.row_addr] <= u_placed.row_wdata;
+    end
+  end
+
+  assign check_qp = u_pipe.s5_q.qp;
+  assign check_read = u_pipe.s5_valid_q && u_pipe.s5_q.op inside {DlSnap, DlStatRead} &&
+      check_known_q[check_qp];
+
+  `LUG_ASSERT(carried_row_current, !check_read || u_pipe.s5_placed_q == check_rows_q[check_qp])
+`endif
 
 endmodule

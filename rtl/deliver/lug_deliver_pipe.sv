@@ -63,6 +63,9 @@ module lug_deliver_pipe
     output logic                 ring_we_o,
     output dl_ring_t             ring_wdata_o,
     input  dl_placed_t           pl_rdata_i,
+    input  logic                 pass_we_i,
+    input  logic       [QpW-1:0] pass_qp_i,
+    input  dl_placed_t           pass_row_i,
 
     output logic                   rec_we_o,
     output logic     [ImmRecW-1:0] rec_addr_o,
@@ -238,6 +241,34 @@ module lug_deliver_pipe
     end
   end
 
+  // The placed engine pushes a move's arrival in the cycle it writes the row,
+  // and the feedback engine can take that arrival two cycles later. Its writes
+  // up to S4 are passed on to the carried row, because the feedback engine
+  // counts every arrival taken up to the snapshot's return as reported.
+  dl_placed_t s1_placed;
+  dl_placed_t s2_placed;
+  dl_placed_t s3_placed;
+  dl_placed_t s4_placed;
+
+  always_comb begin
+    s1_placed = pl_rdata_i;
+    s2_placed = s2_placed_q;
+    s3_placed = s3_placed_q;
+    s4_placed = s4_placed_q;
+    if (pass_we_i && pass_qp_i == s1_q.qp) begin
+      s1_placed = pass_row_i;
+    end
+    if (pass_we_i && pass_qp_i == s2_q.qp) begin
+      s2_placed = pass_row_i;
+    end
+    if (pass_we_i && pass_qp_i == s3_q.qp) begin
+      s3_placed = pass_row_i;
+    end
+    if (pass_we_i && pass_qp_i == s4_q.qp) begin
+      s4_placed = pass_row_i;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     s1_q <= s0;
     s2_q <= s1_q;
@@ -247,14 +278,14 @@ module lug_deliver_pipe
     // S1: capture the rows; the window offset starts here
     s2_row_q <= state_rdata;
     s2_ctx_q <= ctx_rdata;
-    s2_placed_q <= pl_rdata_i;
+    s2_placed_q <= s1_placed;
     s2_offset_q <= {1'b0, s1_q.pkt.va} - {1'b0, ctx_rdata.rx_base};
     s3_ctx_q <= s2_ctx_q;
     s3_row_q <= s2_row_q;
-    s3_placed_q <= s2_placed_q;
-    s4_placed_q <= s3_placed_q;
+    s3_placed_q <= s2_placed;
+    s4_placed_q <= s3_placed;
     s4_ctx_q <= s3_ctx_q;
-    s5_placed_q <= s4_placed_q;
+    s5_placed_q <= s4_placed;
     s5_ctx_q <= s4_ctx_q;
   end
 

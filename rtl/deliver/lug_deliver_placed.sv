@@ -18,6 +18,11 @@ module lug_deliver_placed
     input  dl_ring_t             ring_wdata_i,
     output dl_placed_t           pl_rdata_o,
 
+    // row writes of the passes
+    output logic                 pass_we_o,
+    output logic       [QpW-1:0] pass_qp_o,
+    output dl_placed_t           pass_row_o,
+
     input  logic                   rec_we_i,
     input  logic     [ImmRecW-1:0] rec_addr_i,
     input  dl_rec_t                rec_data_i,
@@ -204,6 +209,9 @@ module lug_deliver_placed
   );
 
   assign pl_rdata_o = row_rdata;
+  assign pass_we_o  = p3_valid_q && p3_we_q;
+  assign pass_qp_o  = p3_q.qp;
+  assign pass_row_o = p3_row_q;
 
   // records and their valid bits
   logic [ImmWords-1:0][63:0] rec_valid_q;
