@@ -84,6 +84,9 @@ module lug_deliver_tb;
   logic [NumPlanes-1:0][RxLineCountW-1:0] rxb_free_lines;
   bit b_stall = 0;
   int b_owed = 0;
+  // with b_delay set, each response comes that many cycles after the write's last beat
+  int b_delay = 0;
+  longint b_due[$];
   logic [1:0] bresp = 2'b00;
   // the next write response carries SLVERR, for one QP that must then fail
   bit slverr_next = 0;
@@ -197,12 +200,21 @@ module lug_deliver_tb;
     if (!rst_n) begin
       bvalid <= 1'b0;
       b_owed = 0;
+      b_due.delete();
     end else begin
-      if (wvalid && wlast) b_owed++;
+      if (wvalid && wlast) begin
+        b_owed++;
+        if (b_delay > 0) b_due.push_back(cycle + b_delay);
+      end
       if (bvalid && bready) begin
         bvalid <= 1'b0;
         bresp <= 2'b00;
         b_owed--;
+      end else if (b_delay > 0) begin
+        if (!bvalid && b_due.size() > 0 && cycle + 1 >= b_due[0]) begin
+          bvalid <= 1'b1;
+          void'(b_due.pop_front());
+        end
       end else if (!bvalid && b_owed > 0 && !b_stall) begin
         bvalid <= 1'b1;
         if (slverr_next) begin
@@ -836,11 +848,15 @@ module lug_deliver_tb;
 
   // placed-through PSNs of each QP as the arrivals report them
   bit [PsnW-1:0] placed_seen[int];
+  longint placed_at[int];
   int cpls_of[int];
   bit [PsnW-1:0] remote_err_psn[int];
 
   always @(posedge clk) begin
-    if (rst_n && arr_valid && arr_ready && arr.kind == ArrPlaced) placed_seen[int'(arr.qp)] = arr.psn;
+    if (rst_n && arr_valid && arr_ready && arr.kind == ArrPlaced) begin
+      placed_seen[int'(arr.qp)] = arr.psn;
+      placed_at[int'(arr.qp)] = cycle;
+    end
     if (rst_n && arr_valid && arr_ready && arr.kind == ArrNack && arr.reason == NackRemoteErr)
       remote_err_psn[int'(arr.qp)] = arr.psn;
     if (rst_n && resp_cpl_valid && resp_cpl_ready) cpls_of[int'(resp_cpl.qp)]++;
@@ -951,6 +967,74 @@ module lug_deliver_tb;
   endtask
 
 
+  // A new single-packet Write, then after a delay a duplicate of the PSN
+  // before it, which brings a SACK at once, then quiet. Write responses come
+  // a fixed number of cycles after the last beat. The delay is swept one
+  // cycle at a time for each response time, and every placed-through move
+  // must be reported by a SACK within the coalescing timeout plus the
+  // pipeline.
+  task automatic test_placed_race();
+    int q = 9;
+    int first_response = int'(plusarg_int("first_response", 1));
+    int last_response = int'(plusarg_int("last_response", 40));
+    int responses[$];
+    int last_delay = int'(plusarg_int("last_delay", 160));
+    int slack = int'(plusarg_int("slack", 40));
+    int len = int'(plusarg_int("len", 64));
+    bit [PsnW-1:0] psn = 24'h000100;
+    int late = 0;
+    int worst = -1000000;
+    for (int n = first_response; n <= last_response; n++) responses.push_back(n);
+    open_qp(q, psn);
+    send(q, psn, len);
+    psn++;
+    wait_cycles(3 * timeout);
+    sacks.delete();
+    foreach (responses[r]) begin
+      b_delay = responses[r];
+      for (int d = 0; d <= last_delay; d++) begin
+        longint start_cycle;
+        longint moved_at = -1;
+        longint reported_at = -1;
+        sack_t last;
+        bit any = 0;
+        start_cycle = cycle;
+        send(q, psn, len);
+        while (cycle < start_cycle + d) @(posedge clk);
+        send(q, PsnW'(psn - 1), len);
+        wait_cycles(d + responses[r] + timeout + 4 * slack);
+        if (placed_seen[q] == PsnW'(psn + 1)) moved_at = placed_at[q];
+        foreach (sacks[i]) begin
+          if (sacks[i].qp != q) continue;
+          last = sacks[i];
+          any = 1;
+          if (reported_at < 0 && sacks[i].seth.placed_psn == PsnW'(psn + 1)) reported_at = sacks[i].at;
+        end
+        sacks.delete();
+        if (moved_at < 0) begin
+          fail($sformatf("race: response %0d, delay %0d: PSN %h not placed", responses[r], d,
+                         psn));
+        end else if (reported_at < 0) begin
+          late++;
+          fail($sformatf("race: response %0d, delay %0d: move to %h at cycle %0d never reported, last SACK %s cum %h placed %h",
+                         responses[r], d, psn + 1, moved_at, any ? $sformatf("at %0d", last.at) : "none",
+                         last.seth.cum_ack, last.seth.placed_psn));
+        end else begin
+          if (reported_at - moved_at > worst) worst = int'(reported_at - moved_at);
+          if (reported_at > moved_at + timeout + slack) begin
+            late++;
+            fail($sformatf("race: response %0d, delay %0d: move to %h at cycle %0d first reported at %0d",
+                           responses[r], d, psn + 1, moved_at, reported_at));
+          end
+        end
+        psn++;
+      end
+    end
+    b_delay = 0;
+    $display("race: %0d rounds, %0d moves reported late or never, latest report %0d cycles after its move",
+             responses.size() * (last_delay + 1), late, worst);
+  endtask
+
   // blocks in use and refusals for want of blocks, from the unit row
   task automatic unit_blocks(output int used, output int refused);
     bit e;
@@ -1030,6 +1114,7 @@ module lug_deliver_tb;
       "wire_share": test_wire_share();
       "placed_long": test_placed_long();
       "pool_refill": test_pool_refill();
+      "placed_race": test_placed_race();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("deliver %s: %0d SACKs left unread, %0d NACKs", test_name, sacks.size(), nacks);
