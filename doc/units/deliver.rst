@@ -341,6 +341,29 @@ cumulative ack's block with only those bits. The answer reflects every
 operation issued before the request's. A QP that is not live is answered
 with zeros in every field but the QP and the backpressure level.
 
+The placed-through row is read in S0 and carried to S5, where the snapshot
+takes its placed-through PSN. The placed engine writes rows on odd cycles and
+queues the ``ArrPlaced`` arrival of a move in the cycle of the write, and the
+feedback engine can take that arrival two cycles later at the earliest. The
+feedback engine counts every arrival it has taken up to the cycle the
+snapshot reaches it (S0 + 6) as reported by that snapshot. S1 to S4
+therefore take a write of the placed engine to the same QP into the carried
+row, so a snapshot reports every row write of the placed engine up to
+S0 + 4. The arrival of a later write reaches the feedback engine at S0 + 7
+or later, after the snapshot, and a later SACK reports the move. A
+statistics read carries the same row.
+
+The other arrivals need no such forwarding. An arrival of the pipeline, the
+``ArrMprChg`` behind a packet's own arrival included, reaches the feedback
+engine at S0 + 7 of its own operation at the earliest, so one taken by a
+snapshot's return belongs to an operation issued before the snapshot, which
+the answer reflects. The remote-error ``ArrNack`` of a failed placement
+leaves the placed-through PSN as it is, and the feedback engine builds its
+NACK from the arrival alone. The pipeline's own writes of the row, by QP
+events, never fall between a snapshot's read and its S5, because a QP event
+issues only into an empty pipeline and the slot after ``QpReady`` issues no
+snapshot.
+
 The choice of slot uses two lowest-set searches over the 16 pending bits
 masked to the run (one over the slots at or above the cumulative ack's slot,
 one over all), so it adds no RAM access. Pending bits outside the run are
@@ -542,7 +565,9 @@ never followed by a full one in the ack scan. The unit checks that no write
 response arrives without an outstanding burst. The pool checks its counts,
 that the free list never overflows and that its banks hold it in order.
 The placed engine checks that no mark of a QP that has not failed is ahead
-of its floor. The write engine checks that bursts
+of its floor. A copy of the placed-through rows, written through the row
+RAM's port and kept for the checks only, must equal the row that a snapshot
+or statistics read carries in its S5. The write engine checks that bursts
 fit a 4 KB page, that the data FIFO never overflows and that at most one plane
 gets lines back per cycle. The placed engine checks the cycle parity of its
 RAM use, that every response has its burst, and that one fail pass runs at a
@@ -571,7 +596,8 @@ and checks each reported block's bits against the model.
 
 A second testbench (``dv/unit/deliver/lug_deliver_tb.sv``) connects this
 unit to the feedback engine, drives directed data headers and reliability
-probes, answers placement writes at once or holds the responses, and checks
+probes, answers placement writes at once, a fixed number of cycles after the
+last beat, or not until released, and checks
 the SETH and CC_STATE of every SACK frame. It runs with the packet and byte
 thresholds off, except in ``deliver_coalesce``, and a 300-cycle coalescing
 timeout.
@@ -684,8 +710,15 @@ timeout.
        new, 64 blocks in use, no refusal for want of blocks
    * - ``deliver_pool_refill_burst``, ``..._small``
      - the same with the four packets back to back
+   * - ``deliver_placed_race``, ``..._small``
+     - one QP, write responses a fixed 1 to 40 cycles after the last beat.
+       For each response time, 161 rounds of a new 64-byte Write, a
+       duplicate of the PSN below it 0 to 160 cycles later, which brings a
+       SACK at once, and quiet: every placed-through move must be reported by
+       a SACK within the coalescing timeout plus 40 cycles of its
+       ``ArrPlaced`` arrival
 
-All 43 lines of the unit's test list pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
+All 45 lines of the unit's test list pass in the simulator (``make test``). Earlier, with the ready taken straight from the issue logic, 64
 further runs of the small build and 24 of the large one on other seeds passed
 by hand, as did every test in Verilator (``--binary --timing --assert``) on
 the seed of its line and runs from a random initial state of ``lug_deliver``
@@ -698,7 +731,10 @@ have not been repeated. Verilator ``-Wall`` and slang are clean on
 A copy of the RTL outside the repository whose probe snapshots mark no
 block pending fails ``deliver_sack_blocks`` and ``deliver_sack_dropped``. A copy without the forwarding of the placed-through row from the pass ahead
 fails ``deliver_placed_long_one`` on its assertion that no mark is ahead of
-its floor.
+its floor. A copy without the forwarding of the placed engine's row writes
+into the carried row fails ``deliver_placed_race`` and
+``deliver_placed_race_small`` in 80 of their 6,440 rounds each, and its
+check of the carried row fails 24 further lines of the list.
 
 ``deliver_mpr_dynamic`` assumes that no header is dropped at the receive
 parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run
@@ -710,8 +746,9 @@ on the RTL of 914008e met the clock with 41 ps of slack in the synthesis
 estimate of the layout. The worst path ran from ``hdr_valid_i`` into the
 stage 1 register, the next from the context RAM's read register through the
 access window subtraction of stage 1 (58 ps), and the choice of a snapshot's
-block was not among the reported paths. The mark numbers and the banked free
-list came later and have not been synthesized.
+block was not among the reported paths. The mark numbers, the banked free
+list and the forwarding of the placed engine's row writes into the carried
+row came later and have not been synthesized.
 
 Known limits
 ------------
