@@ -346,10 +346,10 @@ takes its placed-through PSN. The placed engine writes rows on odd cycles and
 queues the ``ArrPlaced`` arrival of a move in the cycle of the write, and the
 feedback engine can take that arrival two cycles later at the earliest. The
 feedback engine counts every arrival it has taken up to the cycle the
-snapshot reaches it (S0 + 6) as reported by that snapshot. S1 to S4
-therefore take a write of the placed engine to the same QP into the carried
-row, so a snapshot reports every row write of the placed engine up to
-S0 + 4. The arrival of a later write reaches the feedback engine at S0 + 7
+snapshot reaches it (S0 + 6) as reported by that snapshot. S1 and S3, the
+odd cycles of the carry, therefore take a write of the placed engine to the
+same QP into the carried row, so a snapshot reports every row write of the
+placed engine up to S0 + 4. The arrival of a later write reaches the feedback engine at S0 + 7
 or later, after the snapshot, and a later SACK reports the move. A
 statistics read carries the same row.
 

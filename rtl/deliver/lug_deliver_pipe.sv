@@ -243,29 +243,20 @@ module lug_deliver_pipe
 
   // The placed engine pushes a move's arrival in the cycle it writes the row,
   // and the feedback engine can take that arrival two cycles later. Its writes
-  // up to S4 are passed on to the carried row, because the feedback engine
-  // counts every arrival taken up to the snapshot's return as reported.
+  // in S1 and S3 are passed on to the carried row, because the feedback engine
+  // counts every arrival taken up to the snapshot's return as reported. The
+  // engine writes on odd cycles only, so S2 and S4 see none.
   dl_placed_t s1_placed;
-  dl_placed_t s2_placed;
   dl_placed_t s3_placed;
-  dl_placed_t s4_placed;
 
   always_comb begin
     s1_placed = pl_rdata_i;
-    s2_placed = s2_placed_q;
     s3_placed = s3_placed_q;
-    s4_placed = s4_placed_q;
     if (pass_we_i && pass_qp_i == s1_q.qp) begin
       s1_placed = pass_row_i;
     end
-    if (pass_we_i && pass_qp_i == s2_q.qp) begin
-      s2_placed = pass_row_i;
-    end
     if (pass_we_i && pass_qp_i == s3_q.qp) begin
       s3_placed = pass_row_i;
-    end
-    if (pass_we_i && pass_qp_i == s4_q.qp) begin
-      s4_placed = pass_row_i;
     end
   end
 
@@ -282,10 +273,10 @@ module lug_deliver_pipe
     s2_offset_q <= {1'b0, s1_q.pkt.va} - {1'b0, ctx_rdata.rx_base};
     s3_ctx_q <= s2_ctx_q;
     s3_row_q <= s2_row_q;
-    s3_placed_q <= s2_placed;
+    s3_placed_q <= s2_placed_q;
     s4_placed_q <= s3_placed;
     s4_ctx_q <= s3_ctx_q;
-    s5_placed_q <= s4_placed;
+    s5_placed_q <= s4_placed_q;
     s5_ctx_q <= s4_ctx_q;
   end
 
@@ -640,6 +631,7 @@ module lug_deliver_pipe
 
 
   `LUG_ASSERT(write_on_odd, !state_we || phase)
+  `LUG_ASSERT(pass_on_odd, !pass_we_i || phase)
   `LUG_ASSERT(edge_within_reach, !(state_we && (s5_q.live || s5_q.op == DlReady)) || !psn_lt(
               psn_block_start(fin_row.cum_ack) + PsnW'(BlockPsns * WinSlots), fin_row.edge_psn))
   `LUG_ASSERT(no_bits_read_clash, !(s2_valid_q && s2_q.op == DlData && s3_valid_q && rd2_valid))
