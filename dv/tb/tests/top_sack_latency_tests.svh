@@ -213,6 +213,8 @@ endtask
 // QPs for 60,000 cycles, at a random MTU per QP, over 16 entropy values
 // sprayed over every plane. Nothing is lost. The globals stay at their reset
 // values and the QP timers at the context defaults in ticks of 425 cycles.
+// Host writes of b take 100 cycles unless +write_latency and +write_jitter
+// set them.
 // Every PSN must be reported by a SACK of b within the coalescing timeout
 // plus 850 cycles (2 us) of its arrival, and no PSN may be sent twice, no
 // probe sent and no timeout counted.
@@ -221,6 +223,8 @@ task automatic test_sack_latency();
   int depth = int'(plusarg_int("depth", 6));
   int busy_cycles = int'(plusarg_int("busy_cycles", 60_000));
   int max_length = int'(plusarg_int("max_length", 16_384));
+  int write_latency = int'(plusarg_int("write_latency", 100));
+  int write_jitter = int'(plusarg_int("write_jitter", 0));
   longint sack_timeout = Planes == 2 ? 6000 : 3000;
   longint budget = 850;
   sack_report_clock clock;
@@ -243,7 +247,8 @@ task automatic test_sack_latency();
   u_top.u_host_mem_a.cfg.read_latency = 510;
   u_top.u_host_mem_b.cfg.read_latency = 510;
   u_top.u_host_mem_a.cfg.write_latency = 100;
-  u_top.u_host_mem_b.cfg.write_latency = 100;
+  u_top.u_host_mem_b.cfg.write_latency = write_latency;
+  u_top.u_host_mem_b.cfg.write_jitter = write_jitter;
   u_top.u_desc_mem_a.cfg.read_latency = 20;
   u_top.u_desc_mem_b.cfg.read_latency = 20;
   u_top.u_desc_mem_a.cfg.read_jitter = 20;
@@ -297,6 +302,7 @@ task automatic test_sack_latency();
   $display("%0d QPs at MTU 1,024 / 2,048 / 4,096: %0d / %0d / %0d; ACK timeout %0d ticks, per-packet timeout %0d ticks of %0d cycles, coalescing timeout %0d cycles",
            qps, mtu_count[0], mtu_count[1], mtu_count[2], QpcAckTimeoutDefault,
            QpcPktTimeoutDefault, TickCyclesReset, sack_timeout);
+  $display("host write latency of b %0d cycles, jitter %0d", write_latency, write_jitter);
 
   started = u_top.cycle;
   u_top.u_fabric.start_monitors();
