@@ -342,16 +342,18 @@ operation issued before the request's. A QP that is not live is answered
 with zeros in every field but the QP and the backpressure level.
 
 The placed-through row is read in S0 and carried to S5, where the snapshot
-takes its placed-through PSN. The placed engine writes rows on odd cycles and
-queues the ``ArrPlaced`` arrival of a move in the cycle of the write, and the
-feedback engine can take that arrival two cycles later at the earliest. The
-feedback engine counts every arrival it has taken up to the cycle the
-snapshot reaches it (S0 + 6) as reported by that snapshot. S1 and S3, the
-odd cycles of the carry, therefore take a write of the placed engine to the
-same QP into the carried row, so a snapshot reports every row write of the
-placed engine up to S0 + 4. The arrival of a later write reaches the feedback engine at S0 + 7
-or later, after the snapshot, and a later SACK reports the move. A
-statistics read carries the same row.
+takes its placed-through PSN. The placed engine writes a row in the odd
+cycle three cycles after its pass starts, queues the ``ArrPlaced`` arrival
+of a move in the cycle of the write, and the feedback engine can take that
+arrival two cycles later at the earliest. The feedback engine counts every
+arrival it has taken up to the cycle the snapshot reaches it (S0 + 6) as
+reported by that snapshot. A write of the placed engine to the same QP in
+S1 is therefore taken into the carried row. No pass starts in the S0 slot of
+the snapshot, whose row read takes the RAM, so no write falls in S3, and a
+snapshot reports every row write of the placed engine up to S0 + 4. The
+arrival of a later write reaches the feedback engine at S0 + 7 or later,
+after the snapshot, and a later SACK reports the move. A statistics read
+carries the same row.
 
 The other arrivals need no such forwarding. An arrival of the pipeline, the
 ``ArrMprChg`` behind a packet's own arrival included, reaches the feedback

@@ -242,21 +242,18 @@ module lug_deliver_pipe
   end
 
   // The placed engine pushes a move's arrival in the cycle it writes the row,
-  // and the feedback engine can take that arrival two cycles later. Its writes
-  // in S1 and S3 are passed on to the carried row, because the feedback engine
-  // counts every arrival taken up to the snapshot's return as reported. The
-  // engine writes on odd cycles only, so S2 and S4 see none.
+  // and the feedback engine can take that arrival two cycles later, while it
+  // counts every arrival taken up to the snapshot's return (S0 + 6) as
+  // reported. A write in S1 is therefore passed on to the carried row. The
+  // engine writes on odd cycles, three cycles after a pass starts, and no pass
+  // starts in the S0 slot whose row read this is, so the next write comes in
+  // S5 and its arrival after the snapshot.
   dl_placed_t s1_placed;
-  dl_placed_t s3_placed;
 
   always_comb begin
     s1_placed = pl_rdata_i;
-    s3_placed = s3_placed_q;
     if (pass_we_i && pass_qp_i == s1_q.qp) begin
       s1_placed = pass_row_i;
-    end
-    if (pass_we_i && pass_qp_i == s3_q.qp) begin
-      s3_placed = pass_row_i;
     end
   end
 
@@ -274,7 +271,7 @@ module lug_deliver_pipe
     s3_ctx_q <= s2_ctx_q;
     s3_row_q <= s2_row_q;
     s3_placed_q <= s2_placed_q;
-    s4_placed_q <= s3_placed;
+    s4_placed_q <= s3_placed_q;
     s4_ctx_q <= s3_ctx_q;
     s5_placed_q <= s4_placed_q;
     s5_ctx_q <= s4_ctx_q;
