@@ -15,7 +15,9 @@ by one operation, which requests the delivery layer's snapshot of the QP.
 When the snapshot returns, a frame operation takes the QP's counts and newest
 packet from the row at the snapshot's place among the arrivals and builds the
 frame, so the frame counts and reflects exactly the arrivals taken up to the
-snapshot.
+snapshot. The frame clears the QP's dirty flag on the strength of that
+place, which holds because the snapshot reports every change whose arrival
+the engine took up to the snapshot's cycle.
 
 .. list-table:: Module files
    :header-rows: 1
@@ -171,8 +173,10 @@ connection carries sequence 0 and that connection's counts.
 An ``ArrPlaced`` for a QP that is already dirty changes nothing, so the
 engine consumes it at the input in any cycle without a slot, unless it lies
 beyond the place of a snapshot that waits for its frame. A SACK decided for
-that QP in the pipeline at that moment still reports the move, because its
-snapshot is answered afterwards. The fast path keeps the engine at one data
+that QP in the pipeline at that moment still reports the move, because the
+delivery layer answers a snapshot with every placed-through move whose
+arrival reaches this engine no later than the snapshot (delivery layer
+chapter, Snapshots). The fast path keeps the engine at one data
 packet every two cycles when every packet also moves the placed-through PSN.
 
 Coalescing settings
