@@ -439,8 +439,49 @@ Weaknesses
   since PSN 0's last send, because the ACK timer marks PSN 0 pending too.
 - The scheduler reads an in-flight entry's state a cycle ahead of the
   commit, so an entry freed in the last two cycles before a retransmit's
-  commit is not seen there; the placed-through hold covers that retransmit
-  until it is framed.
+  commit is not seen there. The placed-through hold covers that retransmit
+  only from the cycle its commit copy reaches the tracker, which the next
+  item shows is not always soon enough.
+- The tracker's SACK reads the QP's retransmit count in E2 and sends the
+  placed-through move when it is zero, but a retransmit committed by the
+  scheduler is counted only when its commit copy, behind the path manager's
+  command fork, reaches the tracker. A SACK in between (or one that frees
+  the entry after the scheduler's stale check passed) lets the work engine
+  complete the message while the retransmit still has to read the host
+  buffer. A monitor in a copy of ``lug_top`` saw this on seed 203 of
+  ``top_rtx_sack_race`` (QP 3: commit of PSN 0xC1 at cycle 40,333, move to
+  0xC4 sent at 40,369 with the copy not yet at the tracker, payload read
+  due no earlier than 510 cycles later). No test checks it, and it is not
+  mended.
+- Gate events of the path manager travel apart from its command copies, so
+  a no-path copy decided before a gate open can reach the tracker after it.
+  The open clears the QP's hold, and the copy's second pass sets it again
+  with the path no longer closed, so the PSN waits for the ACK timer. A
+  directed case in a copy of the tracker's unit testbench (ACK timeout
+  6,400 cycles) offered the PSN 15 cycles after the open when the copy came
+  first and 5,964 cycles after it, after a probe, when the open came first.
+  ``top_plane_fail_commit`` and ``top_no_path_command`` allow two ACK
+  intervals and cannot see it. Not mended.
+- Found by reading, not simulated: the congestion controller takes a new
+  connection's ``QpReady`` at once, while the tracker holds it until no
+  error marker of the old connection is owed. Old data copies that follow
+  add to the new connection's bytes in flight, and the old marker then puts
+  its row in error, so the new connection runs with no window, pacer or
+  ECN events. If those copies had closed the window first, the close stays
+  in the scheduler's gate store and the QP sends no more, with no timer to
+  end it. The path manager also issues state events first and treats such
+  old commands as live. No test drives a command while a ready event is
+  held.
+- A snapshot of the delivery layer holds every placed-through row write up
+  to S0 + 4, by the forwarding in S1 and because no pass of the placed
+  engine starts in the snapshot's own slot. The check-only copy of the rows
+  in ``lug_deliver`` catches a break of either in simulation. The other half
+  of the rule, that the arrival of a write in S0 + 5 or later reaches the
+  feedback engine after the snapshot (S0 + 7 against S0 + 6, one cycle to
+  spare), rests on the two registers of that arrival path and the six
+  cycles of the snapshot's, and no assertion checks it. A monitor in a copy
+  of ``lug_deliver`` saw those latencies hold over about 3,400 snapshots in
+  nine top-level tests.
 - A QP held out of the tracker's retransmit queue by a resource backoff
   round is brought back by the expiry of the resource NACK that started the
   round. If that entry is acknowledged or reused before the round ends, the
@@ -553,7 +594,11 @@ Weaknesses
   ``sched_random_small_1003``, the feedback and independent path lines
   named by seed) depend on how the simulator seeds the testbench, so a
   later testbench change can move their traffic away from the case they
-  were added for while they still pass.
+  were added for while they still pass. ``top_sack_latency_large_3`` and
+  ``_4`` are such lines too: a search of 151 runs at host write latencies of
+  1 to 40 cycles found a placed-through move left to the ACK timer in two
+  large-build runs at two and three open Writes per QP, none at six and none
+  in 31 small-build runs.
 - Two independent tracker lines miss their own stimulus floors on seeds
   outside the test list: ``trk_ind_decline`` declined 7 offers on seed 1015
   against a floor of 10, and ``trk_ind_stale_expiry`` freed 19 entries on
