@@ -743,14 +743,16 @@ parser's full dispatch queue. Of its seeds 1 to 12 on the large build, run
 with the committed testbench, seed 2 drops one header there and fails, and it
 dropped two before the header buffer was added. The listed seed 1 passes.
 
-``make synth`` of the large build (``SYNTH_TOPS='lug_deliver lug_feedback'``)
-on the RTL of 914008e met the clock with 41 ps of slack in the synthesis
-estimate of the layout. The worst path ran from ``hdr_valid_i`` into the
-stage 1 register, the next from the context RAM's read register through the
-access window subtraction of stage 1 (58 ps), and the choice of a snapshot's
-block was not among the reported paths. The mark numbers, the banked free
-list and the forwarding of the placed engine's row writes into the carried
-row came later and have not been synthesized.
+``make synth SYNTH_TOPS=lug_deliver`` on the RTL of cf8b277 meets the clock
+by 10 ps in the large build and 50 ps in the small one. The large build's
+worst path runs from ``hdr_valid_i`` through the issue logic's select into
+the stage 1 operation register, which the forwarding of the placed engine's
+row writes does not cross. The RTL of 7837e0c, which also forwarded in S3, met
+by 51 ps on the same path. The 41 ps lie in the buffering of the select's
+fan-out: one OR2x4 with 114 loads in that netlist, an AND2x2 with 42 loads
+and an INVx4 with 25 in this one. The small build's worst path runs from
+the context RAM's read data through the access window subtraction of
+stage 1. The layout of the small build is in the implementation chapter.
 
 Known limits
 ------------
