@@ -636,6 +636,7 @@ module top_tb;
   `include "top_tests.svh"
   `include "top_loss_tests.svh"
   `include "top_sack_race_tests.svh"
+  `include "top_snap_race_tests.svh"
   `include "top_review_tests.svh"
   `include "top_cover_tests.svh"
   `include "top_vcov_tests.svh"
@@ -675,7 +676,11 @@ module top_tb;
     u_tap_a_rx.sink = sb;
     u_tap_b_tx.sink = sb;
     u_tap_b_rx.sink = sb;
-    run_test(test_name);
+    begin
+      bit found;
+      run_snap_race_test(test_name, found);
+      if (!found) run_test(test_name);
+    end
   end
 
 endmodule
