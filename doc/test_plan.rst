@@ -374,9 +374,13 @@ Directed cases
        bitmask reports it, which must come within the coalescing timeout
        plus 850 cycles (2 us). No PSN may leave a twice, no probe may be
        sent, and the tracker's statistics rows must count no timeout. Both
-       builds, two seeds each.
+       builds, two seeds each. Two more large-build lines keep two and
+       three Writes open per QP with b's host writes answered after 12 and
+       40 cycles and a jitter of 5 and 38, seeds on which a SACK's
+       snapshot met a placed-through move of its QP.
      - ``top_sack_latency``, ``top_sack_latency_2``,
-       ``top_sack_latency_large``, ``top_sack_latency_large_2``
+       ``top_sack_latency_large``, ``top_sack_latency_large_2``,
+       ``top_sack_latency_large_3``, ``top_sack_latency_large_4``
    * - the path manager's reflected-path scoring (raise by the capped
        weight, clean reports, the SKIP test against the QP's mean with the
        plane minimum, the decay per set number of SACKs) against the
@@ -480,6 +484,16 @@ Directed cases
        and seven eighths of the timeout after the first arrival, a fresh QP
        each, with the worst report of each offset printed
      - ``top_sack_race_sweep``, ``top_sack_race_sweep_large``
+   * - a one-packet Write let go from the fabric, then a copy of an earlier
+       PSN on another plane D = 0 to 160 cycles later, each value of D
+       measured at b's receive port, with b's host writes answered after a
+       fixed N cycles (N = 1, 13, 26 and 40). The placed-through PSN must
+       pass the Write in a SACK within the coalescing timeout plus 850
+       cycles of its write response, with no probe, retransmit or requester
+       timeout, and for each N some duplicate's SACK must carry the old
+       placed-through PSN with a later SACK reporting the move. Both builds.
+     - ``top_snap_race``, ``top_snap_race_n13_n40``, ``top_snap_race_large``,
+       ``top_snap_race_large_n13_n40``
    * - the 256-byte throughput run with 48 QPs (24 on the small build), so
        that a QP's 16-packet count comes within one coalescing timeout and
        sets the SACK rate. Each direction must stay busy at least 97% of the
