@@ -221,30 +221,34 @@ Release run
 ~~~~~~~~~~~
 
 The tables above are of the earlier RTL. This release's RTL is that of
-4dee99d, the last commit that changes RTL. ``make synth`` meets the clock in
-every unit. The units whose RTL changed since the previous release were
-synthesized on their present RTL in both builds: ``lug_feedback`` by 1 ps
-(large) and 9 ps (small), ``lug_path`` 5 and 14, ``lug_cc`` 39 and 5,
-``lug_tracker`` 50 and 43, and ``lug_framer`` 70 and 87. The others keep
-the figures of their unchanged RTL (5568f70): ``lug_fetch`` 6 ps,
-``lug_ctrl`` 22, ``lug_rx`` 23, ``lug_sched`` 28, ``lug_work`` 47 and
-``lug_deliver`` 51 in the large build. The large ``lug_top`` meets the
-clock by 70 ps with 1,318,365 cells, on a path from the receive port's
-``tkeep`` into the receive buffer's fill count. The small ``lug_top``
-(``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``) has 915,111 cells
-and meets it by 48 ps, on a path inside the congestion law. Both netlists
+cf8b277, the last commit that changes RTL. ``make synth`` meets the clock in
+every unit. ``lug_deliver``, whose RTL changed last, meets it by 10 ps in the
+large build and 50 ps in the small one on cf8b277 (delivery layer chapter,
+Verification, traces the large build's figure). The units changed in the
+release before were synthesized on their present RTL in both builds:
+``lug_feedback`` by 1 ps (large) and 9 ps (small), ``lug_path`` 5 and 14,
+``lug_cc`` 39 and 5, ``lug_tracker`` 50 and 43, and ``lug_framer`` 70 and
+87. The others keep the figures of their unchanged RTL (5568f70):
+``lug_fetch`` 6 ps, ``lug_ctrl`` 22, ``lug_rx`` 23, ``lug_sched`` 28 and
+``lug_work`` 47 in the large build. The large ``lug_top`` meets the clock
+by 53 ps with 1,319,967 cells, on a path inside the congestion law
+(``u_cc.s1_row_valid_q`` to ``u_cc.u_law.s2_in_flight_q[9]``). The small
+``lug_top`` (``make synth SYNTH_BUILD=small SYNTH_TOPS=lug_top``) has
+915,583 cells and meets it by 6 ps, on the feedback engine's path from the
+registered time through the service time subtraction into the control
+queue's RAM. That is the worst path of ``lug_feedback``'s own synthesis
+in the large build (1 ps), and its RTL has not changed since 3ff8fa8. On 4dee99d
+the same flat netlist met by 48 ps on a congestion law path, so that run
+had built the feedback path at least 42 ps faster. The netlist of that run
+was not kept, so the cells of the two were not compared. Both netlists
 hold every macro of their RTL less the eleven tiles that
-``syn/unread_macros.txt`` allows. ``lug_feedback`` is the unit nearest the
-clock in the large build: its worst path runs from the registered time
-through the service time subtraction into the control queue, a path the
-timer list did not touch, which earlier RTL met by 27 ps. The small
-``lug_top`` netlist of this run passes ``top_smoke`` in ``make gatesim``
-(86 s).
+``syn/unread_macros.txt`` allows. The small ``lug_top`` netlist of cf8b277
+passes ``top_smoke`` in ``make gatesim`` (49 s).
 
-``make pnr`` laid out ``lug_feedback``, ``lug_tracker`` and ``lug_path`` on
-3ff8fa8, ``lug_cc`` on 922b3e2 and ``lug_framer`` on 4dee99d (the framer's
-RTL of fd225f6), ``lug_work`` and ``lug_sched`` on 5568f70 and the other
-four units on 283ce0d. The RTL of each unit has not changed since its run.
+``make pnr`` laid out ``lug_deliver`` on cf8b277, ``lug_feedback``,
+``lug_tracker`` and ``lug_path`` on 3ff8fa8, ``lug_cc`` on 922b3e2 and
+``lug_framer`` on 4dee99d (the framer's RTL of fd225f6), ``lug_work`` and
+``lug_sched`` on 5568f70 and the other three units on 283ce0d. The RTL of each unit has not changed since its run.
 Every unit is routed with no router DRC violation and none in the final
 check, meets setup and hold at WC and BC, and is proved equivalent to its
 RTL.
@@ -330,12 +334,12 @@ RTL.
      - 24.2
      - 16.8
    * - ``lug_deliver``
-     - 283ce0d
-     - 73,092
-     - 206.7
-     - 705.3
-     - 37.5
-     - 7.7
+     - cf8b277
+     - 72,800
+     - 206.5
+     - 709.3
+     - 46.3
+     - 11.7
 
 Layout
 ------
@@ -692,10 +696,10 @@ until reset or a write sets it. The test passes by the same rule as in
      - ``cc_ready_pull_small``, ``cc_ready_pacer_small``,
        ``cc_random_small``
      - pass on both netlists
-   * - ``lug_top``, small build, synthesized (915,111 cells), both
-       instances, RTL of 4dee99d
+   * - ``lug_top``, small build, synthesized (915,583 cells), both
+       instances, RTL of cf8b277
      - ``top_smoke``
-     - pass, 86 s
+     - pass, 49 s
 
 A copy of the small synthesized ``lug_cc`` netlist in which the inverter
 driving ``path_evt_o[3]`` was replaced by a buffer failed ``cc_random_small``

@@ -120,19 +120,19 @@ Targets
      - met: 1.000, 1.000 and 1.000 on the surviving planes (``top_plane_failover``).
    * - 425 MHz at the ASAP7 slow corner
      - met in the synthesis estimate of the large build (``make synth``) for
-       every unit and ``lug_top`` on this release's RTL (4dee99d):
+       every unit and ``lug_top`` on this release's RTL (cf8b277):
        ``lug_feedback`` by 1 ps, ``lug_path`` 5, ``lug_fetch`` 6,
-       ``lug_ctrl`` 22, ``lug_rx`` 23, ``lug_sched`` 28, ``lug_cc`` 39,
-       ``lug_work`` 47, ``lug_tracker`` 50, ``lug_deliver`` 51,
-       ``lug_framer`` 70 and ``lug_top`` 70. Synthesis spends spare time on
+       ``lug_deliver`` 10, ``lug_ctrl`` 22, ``lug_rx`` 23, ``lug_sched``
+       28, ``lug_cc`` 39, ``lug_work`` 47, ``lug_tracker`` 50,
+       ``lug_framer`` 70 and ``lug_top`` 53. Synthesis spends spare time on
        area, so these figures stay close to zero, and ``lug_feedback``'s
        1 ps is within the 4 to 35 ps by which the estimate moved between
        nearly identical netlists of that unit. The small build's
-       ``lug_top``, synthesized for the gate-level run, meets by 48 ps. The
+       ``lug_top``, synthesized for the gate-level run, meets by 6 ps. The
        flat netlists' figures move with changes in units their worst paths
-       do not cross (135, 12, 67, 53, 115 and 70 ps for the large
-       ``lug_top`` on its last six RTL versions, and 46, 60, 3 and 48 ps for
-       the small one on its last four), because synthesis restructures the
+       do not cross (135, 12, 67, 53, 115, 70 and 53 ps for the large
+       ``lug_top`` on its last seven RTL versions, and 46, 60, 3, 48 and 6
+       ps for the small one on its last five), because synthesis restructures the
        deepest cones differently each time (implementation chapter,
        Synthesis). It missed
        by 19 ps on a path from the time counter of ``lug_ctrl`` through the
@@ -186,7 +186,7 @@ Tests
 Sign-off targets
 ----------------
 
-The rows of this section give runs on this release's RTL (4dee99d, the last
+The rows of this section give runs on this release's RTL (cf8b277, the last
 commit that changes RTL). A clean-clone run of CI with an empty HOME on
 16e2a9c passed ``make lint``, ``make test`` (536 passed, the four
 ``known_issue`` lines failing as listed above), ``make elab``, ``make
@@ -250,10 +250,11 @@ is killed by ``path_random``.
    * - ``make pnr``
      - met. Every unit of the small build routes with no router violation and
        none in the final design rule check, meets setup and hold at WC and BC,
-       and is proved equivalent to its RTL: ``lug_feedback``,
-       ``lug_tracker`` and ``lug_path`` laid out on 3ff8fa8, ``lug_cc`` on
-       922b3e2, ``lug_framer`` on 4dee99d, ``lug_work`` and ``lug_sched`` on
-       5568f70 and the other four on 283ce0d, whose RTL of those units is
+       and is proved equivalent to its RTL: ``lug_deliver`` laid out on
+       cf8b277, ``lug_feedback``, ``lug_tracker`` and ``lug_path`` on
+       3ff8fa8, ``lug_cc`` on 922b3e2, ``lug_framer`` on 4dee99d,
+       ``lug_work`` and ``lug_sched`` on 5568f70 and the other three on
+       283ce0d, whose RTL of those units is
        the present one (implementation chapter, Release run). Setup at WC
        is met by 108.9 ps (``lug_feedback``) to 460 ps (``lug_ctrl``), and
        hold by 3.9 ps or more, the smallest being ``lug_work`` at BC. The design rules are checked
@@ -261,7 +262,7 @@ is killed by ``path_random``.
        were run, and the platform's SRAM macros have empty GDS.
    * - gate-level run of the synthesized netlist from X
      - met: ``make gatesim`` (outside CI) passes ``top_smoke`` on the
-       synthesized small ``lug_top`` of 4dee99d (915,111 cells), with every
+       synthesized small ``lug_top`` of cf8b277 (915,583 cells), with every
        handshake output and ``irq_o`` known from the power-up reset on. On
        earlier RTL a copy of the netlist with ``irq_o`` driven X failed the
        check. The testbench's probes of the RTL hierarchy (drain monitors and

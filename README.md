@@ -158,10 +158,10 @@ runs them on two more seeds.
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.977 to 0.998 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
 | first SACK report of each PSN after its arrival, 32 QP pairs at full load, each build's timer defaults, no loss | at most the coalescing timeout plus 850 cycles (protocol chapter, SACKs; interface chapter, Timer defaults), no timer expiry | 3,211 cycles at a 3,000-cycle timeout (large), 6,202 at 6,000 (small), no timer expiry or retransmission | `make test` (`top_sack_latency_large`, `_large_2`, `top_sack_latency`, `_2`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
-| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +1 to +70 ps in the eleven units, +70 ps in `lug_top`, on 4dee99d (implementation chapter, Release run) | `make synth` |
-| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (`lug_feedback`, `lug_tracker` and `lug_path` on 3ff8fa8, `lug_cc` on 922b3e2, `lug_framer` on 4dee99d, `lug_work` and `lug_sched` on 5568f70, the others on 283ce0d, each the unit's present RTL): setup at WC +108.9 to +460 ps, hold +3.9 ps or more, each routed netlist equivalent | `make pnr` |
+| worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +1 to +70 ps in the eleven units, +53 ps in `lug_top`, on cf8b277 (implementation chapter, Release run) | `make synth` |
+| layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (`lug_deliver` on cf8b277, `lug_feedback`, `lug_tracker` and `lug_path` on 3ff8fa8, `lug_cc` on 922b3e2, `lug_framer` on 4dee99d, `lug_work` and `lug_sched` on 5568f70, the others on 283ce0d, each the unit's present RTL): setup at WC +108.9 to +460 ps, hold +3.9 ps or more, each routed netlist equivalent | `make pnr` |
 | RTL line and branch coverage | 90% each, every plan cover point | 99.1% of lines, 97.3% of branches, 64 of 64 plan cover points | `make coverage` |
-| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of 4dee99d (915,111 cells, +48 ps) | `make gatesim` |
+| synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of cf8b277 (915,583 cells, +6 ps) | `make gatesim` |
 
 The version register reads 1.0. The throughput, latency, goodput and
 coverage figures come from a clean-clone run of CI on 16e2a9c, whose RTL is
