@@ -676,11 +676,7 @@ module top_tb;
     u_tap_a_rx.sink = sb;
     u_tap_b_tx.sink = sb;
     u_tap_b_rx.sink = sb;
-    begin
-      bit found;
-      run_snap_race_test(test_name, found);
-      if (!found) run_test(test_name);
-    end
+    run_test(test_name);
   end
 
 endmodule

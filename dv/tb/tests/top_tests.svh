@@ -53,6 +53,7 @@ task automatic run_test(string name);
       bit found;
       run_loss_test(name, found);
       if (!found) run_sack_race_test(name, found);
+      if (!found) run_snap_race_test(name, found);
       if (!found) run_review_test(name, found);
       if (!found) run_cover_test(name, found);
       if (!found) run_vcov_test(name, found);
