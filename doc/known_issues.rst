@@ -51,16 +51,24 @@ Targets
        and was not rerun.
    * - throughput within 3% of the plane rate at 256 bytes
      - met with the reads paced: ``top_throughput_256`` (seed 14, ``make
-       test``) measures 0.9919 a to b and 0.9913 b to a over 40,000 cycles,
+       test``) measures 0.9882 a to b and 0.9916 b to a over 40,000 cycles,
        control frames 2.6% each way, no internal drop, in the clean-clone
-       run of CI on this release's RTL. With 48 QPs each way, where a QP's
+       run of CI on this release's RTL. The RTL before the delivery layer's
+       forwarding of placed-through writes gave 0.9919 a to b on the same
+       seed. In that direction the share of a's commit slots that carry data
+       fell from 0.5821 to 0.5794, the slots lost to a full command queue
+       rose from 0.0374 to 0.0524 and to the done queue from 0.1048 to
+       0.1130, and each plane's egress ran empty in 0.2% to 0.3% of cycles
+       against none before. Why the command queue filled more often was not
+       traced further. With 48 QPs each way, where a QP's
        16-packet count comes in less than one coalescing timeout,
        ``top_throughput_256_qps48`` measures 0.9930 and 0.9927, control 2.2%,
-       and the small build's ``top_throughput_256_qps24_small`` 0.9919 and
-       0.9922, control 2.2%. With write responses of the descriptor master
-       at 510 cycles ``top_throughput_256_desc_write_510`` measures 0.9815 a
-       to b, against 0.9905 on the previous release's RTL, and
-       ``_write_510`` 0.9869; why these two fell by about one point was not
+       and the small build's ``top_throughput_256_qps24_small`` 0.9925 and
+       0.9930, control 2.2%. With write responses of the descriptor master
+       at 510 cycles ``top_throughput_256_desc_write_510`` measures 0.9882 a
+       to b, and ``_write_510`` 0.9906 in the worse direction, against
+       0.9815 and 0.9869 on the RTL before the forwarding and 0.9905 for the
+       first on the release before that; those moves were not
        traced. Seeds 24 and 34 (``make perf``, on
        the RTL before this release's changes) measured 0.992 and 0.991 in
        the worse direction, control 2.6%, and passed. Before the pacing it measured
@@ -75,13 +83,12 @@ Targets
        the figure by three points. The account is in the design document's
        budgets. With 1,500 cycles of fabric delay each way and 64 messages
        posted per QP, ``top_throughput_256_long_rtt`` (seed 166, ``make
-       test``) measures 0.987 a to b and 0.976 b to a, control 2.7% and
-       2.6%, with up to 1,544 and 1,573 messages in flight. That delay lies
-       past the one-way budget of the timer defaults, so while the QPs start
-       the ACK timers send 70 probes and 34 retransmissions of delivered
-       PSNs (30 and 26 on the previous release's RTL, whose timer wheel fired
-       a restarted ACK timer late; that this explains the difference is
-       reasoned, not traced).
+       test``) measures 0.9860 a to b and 0.9913 b to a, control 2.7% and
+       2.6%. That delay lies past the one-way budget of the timer defaults,
+       so while the QPs start the ACK timers send 70 probes and 31
+       retransmissions of delivered PSNs (30 and 26 on an earlier release's
+       RTL, whose timer wheel fired a restarted ACK timer late; that this
+       explains the difference is reasoned, not traced).
    * - NACK to retransmit within 64 cycles
      - met at every MTU with one packet filling it: 53 cycles on the large
        build and 52 on the small build (``top_nack_latency`` and its
@@ -90,12 +97,13 @@ Targets
        it.
    * - goodput at 90% of lossless with 1% drop, 5% trim, reordering
      - met at the timer defaults (interface chapter, Timer defaults), which
-       both traffic tests use: 0.998, 0.998, 0.977, 0.998 and 0.978
+       both traffic tests use: 0.998, 0.998, 0.977, 0.998 and 0.981
        (``top_lossy``, ``top_lossy_2`` to ``_5``, seeds 8 and 81 to 84,
        ``make test``, clean-clone run of CI on this release's RTL), each window of
        80,000 cycles starting 34,000 cycles after its phase begins, with no
-       retransmission in the lossless window. The previous release's RTL
-       gave 1.001, 0.967, 0.984, 0.992 and 1.000 on the same seeds, and
+       retransmission in the lossless window. The RTL before the delivery
+       layer's forwarding gave 0.978 for the fifth, an earlier release's RTL
+       1.001, 0.967, 0.984, 0.992 and 1.000 on the same seeds, and
        earlier RTL 0.969, 0.914, 0.948, 1.014 and 0.964. The figures move by
        up to 5 points both ways between RTL versions.
        The bytes held behind holes at the two ends of each window were not
@@ -319,7 +327,7 @@ Weaknesses
   46.1 us) may leave little margin at full load. ``top_sack_latency`` runs
   each build at its defaults at full load (32 QP pairs) with no timer
   expiry on its seeds, and its PSNs are first reported at most 6,202 cycles
-  (small, timeout 6,000) and 3,211 cycles (large, timeout 3,000) after they
+  (small, timeout 6,000) and 3,206 cycles (large, timeout 3,000) after they
   arrive. The margin left to the per-packet timer itself was not measured.
 - A timeout SACK waits for room in the feedback engine's job queue and for
   its turn among the engine's sources, so when many QPs fall due together
@@ -561,7 +569,7 @@ Weaknesses
   below 32,768 ticks (path manager chapter, Known limits). A longer interval
   is taken as already due and probes follow each other at once.
 - ``top_throughput_256_long_rtt`` reaches the 1,537 messages in flight that
-  its reach check requires with a margin of about 7% (1,639 and 1,668). A
+  its reach check requires with a margin of about 4% (1,642 and 1,604). A
   fabric delay as long as ``top_cc_delay``'s 3,000 cycles each way does not
   fit the timer defaults, since the ACK timer would expire all the time.
 - ``top_random_writes`` reaches a SACK behind a newer one only because its

@@ -151,12 +151,12 @@ runs them on two more seeds.
 |---|---|---|---|
 | aggregate plane busy, 64 QPs each way spraying 64 entropy values over every plane, 4,096-byte payloads, 32 KB posted per QP, 40,000 cycles, reads of both AXI4 masters answered after 510 cycles and writes after 20 | 0.97, control frames at most 3% | 0.9993 (a to b), 0.9992 (b to a), control 1.7% and 1.8% | `make test` (`top_throughput_4096`) |
 | same, 1,024-byte payloads | 0.97, control at most 3% | 0.997, 0.997, control 2.4% | `make test` (`top_throughput_1024`) |
-| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.9919, 0.9913, control 2.6% | `make test` (`top_throughput_256`) |
-| same at 256 bytes, write responses of the descriptor master at 510 cycles; of both masters at 100; of both at 510 | 0.97, control at most 3% | 0.9815, 0.9912 and 0.9869 in the worse direction, control 2.6% | `make test` (`top_throughput_256_desc_write_510`, `_write_100`, `_write_510`) |
+| same, 256-byte payloads, 32 messages posted per QP | 0.97, control at most 3% | 0.9882, 0.9916, control 2.6% | `make test` (`top_throughput_256`) |
+| same at 256 bytes, write responses of the descriptor master at 510 cycles; of both masters at 100; of both at 510 | 0.97, control at most 3% | 0.9882, 0.9904 and 0.9906 in the worse direction, control 2.6% | `make test` (`top_throughput_256_desc_write_510`, `_write_100`, `_write_510`) |
 | small build, 4,096, 1,024 and 256 bytes, as above | 0.97, control at most 3% | 0.999, 0.997, 0.990 in the worse direction, control 1.7%, 2.4%, 2.7% | `make test` (`top_throughput_4096_small`, `_1024_small`, `_256_small`) |
 | NACK at the receive port to retransmit first beat, plane idle, one packet filling the MTU | at most 64 cycles | 53 at 1,024, 2,048 and 4,096 bytes on the large build, 52 on the small build | `make test` (`top_nack_latency`, `_2048`, `_4096`, `top_nack_latency_small`, `_small_2048`, `_small_4096`) |
 | goodput with 1% drop, 5% trim and reordering over 64 paths, against lossless, at the timer defaults | at least 0.90 | 0.977 to 0.998 on five seeds, 80,000 cycles measured after 34,000 of settling | `make test` (`top_lossy`, `top_lossy_2` to `_5`) |
-| first SACK report of each PSN after its arrival, 32 QP pairs at full load, each build's timer defaults, no loss | at most the coalescing timeout plus 850 cycles (protocol chapter, SACKs; interface chapter, Timer defaults), no timer expiry | 3,211 cycles at a 3,000-cycle timeout (large), 6,202 at 6,000 (small), no timer expiry or retransmission | `make test` (`top_sack_latency_large`, `_large_2`, `top_sack_latency`, `_2`) |
+| first SACK report of each PSN after its arrival, 32 QP pairs at full load, each build's timer defaults, no loss | at most the coalescing timeout plus 850 cycles (protocol chapter, SACKs; interface chapter, Timer defaults), no timer expiry | 3,206 cycles at a 3,000-cycle timeout (large), 6,202 at 6,000 (small), no timer expiry or retransmission | `make test` (`top_sack_latency_large`, `_large_2` to `_large_4`, `top_sack_latency`, `_2`) |
 | surviving planes' busy fraction after one plane blackholes | at least 0.90 within 2,000 cycles | 1.000, 1.000, 1.000 | `make test` (`top_plane_failover`) |
 | worst synthesis slack at 2.35 ns, slow corner, large build | 0 ps or more | +1 to +70 ps in the eleven units, +53 ps in `lug_top`, on cf8b277 (implementation chapter, Release run) | `make synth` |
 | layout of each unit whole, small build: every net routed, no router DRC violation, setup and hold slack at WC and BC, routed netlist equivalent | met, clean | all eleven units pass every check (`lug_deliver` on cf8b277, `lug_feedback`, `lug_tracker` and `lug_path` on 3ff8fa8, `lug_cc` on 922b3e2, `lug_framer` on 4dee99d, `lug_work` and `lug_sched` on 5568f70, the others on 283ce0d, each the unit's present RTL): setup at WC +108.9 to +460 ps, hold +3.9 ps or more, each routed netlist equivalent | `make pnr` |
@@ -164,7 +164,7 @@ runs them on two more seeds.
 | synthesized small `lug_top`, both instances, from X | one top-level test passes, control outputs known from reset | `top_smoke` passes on the netlist of cf8b277 (915,583 cells, +6 ps) | `make gatesim` |
 
 The version register reads 1.0. The throughput, latency, goodput and
-coverage figures come from a clean-clone run of CI on 16e2a9c, whose RTL is
+coverage figures come from a clean-clone run of CI on 0fc02fa, whose RTL is
 this release's. Every figure of the table meets its target. The design
 rules of the layouts are checked by the router's own checker only. This
 and every other open item are in the known-issues list, which holds no
