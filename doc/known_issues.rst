@@ -23,7 +23,7 @@ Targets
        ``top_throughput_4096`` (seed 12) measures 0.9993 a to b and 0.9992 b
        to a, control frames 1.7% and 1.8%, and ``top_throughput_1024`` (seed
        13) measures 0.997 each way, control 2.4%, in a clean-clone run of CI
-       on this release's RTL (16e2a9c). Neither counted an
+       on this release's RTL (0fc02fa). Neither counted an
        internal drop, and the probe found under 0.1% of commit slots empty,
        so neither the has-work gate nor the window gate limits the rate.
        With two 4 KB messages posted per QP, 1,024 bytes measured 0.945 each
@@ -196,9 +196,12 @@ Sign-off targets
 
 The rows of this section give runs on this release's RTL (cf8b277, the last
 commit that changes RTL). A clean-clone run of CI with an empty HOME on
-16e2a9c passed ``make lint``, ``make test`` (536 passed, the four
+0fc02fa passed ``make lint``, ``make test`` (544 passed, the four
 ``known_issue`` lines failing as listed above), ``make elab``, ``make
-mutants``, ``make formal`` and ``make coverage``. Row m30 of the mutant
+mutants``, ``make formal`` and ``make coverage``. The commits after it
+change documents and move one test's dispatch in the top-level testbench,
+after which ``top_smoke``, ``top_sack_dup_race`` and the four
+``top_snap_race`` lines were run again and pass. Row m30 of the mutant
 table left it because its line is gone, and row m37, drawn in its place,
 is killed by ``path_random``.
 
@@ -212,9 +215,9 @@ is killed by ``path_random``.
      - met, in CI. The selection (``COVERAGE_TESTS``: the unit lines of the
        design's units and 28 top-level lines) gives 99.1% of lines, 97.3% of
        branches, the control interface's branches at 99.2% and all 64 plan
-       cover points, from 321 runs that all passed, in 16.0 minutes on 8
-       jobs (86.0 processor-minutes) of the clean-clone run of CI on
-       16e2a9c. The long stress, throughput and lossy lines, ``top_random_init``
+       cover points, from 323 runs that all passed, in 18.9 minutes on 8
+       jobs (113.1 processor-minutes) of the clean-clone run of CI on
+       0fc02fa. The long stress, throughput and lossy lines, ``top_random_init``
        and the independent testbenches are not in the selection (test plan,
        Test selection and measured figures).
    * - ``make formal``
@@ -230,7 +233,7 @@ is killed by ``path_random``.
        checked only in simulation.
    * - ``make mutants``
      - in CI: 30 rows killed and two waived (m06 and m16, each with its
-       reason in the table), in the clean-clone run of CI on 16e2a9c. Row
+       reason in the table), in the clean-clone run of CI on 0fc02fa. Row
        m16 became equivalent when the feedback engine's timer list replaced
        its timeout queue: every operation that writes the dirty flag now
        assigns it, so the default the row changes is never stored. Rows m35 and m36 are the

@@ -741,7 +741,7 @@ coverage COVERAGE_TESTS=. COVERAGE_SKIP=`` runs every line.
 
 The figures below come from one ``make coverage`` run of the selection, in
 a clean-clone run of CI on an 8-core machine on this release's RTL
-(16e2a9c): 321 runs, all passed, with the four lines marked
+(0fc02fa): 323 runs, all passed, with the four lines marked
 ``known_issue`` not run.
 
 .. list-table::
@@ -750,17 +750,17 @@ a clean-clone run of CI on an 8-core machine on this release's RTL
    * - measure
      - figure
    * - lines
-     - 99.1% (4,380 of 4,419)
+     - 99.1% (4,386 of 4,425)
    * - branches
-     - 97.3% (3,019 of 3,102)
+     - 97.3% (3,025 of 3,108)
    * - control interface branches
      - 99.2% (262 of 264)
    * - plan cover points
      - 64 of 64
    * - wall time
-     - 16.0 minutes on 8 jobs
+     - 18.9 minutes on 8 jobs
    * - processor time
-     - 86.0 minutes
+     - 113.1 minutes
 
 Every unit is above 94% of branches. The lowest are the receive parser
 (94.5%) and the path manager (95.7%). The C++ of a top-level model takes
