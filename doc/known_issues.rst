@@ -545,6 +545,10 @@ Weaknesses
   lost before the peer learns of a failure take one ACK timeout each, and
   the peer nearly stops for more than 100,000 cycles. A port status update is
   sometimes repeated once after its reply has arrived.
+- ``.ci/run`` installs scapy with ``python3 -m pip``, so it needs a
+  ``python3`` on the path that allows that. With only the distribution's
+  Python 3.13 on the path, which is marked externally managed, a run
+  stopped at that step before any test.
 - ``top_rtx_pin_race`` and ``top_rtx_sack_race`` see their races only from
   outside; ``top_plane_fail_commit`` shows that its case was reached only
   through the path manager's count of commands without a path.
