@@ -124,15 +124,15 @@ class race_clock extends lug_ref_frame_sink;
 endclass
 
 // Holds the first transmissions of a flow's PSNs from hold_from on in the
-// fabric until the test lets them go, and keeps a copy of the flow's first
-// PSN for a duplicate.
+// fabric until the test lets them go, and keeps a copy of every first
+// transmission for duplicates.
 class race_hold extends lug_tb_frame_filter;
   lug_ref_scoreboard sb;
   lug_ref_flow flow;
   longint hold_from;
   lug_tb_frame held[longint];
   bit passed[longint];
-  lug_tb_frame first_frame;
+  lug_tb_frame copies[longint];
 
   function new(lug_ref_scoreboard sb, lug_ref_flow flow, longint hold_from);
     this.sb = sb;
@@ -145,7 +145,7 @@ class race_hold extends lug_tb_frame_filter;
     if (direction != DirAToB || !frame.is_data() || frame.dest_qp() != flow.cfg.responder_qpn)
       return 0;
     number = sb.model.sequence_of(flow, frame.psn(), 0);
-    if (number == 0 && first_frame == null) first_frame = frame.copy();
+    if (!frame.rtx() && !copies.exists(number)) copies[number] = frame.copy();
     if (number < hold_from || frame.rtx() || passed.exists(number)) return 0;
     held[number] = frame;
     return 1;
@@ -439,7 +439,7 @@ task automatic race_dup_round(int qp, longint offset, string label, output longi
   sack_offset = -1;
 
   race_wait_arrivals(flow, 0, 0, 50_000, complete);
-  if (!complete || hold.first_frame == null) begin
+  if (!complete || !hold.copies.exists(0)) begin
     fail($sformatf("%s: the first packet did not reach b", label));
     return;
   end
@@ -451,7 +451,7 @@ task automatic race_dup_round(int qp, longint offset, string label, output longi
   first_at = race_frames.arrived_at[flow.id][0];
   while (u_top.cycle < first_at + offset - longint'(u_top.u_fabric.model.default_cfg.delay))
     u_top.wait_cycles(1);
-  u_top.u_fabric.model.ingress(DirAToB, hold.first_frame.plane, hold.first_frame.copy(),
+  u_top.u_fabric.model.ingress(DirAToB, hold.copies[0].plane, hold.copies[0].copy(),
                                u_top.cycle);
   while (race_frames.first_repeat(flow) < 0 && u_top.cycle < first_at + offset + 5000)
     u_top.wait_cycles(1);

@@ -128,40 +128,6 @@ class snap_clock extends lug_ref_frame_sink;
   endfunction
 endclass
 
-// Holds the first transmission of each PSN of the flow from hold_from on in
-// the fabric until the test lets it go, and keeps a copy of every first
-// transmission for duplicates.
-class snap_hold extends lug_tb_frame_filter;
-  lug_ref_scoreboard sb;
-  lug_ref_flow flow;
-  longint hold_from;
-  lug_tb_frame held[longint];
-  bit passed[longint];
-  lug_tb_frame copies[longint];
-
-  function new(lug_ref_scoreboard sb, lug_ref_flow flow, longint hold_from);
-    this.sb = sb;
-    this.flow = flow;
-    this.hold_from = hold_from;
-  endfunction
-
-  virtual function bit drop(int direction, lug_tb_frame frame);
-    longint number;
-    if (direction != DirAToB || !frame.is_data() || frame.dest_qp() != flow.cfg.responder_qpn)
-      return 0;
-    number = sb.model.sequence_of(flow, frame.psn(), 0);
-    if (!frame.rtx() && !copies.exists(number)) copies[number] = frame.copy();
-    if (number < hold_from || frame.rtx() || passed.exists(number)) return 0;
-    held[number] = frame;
-    return 1;
-  endfunction
-
-  function void let_go(lug_tb_fabric_model model, longint number, longint now);
-    passed[number] = 1;
-    model.ingress(DirAToB, held[number].plane, held[number], now);
-  endfunction
-endclass
-
 // results of one N, keyed by the measured D
 class snap_sweep;
   int latency;
@@ -261,7 +227,7 @@ endtask
 // timeout SACK then waits for its pipeline slots, the snapshot, the control
 // queue and the framer, well within the 850 cycles. Every round must end
 // without a probe, a retransmit or a requester timeout.
-task automatic snap_round(lug_ref_flow flow, snap_hold hold, snap_sweep sweep, int target,
+task automatic snap_round(lug_ref_flow flow, race_hold hold, snap_sweep sweep, int target,
                           longint quiet, inout int correction, output bit stop);
   lug_ref_msg message;
   lug_tb_frame duplicate;
@@ -316,12 +282,12 @@ task automatic snap_round(lug_ref_flow flow, snap_hold hold, snap_sweep sweep, i
   write_at = u_top.cycle + (offset < 0 ? -offset : 0);
   dup_at = u_top.cycle + (offset > 0 ? offset : 0);
   while (u_top.cycle < write_at || u_top.cycle < dup_at) begin
-    if (u_top.cycle == write_at) hold.let_go(u_top.u_fabric.model, number, u_top.cycle);
+    if (u_top.cycle == write_at) hold.let_go(u_top.u_fabric.model, number, number, u_top.cycle);
     if (u_top.cycle == dup_at)
       u_top.u_fabric.model.ingress(DirAToB, dup_plane, duplicate, u_top.cycle);
     u_top.wait_cycles(1);
   end
-  if (!hold.passed.exists(number)) hold.let_go(u_top.u_fabric.model, number, u_top.cycle);
+  hold.let_go(u_top.u_fabric.model, number, number, u_top.cycle);
   if (u_top.cycle == dup_at)
     u_top.u_fabric.model.ingress(DirAToB, dup_plane, duplicate, u_top.cycle);
 
@@ -423,7 +389,7 @@ task automatic test_snap_race();
   int d_last = int'(plusarg_int("snap_d_last", 160));
   longint quiet = Planes == 2 ? 7000 : 4000;
   snap_sweep sweeps[$];
-  snap_hold hold;
+  race_hold hold;
   lug_ref_flow flow;
   longint timeouts;
   longint retransmits;
